@@ -1,0 +1,1295 @@
+==================
+yurt-met interface
+==================
+
+yurt-met is one phi-sector instance of a Level-1 particle-flow and pile-up
+correlator. It takes six 64-bit AXI4-Stream input links, accepts one event per
+slot of 64 cycles, and sends exactly one 52-beat record per slot at a fixed
+latency L after the slot starts. Each record holds up to 96 weighted
+candidates, the local and chained transverse-momentum sums, the missing
+transverse energy (MET) and the per-link status of the event. A cascade port
+pair chains the partial sums of the instances of one chip.
+
+This document specifies what you see at the ports and registers, completely
+enough to build a bit-accurate model of the block. Every number in it is the
+specification's own. The type names refer to ``rtl/ym_pkg.sv``, whose packed
+structs have the bit positions given here.
+
+Ports
+=====
+
+All ports are synchronous to ``clk``. The link ports are arrays ``[5:0]``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 6 10 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Core clock, 384 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously, released through an internal synchronizer
+   * - ``slot_sync_i``
+     - in
+     - 1
+     - One-cycle pulse at phase 0 of a slot, shared by every instance of the chip
+   * - ``link_tdata_i[l]``
+     - in
+     - 64
+     - Data word of link ``l``
+   * - ``link_tvalid_i[l]``
+     - in
+     - 1
+     - Word valid
+   * - ``link_tready_o[l]``
+     - out
+     - 1
+     - High whenever the block is out of reset, so words are never refused
+   * - ``link_tlast_i[l]``
+     - in
+     - 1
+     - Marks the trailer word of a frame
+   * - ``link_tuser_i[l]``
+     - in
+     - 1
+     - Marks the header word of a frame
+   * - ``cascade_i``
+     - in
+     - 93
+     - Partial sums from the upstream instance, push only (``ym_cascade_t``)
+   * - ``cascade_o``
+     - out
+     - 93
+     - Partial sums to the downstream instance (``ym_cascade_t``)
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address, word aligned
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1
+     - APB4 control
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 byte strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, accepted and ignored
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error
+   * - ``rec_tdata_o``
+     - out
+     - 256
+     - Record beat
+   * - ``rec_tvalid_o``
+     - out
+     - 1
+     - Record beat valid
+   * - ``rec_tready_i``
+     - in
+     - 1
+     - Consumer ready
+   * - ``rec_tlast_o``
+     - out
+     - 1
+     - Last beat of a record
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt: any bit set in both ``IRQ_STATUS`` and ``IRQ_MASK``
+
+The cascade struct ``ym_cascade_t`` is 93 bits wide.
+
+.. list-table:: Cascade transfer
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 92
+     - ``valid``
+     - One cycle per transfer
+   * - 91:76
+     - ``event_num``
+     - Event number of the partial
+   * - 75:51
+     - ``px``
+     - Signed, 0.25 GeV per count
+   * - 50:26
+     - ``py``
+     - Signed, 0.25 GeV per count
+   * - 25:2
+     - ``sum``
+     - Unsigned scalar sum, 0.25 GeV per count
+   * - 1
+     - ``incomplete``
+     - Some instance up the chain left out its upstream partial
+   * - 0
+     - ``saturated``
+     - Some sum up the chain saturated
+
+Clock and reset
+===============
+
+The block has one clock domain. ``rst_ni`` resets every control register
+asynchronously. Its release reaches the logic through a two-flop synchronizer,
+so the block leaves reset two cycles after ``rst_ni`` rises. While the block is
+in reset, ``link_tready_o`` is low, ``pready_o`` is low, ``rec_tvalid_o`` and
+``cascade_o.valid`` are low and ``irq_o`` is low. From the first cycle after
+reset ends, an APB access completes normally and link words are taken.
+
+After reset every register holds its reset value, the block is disabled, the
+aligner is unlocked, every counter is zero and no record is pending. The
+weight tables are RAM and are not reset; you must write both banks before you
+rely on neutral weights.
+
+Slot timing
+===========
+
+Timer
+-----
+
+The slot timer counts the phase (0 to 63) and a 16-bit slot count. It is
+stopped after reset. When ``CTRL.enable`` is set and the block is not busy (see
+below), the timer starts at the next ``slot_sync_i`` pulse: that cycle is phase
+0 of the first slot, and the slot count of that slot is 0. From then on the
+timer runs freely and the slot count increments at every phase 0.
+
+A ``slot_sync_i`` pulse that arrives while the timer runs at a phase other
+than 0 does not move the timer. It sets ``IRQ_STATUS.sync_error``, increments
+``SYNC_ERRORS`` and sets ``sync_error`` in the header of the next record sent.
+To realign, you clear ``CTRL.enable``, wait until ``STATUS.busy`` is clear, and
+set ``CTRL.enable`` again.
+
+A slot is *active* when ``CTRL.enable`` was set at its phase 0. Every active
+slot gets exactly one record. Clearing ``CTRL.enable`` takes effect at the next
+phase 0: that slot and later ones are not active, and the records of active
+slots still leave. ``STATUS.busy`` is set from the start of the first active
+slot until the record of the last active slot has been fully sent (or cut).
+The timer stops when the block is disabled and not busy.
+
+Latency and read-out
+--------------------
+
+The pipeline from an event's read-out to its release has a fixed depth
+P = 256 cycles. With L the value of ``LATENCY`` (default 384):
+
+* the headers of slot s are accepted in phases 0 to 31 of slot s;
+* the event of slot s is read out starting at slot start + D, with D = L - P
+  (D = 128 by default), for 32 cycles;
+* its record is released at slot start + L.
+
+The legal range of L is 324 to 480 (D from 68 to 224). D is at least 68 so
+that a frame whose header arrives at phase 31 with 32 objects (ending at phase
+65) is complete. D is at most 224 because the link buffer keeps four slots.
+
+Release means that the first beat of the record is offered on ``rec_tdata_o``
+at exactly slot start + L if the record before it has been fully sent,
+otherwise in the cycle after that record's last beat is accepted. The latency
+is measured as the cycle of that first offer with the bus idle.
+
+Input frames
+============
+
+Every link carries frames of 64-bit words. A frame is a header word, ``n``
+object words and a trailer word, in consecutive transfers (gaps of invalid
+cycles are allowed up to the timeout). The header word has ``tuser`` set and
+``tlast`` clear. The trailer word has ``tlast`` set. Every other word has both
+clear. Bits not listed are sent as zero and ignored on receipt.
+
+.. list-table:: Header word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 63:48
+     - marker
+     - ``0xB5E7``
+   * - 42:40
+     - link id
+     - Must equal the link's programmed id (``LINK_ID``)
+   * - 39:24
+     - event
+     - 16-bit event number
+   * - 11:0
+     - count
+     - Number of object words ``n``
+
+.. list-table:: Object word, common layout
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Tracks
+     - Clusters, muons
+     - Vertex
+   * - 13:0
+     - pT, 0.25 GeV per count, ``0x3FFF`` is the saturated code
+     - yes
+     - yes
+     - ignored
+   * - 25:14
+     - eta, signed, pi/2048 per count
+     - yes
+     - yes
+     - ignored
+   * - 37:26
+     - phi, binary angle, 2pi/4096 per count
+     - yes
+     - yes
+     - ignored
+   * - 47:38
+     - z0, signed, 0.25 mm per count
+     - yes
+     - ignored
+     - yes
+   * - 48
+     - charge, 1 for negative
+     - yes
+     - ignored
+     - ignored
+   * - 51:49
+     - quality
+     - yes
+     - yes
+     - yes
+
+.. list-table:: Trailer word
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 31:0
+     - CRC
+     - CRC-32 of the header and object words
+
+The CRC is the value that zlib's ``crc32`` returns over the header and object
+words, each word taken as eight bytes with the least significant byte first
+(IEEE 802.3 polynomial, reflected, initial value and final XOR all ones).
+
+The links are assigned as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Link
+     - Carries
+     - Link cap (objects per frame)
+   * - 0, 1
+     - Tracks
+     - 32
+   * - 2, 3
+     - Calorimeter clusters
+     - 32
+   * - 4
+     - Muons
+     - 16
+   * - 5
+     - Primary vertex
+     - 1
+
+Frame reception
+---------------
+
+Each link has its own parser. A *valid header* is a word with ``tuser`` set,
+``tlast`` clear, the marker, and the programmed link id. A disabled link
+(``LINK_ENABLE``) ignores every word and reports nothing.
+
+While hunting, the parser discards every word that is not a valid header and
+counts it as garbage (reason ``GARBAGE``, one per word). A valid header starts
+a frame. The parser then expects ``n`` object words and a trailer. The frame
+ends in exactly one of these outcomes, checked in this order for each word:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Word seen
+     - Outcome
+     - Then
+   * - Valid header in an object or trailer position
+     - ``LONG`` if in the trailer position, ``SHORT`` otherwise
+     - The header starts the next frame
+   * - ``tlast`` set in an object position
+     - ``SHORT``
+     - Hunt
+   * - Trailer position, ``tlast`` clear
+     - ``LONG``
+     - The word is discarded as garbage, hunt
+   * - Trailer position, ``tlast`` set, CRC differs
+     - ``CRC``
+     - Hunt
+   * - Trailer position, ``tlast`` set, CRC matches
+     - good frame
+     - Hunt
+   * - No word for more than ``TIMEOUT`` cycles inside a frame
+     - ``TIMEOUT``
+     - Hunt
+
+A header with ``tlast`` set is not a valid header and is garbage. A header with
+``n`` greater than the link cap is parsed to its end in the same way but
+stores nothing. Its frame ends with ``OVERCAP`` whatever else happens to it,
+so its outcome does not depend on when it ends. A frame with ``n`` = 0 is a
+header and a trailer, and is a good empty contribution.
+
+Alignment
+=========
+
+Acceptance
+----------
+
+A link's header belongs to slot s when it arrives in phases 0 to 31 of slot s
+and the slot is active. The first valid header of a link in a slot's window is
+that link's frame for the slot. A later valid header of the same link in the
+same window is a duplicate: its frame is parsed and checked but its objects are
+dropped (reason ``DUPLICATE``). A valid header that arrives in phases 32 to 63,
+or in a slot that is not active, is dropped with its objects (reason
+``WINDOW``). The aligner keeps the frames of four slots per link (region = slot
+count mod 4).
+
+At read-out of slot s, each enabled link's contribution is one of:
+
+* used: the link's frame for slot s is a good frame, complete before the
+  read-out starts, and its event number equals the expected number of slot s;
+* dropped as a whole, with the first reason that applies: ``SILENT`` (no frame
+  for the slot; counted once per slot, no objects), the frame's own fault
+  (``OVERCAP``, ``SHORT``, ``LONG``, ``CRC``, ``TIMEOUT``), ``INCOMPLETE`` (the
+  trailer had not arrived when the read-out started), ``SKIPPED`` (event number
+  after the expected one, modulo 2^16) or ``STALE`` (before it).
+
+The event number comparison uses the 16-bit difference d = number - expected:
+d = 0 matches, d in 1 to 32767 is skipped, and d in 32768 to 65535 is stale.
+
+Lock
+----
+
+After enable the aligner is unlocked. At the read-out of each slot while
+unlocked, it looks at the enabled links whose frames for the slot are good and
+complete. If there is at least one, it takes the event number that most of
+them carry (a tie goes to the number carried by the lowest-numbered link among
+the tied groups) as the expected number of this slot and becomes locked. This
+slot's event is then processed as a locked event. If there is none, the slot's
+record is flagged unlocked and carries no candidates.
+
+While locked, the expected number of slot s + 1 is the expected number of
+slot s plus one, modulo 2^16. At each read-out the aligner counts m, the links
+whose good frames match, and o, the largest number of links whose good frames
+agree on one other number. When o > m holds at the read-outs of ``RELOCK``
+consecutive slots, the aligner takes that other number as the expected number
+at the last of those read-outs, and that slot already uses it. A slot with no
+good frame keeps the lock.
+
+Event accounting
+----------------
+
+Every object word that an enabled link delivers inside a frame is *received*,
+and is either *used* (it becomes a candidate or, on the vertex link, the
+event's vertex) or *dropped* with exactly one reason. Garbage words are not
+objects: they are counted only under ``GARBAGE``.
+
+Each record's status beat gives, per link, the objects received and dropped
+that are attributed to its event, so that received = used + dropped for every
+link of every record:
+
+* the objects of a link's frame for slot s that arrived before the read-out
+  started are attributed to event s;
+* every other object word (the objects of a duplicate or out-of-window frame,
+  and words that arrive after their slot's read-out started) is attributed to
+  the next event whose read-out starts after the word arrives, as received and
+  dropped.
+
+The status counts saturate at 4095.
+
+Object decode and cuts
+======================
+
+Objects of a used contribution are decoded lane by lane. The object's
+``index`` is its position in its frame (0 for the first object word). The
+cuts are banked settings (see Registers). An object is dropped, with the first
+reason that applies:
+
+* ``SATURATED``: pT is ``0x3FFF`` and the link's ``SAT_POLICY`` bit is set. When
+  the bit is clear the object is kept with pT ``0x3FFF`` and its ``sat`` flag
+  set.
+* ``CUT``: pT below the collection's minimum pT, or quality below its minimum
+  quality.
+* ``RANGE``: |eta| above the collection's maximum |eta|, or, for tracks, z0
+  outside ``Z0_RANGE`` (``z0_min`` <= z0 <= ``z0_max``).
+
+The vertex link's object gives the event's vertex z0. If the vertex
+contribution is not used, or its frame has no object, the event uses
+``DEFAULT_Z0`` and its ``vtx_missing`` flag is set. A second vertex object
+cannot occur because the vertex link cap is 1.
+
+Collections and truncation
+==========================
+
+Tracks (links 0 and 1), clusters (links 2 and 3) and muons (link 4) form three
+collections with caps of 48, 40 and 8 objects. Each collection is sorted by pT,
+descending, ties broken by the lower key, where the key of an object is
+32 x (link - first link of the collection) + index. Objects whose rank is at or
+beyond the cap are dropped (reason ``CAP``). The rank of an object is its
+position in this order, 0 for the hardest.
+
+Linking
+=======
+
+Distance
+--------
+
+For a track t and a cluster or muon c:
+
+* deta = eta_t - eta_c, a 13-bit signed difference;
+* dphi = (phi_t - phi_c) mod 4096, taken as a 12-bit signed value (-2048 to
+  2047), so the difference wraps at the phi seam;
+* if |deta| > 255 or |dphi| > 255, dR2 = 131071;
+* otherwise dR2 = deta^2 + dphi^2 (at most 130050).
+
+Track to cluster
+----------------
+
+Tracks are processed hardest first. A track that claims a muon (see below) is
+not linked. Every other track links to the cluster with the smallest dR2 among
+those with dR2 <= ``LINK_DR2`` and pT_t <= pT_c + ``ENERGY_MARGIN`` (the
+cluster's decoded pT, not its residual). Ties go to the lower cluster rank. The
+track's pT is added to the linked sum of that cluster. After the last track,
+each cluster's residual is max(0, pT_c - linked sum). A cluster whose residual
+is 0 and that has at least one linked track is *absorbed*.
+
+Track to muon
+-------------
+
+Tracks are processed hardest first, and each track sees the claims of the
+tracks before it. A track claims the unclaimed muon with the smallest dR2
+among those with dR2 <= ``MUON_DR2`` (ties to the lower muon rank). A claimed
+muon's candidate carries the kinematics of the claiming track (pT, eta, phi,
+z0, charge) with the muon's own link and index and its ``claimed`` flag set.
+The claiming track's charged slot becomes an empty candidate (``ctype`` 0)
+with ``claimed`` set, the track's ``link``, ``index`` and ``pt_raw``, and every
+other field zero, so the track's momentum enters the sums once.
+
+Weights
+=======
+
+Weights have 8 bits with seven fraction bits (128 is 1.0). The weighted pT is
+(pT x w + 64) >> 7.
+
+* A charged candidate has w = 128 when |z0_t - z0_vertex| <= ``PV_DZ`` and 0
+  otherwise.
+* A muon candidate has w = 128.
+* A neutral candidate has the pile-up weight below. When its residual is 0 its
+  weighted pT is 0 whatever the weight.
+
+Neutral pile-up weight
+----------------------
+
+For each cluster i, the sum S_i is accumulated over the tracks j that are
+charged vertex tracks (w = 128, not claiming a muon) with
+``MIN_DR2`` <= dR2_ij < ``CONE_DR2``. All terms are integers:
+
+* q = pT_j^2 (28 bits). e_q = max(0, bitlength(q) - 16) and m_q = q >> e_q.
+* r = dR2_ij (at least 1 because ``MIN_DR2`` is at least 1; a ``MIN_DR2`` of 0
+  is treated as 1). e_r = bitlength(r) - 1, f = the 8 bits below the leading
+  one of r, taken as (r << (16 - e_r)) >> 8 & 0xFF (r shifted so that its
+  leading one sits at bit 16).
+* R[f] = round(2^16 / (1 + (f + 0.5) / 256)), the reciprocal table, 16 bits.
+* term = (m_q x R[f]) << e_q >> e_r, computed as a 32-bit product shifted left
+  by e_q and then right by e_r with truncation.
+* S_i is the sum of the terms, 52 bits, saturating at 2^52 - 1.
+
+After the last track, the table index is formed from the log2 of S_i:
+
+* if S_i = 0, the index is 0;
+* otherwise e = bitlength(S_i) - 1 and g = the four bits below the leading
+  one (zero-filled when e < 4); lg = 16 e + g;
+* index = lg - ``LOG_OFFSET``, clamped to 0 to 255.
+
+The zone of the neutral is 0 when |eta| < ``ZONE_ETA`` bound 0, 1 when below
+bound 1, 2 when below bound 2, and 3 otherwise. The weight is byte ``zone`` of
+word ``index`` of the weight table of the event's bank, clamped to 128.
+
+Candidate momentum
+==================
+
+Every candidate's px and py come from a rotation of its weighted pT p by its
+phi, exact to the following integer algorithm (arithmetic shifts round toward
+minus infinity):
+
+#. q = ((phi + 512) >> 10) & 3 and r = phi - 1024 q, taken in -512 to 511.
+#. x = p << 6, y = 0, z = r << 10 (angles in turns x 2^22).
+#. For i = 0 to 15 with A_i = round(atan(2^-i) / 2pi x 2^22) (524288, 309505,
+   163534, 83012, 41667, 20854, 10430, 5215, 2608, 1304, 652, 326, 163, 81,
+   41, 20): if z >= 0 then (x, y, z) = (x - (y >> i), y + (x >> i), z - A_i),
+   else (x + (y >> i), y - (x >> i), z + A_i). All three updates use the
+   values before the step.
+#. X = (x K + 2^21) >> 22 and Y = (y K + 2^21) >> 22, K = 39797.
+#. (px, py) = (X, Y), (-Y, X), (-X, -Y) or (Y, -X) for q = 0, 1, 2, 3.
+
+An empty candidate has p = 0 and so px = py = 0. Against p cos(2pi phi/4096)
+and p sin(2pi phi/4096) the result is within 2 LSB for every p and phi.
+
+Sums and cascade
+================
+
+Local sums
+----------
+
+The local sums of an event are px = sum of candidate px, py = sum of candidate
+py, and sum = sum of candidate weighted pT, over all 96 candidate slots, exact.
+Their widths (25 bits signed, 25 bits signed, 24 bits unsigned) hold eight
+chained instances of 96 full-scale candidates (8 x 96 x 16383 < 2^24).
+
+Cascade merge
+-------------
+
+``CHAIN_POS`` k gives the instance's place in the chain, 0 for the head. Let C
+be the cycle in which the local sums of an event are complete: read-out start
++ 212. The hop latency is h = 2.
+
+* The head (k = 0) ignores ``cascade_i``. At C it drives ``cascade_o`` with its
+  local sums for one cycle, two cycles later (at C + 2), and its merged sums
+  equal its local sums.
+* For k >= 1, the window of the event runs from C to its close at
+  C + W + 3k, with W = ``CASCADE_WINDOW``. A partial whose event number equals
+  the event's number and that arrives in the window is merged: the merged sums
+  are local plus partial, and ``cascade_o`` carries them h = 2 cycles after the
+  partial arrived. If no partial is merged by the close, ``cascade_o`` carries
+  the local sums at close + 2 with ``incomplete`` set, and the record's
+  ``incomplete`` flag is set.
+* A partial that arrives before C is held if no other partial is held, and is
+  treated at C as if it arrived then. A partial with another number, a second
+  early partial, and one that arrives after the close or after a partial was
+  merged, is discarded and counted in ``CASCADE_DISCARDS``.
+* The merged ``incomplete`` and ``saturated`` flags are the OR of the
+  instance's own and the partial's flags.
+* A merged sum that does not fit its width saturates at the largest value of
+  its sign and sets ``saturated``.
+* An unlocked event neither merges nor forwards, and every partial in its
+  window is discarded and counted.
+
+Because every instance closes h + 1 cycles after the one before it, a partial
+forwarded at an instance's close arrives in the next instance's window. The MET
+must be ready before the sums beat leaves, which bounds W by W + 3k <= 68;
+``CASCADE_WINDOW`` accepts 0 to 47, which fits a chain of eight.
+
+Missing transverse energy
+=========================
+
+The MET vector is (-px, -py) of the merged sums. With a = max(|px|, |py|) and
+b = min(|px|, |py|):
+
+* M = max(127 a + 24 b, 106 a + 74 b), computed with shifts and adds;
+* mag = (M + 64) >> 7, saturated at 65535 with ``mag_ovf`` set.
+
+Against the hypot H of the same integer sums, |mag - H| <= 0.0127 H + 1, which
+is within the aim of 2% plus 1 LSB.
+
+The angle is a 12-bit binary angle of atan2(-py, -px), exact to this
+algorithm:
+
+#. X = -px and Y = -py. a = |X|, b = |Y|; if b > a, swap them and note the
+   swap. If a = 0, the angle is 0.
+#. s = 28 - bitlength(a); x = a << s, y = b << s, z = 0.
+#. For i = 0 to 15: if y >= 0 then (x, y, z) = (x + (y >> i), y - (x >> i),
+   z + A_i), else (x - (y >> i), y + (x >> i), z - A_i).
+#. t = (z + 512) >> 10, then t = 1024 - t if swapped, t = 2048 - t if X < 0,
+   t = -t if Y < 0, and the angle is t mod 4096.
+
+The result is within 2 LSB of atan2.
+
+Record format
+=============
+
+A record is 52 beats of 256 bits, in this order: a header beat, 48 candidate
+beats, a sums beat, a status beat and a trailer beat. ``rec_tlast_o`` is set on
+the trailer. Reserved bits are zero.
+
+.. list-table:: Header beat (beat 0)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - ``event_num``
+     - Event number, 0 when unlocked or empty
+   * - 31:16
+     - ``slot``
+     - Slot count of the record's slot
+   * - 32
+     - ``locked``
+     - The aligner was locked at this event's read-out
+   * - 33
+     - ``empty``
+     - The pipeline did not deliver this slot's event; every other field except ``slot``, ``dropped_records``, ``chain_pos`` and ``version`` is zero
+   * - 34
+     - ``bank``
+     - Settings bank used by the event
+   * - 35
+     - ``late_commit``
+     - The bank switch named an earlier event number and applied here
+   * - 36
+     - ``vtx_missing``
+     - The event used ``DEFAULT_Z0``
+   * - 37
+     - ``sync_error``
+     - A sync at a phase other than 0 was seen since the previous record
+   * - 47:40
+     - ``dropped_records``
+     - Records dropped whole since the previous record sent, saturating
+   * - 50:48
+     - ``chain_pos``
+     - ``CHAIN_POS``
+   * - 63:56
+     - ``version``
+     - Record format version, ``0x01``
+   * - 73:64
+     - ``vtx_z0``
+     - Vertex z0 used by the event
+
+Candidate beat k (record beat 1 + k, k = 0 to 47) carries charged slot k in
+bits 127:0 and, in bits 255:128, neutral slot k for k < 40 or muon slot k - 40
+for k >= 40. Charged slot k holds the track of rank k, neutral slot k the
+cluster of rank k, and muon slot m the muon of rank m. A slot with no object
+is an empty candidate (all zero). An unlocked event has only empty candidates.
+
+.. list-table:: Candidate (128 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 1:0
+     - ``ctype``
+     - 0 empty, 1 charged, 2 neutral, 3 muon
+   * - 15:2
+     - ``pt``
+     - Weighted pT, 0.25 GeV
+   * - 27:16
+     - ``eta``
+     - Signed, pi/2048
+   * - 39:28
+     - ``phi``
+     - Binary angle
+   * - 49:40
+     - ``z0``
+     - Signed, 0.25 mm; zero for neutrals and standalone muons
+   * - 50
+     - ``charge``
+     - 1 for negative; zero for neutrals and standalone muons
+   * - 58:51
+     - ``weight``
+     - Seven fraction bits
+   * - 74:59
+     - ``px``
+     - Signed, 0.25 GeV
+   * - 90:75
+     - ``py``
+     - Signed, 0.25 GeV
+   * - 93:91
+     - ``link``
+     - Source link
+   * - 98:94
+     - ``index``
+     - Position of the object in its frame
+   * - 99
+     - ``sat``
+     - Saturated pT code kept at full scale
+   * - 100
+     - ``absorbed``
+     - Neutral with zero residual and a linked track
+   * - 101
+     - ``claimed``
+     - Charged slot whose track claimed a muon, or muon slot claimed by a track
+   * - 115:102
+     - ``pt_raw``
+     - pT before weighting (the residual for a neutral)
+
+The sums beat packs two ``ym_sums_t`` values, each 74 bits with ``px`` in its
+top 25 bits, ``py`` in the next 25 and ``sum`` in its low 24:
+
+The fields of each kind of candidate are filled as follows. Fields not
+named are zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Kind
+     - Fields
+   * - Charged
+     - ``ctype`` 1; ``eta``, ``phi``, ``z0``, ``charge``, ``sat``, ``link`` and ``index`` of the track; ``pt_raw`` the track's pT; ``weight`` 0 or 128; ``pt``, ``px``, ``py`` weighted
+   * - Claimed charged slot
+     - ``ctype`` 0; ``claimed`` 1; ``link``, ``index`` and ``pt_raw`` of the track
+   * - Neutral
+     - ``ctype`` 2; ``eta``, ``phi``, ``sat``, ``link`` and ``index`` of the cluster; ``pt_raw`` the residual; ``absorbed``; ``weight`` the pile-up weight; ``pt``, ``px``, ``py`` weighted
+   * - Standalone muon
+     - ``ctype`` 3; ``eta``, ``phi``, ``sat``, ``link``, ``index`` and ``pt_raw`` of the muon; ``weight`` 128; ``pt``, ``px``, ``py``
+   * - Claimed muon
+     - ``ctype`` 3; ``claimed`` 1; ``eta``, ``phi``, ``z0``, ``charge``, ``sat`` and ``pt_raw`` of the track; ``link`` and ``index`` of the muon; ``weight`` 128; ``pt``, ``px``, ``py``
+
+.. list-table:: Sums beat (beat 49)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 23:0
+     - local ``sum``
+     - Unsigned
+   * - 48:24
+     - local ``py``
+     - Signed
+   * - 73:49
+     - local ``px``
+     - Signed
+   * - 97:74
+     - merged ``sum``
+     - Unsigned
+   * - 122:98
+     - merged ``py``
+     - Signed
+   * - 147:123
+     - merged ``px``
+     - Signed
+   * - 163:148
+     - ``mag``
+     - MET magnitude, 0.25 GeV
+   * - 175:164
+     - ``angle``
+     - MET angle, binary
+   * - 176
+     - ``mag_ovf``
+     - Magnitude saturated
+   * - 177
+     - ``saturated``
+     - A merged sum saturated
+   * - 178
+     - ``merged_partial``
+     - An upstream partial was merged
+   * - 179
+     - ``incomplete``
+     - The upstream partial was left out, here or up the chain
+   * - 180
+     - ``head``
+     - ``CHAIN_POS`` is 0
+
+.. list-table:: Status beat (beat 50)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 32l+7 : 32l
+     - fault bits of link l
+     - See below
+   * - 32l+19 : 32l+8
+     - received
+     - Objects received, attributed to this event
+   * - 32l+31 : 32l+20
+     - dropped
+     - Objects dropped, attributed to this event
+   * - 192
+     - ``vtx_missing``
+     - As in the header
+   * - 193
+     - ``prev_truncated``
+     - The record before this one was cut
+
+The fault bits of a link, from bit 0: ``crc``, ``short``, ``long``,
+``timeout``, ``overcap``, ``rejected`` (skipped or stale number), ``silent``,
+``incomplete``. They describe the link's contribution to this event and are
+zero for a used contribution and for a disabled link.
+
+.. list-table:: Trailer beat (beat 51)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 31:0
+     - ``crc``
+     - CRC-32 over the beats before the trailer that were sent
+   * - 32
+     - ``truncated``
+     - The record was cut
+   * - 38:33
+     - ``beats_sent``
+     - Number of beats before the trailer
+
+The record CRC is zlib's ``crc32`` over the beats before the trailer, each
+beat taken as 32 bytes with the least significant byte first.
+
+Backpressure
+------------
+
+The block keeps three records. A record is assembled while the two before it
+wait. The consumer may stall (hold ``rec_tready_i`` low while ``rec_tvalid_o``
+is high) for at most 12 cycles per slot in the long run and 36 cycles in a
+burst: no record is cut while every record finishes within 88 cycles of its
+release time. When the block needs the storage of a record that has not
+finished 88 cycles after its release time:
+
+* a record that has started is cut: the beat on the bus stays until it is
+  accepted, then a trailer with ``truncated`` set, the CRC of the beats sent and
+  their number closes it;
+* a record that has not started is dropped whole and counted in the next
+  record's ``dropped_records`` and in ``RECORD_DROPS``.
+
+Records are never reordered or duplicated. ``rec_tvalid_o`` stays high and the
+beat stays stable until it is accepted.
+
+Registers
+=========
+
+The APB4 port has no wait states: ``pready_o`` is high in the access phase of
+every transfer out of reset. A write with ``pstrb_i`` not all ones writes only
+the enabled bytes. An access to an unmapped address reads zero and returns
+``pslverr_o`` for a write. *Static* registers can be written only while
+``CTRL.enable`` is clear and ``STATUS.busy`` is clear; otherwise the write
+returns ``pslverr_o`` and changes nothing. A write whose value is outside the
+stated range returns ``pslverr_o`` and changes nothing. *Banked* registers
+are written to and read from the staging bank.
+
+.. list-table:: Register map
+   :header-rows: 1
+   :widths: 8 16 8 8 60
+
+   * - Addr
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x594D0001
+     - Block identifier and version
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - [0] ``enable``; always writable, effective at the next phase 0
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - [0] ``running`` (timer), [1] ``locked``, [2] ``busy``, [3] ``active_bank``, [4] ``switch_pending``
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - Sticky: [0] ``sync_error``, [1] ``late_commit``, [2] ``record_cut``, [3] ``record_drop``, [4] ``cascade_incomplete``, [5] ``watchdog``
+   * - 0x010
+     - ``IRQ_MASK``
+     - RW
+     - 0
+     - Same bits as ``IRQ_STATUS``
+   * - 0x014
+     - ``COUNTER_CLEAR``
+     - WO
+     - 0
+     - Writing 1 to [0] clears every counter
+   * - 0x020
+     - ``LATENCY``
+     - static
+     - 384
+     - [8:0] L, 324 to 480
+   * - 0x024
+     - ``LINK_ENABLE``
+     - static
+     - 0x3F
+     - [5:0] one bit per link
+   * - 0x028
+     - ``LINK_ID``
+     - static
+     - 0x2C688
+     - [3l+2:3l] id expected in link l's headers; the reset value gives link l the id l
+   * - 0x02C
+     - ``CHAIN_POS``
+     - static
+     - 0
+     - [2:0] k
+   * - 0x030
+     - ``RELOCK``
+     - static
+     - 4
+     - [7:0] slots, 1 to 255
+   * - 0x034
+     - ``TIMEOUT``
+     - static
+     - 16
+     - [7:0] cycles, 1 to 255
+   * - 0x038
+     - ``SAT_POLICY``
+     - static
+     - 0
+     - [5:0] per link: 1 drops saturated objects
+   * - 0x03C
+     - ``CASCADE_WINDOW``
+     - static
+     - 32
+     - [5:0] W, 0 to 47
+   * - 0x040
+     - ``DEFAULT_Z0``
+     - static
+     - 0
+     - [9:0] signed z0
+   * - 0x050
+     - ``SLOT_COUNT``
+     - RO
+     - 0
+     - [15:0] current slot count
+   * - 0x054
+     - ``SYNC_ERRORS``
+     - RO
+     - 0
+     - [15:0] saturating
+   * - 0x058
+     - ``RECORD_DROPS``
+     - RO
+     - 0
+     - [15:0] saturating
+   * - 0x05C
+     - ``RECORD_CUTS``
+     - RO
+     - 0
+     - [15:0] saturating
+   * - 0x060
+     - ``CASCADE_DISCARDS``
+     - RO
+     - 0
+     - [15:0] saturating
+   * - 0x064
+     - ``WATCHDOG_COUNT``
+     - RO
+     - 0
+     - [15:0] saturating
+   * - 0x100
+     - ``TRK_CUT``
+     - banked
+     - 0x7FF00000
+     - [13:0] minimum pT, [18:16] minimum quality, [30:20] maximum abs eta (reset 0x7FF)
+   * - 0x104
+     - ``CLU_CUT``
+     - banked
+     - 0x7FF00000
+     - As ``TRK_CUT``
+   * - 0x108
+     - ``MU_CUT``
+     - banked
+     - 0x7FF00000
+     - As ``TRK_CUT``
+   * - 0x10C
+     - ``Z0_RANGE``
+     - banked
+     - 0x01FF0200
+     - [9:0] ``z0_min``, [25:16] ``z0_max``, signed
+   * - 0x110
+     - ``LINK_DR2``
+     - banked
+     - 1024
+     - [16:0]
+   * - 0x114
+     - ``ENERGY_MARGIN``
+     - banked
+     - 0x3FFF
+     - [13:0]
+   * - 0x118
+     - ``MUON_DR2``
+     - banked
+     - 256
+     - [16:0]
+   * - 0x11C
+     - ``PV_DZ``
+     - banked
+     - 40
+     - [9:0] unsigned
+   * - 0x120
+     - ``CONE_DR2``
+     - banked
+     - 16384
+     - [16:0]
+   * - 0x124
+     - ``MIN_DR2``
+     - banked
+     - 16
+     - [16:0]
+   * - 0x128
+     - ``ZONE_ETA01``
+     - banked
+     - 0x07FF07FF
+     - [10:0] zone bound 0, [26:16] zone bound 1
+   * - 0x12C
+     - ``ZONE_ETA2``
+     - banked
+     - 0x7FF
+     - [10:0] zone bound 2
+   * - 0x130
+     - ``LOG_OFFSET``
+     - banked
+     - 0
+     - [9:0]
+   * - 0x140
+     - ``COMMIT``
+     - WO
+     - 0
+     - [15:0] event number E at which the staging bank becomes active
+   * - 0x400 + 64l + 4r
+     - ``DROPS[l][r]``
+     - RO
+     - 0
+     - [15:0] objects (or words, or slots) dropped on link l for reason r, saturating
+   * - 0x800 + 4i
+     - ``WTABLE[i]``
+     - banked RAM
+     - none
+     - [8z+7:8z] weight of zone z at index i, i = 0 to 255
+
+After reset both banks hold the listed values, so no object fails a cut.
+
+Settings banks
+--------------
+
+The banked registers and the weight table exist twice. One bank is active and
+the other is staging. Each event carries the bank it uses, and every part of
+the block reads that event's settings from that bank, so an event never sees a
+mix of the two.
+
+You write the staging bank and then write ``COMMIT`` with an event number E.
+The switch is then pending. The first event whose read-out starts after the
+``COMMIT`` write and whose number is at or after E (16-bit difference below
+2^15) uses the staging bank, which becomes active. If that event's number is
+not E, its header and ``IRQ_STATUS`` show ``late_commit``. A commit that
+lands in the slot of event E before E's read-out starts therefore applies to E,
+and one that lands after applies to the next event, flagged late. Unlocked
+events use the active bank and never take a switch.
+
+The switch stays pending until the record of the switching event has been
+released. While it is pending, a write to a banked register, to the weight
+table or to ``COMMIT`` returns ``pslverr_o`` and changes nothing, and a read
+of the weight table returns zero with ``pslverr_o``. Clearing ``CTRL.enable``
+does not cancel a pending switch; the switch completes when the switching
+event's record leaves or, if no further event is read out, when the block
+stops being busy, at which point the staging bank becomes active.
+
+Counters
+========
+
+``DROPS[l][r]`` counts the objects of link l dropped for reason r, with these
+exceptions: ``GARBAGE`` counts words, and ``SILENT`` counts slots. A counter is
+incremented when the drop is decided: at the frame's end for a frame-level
+fault, at the read-out for ``INCOMPLETE``, ``SKIPPED``, ``STALE`` and
+``SILENT``, at decode for ``CUT``, ``RANGE`` and ``SATURATED``, and after
+sorting for ``CAP``. Counters saturate at 65535 and clear on
+``COUNTER_CLEAR``. For every link, the sum of the dropped fields of all records
+equals the sum of its counters except ``GARBAGE`` and ``SILENT``, provided
+nothing saturated and no record was dropped.
+
+.. list-table:: Drop reasons
+   :header-rows: 1
+
+   * - r
+     - Name
+     - Decided in
+   * - 0
+     - ``CRC``
+     - Frame receiver
+   * - 1
+     - ``SHORT``
+     - Frame receiver
+   * - 2
+     - ``LONG``
+     - Frame receiver
+   * - 3
+     - ``TIMEOUT``
+     - Frame receiver
+   * - 4
+     - ``OVERCAP``
+     - Frame receiver
+   * - 5
+     - ``SKIPPED``
+     - Aligner, read-out
+   * - 6
+     - ``STALE``
+     - Aligner, read-out
+   * - 7
+     - ``DUPLICATE``
+     - Aligner, header
+   * - 8
+     - ``WINDOW``
+     - Aligner, header
+   * - 9
+     - ``INCOMPLETE``
+     - Aligner, read-out and words after it
+   * - 10
+     - ``RANGE``
+     - Decode
+   * - 11
+     - ``CUT``
+     - Decode
+   * - 12
+     - ``SATURATED``
+     - Decode
+   * - 13
+     - ``CAP``
+     - Collection sort
+   * - 14
+     - ``GARBAGE``
+     - Frame receiver (words)
+   * - 15
+     - ``SILENT``
+     - Aligner, read-out (slots)
+
+Watchdog
+========
+
+The watchdog checks, every slot, that each unit received its event at its
+scheduled cycle. On a miss it sets ``IRQ_STATUS.watchdog``, increments
+``WATCHDOG_COUNT`` and clears the pipeline's control state at the next phase
+0. The slot timer, the settings and the record on the bus are kept. After the
+clear, events are expected only from read-outs that start after it, so the
+block returns to normal records one pipeline depth later. Slots whose event
+was lost get empty records.
+
+Requests that meet
+==================
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - APB write of a banked register while the pipeline reads the active bank
+     - No conflict: the write goes to the staging bank
+   * - APB write to a bank while a switch is pending
+     - Refused with ``pslverr_o``
+   * - ``COMMIT`` for event E landing in E's slot
+     - Applies to E if written before E's read-out starts, else to the next event with ``late_commit``
+   * - ``COMMIT`` for an event that never arrives (relock, wrap)
+     - Applies to the first event at or after E; the comparison is modulo 2^16
+   * - ``slot_sync_i`` during a slot
+     - Flagged and counted, timer unchanged
+   * - ``CTRL.enable`` cleared in mid-slot
+     - The current slot stays active; later slots are not
+   * - Static register write while busy
+     - Refused with ``pslverr_o``
+   * - ``COUNTER_CLEAR`` in the cycle a counter increments
+     - The counter reads zero afterwards; the increment is lost
+   * - ``IRQ_STATUS`` write-one-to-clear in the cycle the same bit is set
+     - The bit stays set
+   * - Two headers of one link in one window
+     - The first is the link's frame, the second is a duplicate
+   * - Cascade partial and the window's close in one cycle
+     - The partial is inside the window
+
+Schedule
+========
+
+Offsets are cycles after the read-out start R = slot start + D of event s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles after R
+   * - Link buffer read, word i of every link
+     - i, for i = 0 to 31
+   * - Decoded objects
+     - 4 + i
+   * - Collections sorted
+     - by 47
+   * - Clusters and muons loaded into the linker (two clusters and one muon per cycle)
+     - 48 to 67
+   * - Tracks streamed, rank j
+     - 68 + j, j = 0 to 47
+   * - Linker result of track j
+     - 76 + j
+   * - Neutral residuals and muons complete
+     - 124
+   * - Candidate beat k entering the momentum rotation
+     - 136 + k
+   * - Candidate beat k with px and py
+     - 160 + k
+   * - Local sums complete (C)
+     - 212
+   * - Cascade window close
+     - C, or C + W + 3k for k >= 1
+   * - MET complete
+     - close + 24, at most 304
+   * - Record released
+     - P = 256
+   * - Sums beat offered, earliest
+     - 305
+
+Every resource is free for the next event 64 cycles after it took the last
+one, or within its own reuse interval:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Resource
+     - Holds event s (after R)
+     - Reuse interval
+   * - Link buffer region
+     - from the first header of the slot (R - D) to 31
+     - 256
+   * - Decode lanes
+     - 0 to 35
+     - 64
+   * - Collection bank (ping-pong)
+     - 4 to 115
+     - 128
+   * - Sorter
+     - 36 to 47
+     - 64
+   * - Linker cluster and muon shadows
+     - 48 to 67
+     - 64
+   * - Linker working units
+     - 68 to 124
+     - 64
+   * - Candidate buffer (double)
+     - 76 to 183
+     - 128
+   * - Neutral weight accumulators
+     - 76 to 135
+     - 64
+   * - Momentum rotation lanes
+     - 136 to 207
+     - 64
+   * - Sum accumulators
+     - 160 to 212
+     - 64
+   * - Cascade window and merged sums
+     - 212 to 304
+     - 192 (three sets)
+   * - Record storage slot
+     - 160 to 256 + 88
+     - 192

@@ -1,0 +1,456 @@
+// yurt-met shared definitions
+
+package ym_pkg;
+
+  // Sizes
+  typedef struct packed {
+    int unsigned trk_cap;
+    int unsigned clu_cap;
+    int unsigned mu_cap;
+    int unsigned trk_link_cap;
+    int unsigned clu_link_cap;
+    int unsigned mu_link_cap;
+    int unsigned trk_sort;
+    int unsigned clu_sort;
+    int unsigned mu_sort;
+  } ym_cfg_t;
+
+  localparam ym_cfg_t YmCfgFull = '{
+      trk_cap: 48,
+      clu_cap: 40,
+      mu_cap: 8,
+      trk_link_cap: 32,
+      clu_link_cap: 32,
+      mu_link_cap: 16,
+      trk_sort: 64,
+      clu_sort: 64,
+      mu_sort: 16
+  };
+
+  // Reduced sizes for the layout build
+  localparam ym_cfg_t YmCfgReduced = '{
+      trk_cap: 8,
+      clu_cap: 8,
+      mu_cap: 2,
+      trk_link_cap: 8,
+      clu_link_cap: 8,
+      mu_link_cap: 4,
+      trk_sort: 16,
+      clu_sort: 16,
+      mu_sort: 4
+  };
+
+  // Links
+  localparam int unsigned NumLinks = 6;
+  localparam int unsigned LinkTrk0 = 0;
+  localparam int unsigned LinkTrk1 = 1;
+  localparam int unsigned LinkClu0 = 2;
+  localparam int unsigned LinkClu1 = 3;
+  localparam int unsigned LinkMu = 4;
+  localparam int unsigned LinkVtx = 5;
+  localparam int unsigned NumRegions = 4;
+  localparam int unsigned MaxLinkCap = 32;
+  localparam int unsigned VtxLinkCap = 1;
+
+  // Frame words
+  localparam logic [15:0] HeaderMarker = 16'hB5E7;
+  localparam int unsigned WordW = 64;
+  localparam int unsigned CountW = 12;
+  localparam int unsigned EventW = 16;
+  localparam int unsigned SlotW = 16;
+
+  // Internal fixed point
+  localparam int unsigned PtW = 14;
+  localparam int unsigned AngleW = 12;
+  localparam int unsigned Z0W = 10;
+  localparam int unsigned QualW = 3;
+  localparam int unsigned WeightW = 8;
+  localparam int unsigned WeightOne = 128;
+  localparam int unsigned PxW = 16;
+  localparam int unsigned Dr2W = 17;
+  localparam int unsigned DeltaClamp = 255;
+  localparam logic [PtW-1:0] PtSaturated = '1;
+
+  // Sums wide enough for eight chained instances
+  localparam int unsigned SumXyW = 25;
+  localparam int unsigned SumPtW = 24;
+  localparam int unsigned MetW = 16;
+
+  // Record
+  localparam int unsigned RecordW = 256;
+  localparam int unsigned RecordBeats = 52;
+  localparam int unsigned CandBeats = 48;
+  localparam int unsigned CandW = 128;
+  localparam int unsigned BeatHeader = 0;
+  localparam int unsigned BeatSums = 49;
+  localparam int unsigned BeatStatus = 50;
+  localparam int unsigned BeatTrailer = 51;
+  localparam logic [7:0] RecordVersion = 8'h01;
+
+  // Schedule
+  localparam int unsigned SlotCycles = 64;
+  localparam int unsigned WindowCycles = 32;
+  localparam int unsigned PipeDepth = 256;
+  localparam int unsigned LatencyDefault = 384;
+  localparam int unsigned LatencyMin = PipeDepth + 68;
+  localparam int unsigned LatencyMax = PipeDepth + 224;
+  localparam int unsigned LatencyW = 9;
+  localparam int unsigned HopLatency = 2;
+  localparam int unsigned CascadeWindowDefault = 32;
+  localparam int unsigned CascadeWindowMax = 47;
+
+  // Offsets of each stream after the read-out start R
+  localparam int unsigned OffAlignOut = 2;
+  localparam int unsigned OffUnpackOut = 4;
+  localparam int unsigned OffClusterLoad = 48;
+  localparam int unsigned OffTrackStream = 68;
+  localparam int unsigned OffTrackResult = 76;
+  localparam int unsigned OffNeutral = 124;
+  localparam int unsigned OffCandIn = 136;
+  localparam int unsigned OffCandOut = 160;
+  localparam int unsigned OffLocalSums = 212;
+  localparam int unsigned OffUnpackToken = 36;
+  localparam int unsigned MetLatency = 24;
+  localparam int unsigned MergeLatency = 2;
+  localparam int unsigned MetMagLatency = MetLatency - MergeLatency;
+  localparam int unsigned RxLatency = 2;
+
+  // Drop report ports into the counters: aligner, decode, collection caps
+  localparam int unsigned NumAlignDrops = 2 * NumLinks;
+  localparam int unsigned NumUnpackDrops = 5;
+  localparam int unsigned NumStoreDrops = 5;
+  localparam int unsigned NumDropPorts = NumAlignDrops + NumUnpackDrops + NumStoreDrops;
+
+  // Frame faults, one bit each in the status beat
+  typedef struct packed {
+    logic incomplete;
+    logic silent;
+    logic rejected;
+    logic overcap;
+    logic timeout;
+    logic long_frame;
+    logic short_frame;
+    logic crc;
+  } ym_fault_t;
+
+  // Drop reasons, one counter per link and reason
+  typedef enum logic [3:0] {
+    ReasonCrc        = 4'd0,
+    ReasonShort      = 4'd1,
+    ReasonLong       = 4'd2,
+    ReasonTimeout    = 4'd3,
+    ReasonOvercap    = 4'd4,
+    ReasonSkipped    = 4'd5,
+    ReasonStale      = 4'd6,
+    ReasonDuplicate  = 4'd7,
+    ReasonWindow     = 4'd8,
+    ReasonIncomplete = 4'd9,
+    ReasonRange      = 4'd10,
+    ReasonCut        = 4'd11,
+    ReasonSaturated  = 4'd12,
+    ReasonCap        = 4'd13,
+    ReasonGarbage    = 4'd14,
+    ReasonSilent     = 4'd15
+  } ym_reason_e;
+
+  localparam int unsigned NumReasons = 16;
+
+  typedef struct packed {
+    logic              valid;
+    logic [2:0]        link;
+    ym_reason_e        reason;
+    logic [CountW-1:0] count;
+  } ym_drop_t;
+
+  // Link receiver to aligner
+  typedef struct packed {
+    logic                  hdr;
+    logic [EventW-1:0]     event_num;
+    logic [CountW-1:0]     count;
+    logic                  obj;
+    logic [CountW-1:0]     obj_index;
+    logic [WordW-1:0]      obj_data;
+    logic                  done;
+    ym_fault_t             fault;
+    logic                  garbage;
+  } ym_rx_t;
+
+  // Raw word from the aligner's read-out
+  typedef struct packed {
+    logic             valid;
+    logic [4:0]       index;
+    logic [WordW-1:0] data;
+  } ym_raw_lane_t;
+
+  // Per-link status carried by the event token
+  typedef struct packed {
+    logic [11:0] dropped;
+    logic [11:0] received;
+    ym_fault_t   fault;
+  } ym_link_status_t;
+
+  typedef struct packed {
+    logic [EventW-1:0]              event_num;
+    logic [SlotW-1:0]               slot;
+    logic                           locked;
+    logic                           bank;
+    logic                           late_commit;
+    logic                           vtx_missing;
+    logic signed [Z0W-1:0]          vtx_z0;
+    ym_link_status_t [NumLinks-1:0] link;
+  } ym_token_t;
+
+  // Decoded object
+  typedef struct packed {
+    logic [PtW-1:0]           pt;
+    logic signed [AngleW-1:0] eta;
+    logic [AngleW-1:0]        phi;
+    logic signed [Z0W-1:0]    z0;
+    logic                     charge;
+    logic [QualW-1:0]         quality;
+    logic                     sat;
+    logic [2:0]               link;
+    logic [4:0]               index;
+  } ym_obj_t;
+
+  typedef struct packed {
+    logic    valid;
+    ym_obj_t obj;
+  } ym_obj_lane_t;
+
+  // Linker result for one track
+  typedef struct packed {
+    logic       valid;
+    ym_obj_t    obj;
+    logic [5:0] rank;
+    logic       linked;
+    logic [5:0] cluster;
+    logic       claimed;
+    logic [2:0] muon;
+  } ym_trk_res_t;
+
+  // Neutral and muon bundle at the last track
+  typedef struct packed {
+    logic           valid;
+    ym_obj_t        obj;
+    logic [PtW-1:0] residual;
+    logic           absorbed;
+  } ym_neutral_t;
+
+  typedef struct packed {
+    logic    valid;
+    ym_obj_t obj;
+    logic    claimed;
+    ym_obj_t track;
+  } ym_muon_t;
+
+  // Candidate, exactly as placed in a record half-beat
+  typedef enum logic [1:0] {
+    CandEmpty   = 2'd0,
+    CandCharged = 2'd1,
+    CandNeutral = 2'd2,
+    CandMuon    = 2'd3
+  } ym_ctype_e;
+
+  typedef struct packed {
+    logic [11:0]              reserved;
+    logic [PtW-1:0]           pt_raw;
+    logic                     claimed;
+    logic                     absorbed;
+    logic                     sat;
+    logic [4:0]               index;
+    logic [2:0]               link;
+    logic signed [PxW-1:0]    py;
+    logic signed [PxW-1:0]    px;
+    logic [WeightW-1:0]       weight;
+    logic                     charge;
+    logic signed [Z0W-1:0]    z0;
+    logic [AngleW-1:0]        phi;
+    logic signed [AngleW-1:0] eta;
+    logic [PtW-1:0]           pt;
+    ym_ctype_e                ctype;
+  } ym_cand_t;
+
+  // Two candidates per beat
+  typedef struct packed {
+    logic       valid;
+    logic       first;
+    logic [5:0] beat;
+    ym_cand_t   upper;
+    ym_cand_t   lower;
+  } ym_cand_beat_t;
+
+  // Sums
+  typedef struct packed {
+    logic signed [SumXyW-1:0] px;
+    logic signed [SumXyW-1:0] py;
+    logic [SumPtW-1:0]        sum;
+  } ym_sums_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [EventW-1:0] event_num;
+    ym_sums_t          sums;
+    logic              incomplete;
+    logic              saturated;
+  } ym_cascade_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [SlotW-1:0]  slot;
+    ym_sums_t          local_sums;
+    ym_sums_t          merged;
+    logic              merged_partial;
+    logic              incomplete;
+    logic              saturated;
+    logic              head;
+  } ym_merge_t;
+
+  typedef struct packed {
+    logic              valid;
+    logic [SlotW-1:0]  slot;
+    ym_sums_t          local_sums;
+    ym_sums_t          merged;
+    logic              merged_partial;
+    logic              incomplete;
+    logic              saturated;
+    logic              head;
+    logic [MetW-1:0]   mag;
+    logic [AngleW-1:0] angle;
+    logic              mag_ovf;
+  } ym_met_t;
+
+  // Record beats
+  typedef struct packed {
+    logic [181:0]          reserved;
+    logic signed [Z0W-1:0] vtx_z0;
+    logic [7:0]            version;
+    logic [4:0]            reserved_hi;
+    logic [2:0]            chain_pos;
+    logic [7:0]            dropped_records;
+    logic [1:0]            reserved_lo;
+    logic                  sync_error;
+    logic                  vtx_missing;
+    logic                  late_commit;
+    logic                  bank;
+    logic                  empty;
+    logic                  locked;
+    logic [SlotW-1:0]      slot;
+    logic [EventW-1:0]     event_num;
+  } ym_hdr_beat_t;
+
+  typedef struct packed {
+    logic [74:0]       reserved;
+    logic              head;
+    logic              incomplete;
+    logic              merged_partial;
+    logic              saturated;
+    logic              mag_ovf;
+    logic [AngleW-1:0] angle;
+    logic [MetW-1:0]   mag;
+    ym_sums_t          merged;
+    ym_sums_t          local_sums;
+  } ym_sums_beat_t;
+
+  typedef struct packed {
+    logic [61:0]                    reserved;
+    logic                           prev_truncated;
+    logic                           vtx_missing;
+    ym_link_status_t [NumLinks-1:0] link;
+  } ym_status_beat_t;
+
+  typedef struct packed {
+    logic [216:0] reserved;
+    logic [5:0]   beats_sent;
+    logic         truncated;
+    logic [31:0]  crc;
+  } ym_trailer_beat_t;
+
+  // Slot schedule from the control unit
+  typedef struct packed {
+    logic             running;
+    logic             slot_start;
+    logic [5:0]       phase;
+    logic [SlotW-1:0] slot;
+    logic             accept;
+    logic             readout;
+    logic [SlotW-1:0] readout_slot;
+    logic             emit;
+    logic [SlotW-1:0] emit_slot;
+  } ym_sched_t;
+
+  // Static settings, written only while disabled
+  typedef struct packed {
+    logic [LatencyW-1:0]         latency;
+    logic [NumLinks-1:0]         link_enable;
+    logic [NumLinks-1:0][2:0]    link_id;
+    logic [2:0]                  chain_pos;
+    logic [7:0]                  relock;
+    logic [7:0]                  timeout;
+    logic [NumLinks-1:0]         sat_drop;
+    logic [5:0]                  cascade_window;
+    logic signed [Z0W-1:0]       default_z0;
+  } ym_static_t;
+
+  // Banked settings, switched at a named event
+  typedef struct packed {
+    logic [PtW-1:0]        pt_min;
+    logic [QualW-1:0]      qual_min;
+    logic [AngleW-2:0]     eta_max;
+  } ym_cut_t;
+
+  typedef struct packed {
+    ym_cut_t                   trk;
+    ym_cut_t                   clu;
+    ym_cut_t                   mu;
+    logic signed [Z0W-1:0]     z0_min;
+    logic signed [Z0W-1:0]     z0_max;
+    logic [Dr2W-1:0]           link_dr2;
+    logic [PtW-1:0]            energy_margin;
+    logic [Dr2W-1:0]           muon_dr2;
+    logic [Z0W-1:0]            pv_dz;
+    logic [Dr2W-1:0]           cone_dr2;
+    logic [Dr2W-1:0]           min_dr2;
+    logic [2:0][AngleW-2:0]    zone_eta;
+    logic [9:0]                log_offset;
+  } ym_bank_t;
+
+  // Neutral weight table word, one byte per eta zone
+  typedef logic [4*WeightW-1:0] ym_wtab_word_t;
+
+  // CORDIC angle constants: atan(2^-i) in turns scaled by 2^22
+  localparam int unsigned CordicStages = 16;
+  localparam int unsigned CordicAngleW = 22;
+  localparam logic [CordicAngleW-1:0] CordicAtan[CordicStages] = '{
+      22'd524288,
+      22'd309505,
+      22'd163534,
+      22'd83012,
+      22'd41667,
+      22'd20854,
+      22'd10430,
+      22'd5215,
+      22'd2608,
+      22'd1304,
+      22'd652,
+      22'd326,
+      22'd163,
+      22'd81,
+      22'd41,
+      22'd20
+  };
+  localparam logic [15:0] CordicGain = 16'd39797;
+
+  // Checks between units
+  function automatic logic [EventW-1:0] next_event(input logic [EventW-1:0] event_num);
+    return event_num + 1'b1;
+  endfunction
+
+  // Event a is at or after event b, modulo 2^16
+  function automatic logic event_at_or_after(input logic [EventW-1:0] a, input logic [EventW-1:0] b);
+    logic [EventW-1:0] diff;
+    diff = a - b;
+    return !diff[EventW-1];
+  endfunction
+
+endpackage
