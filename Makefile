@@ -1,0 +1,95 @@
+# yurt-met
+
+SHELL := bash
+.SHELLFLAGS := -eu -o pipefail -c
+.DEFAULT_GOAL := help
+
+BUILD := build
+
+# Shipped builds
+SIM_LIST := rtl/ym_sim.f
+SYN_LIST := rtl/ym_syn.f
+PNR_LIST := rtl/ym_pnr.f
+WAIVERS := rtl/lint_waivers.vlt
+MACRO_MODELS := $(sort $(wildcard rtl/macros/*.sv))
+MACROS := $(notdir $(MACRO_MODELS:.sv=))
+
+# Tests
+UNITS := $(patsubst dv/units/%/,%,$(sort $(wildcard dv/units/*/)))
+SIMULATORS := verilator sim4
+UNIT_RESULTS := $(foreach sim,$(SIMULATORS),$(UNITS:%=$(BUILD)/results/unit.%.$(sim)))
+TOP_TESTS := $(patsubst dv/top/tests/%/,%,$(sort $(wildcard dv/top/tests/*/)))
+TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/results/top.%)
+
+# Verilator build jobs per test, 0 for one per core
+export BUILD_JOBS ?= 0
+
+SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
+FORMAT := verible-verilog-format --flagfile=.verible-format
+
+.PHONY: help check-tools lint lint-sim lint-pnr test format format-check clean \
+	coverage formal mutants throughput FORCE
+
+help:
+	@echo "Targets: lint test elab sim4 UNIT=name format format-check check-tools clean"
+	@echo "Not built yet: coverage formal mutants synth pnr throughput"
+
+include tools/tools.mk
+
+check-tools:
+	@for tool in verilator slang python3 $(SITE_TOOLS); do \
+	  command -v $$tool >/dev/null || { echo "missing tool: $$tool" >&2; exit 1; }; \
+	done
+	@echo "all tools found"
+
+# Lint each shipped build with both front ends
+lint: lint-sim lint-pnr
+
+lint-sim:
+	status=0; \
+	verilator --lint-only -Wall $(WAIVERS) --top-module ym_top -f $(SIM_LIST) || status=1; \
+	slang --top ym_top -f $(SIM_LIST) || status=1; \
+	exit $$status
+
+lint-pnr:
+	status=0; \
+	verilator --lint-only -Wall $(WAIVERS) --top-module ym_top_pnr -f $(PNR_LIST) \
+	  -y rtl/macros +libext+.sv || status=1; \
+	slang --top ym_top_pnr -f $(PNR_LIST) -y rtl/macros --libext .sv || status=1; \
+	exit $$status
+
+# Every unit test in each simulator, then every top-level test
+test: $(UNIT_RESULTS) $(TOP_RESULTS)
+	@$(if $^,,echo "no tests found" >&2;) \
+	passed=$$(cat /dev/null $^ | grep -cx PASS || true); \
+	failed=$$(($(words $^) - passed)); \
+	echo "$$passed passed, $$failed failed"; \
+	[[ $$failed -eq 0 && $$passed -gt 0 ]]
+
+$(BUILD)/results/unit.%.verilator: FORCE
+	@dv/run_unit.sh $* verilator $@
+
+$(BUILD)/results/unit.%.sim4: FORCE
+	@dv/run_unit.sh $* sim4 $@
+
+# Stand-in until a rule runs the top-level tests
+$(BUILD)/results/top.%: FORCE | $(UNIT_RESULTS)
+	@mkdir -p $(@D); echo FAIL >$@; echo "FAIL  top $*: no rule runs top-level tests yet"
+
+format:
+	$(FORMAT) --inplace $(SV_SOURCES)
+
+format-check:
+	@status=0; \
+	for file in $(SV_SOURCES); do \
+	  $(FORMAT) --verify $$file >/dev/null 2>&1 || { echo "needs formatting: $$file"; status=1; }; \
+	done; \
+	exit $$status
+
+coverage formal mutants throughput:
+	@echo "make $@: not built yet" >&2; exit 1
+
+clean:
+	rm -rf $(BUILD)
+
+FORCE:

@@ -1,0 +1,81 @@
+#!/usr/bin/env bash
+# Run one unit test
+#
+# SIM4 holds the four-state simulator's command, with {files} and {top} in
+# place of the file list and the top module.
+
+set -uo pipefail
+
+unit=${1:?unit name}
+simulator=${2:?simulator}
+result=${3:?result file}
+
+test_dir=dv/units/$unit
+work_dir=build/units/$unit
+top=tb_$unit
+log=$work_dir/$simulator.log
+build_jobs=${BUILD_JOBS:-0}
+time_limit=${TEST_TIME_LIMIT:-900}
+start=$SECONDS
+
+mkdir -p "$work_dir" "$(dirname "$result")"
+rm -f "$result"
+: >"$log"
+
+# Report the outcome and keep it for the summary. Exit 0 even on a failure so
+# that make goes on to the other tests.
+finish() {
+  local outcome=$1
+  local reason=${2:-}
+  local seconds=$((SECONDS - start))
+  echo "$outcome" >"$result"
+  if [[ $outcome == PASS ]]; then
+    printf 'PASS  %-22s %-9s %4ds\n' "$unit" "$simulator" "$seconds"
+  else
+    printf 'FAIL  %-22s %-9s %4ds  %s (log %s)\n' "$unit" "$simulator" "$seconds" "$reason" "$log"
+    tail -n 20 "$log" | sed 's/^/      | /'
+  fi
+  exit 0
+}
+
+[[ -f $test_dir/files.f ]] || finish FAIL "no $test_dir/files.f"
+
+# Generate the cases, one folder per simulator when both run at once
+plusargs=()
+if [[ -f $test_dir/gen.py ]]; then
+  if [[ $simulator == verilator ]]; then
+    cases=$work_dir/cases
+  else
+    cases=$work_dir/$simulator/cases
+  fi
+  rm -rf "$cases"
+  python3 "$test_dir/gen.py" "$cases" >>"$log" 2>&1 || finish FAIL "gen.py failed"
+  plusargs+=("+cases=$cases")
+fi
+
+# Build and run
+case $simulator in
+  verilator)
+    obj=$work_dir/obj
+    verilator --binary --timing --assert -j "$build_jobs" \
+      -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL \
+      --top-module "$top" -f "$test_dir/files.f" -Mdir "$obj" >>"$log" 2>&1 ||
+      finish FAIL "build failed"
+    timeout "$time_limit" "$obj/V$top" +verilator+seed+1 "${plusargs[@]}" >>"$log" 2>&1 ||
+      finish FAIL "run exited with $?"
+    ;;
+  sim4)
+    [[ -n ${SIM4:-} ]] || finish FAIL "SIM4 names no four-state simulator"
+    command=${SIM4//\{files\}/$test_dir/files.f}
+    command=${command//\{top\}/$top}
+    # shellcheck disable=SC2086
+    timeout "$time_limit" $command "${plusargs[@]}" >>"$log" 2>&1 ||
+      finish FAIL "run exited with $?"
+    ;;
+  *)
+    finish FAIL "unknown simulator $simulator"
+    ;;
+esac
+
+grep -qE "^PASS $top\s*$" "$log" || finish FAIL "no PASS $top line"
+finish PASS

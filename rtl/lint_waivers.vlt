@@ -1,0 +1,9 @@
+`verilator_config
+
+// Assertions name rst_ni in disable iff, which Verilator counts as a
+// synchronous use beside the asynchronous reset of the same flops
+lint_off -rule SYNCASYNCNET -file "*" -match "*: 'rst_ni'"
+
+// The package holds the constants of every unit and testbench, and no
+// single build uses all of them
+lint_off -rule UNUSEDPARAM -file "*/ym_pkg.sv"

@@ -1,0 +1,21 @@
+rtl/ym_pkg.sv
+rtl/ym_crc32.sv
+rtl/ym_reset_sync.sv
+rtl/ym_ram_1p.sv
+rtl/ym_ram_1r1w.sv
+rtl/ym_link_rx.sv
+rtl/ym_event_align.sv
+rtl/ym_unpack.sv
+rtl/ym_bitonic_sorter.sv
+rtl/ym_obj_store.sv
+rtl/ym_pf_link.sv
+rtl/ym_pu_weight.sv
+rtl/ym_cordic_rot.sv
+rtl/ym_cordic_xy.sv
+rtl/ym_cordic_vec.sv
+rtl/ym_sum_tree.sv
+rtl/ym_met_mag.sv
+rtl/ym_out_pack.sv
+rtl/ym_ctrl.sv
+rtl/ym_top.sv
+rtl/ym_top_pnr.sv
