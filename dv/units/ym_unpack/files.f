@@ -1,0 +1,3 @@
+rtl/ym_pkg.sv
+rtl/ym_unpack.sv
+dv/units/ym_unpack/tb_ym_unpack.sv

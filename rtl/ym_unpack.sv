@@ -1,0 +1,267 @@
+// Object decode and cuts
+
+module ym_unpack
+  import ym_pkg::*;
+(
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    // Only sat_drop and default_z0 are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ym_static_t                        static_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ym_bank_t     [               1:0] bank_i,
+    input  ym_raw_lane_t [      NumLinks-1:0] lane_i,
+    input  logic                              token_valid_i,
+    input  ym_token_t                         token_i,
+    output ym_obj_lane_t [          LinkMu:0] obj_o,
+    output logic                              token_valid_o,
+    output ym_token_t                         token_o,
+    output ym_drop_t     [NumUnpackDrops-1:0] drop_o
+);
+
+  localparam int unsigned NumObjLanes = LinkMu + 1;
+  localparam int unsigned WordsPerEvent = MaxLinkCap;
+  localparam int unsigned StepW = 6;
+  localparam int unsigned DropCountW = $clog2(WordsPerEvent + 1);
+  localparam int unsigned StatusW = 12;
+  localparam logic [StatusW-1:0] StatusMax = '1;
+
+  // Last step of an event; the token leaves after it, at R + OffUnpackToken
+  localparam int unsigned TokenStep = OffUnpackToken - OffAlignOut - 1;
+
+  // Object word fields
+  localparam int unsigned PtLsb = 0;
+  localparam int unsigned EtaLsb = 14;
+  localparam int unsigned PhiLsb = 26;
+  localparam int unsigned Z0Lsb = 38;
+  localparam int unsigned ChargeBit = 48;
+  localparam int unsigned QualLsb = 49;
+
+  typedef struct packed {
+    logic [PtW-1:0]           pt;
+    logic signed [AngleW-1:0] eta;
+    logic [AngleW-1:0]        phi;
+    logic signed [Z0W-1:0]    z0;
+    logic                     charge;
+    logic [QualW-1:0]         quality;
+  } word_fields_t;
+
+  function automatic word_fields_t fields_of(input logic [WordW-1:0] data);
+    word_fields_t fields;
+    fields.pt      = data[PtLsb+:PtW];
+    fields.eta     = data[EtaLsb+:AngleW];
+    fields.phi     = data[PhiLsb+:AngleW];
+    fields.z0      = data[Z0Lsb+:Z0W];
+    fields.charge  = data[ChargeBit];
+    fields.quality = data[QualLsb+:QualW];
+    return fields;
+  endfunction
+
+  function automatic logic [StatusW-1:0] add_saturating(input logic [StatusW-1:0] count,
+                                                        input logic [DropCountW-1:0] increment);
+    logic [StatusW:0] sum;
+    sum = {1'b0, count} + (StatusW + 1)'(increment);
+    return sum[StatusW] ? StatusMax : sum[StatusW-1:0];
+  endfunction
+
+  logic                                          busy_q;
+  logic        [      StepW-1:0]                 step_q;
+
+  ym_cut_t     [NumObjLanes-1:0]                 cut_q;
+  logic signed [        Z0W-1:0]                 z0_min_q;
+  logic signed [        Z0W-1:0]                 z0_max_q;
+  logic        [NumObjLanes-1:0]                 sat_drop_q;
+
+  logic        [NumObjLanes-1:0]                 lane_valid_q;
+  logic        [NumObjLanes-1:0][           4:0] lane_index_q;
+  logic        [NumObjLanes-1:0][     WordW-1:0] lane_data_q;
+  logic        [NumObjLanes-1:0]                 drop_word;
+  ym_reason_e  [NumObjLanes-1:0]                 drop_reason;
+  ym_obj_t     [NumObjLanes-1:0]                 decoded;
+  logic        [NumObjLanes-1:0][DropCountW-1:0] drop_count_q;
+
+  ym_token_t                                     token_q;
+  logic                                          vertex_present;
+
+  // Step through the event from its token
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      step_q <= '0;
+    end else if (token_valid_i) begin
+      busy_q <= 1'b1;
+      step_q <= StepW'(1);
+    end else if (busy_q) begin
+      busy_q <= step_q != StepW'(TokenStep);
+      step_q <= step_q + 1'b1;
+    end
+  end
+
+  // Latch the event's settings from the bank named by its token
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_q      <= '0;
+      z0_min_q   <= '0;
+      z0_max_q   <= '0;
+      sat_drop_q <= '0;
+    end else if (token_valid_i) begin
+      cut_q[LinkTrk0] <= bank_i[token_i.bank].trk;
+      cut_q[LinkTrk1] <= bank_i[token_i.bank].trk;
+      cut_q[LinkClu0] <= bank_i[token_i.bank].clu;
+      cut_q[LinkClu1] <= bank_i[token_i.bank].clu;
+      cut_q[LinkMu]   <= bank_i[token_i.bank].mu;
+      z0_min_q        <= bank_i[token_i.bank].z0_min;
+      z0_max_q        <= bank_i[token_i.bank].z0_max;
+      sat_drop_q      <= static_i.sat_drop[NumObjLanes-1:0];
+    end
+  end
+
+  // Register the lanes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_valid_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NumObjLanes; l++) begin
+        lane_valid_q[l] <= lane_i[l].valid;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned l = 0; l < NumObjLanes; l++) begin
+      if (lane_i[l].valid) begin
+        lane_index_q[l] <= lane_i[l].index;
+        lane_data_q[l]  <= lane_i[l].data;
+      end
+    end
+  end
+
+  // Decode each word and find the first reason to drop it
+  always_comb begin
+    for (int unsigned l = 0; l < NumObjLanes; l++) begin
+      word_fields_t fields;
+      logic is_track;
+      logic saturated;
+      logic [AngleW-1:0] eta_abs;
+      logic below_cut;
+      logic out_of_range;
+
+      fields = fields_of(lane_data_q[l]);
+      is_track = l == LinkTrk0 || l == LinkTrk1;
+      saturated = fields.pt == PtSaturated;
+      eta_abs = fields.eta[AngleW-1] ? AngleW'(-fields.eta) : fields.eta;
+      below_cut = fields.pt < cut_q[l].pt_min || fields.quality < cut_q[l].qual_min;
+      out_of_range = eta_abs > {1'b0, cut_q[l].eta_max} ||
+          (is_track && (fields.z0 < z0_min_q || fields.z0 > z0_max_q));
+
+      drop_word[l] = 1'b1;
+      if (saturated && sat_drop_q[l]) begin
+        drop_reason[l] = ReasonSaturated;
+      end else if (below_cut) begin
+        drop_reason[l] = ReasonCut;
+      end else if (out_of_range) begin
+        drop_reason[l] = ReasonRange;
+      end else begin
+        drop_reason[l] = ReasonRange;
+        drop_word[l]   = 1'b0;
+      end
+
+      decoded[l].pt      = fields.pt;
+      decoded[l].eta     = fields.eta;
+      decoded[l].phi     = fields.phi;
+      decoded[l].z0      = is_track ? fields.z0 : '0;
+      decoded[l].charge  = is_track && fields.charge;
+      decoded[l].quality = fields.quality;
+      decoded[l].sat     = saturated;
+      decoded[l].link    = 3'(l);
+      decoded[l].index   = lane_index_q[l];
+    end
+  end
+
+  // Send kept objects and drop reports
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      obj_o  <= '0;
+      drop_o <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NumObjLanes; l++) begin
+        obj_o[l].valid   <= lane_valid_q[l] && !drop_word[l];
+        obj_o[l].obj     <= lane_valid_q[l] ? decoded[l] : '0;
+        drop_o[l].valid  <= lane_valid_q[l] && drop_word[l];
+        drop_o[l].link   <= 3'(l);
+        drop_o[l].reason <= drop_reason[l];
+        drop_o[l].count  <= CountW'(1);
+      end
+    end
+  end
+
+  // Count the drops of each link in the event
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_count_q <= '0;
+    end else if (token_valid_i) begin
+      drop_count_q <= '0;
+    end else begin
+      for (int unsigned l = 0; l < NumObjLanes; l++) begin
+        if (lane_valid_q[l] && drop_word[l]) begin
+          drop_count_q[l] <= drop_count_q[l] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Take the vertex from word 0 of the vertex lane, which comes with the token
+  assign vertex_present = lane_i[LinkVtx].valid && lane_i[LinkVtx].index == '0;
+
+  // Hold the token, then add the decode drops as it leaves
+  always_ff @(posedge clk_i) begin
+    if (token_valid_i) begin
+      token_q <= token_i;
+      token_q.vtx_missing <= !vertex_present;
+      token_q.vtx_z0 <= vertex_present ? lane_i[LinkVtx].data[Z0Lsb+:Z0W] : static_i.default_z0;
+    end else if (busy_q && step_q == StepW'(TokenStep)) begin
+      for (int unsigned l = 0; l < NumObjLanes; l++) begin
+        token_q.link[l].dropped <= add_saturating(token_q.link[l].dropped, drop_count_q[l]);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      token_valid_o <= 1'b0;
+    end else begin
+      token_valid_o <= busy_q && step_q == StepW'(TokenStep);
+    end
+  end
+
+  assign token_o = token_q;
+
+  // Checks
+`ifndef SYNTHESIS
+  for (genvar l = 0; l < NumLinks; l++) begin : g_lane_check
+    a_word_in_window :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_i[l].valid |-> token_valid_i || (busy_q && step_q < StepW'(WordsPerEvent)));
+
+    a_word_index_on_schedule :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        lane_i[l].valid && !token_valid_i |-> lane_i[l].index == step_q[4:0]);
+  end
+
+  a_vertex_word_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_i[LinkVtx].valid |-> token_valid_i);
+
+  a_token_spacing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_valid_i |-> !busy_q);
+
+  a_token_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_valid_i |-> ##(TokenStep + 1) token_valid_o);
+
+  for (genvar l = 0; l < NumObjLanes; l++) begin : g_out_check
+    a_keep_or_drop :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !(obj_o[l].valid && drop_o[l].valid));
+  end
+`endif
+
+endmodule
