@@ -441,7 +441,12 @@ reason that applies:
 * ``RANGE``: |eta| above the collection's maximum |eta|, or, for tracks, z0
   outside ``Z0_RANGE`` (``z0_min`` <= z0 <= ``z0_max``).
 
-The vertex link's object gives the event's vertex z0. If the vertex
+A saturated object that is kept is still subject to the quality, |eta| and z0
+cuts. An eta of -2048 has the magnitude 2048, so it always fails the |eta|
+cut.
+
+The vertex link's object gives the event's vertex z0. Only its z0 field is
+used, and no cut applies to it. If the vertex
 contribution is not used, or its frame has no object, the event uses
 ``DEFAULT_Z0`` and its ``vtx_missing`` flag is set. A second vertex object
 cannot occur because the vertex link cap is 1.
@@ -478,7 +483,10 @@ not linked. Every other track links to the cluster with the smallest dR2 among
 those with dR2 <= ``LINK_DR2`` and pT_t <= pT_c + ``ENERGY_MARGIN`` (the
 cluster's decoded pT, not its residual). Ties go to the lower cluster rank. The
 track's pT is added to the linked sum of that cluster. After the last track,
-each cluster's residual is max(0, pT_c - linked sum). A cluster whose residual
+each cluster's residual is max(0, pT_c - linked sum). The sum pT_c +
+``ENERGY_MARGIN`` is formed without wrap-around. Because the clamp value 131071
+also passes a ``LINK_DR2`` or ``MUON_DR2`` of 131071, that setting accepts
+every cluster or muon, however far. A cluster whose residual
 is 0 and that has at least one linked track is *absorbed*.
 
 Track to muon

@@ -1,0 +1,151 @@
+=============
+Design review
+=============
+
+The architecture was reviewed before any RTL was written, by reviewers who
+had only the requirements and the plan. They worked concrete cases through
+the plan and reported each fault with its failing case. A second review of the
+same plan added cases R2-1 to R2-5. The table gives each case, its severity,
+the fix that the specification now carries, and the test or run that covers
+it. A test is named by its folder under ``dv/units/`` or by its top-level test
+name (``make test`` runs both).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 35 9 30 19
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-01
+     - At full occupancy, loading 40 clusters two per cycle and streaming 48
+       tracks takes 68 cycles per 64-cycle slot, so the first track of one
+       event meets the last clusters of the one before.
+     - serious
+     - Shadow registers in every distance and muon unit, swapped in one
+       cycle at the first track; linked sums copied out at the last track.
+     - ``ym_pf_link`` (back-to-back full events)
+   * - DR-02
+     - An event's candidate fields live only in its collection bank and the
+       linker, which later events overwrite before the event's record is
+       emitted.
+     - serious
+     - Double-buffered candidate buffer filled from the track stream and the
+       linker's bundle.
+     - ``ym_pu_weight`` (back-to-back events)
+   * - DR-03
+     - A neutral with no vertex track in its cone has a pile-up sum of 0, for
+       which the log2 index is undefined and wraps.
+     - serious
+     - A sum of 0 or below the lowest bin uses index 0, above the top bin 255.
+     - ``ym_pu_weight``
+   * - DR-04
+     - A track that claims a muon appears in its charged slot and in the muon
+       slot, so its momentum enters the sums twice.
+     - serious
+     - The claiming track's charged slot is an empty candidate flagged as
+       claimed.
+     - ``ym_pf_link``, ``ym_pu_weight``
+   * - DR-05
+     - Under a 70-cycle stall, a record's sums beat leaves after the next
+       event's MET has overwritten the only sums register.
+     - serious
+     - Three sums and status register sets indexed like the record slots.
+     - ``ym_out_pack`` (70-cycle stall)
+   * - DR-06
+     - A link repeats a good frame inside one window, both headers are
+       accepted, and objects are counted twice or land in another event.
+     - serious
+     - The first header of a link in a window is its frame; later ones are
+       duplicates, dropped and counted.
+     - ``ym_event_align``
+   * - DR-07
+     - A consumer that holds ``tready`` low for long has no defined outcome
+       for the records whose storage is reclaimed.
+     - serious
+     - Stall budget in the specification; cut a started record, drop an
+       unstarted one and count it; random stalls stay at or below 10%.
+     - ``ym_out_pack`` (long stall)
+   * - DR-08
+     - In a chain of eight, every instance closes its cascade window at the
+       same time, so one faulty partial makes all later ones late.
+     - serious
+     - Window closes at C + W + 3k with chain position k; one early partial
+       is held.
+     - ``ym_sum_tree`` (chain of eight)
+   * - DR-09
+     - A timer that runs from reset has no tie to the links, so an instance
+       reset alone never sees headers in its windows again.
+     - serious
+     - Shared ``slot_sync_i``; the timer starts at the first sync after
+       enable; a sync at another phase is flagged and ignored.
+     - ``ym_ctrl``, ``ym_top_regs``
+   * - DR-10
+     - Enable is a static register, so the block can only be stopped by a
+       reset.
+     - minor
+     - Enable is always writable and takes effect at the next phase 0.
+     - ``ym_ctrl``, ``ym_top_regs``
+   * - DR-11
+     - A bank switch that ends when the switching event is read out lets
+       software rewrite the old bank while earlier events still read it.
+     - minor
+     - The switch stays pending until the switching event's record is
+       released.
+     - ``ym_ctrl``, ``ym_top_regs``
+   * - DR-12
+     - A header with a count over the link cap ends after the earliest
+       read-out, so its outcome depends on L and on its phase.
+     - minor
+     - A count over the cap drops the contribution whatever the timing.
+     - ``ym_link_rx``, ``ym_event_align``
+   * - DR-13
+     - With one weight-table read per cycle, a beat of two neutrals takes two
+       cycles and the candidate stream needs 68 cycles.
+     - minor
+     - Beat k pairs charged slot k with neutral slot k or muon slot k - 40.
+     - ``ym_pu_weight`` (beat pairing)
+   * - DR-14
+     - A weight of 255/128 makes the weighted pT 15 bits wide and overflows
+       the chain's sums.
+     - minor
+     - Table values above 128 are clamped at lookup.
+     - ``ym_pu_weight``
+   * - R2-1
+     - One link running one event behind captures the lock for good, and the
+       five healthy links are dropped.
+     - serious
+     - Lock by the majority of good frames; relock when more links agree on
+       another number than match for ``RELOCK`` slots.
+     - ``ym_event_align`` (majority lock)
+   * - R2-2
+     - A watchdog clear removes every token in flight, so the next slot
+       misses again and the block never recovers.
+     - serious
+     - After a clear, events are expected only from read-outs that start
+       after it.
+     - Not built: the watchdog is listed in the known issues
+   * - R2-3
+     - Disabling and re-enabling while records are in flight restarts the
+       timer on another phase, and a write of L moves the release of events
+       already started.
+     - serious
+     - ``STATUS.busy`` until the last active slot's record has left; static
+       writes refused and the timer restart delayed while busy.
+     - ``ym_ctrl``, ``ym_top_regs``
+   * - R2-4
+     - A switch named for an event number that is never read out stays
+       pending until the number wraps.
+     - minor
+     - Switch at the first event at or after E, modulo 2^16; a disable
+       completes a pending switch once the block is idle.
+     - ``ym_event_align``, ``ym_ctrl``
+   * - R2-5
+     - Objects of frames that outlast their read-out, or of rejected frames,
+       fall in no record, so used plus dropped cannot equal received.
+     - serious
+     - Such objects are attributed, as received and dropped, to the next
+       event read out after they arrive.
+     - ``ym_event_align`` (accounting)
