@@ -7,3 +7,7 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*: 'rst_ni'"
 // The package holds the constants of every unit and testbench, and no
 // single build uses all of them
 lint_off -rule UNUSEDPARAM -file "*/ym_pkg.sv"
+
+// The configuration port's ready is the synchronized reset itself, so the
+// reset net takes that port's name in the top level
+lint_off -rule SYNCASYNCNET -file "*" -match "*: 'pready_o'"
