@@ -156,10 +156,12 @@ Clock and reset
 
 The block has one clock domain. ``rst_ni`` resets every control register
 asynchronously. Its release reaches the logic through a two-flop synchronizer,
-so the block leaves reset two cycles after ``rst_ni`` rises. While the block is
-in reset, ``link_tready_o`` is low, ``pready_o`` is low, ``rec_tvalid_o`` and
-``cascade_o.valid`` are low and ``irq_o`` is low. From the first cycle after
-reset ends, an APB access completes normally and link words are taken.
+so the block leaves reset at the second clock edge after ``rst_ni`` rises.
+While the block is in reset, ``link_tready_o`` is low, ``pready_o`` is low,
+``rec_tvalid_o`` and ``cascade_o.valid`` are low and ``irq_o`` is low.
+``pready_o`` rises when the block leaves reset, so an APB access in the first
+cycle after that completes normally. ``link_tready_o`` rises one cycle later,
+and link words are taken from then on.
 
 After reset every register holds its reset value, the block is disabled, the
 aligner is unlocked, every counter is zero and no record is pending. The
@@ -351,7 +353,12 @@ ends in exactly one of these outcomes, checked in this order for each word:
      - ``TIMEOUT``
      - Hunt
 
-A header with ``tlast`` set is not a valid header and is garbage. A header with
+The gap timer counts the cycles without a word since the last word of a
+frame. A word after exactly ``TIMEOUT`` empty cycles continues the frame, and
+the frame ends with ``TIMEOUT`` in the (``TIMEOUT`` + 1)-th empty cycle. In an
+object position, a word with ``tuser`` set that is not a valid header is an
+object, unless ``tlast`` is set. A header with ``tlast`` set is not a valid
+header and is garbage. A header with
 ``n`` greater than the link cap is parsed to its end in the same way but
 stores nothing. Its frame ends with ``OVERCAP`` whatever else happens to it,
 so its outcome does not depend on when it ends. A frame with ``n`` = 0 is a
@@ -369,8 +376,11 @@ that link's frame for the slot. A later valid header of the same link in the
 same window is a duplicate: its frame is parsed and checked but its objects are
 dropped (reason ``DUPLICATE``). A valid header that arrives in phases 32 to 63,
 or in a slot that is not active, is dropped with its objects (reason
-``WINDOW``). The aligner keeps the frames of four slots per link (region = slot
-count mod 4).
+``WINDOW``). Headers that arrive while the timer is stopped are ``WINDOW`` too.
+All objects of a duplicate or out-of-window frame are dropped under
+``DUPLICATE`` or ``WINDOW``, whatever the frame's own outcome, and counted as
+each object word arrives. The aligner keeps the frames of four slots per link
+(region = slot count mod 4).
 
 At read-out of slot s, each enabled link's contribution is one of:
 
@@ -381,6 +391,12 @@ At read-out of slot s, each enabled link's contribution is one of:
   (``OVERCAP``, ``SHORT``, ``LONG``, ``CRC``, ``TIMEOUT``), ``INCOMPLETE`` (the
   trailer had not arrived when the read-out started), ``SKIPPED`` (event number
   after the expected one, modulo 2^16) or ``STALE`` (before it).
+
+When a frame is not complete at the read-out, the objects received so far are
+counted under ``INCOMPLETE`` at the read-out and each later object word as it
+arrives, and the frame's own end adds nothing. An over-cap frame is the
+exception: its status shows ``overcap`` even when it is incomplete, and all its
+objects are counted under ``OVERCAP`` when it ends.
 
 The event number comparison uses the 16-bit difference d = number - expected:
 d = 0 matches, d in 1 to 32767 is skipped, and d in 32768 to 65535 is stale.
@@ -400,9 +416,13 @@ While locked, the expected number of slot s + 1 is the expected number of
 slot s plus one, modulo 2^16. At each read-out the aligner counts m, the links
 whose good frames match, and o, the largest number of links whose good frames
 agree on one other number. When o > m holds at the read-outs of ``RELOCK``
-consecutive slots, the aligner takes that other number as the expected number
-at the last of those read-outs, and that slot already uses it. A slot with no
-good frame keeps the lock.
+consecutive slots, whether or not the other number stays the same, the
+aligner takes the number of the largest other group at the last of those
+read-outs (ties to the lowest-numbered link) as the expected number, and that
+slot already uses it. A read-out with no good frame keeps the lock and
+restarts the count. The expected number advances with the slot count, also
+across slots that are not active, and the aligner unlocks when the timer
+stops.
 
 Event accounting
 ----------------
@@ -1090,8 +1110,8 @@ the block reads that event's settings from that bank, so an event never sees a
 mix of the two.
 
 You write the staging bank and then write ``COMMIT`` with an event number E.
-The switch is then pending. The first event whose read-out starts after the
-``COMMIT`` write and whose number is at or after E (16-bit difference below
+The switch is then pending. The first event whose read-out starts while the
+switch is pending and whose number is at or after E (16-bit difference below
 2^15) uses the staging bank, which becomes active. If that event's number is
 not E, its header and ``IRQ_STATUS`` show ``late_commit``. A commit that
 lands in the slot of event E before E's read-out starts therefore applies to E,
