@@ -1,0 +1,620 @@
+// Control registers, bank switch and interrupts
+
+module ym_ctrl
+  import ym_pkg::*;
+(
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             slot_sync_i,
+    input  logic          [            11:0] paddr_i,
+    input  logic                             psel_i,
+    input  logic                             penable_i,
+    input  logic                             pwrite_i,
+    input  logic          [            31:0] pwdata_i,
+    input  logic          [             3:0] pstrb_i,
+    input  logic          [             2:0] pprot_i,
+    output logic          [            31:0] prdata_o,
+    output logic                             pready_o,
+    output logic                             pslverr_o,
+    output ym_sched_t                        sched_o,
+    output ym_static_t                       static_o,
+    output ym_bank_t      [             1:0] bank_o,
+    output logic                             bank_active_o,
+    output logic                             switch_pending_o,
+    output logic          [      EventW-1:0] switch_event_o,
+    input  logic                             switch_take_i,
+    input  logic                             late_commit_i,
+    output logic                             wtab_req_o,
+    output logic                             wtab_write_o,
+    output logic                             wtab_bank_o,
+    output logic          [             7:0] wtab_addr_o,
+    output ym_wtab_word_t                    wtab_wdata_o,
+    input  ym_wtab_word_t                    wtab_rdata_i,
+    input  ym_drop_t      [NumDropPorts-1:0] drop_i,
+    input  logic                             locked_i,
+    input  logic                             out_busy_i,
+    input  logic                             record_cut_i,
+    input  logic                             record_drop_i,
+    input  logic                             cascade_discard_i,
+    input  ym_merge_t                        merge_i,
+    output logic                             sync_error_o,
+    output logic                             pipe_clear_o,
+    output logic                             irq_o
+);
+
+  localparam int unsigned DataW = 32;
+  localparam int unsigned StrobeW = DataW / 8;
+  localparam int unsigned CounterW = 16;
+  localparam int unsigned IrqW = 6;
+  localparam logic [DataW-1:0] BlockId = 32'h594D_0001;
+  localparam logic [LatencyW-1:0] LatencyLow = LatencyW'(LatencyMin);
+  localparam logic [LatencyW-1:0] LatencyHigh = LatencyW'(LatencyMax);
+  localparam logic [5:0] CascadeWindowHigh = 6'(CascadeWindowMax);
+
+  // Interrupt bits
+  localparam int unsigned IrqSyncError = 0;
+  localparam int unsigned IrqLateCommit = 1;
+  localparam int unsigned IrqRecordCut = 2;
+  localparam int unsigned IrqRecordDrop = 3;
+  localparam int unsigned IrqCascadeIncomplete = 4;
+
+  typedef enum logic [5:0] {
+    RegNone,
+    RegId,
+    RegCtrl,
+    RegStatus,
+    RegIrqStatus,
+    RegIrqMask,
+    RegCounterClear,
+    RegLatency,
+    RegLinkEnable,
+    RegLinkId,
+    RegChainPos,
+    RegRelock,
+    RegTimeout,
+    RegSatPolicy,
+    RegCascadeWindow,
+    RegDefaultZ0,
+    RegSlotCount,
+    RegSyncErrors,
+    RegRecordDrops,
+    RegRecordCuts,
+    RegCascadeDiscards,
+    RegWatchdogCount,
+    RegTrkCut,
+    RegCluCut,
+    RegMuCut,
+    RegZ0Range,
+    RegLinkDr2,
+    RegEnergyMargin,
+    RegMuonDr2,
+    RegPvDz,
+    RegConeDr2,
+    RegMinDr2,
+    RegZoneEta01,
+    RegZoneEta2,
+    RegLogOffset,
+    RegCommit,
+    RegDrops,
+    RegWtable
+  } ym_reg_e;
+
+  localparam ym_static_t StaticReset = '{
+      latency: LatencyW'(LatencyDefault),
+      link_enable: '1,
+      link_id: 18'h2C688,
+      chain_pos: '0,
+      relock: 8'd4,
+      timeout: 8'd16,
+      sat_drop: '0,
+      cascade_window: 6'(CascadeWindowDefault),
+      default_z0: '0
+  };
+
+  localparam ym_cut_t CutReset = '{pt_min: '0, qual_min: '0, eta_max: '1};
+
+  localparam ym_bank_t BankReset = '{
+      trk: CutReset,
+      clu: CutReset,
+      mu: CutReset,
+      z0_min: 10'sh200,
+      z0_max: 10'sh1FF,
+      link_dr2: 17'd1024,
+      energy_margin: 14'h3FFF,
+      muon_dr2: 17'd256,
+      pv_dz: 10'd40,
+      cone_dr2: 17'd16384,
+      min_dr2: 17'd16,
+      zone_eta: '1,
+      log_offset: '0
+  };
+
+  // Map a byte address to a register
+  function automatic ym_reg_e decode(input logic [11:2] addr);
+    if (addr[11:10] == 2'b10) return RegWtable;
+    if (addr[11:10] == 2'b01) return (addr[9:6] < 4'(NumLinks)) ? RegDrops : RegNone;
+    case ({
+      addr, 2'b00
+    })
+      12'h000: return RegId;
+      12'h004: return RegCtrl;
+      12'h008: return RegStatus;
+      12'h00C: return RegIrqStatus;
+      12'h010: return RegIrqMask;
+      12'h014: return RegCounterClear;
+      12'h020: return RegLatency;
+      12'h024: return RegLinkEnable;
+      12'h028: return RegLinkId;
+      12'h02C: return RegChainPos;
+      12'h030: return RegRelock;
+      12'h034: return RegTimeout;
+      12'h038: return RegSatPolicy;
+      12'h03C: return RegCascadeWindow;
+      12'h040: return RegDefaultZ0;
+      12'h050: return RegSlotCount;
+      12'h054: return RegSyncErrors;
+      12'h058: return RegRecordDrops;
+      12'h05C: return RegRecordCuts;
+      12'h060: return RegCascadeDiscards;
+      12'h064: return RegWatchdogCount;
+      12'h100: return RegTrkCut;
+      12'h104: return RegCluCut;
+      12'h108: return RegMuCut;
+      12'h10C: return RegZ0Range;
+      12'h110: return RegLinkDr2;
+      12'h114: return RegEnergyMargin;
+      12'h118: return RegMuonDr2;
+      12'h11C: return RegPvDz;
+      12'h120: return RegConeDr2;
+      12'h124: return RegMinDr2;
+      12'h128: return RegZoneEta01;
+      12'h12C: return RegZoneEta2;
+      12'h130: return RegLogOffset;
+      12'h140: return RegCommit;
+      default: return RegNone;
+    endcase
+  endfunction
+
+  function automatic logic is_static(input ym_reg_e register);
+    return register inside {RegLatency, RegLinkEnable, RegLinkId, RegChainPos, RegRelock,
+                            RegTimeout, RegSatPolicy, RegCascadeWindow, RegDefaultZ0};
+  endfunction
+
+  function automatic logic is_banked(input ym_reg_e register);
+    return register inside {RegTrkCut, RegCluCut, RegMuCut, RegZ0Range, RegLinkDr2,
+                            RegEnergyMargin, RegMuonDr2, RegPvDz, RegConeDr2, RegMinDr2,
+                            RegZoneEta01, RegZoneEta2, RegLogOffset};
+  endfunction
+
+  function automatic logic is_read_only(input ym_reg_e register);
+    return register inside {RegId, RegStatus, RegSlotCount, RegSyncErrors, RegRecordDrops,
+                            RegRecordCuts, RegCascadeDiscards, RegWatchdogCount, RegDrops};
+  endfunction
+
+  function automatic logic [DataW-1:0] cut_word(input ym_cut_t cut);
+    return {1'b0, cut.eta_max, 1'b0, cut.qual_min, 2'b00, cut.pt_min};
+  endfunction
+
+  // Register words hold reserved bits that no field takes
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic ym_cut_t word_cut(input logic [DataW-1:0] word);
+    return '{pt_min: word[13:0], qual_min: word[18:16], eta_max: word[30:20]};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Register contents as seen on the bus
+  function automatic logic [DataW-1:0] static_word(input ym_reg_e register,
+                                                   input ym_static_t settings);
+    case (register)
+      RegLatency: return DataW'(settings.latency);
+      RegLinkEnable: return DataW'(settings.link_enable);
+      RegLinkId: return DataW'(settings.link_id);
+      RegChainPos: return DataW'(settings.chain_pos);
+      RegRelock: return DataW'(settings.relock);
+      RegTimeout: return DataW'(settings.timeout);
+      RegSatPolicy: return DataW'(settings.sat_drop);
+      RegCascadeWindow: return DataW'(settings.cascade_window);
+      RegDefaultZ0: return DataW'(unsigned'(settings.default_z0));
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [DataW-1:0] bank_word(input ym_reg_e register, input ym_bank_t bank);
+    case (register)
+      RegTrkCut: return cut_word(bank.trk);
+      RegCluCut: return cut_word(bank.clu);
+      RegMuCut: return cut_word(bank.mu);
+      RegZ0Range: return {6'd0, bank.z0_max, 6'd0, bank.z0_min};
+      RegLinkDr2: return DataW'(bank.link_dr2);
+      RegEnergyMargin: return DataW'(bank.energy_margin);
+      RegMuonDr2: return DataW'(bank.muon_dr2);
+      RegPvDz: return DataW'(bank.pv_dz);
+      RegConeDr2: return DataW'(bank.cone_dr2);
+      RegMinDr2: return DataW'(bank.min_dr2);
+      RegZoneEta01: return {5'd0, bank.zone_eta[1], 5'd0, bank.zone_eta[0]};
+      RegZoneEta2: return DataW'(bank.zone_eta[2]);
+      RegLogOffset: return DataW'(bank.log_offset);
+      default: return '0;
+    endcase
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic ym_static_t static_update(input ym_reg_e register, input ym_static_t settings,
+                                               input logic [DataW-1:0] word);
+    ym_static_t updated;
+    updated = settings;
+    case (register)
+      RegLatency: updated.latency = word[LatencyW-1:0];
+      RegLinkEnable: updated.link_enable = word[NumLinks-1:0];
+      RegLinkId: updated.link_id = word[3*NumLinks-1:0];
+      RegChainPos: updated.chain_pos = word[2:0];
+      RegRelock: updated.relock = word[7:0];
+      RegTimeout: updated.timeout = word[7:0];
+      RegSatPolicy: updated.sat_drop = word[NumLinks-1:0];
+      RegCascadeWindow: updated.cascade_window = word[5:0];
+      RegDefaultZ0: updated.default_z0 = word[Z0W-1:0];
+      default: ;
+    endcase
+    return updated;
+  endfunction
+
+  function automatic ym_bank_t bank_update(input ym_reg_e register, input ym_bank_t bank,
+                                           input logic [DataW-1:0] word);
+    ym_bank_t updated;
+    updated = bank;
+    case (register)
+      RegTrkCut: updated.trk = word_cut(word);
+      RegCluCut: updated.clu = word_cut(word);
+      RegMuCut: updated.mu = word_cut(word);
+      RegZ0Range: begin
+        updated.z0_min = word[9:0];
+        updated.z0_max = word[25:16];
+      end
+      RegLinkDr2: updated.link_dr2 = word[Dr2W-1:0];
+      RegEnergyMargin: updated.energy_margin = word[PtW-1:0];
+      RegMuonDr2: updated.muon_dr2 = word[Dr2W-1:0];
+      RegPvDz: updated.pv_dz = word[Z0W-1:0];
+      RegConeDr2: updated.cone_dr2 = word[Dr2W-1:0];
+      RegMinDr2: updated.min_dr2 = word[Dr2W-1:0];
+      RegZoneEta01: begin
+        updated.zone_eta[0] = word[10:0];
+        updated.zone_eta[1] = word[26:16];
+      end
+      RegZoneEta2: updated.zone_eta[2] = word[10:0];
+      RegLogOffset: updated.log_offset = word[9:0];
+      default: ;
+    endcase
+    return updated;
+  endfunction
+
+  // A static value outside its stated range is refused
+  function automatic logic in_range(input ym_reg_e register, input logic [DataW-1:0] word);
+    case (register)
+      RegLatency: return (word[LatencyW-1:0] >= LatencyLow) && (word[LatencyW-1:0] <= LatencyHigh);
+      RegRelock, RegTimeout: return word[7:0] != '0;
+      RegCascadeWindow: return word[5:0] <= CascadeWindowHigh;
+      default: return 1'b1;
+    endcase
+  endfunction
+
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [DataW-1:0] merge_bytes(input logic [DataW-1:0] old_word,
+                                                   input logic [DataW-1:0] new_word,
+                                                   input logic [StrobeW-1:0] strobe);
+    logic [DataW-1:0] merged;
+    for (int unsigned b = 0; b < StrobeW; b++) begin
+      merged[8*b+:8] = strobe[b] ? new_word[8*b+:8] : old_word[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  logic                                                    enable_q;
+  logic       [    IrqW-1:0]                               irq_status_q;
+  logic       [    IrqW-1:0]                               irq_mask_q;
+  ym_static_t                                              static_q;
+  ym_bank_t   [         1:0]                               bank_q;
+  logic                                                    active_q;
+  logic                                                    pending_q;
+  logic                                                    taken_q;
+  logic       [  EventW-1:0]                               switch_event_q;
+  logic       [   SlotW-1:0]                               take_slot_q;
+  logic       [   SlotW-1:0]                               last_readout_slot_q;
+  logic       [   DataW-1:0]                               prdata_q;
+  logic                                                    wtab_read_q;
+
+  ym_sched_t                                               sched;
+  logic       [   SlotW-1:0]                               slot_count;
+  logic                                                    busy;
+  logic                                                    sync_error;
+  logic       [NumLinks-1:0][NumReasons-1:0][CounterW-1:0] drops;
+  logic       [CounterW-1:0]                               sync_errors;
+  logic       [CounterW-1:0]                               record_drops;
+  logic       [CounterW-1:0]                               record_cuts;
+  logic       [CounterW-1:0]                               cascade_discards;
+
+  logic                                                    setup;
+  logic                                                    access;
+  logic                                                    write;
+  ym_reg_e                                                 register;
+  logic                                                    staging;
+  logic       [   DataW-1:0]                               register_read;
+  logic       [   DataW-1:0]                               merged;
+  logic                                                    error;
+  ym_reg_e                                                 setup_register_q;
+  logic                                                    setup_in_range_q;
+  logic       [   DataW-1:0]                               setup_word_q;
+  logic                                                    setup_pending_q;
+  logic       [   DataW-1:0]                               write_word;
+  logic                                                    write_ok;
+  logic                                                    counter_clear;
+  logic       [    IrqW-1:0]                               irq_clear;
+  logic       [    IrqW-1:0]                               irq_set;
+  logic                                                    switch_done;
+
+  // Timer and schedule
+  ym_ctrl_timer u_timer (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .slot_sync_i (slot_sync_i),
+      .enable_i    (enable_q),
+      .latency_i   (static_q.latency),
+      .out_busy_i  (out_busy_i),
+      .sched_o     (sched),
+      .slot_count_o(slot_count),
+      .busy_o      (busy),
+      .sync_error_o(sync_error)
+  );
+
+  // Counters
+  ym_ctrl_counters u_counters (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (counter_clear),
+      .drop_i            (drop_i),
+      .sync_error_i      (sync_error),
+      .record_drop_i     (record_drop_i),
+      .record_cut_i      (record_cut_i),
+      .cascade_discard_i (cascade_discard_i),
+      .drops_o           (drops),
+      .sync_errors_o     (sync_errors),
+      .record_drops_o    (record_drops),
+      .record_cuts_o     (record_cuts),
+      .cascade_discards_o(cascade_discards)
+  );
+
+  // Select a drop counter without reading past the last link
+  function automatic logic [CounterW-1:0] drop_count(
+      input logic [NumLinks-1:0][NumReasons-1:0][CounterW-1:0] counters, input logic [3:0] link,
+      input logic [3:0] reason);
+    logic [CounterW-1:0] value = '0;
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      if (link == 4'(l)) value = counters[l][reason];
+    end
+    return value;
+  endfunction
+
+  // Decode the transfer
+  assign setup    = psel_i && !penable_i;
+  assign access   = psel_i && penable_i;
+  assign write    = access && pwrite_i;
+  assign register = decode(paddr_i[11:2]);
+  assign staging  = !active_q;
+
+  // Read the addressed register
+  always_comb begin
+    register_read = '0;
+    case (register)
+      RegId: register_read = BlockId;
+      RegCtrl: register_read = DataW'(enable_q);
+      RegStatus: register_read = DataW'({pending_q, active_q, busy, locked_i, sched.running});
+      RegIrqStatus: register_read = DataW'(irq_status_q);
+      RegIrqMask: register_read = DataW'(irq_mask_q);
+      RegSlotCount: register_read = DataW'(slot_count);
+      RegSyncErrors: register_read = DataW'(sync_errors);
+      RegRecordDrops: register_read = DataW'(record_drops);
+      RegRecordCuts: register_read = DataW'(record_cuts);
+      RegCascadeDiscards: register_read = DataW'(cascade_discards);
+      RegDrops: register_read = DataW'(drop_count(drops, paddr_i[9:6], paddr_i[5:2]));
+      RegCommit: register_read = DataW'(switch_event_q);
+      default: begin
+        if (is_static(register)) begin
+          register_read = static_word(register, static_q);
+        end else if (is_banked(register)) begin
+          register_read = bank_word(register, bank_q[staging]);
+        end
+      end
+    endcase
+  end
+
+  assign merged     = merge_bytes(register_read, pwdata_i, pstrb_i);
+  assign write_word = merge_bytes(setup_word_q, pwdata_i, pstrb_i);
+
+  // Decode, read and range-check in the setup phase, so that pslverr_o and the
+  // register writes start from flops. Settings change only through the bus,
+  // so the setup values still hold in the access phase. A bank write is
+  // refused if a switch was pending in either phase, because the staging bank
+  // can flip between them.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_register_q <= RegNone;
+      setup_in_range_q <= 1'b0;
+      setup_word_q     <= '0;
+      setup_pending_q  <= 1'b0;
+    end else if (setup) begin
+      setup_register_q <= register;
+      setup_in_range_q <= in_range(register, merged);
+      setup_word_q     <= register_read;
+      setup_pending_q  <= pending_q;
+    end
+  end
+
+  // Refuse the write or read as the access rules say
+  always_comb begin
+    error = 1'b0;
+    if (setup_register_q == RegWtable) begin
+      error = pending_q;
+    end else if (setup_register_q == RegNone || is_read_only(setup_register_q)) begin
+      error = pwrite_i;
+    end else if (is_static(setup_register_q)) begin
+      error = pwrite_i && (enable_q || busy || !setup_in_range_q);
+    end else if (is_banked(setup_register_q) || setup_register_q == RegCommit) begin
+      error = pwrite_i && (pending_q || setup_pending_q);
+    end
+  end
+
+  assign write_ok = write && !error;
+  assign counter_clear = write_ok && (setup_register_q == RegCounterClear) && pstrb_i[0] &&
+      pwdata_i[0];
+
+  // Capture read data in the setup phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prdata_q    <= '0;
+      wtab_read_q <= 1'b0;
+    end else if (setup) begin
+      prdata_q <= (pwrite_i || register == RegWtable || register == RegCommit) ? '0 : register_read;
+      wtab_read_q <= !pwrite_i && (register == RegWtable) && !pending_q;
+    end
+  end
+
+  assign prdata_o = wtab_read_q ? DataW'(wtab_rdata_i) : prdata_q;
+  assign pready_o = rst_ni;
+  assign pslverr_o = access && error;
+
+  // Weight table, read in the setup phase so that a partial write can merge
+  assign wtab_req_o = (setup || write) && (register == RegWtable) && !pending_q;
+  assign wtab_write_o = write;
+  assign wtab_bank_o = staging;
+  assign wtab_addr_o = paddr_i[9:2];
+  assign wtab_wdata_o = merge_bytes(wtab_rdata_i, pwdata_i, pstrb_i);
+
+  // Control, masks and settings
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enable_q   <= 1'b0;
+      irq_mask_q <= '0;
+      static_q   <= StaticReset;
+      bank_q     <= {BankReset, BankReset};
+    end else if (write_ok) begin
+      if (setup_register_q == RegCtrl) begin
+        enable_q <= write_word[0];
+      end
+      if (setup_register_q == RegIrqMask) begin
+        irq_mask_q <= write_word[IrqW-1:0];
+      end
+      if (is_static(setup_register_q)) begin
+        static_q <= static_update(setup_register_q, static_q, write_word);
+      end
+      if (is_banked(setup_register_q)) begin
+        bank_q[staging] <= bank_update(setup_register_q, bank_q[staging], write_word);
+      end
+    end
+  end
+
+  // Bank switch: flip when the aligner takes it, or when the block goes idle
+  // with the switch still waiting for an event
+  assign switch_done = pending_q &&
+      ((taken_q && sched.emit && (sched.emit_slot == take_slot_q)) || !busy);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q            <= 1'b0;
+      pending_q           <= 1'b0;
+      taken_q             <= 1'b0;
+      switch_event_q      <= '0;
+      take_slot_q         <= '0;
+      last_readout_slot_q <= '0;
+    end else begin
+      if (sched.readout) begin
+        last_readout_slot_q <= sched.readout_slot;
+      end
+      if (write_ok && setup_register_q == RegCommit) begin
+        pending_q      <= 1'b1;
+        taken_q        <= 1'b0;
+        switch_event_q <= write_word[EventW-1:0];
+      end else if (pending_q && !taken_q && switch_take_i) begin
+        active_q    <= !active_q;
+        taken_q     <= 1'b1;
+        take_slot_q <= sched.readout ? sched.readout_slot : last_readout_slot_q;
+      end else if (switch_done) begin
+        active_q  <= taken_q ? active_q : !active_q;
+        pending_q <= 1'b0;
+        taken_q   <= 1'b0;
+      end
+    end
+  end
+
+  // Sticky interrupt status, where a new event wins over a clear
+  always_comb begin
+    irq_set                       = '0;
+    irq_set[IrqSyncError]         = sync_error;
+    irq_set[IrqLateCommit]        = late_commit_i;
+    irq_set[IrqRecordCut]         = record_cut_i;
+    irq_set[IrqRecordDrop]        = record_drop_i;
+    irq_set[IrqCascadeIncomplete] = merge_i.valid && merge_i.incomplete;
+  end
+  assign irq_clear = (write_ok && setup_register_q == RegIrqStatus) ?
+      pwdata_i[IrqW-1:0] & {IrqW{pstrb_i[0]}} : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_status_q <= '0;
+    end else begin
+      irq_status_q <= (irq_status_q & ~irq_clear) | irq_set;
+    end
+  end
+
+  // Outputs
+  assign irq_o            = |(irq_status_q & irq_mask_q);
+  assign sched_o          = sched;
+  assign static_o         = static_q;
+  assign bank_o           = bank_q;
+  assign bank_active_o    = active_q;
+  assign switch_pending_o = pending_q;
+  assign switch_event_o   = switch_event_q;
+  assign sync_error_o     = sync_error;
+
+  // The watchdog is not built, so the pipeline is never cleared
+  assign pipe_clear_o     = 1'b0;
+
+  logic unused_inputs;
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0], merge_i.slot, merge_i.local_sums, merge_i.merged,
+                           merge_i.merged_partial, merge_i.saturated, merge_i.head};
+
+  // Checks
+`ifndef SYNTHESIS
+  a_access_after_setup :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(setup));
+
+  a_decode_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> setup_register_q == register);
+
+  a_address_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $stable(paddr_i));
+
+  a_static_stable_while_enabled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) enable_q || busy |=> $stable(static_q));
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank_check
+    a_active_bank_untouched :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) active_q == 1'(b) |=> $stable(
+        bank_q[b]
+    ));
+  end
+
+  a_take_only_when_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) switch_take_i |-> pending_q && !taken_q);
+
+  logic bank_register;
+  assign bank_register = is_banked(register) || register == RegWtable || register == RegCommit;
+
+  a_pending_refuses_bank_writes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pending_q && write && bank_register |-> pslverr_o);
+
+  a_ready_out_of_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o);
+`endif
+
+endmodule

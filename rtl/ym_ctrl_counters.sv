@@ -1,0 +1,189 @@
+// Drop and event counters
+
+module ym_ctrl_counters
+  import ym_pkg::*;
+#(
+    localparam int unsigned CounterW = 16
+) (
+    input  logic                                                      clk_i,
+    input  logic                                                      rst_ni,
+    input  logic                                                      clear_i,
+    input  ym_drop_t [NumDropPorts-1:0]                               drop_i,
+    input  logic                                                      sync_error_i,
+    input  logic                                                      record_drop_i,
+    input  logic                                                      record_cut_i,
+    input  logic                                                      cascade_discard_i,
+    output logic     [    NumLinks-1:0][NumReasons-1:0][CounterW-1:0] drops_o,
+    output logic     [    CounterW-1:0]                               sync_errors_o,
+    output logic     [    CounterW-1:0]                               record_drops_o,
+    output logic     [    CounterW-1:0]                               record_cuts_o,
+    output logic     [    CounterW-1:0]                               cascade_discards_o
+);
+
+  localparam int unsigned PartTerms = 4;
+  localparam int unsigned NumParts = (NumAlignDrops + PartTerms - 1) / PartTerms;
+  localparam int unsigned PartW = CountW + $clog2(PartTerms);
+  localparam int unsigned SumW = CounterW + 1;
+  localparam logic [CounterW-1:0] CounterMax = '1;
+  localparam int unsigned FirstUnpackPort = NumAlignDrops;
+  localparam int unsigned FirstStorePort = NumAlignDrops + NumUnpackDrops;
+
+  // Only the unit that decides a reason reports it, so each counter adds the
+  // ports of that unit alone
+  function automatic int unsigned first_port(input ym_reason_e reason);
+    case (reason)
+      ReasonRange, ReasonCut, ReasonSaturated: return FirstUnpackPort;
+      ReasonCap: return FirstStorePort;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic int unsigned port_count(input ym_reason_e reason);
+    case (reason)
+      ReasonRange, ReasonCut, ReasonSaturated: return NumUnpackDrops;
+      ReasonCap: return NumStoreDrops;
+      default: return NumAlignDrops;
+    endcase
+  endfunction
+
+  function automatic logic reported_by(input ym_reason_e reason, input int unsigned port);
+    return (port >= first_port(reason)) && (port < first_port(reason) + port_count(reason));
+  endfunction
+
+  function automatic logic [CounterW-1:0] saturating_add(input logic [CounterW-1:0] count,
+                                                         input logic [SumW-1:0] increment);
+    logic [SumW-1:0] sum;
+    sum = SumW'(count) + increment;
+    return sum[CounterW] ? CounterMax : sum[CounterW-1:0];
+  endfunction
+
+  logic [NumDropPorts-1:0][  NumLinks-1:0] link_hit_q;
+  logic [NumDropPorts-1:0][NumReasons-1:0] reason_hit_q;
+  logic [NumDropPorts-1:0][    CountW-1:0] count_q;
+
+  // Register the reports with their link and reason decoded, dropping those
+  // that meet a clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      link_hit_q   <= '0;
+      reason_hit_q <= '0;
+      count_q      <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NumDropPorts; p++) begin
+        for (int unsigned l = 0; l < NumLinks; l++) begin
+          link_hit_q[p][l] <= drop_i[p].valid && !clear_i && (drop_i[p].link == 3'(l));
+        end
+        for (int unsigned r = 0; r < NumReasons; r++) begin
+          reason_hit_q[p][r] <= drop_i[p].reason == ym_reason_e'(r);
+        end
+        count_q[p] <= drop_i[p].count;
+      end
+    end
+  end
+
+  // Add every report of one link and reason, in two stages
+  for (genvar l = 0; l < NumLinks; l++) begin : g_link
+    for (genvar r = 0; r < NumReasons; r++) begin : g_reason
+      localparam int unsigned FirstPort = first_port(ym_reason_e'(r));
+      localparam int unsigned NumPorts = port_count(ym_reason_e'(r));
+
+      logic [NumParts-1:0][PartW-1:0] part_d;
+      logic [NumParts-1:0][PartW-1:0] part_q;
+      logic                           hit;
+      logic                           part_valid_q;
+      logic [    SumW-1:0]            increment;
+      logic [CounterW-1:0]            counter_q;
+
+      // Sum groups of four matching reports
+      always_comb begin
+        part_d = '0;
+        hit    = 1'b0;
+        for (int unsigned i = 0; i < NumPorts; i++) begin
+          if (link_hit_q[FirstPort+i][l] && reason_hit_q[FirstPort+i][r]) begin
+            part_d[i/PartTerms] = part_d[i/PartTerms] + PartW'(count_q[FirstPort+i]);
+            hit                 = 1'b1;
+          end
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          part_q       <= '0;
+          part_valid_q <= 1'b0;
+        end else begin
+          part_q       <= part_d;
+          part_valid_q <= hit && !clear_i;
+        end
+      end
+
+      // Add the groups into the counter
+      always_comb begin
+        increment = '0;
+        for (int unsigned g = 0; g < NumParts; g++) begin
+          increment = increment + SumW'(part_q[g]);
+        end
+      end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          counter_q <= '0;
+        end else if (clear_i) begin
+          counter_q <= '0;
+        end else if (part_valid_q) begin
+          counter_q <= saturating_add(counter_q, increment);
+        end
+      end
+
+      assign drops_o[l][r] = counter_q;
+    end
+  end
+
+  // Single-event counters
+  logic [CounterW-1:0] sync_errors_q;
+  logic [CounterW-1:0] record_drops_q;
+  logic [CounterW-1:0] record_cuts_q;
+  logic [CounterW-1:0] cascade_discards_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_errors_q      <= '0;
+      record_drops_q     <= '0;
+      record_cuts_q      <= '0;
+      cascade_discards_q <= '0;
+    end else if (clear_i) begin
+      sync_errors_q      <= '0;
+      record_drops_q     <= '0;
+      record_cuts_q      <= '0;
+      cascade_discards_q <= '0;
+    end else begin
+      sync_errors_q      <= saturating_add(sync_errors_q, SumW'(sync_error_i));
+      record_drops_q     <= saturating_add(record_drops_q, SumW'(record_drop_i));
+      record_cuts_q      <= saturating_add(record_cuts_q, SumW'(record_cut_i));
+      cascade_discards_q <= saturating_add(cascade_discards_q, SumW'(cascade_discard_i));
+    end
+  end
+
+  assign sync_errors_o      = sync_errors_q;
+  assign record_drops_o     = record_drops_q;
+  assign record_cuts_o      = record_cuts_q;
+  assign cascade_discards_o = cascade_discards_q;
+
+  // Checks
+`ifndef SYNTHESIS
+  for (genvar p = 0; p < NumDropPorts; p++) begin : g_port_check
+    a_valid_known :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(drop_i[p].valid));
+
+    a_link_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        drop_i[p].valid |-> drop_i[p].link < 3'(NumLinks));
+
+    logic from_its_unit;
+    assign from_its_unit = reported_by(drop_i[p].reason, p);
+
+    a_reason_from_its_unit :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i[p].valid |-> from_its_unit);
+  end
+`endif
+
+endmodule

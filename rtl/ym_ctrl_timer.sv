@@ -1,0 +1,185 @@
+// Slot timer and schedule
+
+module ym_ctrl_timer
+  import ym_pkg::*;
+(
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     slot_sync_i,
+    input  logic                     enable_i,
+    input  logic      [LatencyW-1:0] latency_i,
+    input  logic                     out_busy_i,
+    output ym_sched_t                sched_o,
+    output logic      [   SlotW-1:0] slot_count_o,
+    output logic                     busy_o,
+    output logic                     sync_error_o
+);
+
+  localparam int unsigned PhaseW = $clog2(SlotCycles);
+  localparam int unsigned HistDepth = 8;
+  localparam int unsigned PendingW = 4;
+  localparam int unsigned ReadoutSlotsW = 2;
+  localparam logic [PhaseW-1:0] LastPhase = PhaseW'(SlotCycles - 1);
+  localparam logic [ReadoutSlotsW:0] PipeSlots = (ReadoutSlotsW + 1)'(PipeDepth / SlotCycles);
+
+  logic                     running_q;
+  logic [       PhaseW-1:0] phase_q;
+  logic [        SlotW-1:0] slot_q;
+  logic [    HistDepth-1:0] hist_q;
+  logic [     PendingW-1:0] pending_q;
+  logic                     busy_q;
+  logic                     readout_q;
+  logic [        SlotW-1:0] readout_slot_q;
+  logic                     emit_q;
+  logic [        SlotW-1:0] emit_slot_q;
+  logic                     sync_error_q;
+
+  logic                     start;
+  logic                     stop;
+  logic                     running;
+  logic [       PhaseW-1:0] phase;
+  logic [        SlotW-1:0] slot;
+  logic                     slot_start;
+  logic [    HistDepth-1:0] hist;
+  logic                     active_start;
+
+  logic                     running_d;
+  logic [       PhaseW-1:0] phase_d;
+  logic [        SlotW-1:0] slot_d;
+  logic [    HistDepth-1:0] hist_d;
+  logic [    HistDepth-1:0] hist_next_view;
+  logic                     slot_start_next;
+  logic [       PhaseW-1:0] offset_phase;
+  logic [ReadoutSlotsW-1:0] offset_slots;
+  logic [  ReadoutSlotsW:0] emit_slots;
+  logic [     PendingW-1:0] pending_d;
+
+  // Split D = L - P into whole slots and a phase
+  assign offset_phase = latency_i[PhaseW-1:0];
+  assign offset_slots = latency_i[PhaseW+:ReadoutSlotsW];
+  assign emit_slots   = {1'b0, offset_slots} + PipeSlots;
+
+  // L is at least 256, so D is its low eight bits and bit 8 is only checked
+  logic unused_latency_top;
+  assign unused_latency_top = latency_i[LatencyW-1];
+
+  // Current cycle, with the first slot started by the sync itself
+  assign start              = !running_q && slot_sync_i && enable_i && !busy_q;
+  assign stop               = running_q && !enable_i && !busy_q;
+  assign running            = running_q || start;
+  assign phase              = phase_q;
+  assign slot               = running_q ? slot_q : '0;
+  assign slot_start         = running && (phase == '0);
+  assign active_start       = slot_start && enable_i;
+  assign hist               = slot_start ? {hist_q[HistDepth-2:0], enable_i} : hist_q;
+
+  // Next state
+  always_comb begin
+    running_d = running && !stop;
+    phase_d   = '0;
+    slot_d    = slot_q;
+    hist_d    = '0;
+    if (running_d) begin
+      phase_d = phase + 1'b1;
+      slot_d  = (phase == LastPhase) ? slot + 1'b1 : slot;
+      hist_d  = hist;
+    end else if (start) begin
+      slot_d = '0;
+    end
+  end
+
+  // Shift the history the way the next cycle will see it
+  assign slot_start_next = running_d && (phase_d == '0);
+  assign hist_next_view = slot_start_next ? {hist_d[HistDepth-2:0], 1'b0} : hist_d;
+
+  // Count active slots whose record is not yet released
+  assign pending_d = pending_q + PendingW'(active_start) - PendingW'(emit_q);
+
+  // Timer state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      running_q <= 1'b0;
+      phase_q   <= '0;
+      slot_q    <= '0;
+      hist_q    <= '0;
+      pending_q <= '0;
+      busy_q    <= 1'b0;
+    end else begin
+      running_q <= running_d;
+      phase_q   <= phase_d;
+      slot_q    <= slot_d;
+      hist_q    <= hist_d;
+      pending_q <= pending_d;
+      busy_q    <= (pending_d != '0) || emit_q || out_busy_i;
+    end
+  end
+
+  // Read-out and release pulses, decided one cycle ahead
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      readout_q      <= 1'b0;
+      readout_slot_q <= '0;
+      emit_q         <= 1'b0;
+      emit_slot_q    <= '0;
+    end else begin
+      readout_q <= running_d && (phase_d == offset_phase) && hist_next_view[{1'b0, offset_slots}];
+      readout_slot_q <= slot_d - SlotW'(offset_slots);
+      emit_q <= running_d && (phase_d == offset_phase) && hist_next_view[emit_slots];
+      emit_slot_q <= slot_d - SlotW'(emit_slots);
+    end
+  end
+
+  // Flag a sync away from phase 0
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_error_q <= 1'b0;
+    end else begin
+      sync_error_q <= slot_sync_i && running_q && (phase_q != '0);
+    end
+  end
+
+  assign sched_o = '{
+          running: running,
+          slot_start: slot_start,
+          phase: phase,
+          slot: slot,
+          accept: hist[0],
+          readout: readout_q,
+          readout_slot: readout_slot_q,
+          emit: emit_q,
+          emit_slot: emit_slot_q
+      };
+
+  assign slot_count_o = slot_q;
+  assign busy_o = busy_q;
+  assign sync_error_o = sync_error_q;
+
+  // Checks
+`ifndef SYNTHESIS
+  a_latency_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      running_q |-> (latency_i >= LatencyW'(LatencyMin)) && (latency_i <= LatencyW'(LatencyMax)));
+
+  a_pending_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q <= PendingW'(HistDepth));
+
+  a_pending_no_underflow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_q |-> pending_q != '0);
+
+  a_phase_counts :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      running_q && running_d |=> phase_q == $past(
+      phase_q
+  ) + 1'b1);
+
+  a_busy_while_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_q != '0 |-> running_q && busy_q);
+
+  a_readout_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) readout_q |=> !readout_q);
+
+  a_emit_single :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_q |=> !emit_q);
+`endif
+
+endmodule
