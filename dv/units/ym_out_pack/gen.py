@@ -1,0 +1,31 @@
+#!/usr/bin/env python3
+"""Record CRC vectors from zlib."""
+
+import random
+import sys
+import zlib
+from pathlib import Path
+
+SEED = 6
+MESSAGES = 12
+BEAT_BYTES = 32
+MAX_BEATS = 51
+
+
+def main():
+    outdir = Path(sys.argv[1])
+    outdir.mkdir(parents=True, exist_ok=True)
+    rng = random.Random(SEED)
+    path = outdir / "record_crc.txt"
+    with open(path, "w") as out:
+        for _ in range(MESSAGES):
+            beats = [rng.getrandbits(8 * BEAT_BYTES) for _ in range(rng.randint(1, MAX_BEATS))]
+            message = b"".join(beat.to_bytes(BEAT_BYTES, "little") for beat in beats)
+            out.write(f"{len(beats)} {zlib.crc32(message):08x}\n")
+            for beat in beats:
+                out.write(f"{beat:064x}\n")
+    print(f"gen: {MESSAGES} record CRC vectors in {path}")
+
+
+if __name__ == "__main__":
+    main()

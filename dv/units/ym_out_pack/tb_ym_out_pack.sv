@@ -1,0 +1,553 @@
+// Record packer unit test
+
+module tb_ym_out_pack;
+  import ym_pkg::*;
+
+  localparam int unsigned CrcW = 32;
+  localparam int unsigned Deadline = 88;
+  localparam int unsigned MetEarliest = 241;
+  localparam int unsigned MetLatest = 304;
+  localparam int unsigned MaxCycles = 100000;
+  localparam int unsigned GapCycles = 20;
+  localparam logic [CrcW-1:0] CrcPoly = 32'hEDB8_8320;
+
+  typedef logic [RecordW-1:0] beat_t;
+
+  // One event as the pipeline delivers it, with its expected beats
+  class Record;
+    int        slot;
+    bit        present;
+    ym_token_t token;
+    ym_met_t   met;
+    int        met_offset;
+    int        met_cycle;
+    beat_t     header;
+    beat_t     cand       [CandBeats];
+    beat_t     sums;
+    beat_t     status;
+  endclass
+
+  logic          clk = 1'b0;
+  logic          rst_n = 1'b0;
+  ym_sched_t     sched;
+  ym_static_t    static_cfg;
+  ym_cand_beat_t beat;
+  logic          token_valid;
+  ym_token_t     token;
+  ym_met_t       met;
+  logic          sync_error;
+  beat_t         tdata;
+  logic          tvalid;
+  logic          tready;
+  logic          tlast;
+  logic          busy;
+  logic          record_cut;
+  logic          record_drop;
+
+  ym_out_pack u_dut (
+      .clk_i        (clk),
+      .rst_ni       (rst_n),
+      .sched_i      (sched),
+      .static_i     (static_cfg),
+      .beat_i       (beat),
+      .token_valid_i(token_valid),
+      .token_i      (token),
+      .met_i        (met),
+      .sync_error_i (sync_error),
+      .tdata_o      (tdata),
+      .tvalid_o     (tvalid),
+      .tready_i     (tready),
+      .tlast_o      (tlast),
+      .busy_o       (busy),
+      .record_cut_o (record_cut),
+      .record_drop_o(record_drop)
+  );
+
+  always #5 clk = !clk;
+
+  // Phase settings
+  string        phase_name;
+  int           latency;
+  int           num_active;
+  int           missing           [$];
+  int           stall_permille;
+  int           sync_permille;
+  int           stall_start;
+  int           stall_length;
+  int           start_cycle;
+  int           slot_base = 0;
+
+  // Reference model state
+  Record        recs              [int];
+  int           waiting           [$];
+  int           release_cycle     [int];
+  int           cur;
+  int           cur_beat;
+  bit           cur_cut;
+  bit           cur_empty;
+  bit           cur_prev_cut;
+  beat_t        cur_header;
+  beat_t        cur_trailer;
+  logic  [31:0] crc;
+  bit           sync_flag;
+  int           dropped;
+  bit           prev_cut;
+  bit           start_now;
+  bit           start_present;
+
+  // Results
+  int           cycle = 0;
+  int           errors = 0;
+  int           whole;
+  int           cut_records;
+  int           drop_records;
+  int           empties;
+  int           starts_at_emit;
+  int           dropped_reported;
+  int           prev_cut_reported;
+  int           late_sums;
+
+  function automatic logic [CrcW-1:0] crc_step(input logic [CrcW-1:0] state, input beat_t data);
+    for (int i = 0; i < RecordW; i++) begin
+      logic bit_in;
+      bit_in = state[0] ^ data[i];
+      state  = state >> 1;
+      if (bit_in) state = state ^ CrcPoly;
+    end
+    return state;
+  endfunction
+
+  // Check the CRC step against zlib
+  task automatic check_crc_vectors(input string path);
+    int fd;
+    int count = 0;
+    int beats;
+    logic [CrcW-1:0] expected;
+    logic [CrcW-1:0] state;
+    beat_t word;
+    fd = $fopen(path, "r");
+    if (fd == 0) $fatal(1, "tb_ym_out_pack: cannot open %s", path);
+    while ($fscanf(
+        fd, "%d %h", beats, expected
+    ) == 2) begin
+      state = '1;
+      for (int i = 0; i < beats; i++) begin
+        if ($fscanf(fd, "%h", word) != 1) $fatal(1, "tb_ym_out_pack: %s ends early", path);
+        state = crc_step(state, word);
+      end
+      if ((state ^ '1) !== expected) begin
+        errors++;
+        $error("zlib vector %0d: crc %08h, expected %08h", count, state ^ '1, expected);
+      end
+      count++;
+    end
+    $fclose(fd);
+    if (count == 0) $fatal(1, "tb_ym_out_pack: no vectors in %s", path);
+    $display("tb_ym_out_pack: CRC step matches zlib on %0d records", count);
+  endtask
+
+  function automatic logic [31:0] random32();
+    return $urandom();
+  endfunction
+
+  function automatic beat_t random_beat();
+    beat_t value;
+    for (int w = 0; w < RecordW / 32; w++) value[32*w+:32] = random32();
+    return value;
+  endfunction
+
+  // Build one event and its expected beats from the record format
+  function automatic Record make_record(input int slot, input bit present);
+    Record r = new();
+    r.slot    = slot;
+    r.present = present;
+    r.token   = '0;
+    r.met     = '0;
+    r.header  = '0;
+    r.sums    = '0;
+    r.status  = '0;
+    if (!present) return r;
+
+    r.token.event_num   = 16'(random32());
+    r.token.slot        = 16'(slot_base + slot);
+    r.token.locked      = ($urandom_range(9) != 0);
+    r.token.bank        = 1'($urandom_range(1));
+    r.token.late_commit = ($urandom_range(7) == 0);
+    r.token.vtx_missing = ($urandom_range(3) == 0);
+    r.token.vtx_z0      = 10'(random32());
+    for (int l = 0; l < NumLinks; l++) r.token.link[l] = random32();
+
+    r.met.valid = 1'b1;
+    r.met.slot = 16'(slot_base + slot);
+    r.met.local_sums.px = 25'(random32());
+    r.met.local_sums.py = 25'(random32());
+    r.met.local_sums.sum = 24'(random32());
+    r.met.merged.px = 25'(random32());
+    r.met.merged.py = 25'(random32());
+    r.met.merged.sum = 24'(random32());
+    r.met.merged_partial = 1'($urandom_range(1));
+    r.met.incomplete = 1'($urandom_range(1));
+    r.met.saturated = 1'($urandom_range(1));
+    r.met.head = 1'($urandom_range(1));
+    r.met.mag = 16'(random32());
+    r.met.angle = 12'(random32());
+    r.met.mag_ovf = 1'($urandom_range(1));
+    r.met_offset = ($urandom_range(3) == 0) ? MetLatest : $urandom_range(MetLatest, MetEarliest);
+
+    r.header[15:0] = r.token.locked ? r.token.event_num : 16'd0;
+    r.header[32] = r.token.locked;
+    r.header[34] = r.token.bank;
+    r.header[35] = r.token.late_commit;
+    r.header[36] = r.token.vtx_missing;
+    r.header[73:64] = r.token.vtx_z0;
+
+    for (int k = 0; k < CandBeats; k++) r.cand[k] = random_beat();
+
+    r.sums[23:0]    = r.met.local_sums.sum;
+    r.sums[48:24]   = r.met.local_sums.py;
+    r.sums[73:49]   = r.met.local_sums.px;
+    r.sums[97:74]   = r.met.merged.sum;
+    r.sums[122:98]  = r.met.merged.py;
+    r.sums[147:123] = r.met.merged.px;
+    r.sums[163:148] = r.met.mag;
+    r.sums[175:164] = r.met.angle;
+    r.sums[176]     = r.met.mag_ovf;
+    r.sums[177]     = r.met.saturated;
+    r.sums[178]     = r.met.merged_partial;
+    r.sums[179]     = r.met.incomplete;
+    r.sums[180]     = r.met.head;
+
+    for (int l = 0; l < NumLinks; l++) begin
+      r.status[32*l+:8]     = r.token.link[l].fault;
+      r.status[32*l+8+:12]  = r.token.link[l].received;
+      r.status[32*l+20+:12] = r.token.link[l].dropped;
+    end
+    r.status[192] = r.token.vtx_missing;
+    return r;
+  endfunction
+
+  // Index within the phase of a slot count on the bus
+  function automatic int slot_index(input logic [SlotW-1:0] slot);
+    logic [SlotW-1:0] index;
+    index = slot - 16'(slot_base);
+    return int'(index);
+  endfunction
+
+  // A later active slot of the same storage slot has started
+  function automatic bit needed(input int slot, input int now);
+    for (int later = slot + 3; later < num_active; later += 3) begin
+      if (start_cycle + SlotCycles * later < now) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit overdue(input int slot, input int now);
+    return (now - release_cycle[slot] >= Deadline) && needed(slot, now);
+  endfunction
+
+  function automatic beat_t trailer(input logic [CrcW-1:0] state, input bit truncated,
+                                    input int beats);
+    beat_t value = '0;
+    value[31:0]  = state ^ '1;
+    value[32]    = truncated;
+    value[38:33] = 6'(beats);
+    return value;
+  endfunction
+
+  function automatic beat_t expected_beat();
+    case (cur_beat)
+      BeatHeader: return cur_header;
+      BeatSums: return cur_empty ? '0 : recs[cur].sums;
+      BeatStatus: return (cur_empty ? '0 : recs[cur].status) | (beat_t'(cur_prev_cut) << 193);
+      BeatTrailer: return cur_trailer;
+      default: return cur_empty ? '0 : recs[cur].cand[cur_beat-1];
+    endcase
+  endfunction
+
+  // Start the oldest waiting record unless it is due to be dropped
+  task automatic try_start(input int now);
+    int slot;
+    if (waiting.size() == 0) return;
+    slot = waiting[0];
+    if (overdue(slot, now)) return;
+    void'(waiting.pop_front());
+    cur               = slot;
+    cur_beat          = 0;
+    cur_cut           = 1'b0;
+    cur_empty         = !recs[slot].present;
+    cur_prev_cut      = prev_cut;
+    crc               = '1;
+    cur_header        = '0;
+    cur_header[31:16] = 16'(slot_base + slot);
+    cur_header[47:40] = 8'(dropped);
+    cur_header[50:48] = static_cfg.chain_pos;
+    cur_header[63:56] = 8'h01;
+    if (cur_empty) begin
+      cur_header[33] = 1'b1;
+      empties++;
+    end else begin
+      cur_header     = cur_header | recs[slot].header;
+      cur_header[37] = sync_flag;
+    end
+    if (dropped != 0) dropped_reported++;
+    if (prev_cut) prev_cut_reported++;
+    if (now == release_cycle[slot]) starts_at_emit++;
+    start_now     = 1'b1;
+    start_present = !cur_empty;
+  endtask
+
+  // One cycle of the reference model, checked against the block
+  task automatic model_step(input int now);
+    bit    cut_event = 1'b0;
+    bit    drop_event = 1'b0;
+    bit    exp_valid;
+    bit    exp_last;
+    beat_t exp_data;
+
+    start_now     = 1'b0;
+    start_present = 1'b0;
+    if (sched.emit) begin
+      waiting.push_back(slot_index(sched.emit_slot));
+      release_cycle[slot_index(sched.emit_slot)] = now;
+    end
+
+    if (cur >= 0 && !cur_cut && cur_beat != BeatTrailer && overdue(cur, now)) begin
+      cur_cut   = 1'b1;
+      cut_event = 1'b1;
+    end
+    foreach (waiting[i]) begin
+      if (overdue(waiting[i], now)) begin
+        waiting.delete(i);
+        drop_event = 1'b1;
+        drop_records++;
+        break;
+      end
+    end
+
+    if (cur < 0) try_start(now);
+
+    exp_valid = (cur >= 0);
+    exp_last  = exp_valid && (cur_beat == BeatTrailer);
+    exp_data  = exp_valid ? expected_beat() : '0;
+    if (tvalid !== exp_valid || (exp_valid && (tdata !== exp_data || tlast !== exp_last))) begin
+      errors++;
+      $error("%s cycle %0d: valid %b last %b data %h, expected %b %b %h for slot %0d beat %0d",
+             phase_name, now, tvalid, tlast, tdata, exp_valid, exp_last, exp_data, cur, cur_beat);
+    end
+    if (record_cut !== cut_event || record_drop !== drop_event) begin
+      errors++;
+      $error("%s cycle %0d: cut %b drop %b, expected %b %b", phase_name, now, record_cut,
+             record_drop, cut_event, drop_event);
+    end
+
+    if (exp_valid && tready) begin
+      if (cur_beat == BeatTrailer) begin
+        if (cur_cut) cut_records++;
+        else whole++;
+        cur = -1;
+        try_start(now);
+      end else begin
+        if (cur_beat == BeatSums && !cur_empty && recs.exists(
+                cur + 1
+            ) && recs[cur+1].present && recs[cur+1].met_cycle < now) begin
+          late_sums++;
+        end
+        crc = crc_step(crc, exp_data);
+        if (cur_cut) begin
+          cur_trailer = trailer(crc, 1'b1, cur_beat + 1);
+          cur_beat    = BeatTrailer;
+        end else if (cur_beat == BeatStatus) begin
+          cur_trailer = trailer(crc, 1'b0, BeatTrailer);
+          cur_beat    = BeatTrailer;
+        end else begin
+          cur_beat++;
+        end
+      end
+    end
+
+    if (start_now && start_present) sync_flag = sync_error;
+    else if (sync_error) sync_flag = 1'b1;
+    if (start_now) dropped = drop_event;
+    else if (drop_event && dropped < 255) dropped++;
+    if (start_now) prev_cut = 1'b0;
+    else if (cut_event) prev_cut = 1'b1;
+  endtask
+
+  // Drive the schedule and the pipeline outputs for one cycle
+  task automatic drive(input int now, input bit running);
+    int rel = now - start_cycle;
+    int readout_offset = latency - PipeDepth;
+    sched       = '0;
+    beat        = '0;
+    token_valid = 1'b0;
+    token       = '0;
+    met         = '0;
+    sync_error  = running && ($urandom_range(999) < sync_permille);
+    tready      = ($urandom_range(999) >= stall_permille);
+    if (now >= stall_start && now < stall_start + stall_length) tready = 1'b0;
+    if (!running || rel < 0) return;
+
+    sched.running    = 1'b1;
+    sched.phase      = 6'(rel % SlotCycles);
+    sched.slot       = 16'(slot_base + rel / SlotCycles);
+    sched.slot_start = (sched.phase == 0);
+    sched.accept     = (rel / SlotCycles) < num_active;
+
+    for (int s = 0; s < num_active; s++) begin
+      int readout = SlotCycles * s + readout_offset;
+      int k = rel - (readout + OffCandOut);
+      if (rel == readout) begin
+        sched.readout      = 1'b1;
+        sched.readout_slot = 16'(slot_base + s);
+      end
+      if (rel == SlotCycles * s + latency) begin
+        sched.emit      = 1'b1;
+        sched.emit_slot = 16'(slot_base + s);
+      end
+      if (!recs[s].present) continue;
+      if (k >= 0 && k < CandBeats) begin
+        beat.valid = 1'b1;
+        beat.first = (k == 0);
+        beat.beat = 6'(k);
+        {beat.upper, beat.lower} = recs[s].cand[k];
+        if (k == 0) begin
+          token_valid = 1'b1;
+          token       = recs[s].token;
+        end
+      end
+      if (rel == readout + recs[s].met_offset) begin
+        met = recs[s].met;
+        recs[s].met_cycle = now;
+      end
+    end
+  endtask
+
+  // Run one phase until every record has left
+  task automatic run_phase(input string name, input int phase_latency, input int active,
+                           input int stall_rate, input int stall_from_slot, input int stall_offset,
+                           input int stall_cycles);
+    int last_emit;
+    phase_name = name;
+    latency = phase_latency;
+    num_active = active;
+    stall_permille = stall_rate;
+    sync_permille = 8;
+    start_cycle = cycle + 2;
+    stall_start    = (stall_cycles > 0) ?
+        start_cycle + SlotCycles * stall_from_slot + latency + stall_offset : -1;
+    stall_length = stall_cycles;
+    recs.delete();
+    release_cycle.delete();
+    waiting.delete();
+    for (int s = 0; s < num_active; s++) begin
+      bit present = 1'b1;
+      foreach (missing[i]) if (missing[i] == s) present = 1'b0;
+      recs[s] = make_record(s, present);
+    end
+    cur               = -1;
+    whole             = 0;
+    cut_records       = 0;
+    drop_records      = 0;
+    empties           = 0;
+    starts_at_emit    = 0;
+    dropped_reported  = 0;
+    prev_cut_reported = 0;
+    late_sums         = 0;
+    last_emit         = start_cycle + SlotCycles * (num_active - 1) + latency;
+
+    while (cycle <= last_emit || cur >= 0 || waiting.size() != 0) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      drive(cycle, 1'b1);
+      @(negedge clk);
+      model_step(cycle);
+      if (cycle > MaxCycles) $fatal(1, "tb_ym_out_pack: %s hung at cycle %0d", name, cycle);
+    end
+    for (int i = 0; i < GapCycles; i++) begin
+      @(posedge clk);
+      #1;
+      cycle++;
+      drive(cycle, 1'b0);
+      @(negedge clk);
+      model_step(cycle);
+    end
+    if (busy !== 1'b0) begin
+      errors++;
+      $error("%s: busy still set after the last record", name);
+    end
+    $display(
+        "tb_ym_out_pack: %s: L %0d, %0d slots, %0d whole, %0d cut, %0d dropped, %0d empty, %0d started at release, %0d sums beats after the next MET",
+        name, latency, num_active, whole, cut_records, drop_records, empties, starts_at_emit,
+        late_sums);
+  endtask
+
+  function automatic void expect_count(input string what, input int actual, input int low,
+                                       input int high);
+    if (actual < low || actual > high) begin
+      errors++;
+      $error("%s: %s is %0d, expected %0d to %0d", phase_name, what, actual, low, high);
+    end
+  endfunction
+
+  initial begin
+    string cases;
+    if (!$value$plusargs("cases=%s", cases)) $fatal(1, "tb_ym_out_pack: +cases=DIR is missing");
+    void'($urandom(6));
+    check_crc_vectors({cases, "/record_crc.txt"});
+
+    static_cfg           = '0;
+    static_cfg.chain_pos = 3'd5;
+    static_cfg.latency   = 9'(LatencyDefault);
+    drive(0, 1'b0);
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+
+    // Random stalls within the budget, one slot without a token
+    missing = '{7};
+    run_phase("random stalls", LatencyDefault, 40, 100, 0, 0, 0);
+    expect_count("whole records", whole, 40, 40);
+    expect_count("cuts and drops", cut_records + drop_records, 0, 0);
+    expect_count("empty records", empties, 1, 1);
+    expect_count("starts at release", starts_at_emit, 1, 40);
+    expect_count("late sums beats", late_sums, 1, 40);
+
+    missing.delete();
+    run_phase("shortest latency", LatencyMin, 12, 100, 0, 0, 0);
+    expect_count("whole records", whole, 12, 12);
+    run_phase("longest latency", LatencyMax, 12, 100, 0, 0, 0);
+    expect_count("whole records", whole, 12, 12);
+
+    // A 70-cycle stall with no later slot needing the storage
+    run_phase("70-cycle stall", LatencyDefault, 10, 0, 7, 30, 70);
+    expect_count("whole records", whole, 10, 10);
+    expect_count("late sums beats", late_sums, 1, 10);
+
+    // Slot counts that wrap from 65535 to 0 within the phase
+    slot_base = 65536 - 20;
+    missing   = '{25};
+    run_phase("slot count wrap", LatencyMax, 40, 100, 0, 0, 0);
+    expect_count("whole records", whole, 40, 40);
+    expect_count("empty records", empties, 1, 1);
+    slot_base = 0;
+
+    // A long stall while the slots go on
+    missing   = '{9};
+    run_phase("long stall", LatencyDefault, 16, 0, 6, 10, 200);
+    expect_count("cut records", cut_records, 1, 16);
+    expect_count("dropped records", drop_records, 1, 16);
+    expect_count("headers with dropped records", dropped_reported, 1, 16);
+    expect_count("status beats with prev_truncated", prev_cut_reported, 1, 16);
+
+    if (errors != 0) $fatal(1, "tb_ym_out_pack: %0d errors", errors);
+    $display("PASS tb_ym_out_pack");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #(20 * MaxCycles);
+    $fatal(1, "tb_ym_out_pack: watchdog expired");
+  end
+
+endmodule

@@ -1,0 +1,707 @@
+// Record packer and output stream
+
+module ym_out_pack
+  import ym_pkg::*;
+(
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  ym_sched_t                   sched_i,
+    input  ym_static_t                  static_i,
+    input  ym_cand_beat_t               beat_i,
+    input  logic                        token_valid_i,
+    input  ym_token_t                   token_i,
+    input  ym_met_t                     met_i,
+    input  logic                        sync_error_i,
+    output logic          [RecordW-1:0] tdata_o,
+    output logic                        tvalid_o,
+    input  logic                        tready_i,
+    output logic                        tlast_o,
+    output logic                        busy_o,
+    output logic                        record_cut_o,
+    output logic                        record_drop_o
+);
+
+  localparam int unsigned NumEntries = 3;
+  localparam int unsigned LabelW = 2;
+  localparam int unsigned RamDepth = 64;
+  localparam int unsigned RamAddrW = $clog2(RamDepth);
+  localparam int unsigned BeatW = 6;
+  localparam int unsigned DiffW = 5;
+  localparam int unsigned DeadlineCycles = 88;
+  localparam int unsigned AgeW = $clog2(DeadlineCycles + 1);
+  localparam int unsigned DroppedW = 8;
+  localparam int unsigned CrcW = 32;
+  localparam logic [AgeW-1:0] Deadline = AgeW'(DeadlineCycles);
+  localparam logic [BeatW-1:0] LastCandBeat = BeatW'(CandBeats);
+  localparam logic [CrcW-1:0] CrcInit = '1;
+
+  typedef logic [RecordW-1:0] beat_t;
+  typedef logic [LabelW-1:0] label_t;
+
+  // Event fields of a stored record
+  typedef struct packed {
+    logic [SlotW-1:0]               slot;
+    logic [EventW-1:0]              event_num;
+    logic                           locked;
+    logic                           bank;
+    logic                           late_commit;
+    logic                           vtx_missing;
+    logic signed [Z0W-1:0]          vtx_z0;
+    ym_link_status_t [NumLinks-1:0] link;
+  } entry_t;
+
+  // A released record waiting for the bus
+  typedef struct packed {
+    logic             valid;
+    label_t           label;
+    logic [SlotW-1:0] slot;
+    logic             empty;
+  } pending_t;
+
+  // The storage slot of a record is a label counted 0, 1, 2 at each slot
+  // start. The slot count itself cannot serve because 2^16 is not a multiple
+  // of three, so slots 65535 and 0 would share storage at the wrap.
+  function automatic label_t next_label(input label_t label);
+    return (label == 2'd2) ? 2'd0 : label + 2'd1;
+  endfunction
+
+  function automatic label_t mod3(input logic [DiffW-1:0] value);
+    logic [2:0] digits;
+    digits = 3'(value[4]) + 3'(value[3:2]) + 3'(value[1:0]);
+    case (digits)
+      3'd0, 3'd3, 3'd6: return 2'd0;
+      3'd1, 3'd4, 3'd7: return 2'd1;
+      default: return 2'd2;
+    endcase
+  endfunction
+
+  function automatic label_t sub_mod3(input label_t a, input label_t b);
+    logic [2*LabelW-1:0] pair;
+    pair = {a, b};
+    case (pair)
+      4'b00_00, 4'b01_01, 4'b10_10: return 2'd0;
+      4'b01_00, 4'b10_01, 4'b00_10: return 2'd1;
+      default: return 2'd2;
+    endcase
+  endfunction
+
+  function automatic beat_t trailer_beat(input logic [CrcW-1:0] crc, input logic truncated,
+                                         input logic [BeatW-1:0] beats_sent);
+    ym_trailer_beat_t trailer;
+    trailer            = '0;
+    trailer.crc        = crc;
+    trailer.truncated  = truncated;
+    trailer.beats_sent = beats_sent;
+    return beat_t'(trailer);
+  endfunction
+
+  logic          [     DiffW-1:0]            ref_slot_q;
+  label_t                                    ref_label_q;
+  logic          [NumEntries-1:0][SlotW-1:0] owner_slot_q;
+
+  entry_t        [NumEntries-1:0]            entry_q;
+  logic          [NumEntries-1:0]            live_q;
+  ym_sums_beat_t [NumEntries-1:0]            sums_q;
+  ym_sums_beat_t                             sums_in;
+  logic          [NumEntries-1:0][ AgeW-1:0] age_q;
+  label_t                                    write_label_q;
+  logic                                      prefetch_q;
+  label_t                                    prefetch_label_q;
+
+  pending_t      [NumEntries-1:0]            queue_q;
+
+  logic                                      out_valid_q;
+  beat_t                                     out_q;
+  logic          [     BeatW-1:0]            beat_q;
+  label_t                                    send_label_q;
+  logic          [     SlotW-1:0]            send_slot_q;
+  logic                                      send_empty_q;
+  logic                                      send_prev_cut_q;
+  logic                                      cut_q;
+  logic          [      CrcW-1:0]            crc_q;
+  logic                                      sync_flag_q;
+  logic          [  DroppedW-1:0]            dropped_q;
+  logic                                      prev_cut_q;
+
+  label_t                                    token_label;
+  label_t                                    met_label;
+  label_t                                    emit_label;
+  label_t                                    write_label;
+  logic                                      emit_empty;
+  logic                                      emit_live;
+  logic          [     SlotW-1:0]            emit_stored_slot;
+  label_t                                    start_label;
+  logic          [NumEntries-1:0]            needed;
+  logic          [NumEntries-1:0]            overdue;
+  logic          [NumEntries-1:0]            eligible;
+  logic          [NumEntries-1:0]            drop_select;
+  logic                                      drop_now;
+  label_t                                    drop_label;
+  logic                                      drop_empty;
+  pending_t      [NumEntries-1:0]            queue_d;
+  logic                                      queue_overflow;
+  logic                                      cut;
+  pending_t                                  cand;
+  logic                                      cand_from_queue;
+  logic          [NumEntries-1:0]            cand_select;
+  logic                                      start;
+  logic                                      push;
+  logic                                      accept;
+  logic                                      cut_now;
+  logic                                      send_overdue;
+  logic                                      send_needed;
+  logic                                      load;
+  beat_t                                     header;
+  beat_t                                     next_beat;
+  logic          [     BeatW-1:0]            next_index;
+  logic          [      CrcW-1:0]            crc_base;
+  logic          [      CrcW-1:0]            crc_next;
+  beat_t         [NumEntries-1:0]            ram_rdata;
+  logic          [NumEntries-1:0]            ram_read;
+  logic          [NumEntries-1:0]            ram_write;
+  logic                                      send_read;
+  logic          [  RamAddrW-1:0]            send_addr;
+  label_t                                    read_label;
+
+  // Label of a recent slot, from the last slot start
+  function automatic label_t label_of(input logic [DiffW-1:0] ref_slot, input label_t ref_label,
+                                      input logic [DiffW-1:0] slot);
+    return sub_mod3(ref_label, mod3(ref_slot - slot));
+  endfunction
+
+  // Per-label state, selected with a mux that never reads past the three
+  // entries
+  function automatic entry_t entry_of(input entry_t [NumEntries-1:0] entries, input label_t label);
+    entry_t value = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (label == label_t'(e)) value = entries[e];
+    end
+    return value;
+  endfunction
+
+  function automatic ym_sums_beat_t sums_of(input ym_sums_beat_t [NumEntries-1:0] sums,
+                                            input label_t label);
+    ym_sums_beat_t value = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (label == label_t'(e)) value = sums[e];
+    end
+    return value;
+  endfunction
+
+  function automatic beat_t rdata_of(input beat_t [NumEntries-1:0] rdata, input label_t label);
+    beat_t value = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (label == label_t'(e)) value = rdata[e];
+    end
+    return value;
+  endfunction
+
+  function automatic logic [SlotW-1:0] owner_of(input logic [NumEntries-1:0][SlotW-1:0] owners,
+                                                input label_t label);
+    logic [SlotW-1:0] value = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (label == label_t'(e)) value = owners[e];
+    end
+    return value;
+  endfunction
+
+  function automatic logic flag_of(input logic [NumEntries-1:0] flags, input label_t label);
+    logic value = 1'b0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (label == label_t'(e)) value = flags[e];
+    end
+    return value;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_slot_q  <= '0;
+      ref_label_q <= '0;
+    end else if (sched_i.slot_start) begin
+      ref_slot_q  <= sched_i.slot[DiffW-1:0];
+      ref_label_q <= next_label(ref_label_q);
+    end
+  end
+
+  // Remember the newest active slot of each label
+  assign start_label = next_label(ref_label_q);
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_owner
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        owner_slot_q[e] <= '0;
+      end else if (sched_i.slot_start && sched_i.accept && (start_label == label_t'(e))) begin
+        owner_slot_q[e] <= sched_i.slot;
+      end
+    end
+  end
+
+  assign token_label = label_of(ref_slot_q, ref_label_q, token_i.slot[DiffW-1:0]);
+  assign met_label = label_of(ref_slot_q, ref_label_q, met_i.slot[DiffW-1:0]);
+  assign emit_label = label_of(ref_slot_q, ref_label_q, sched_i.emit_slot[DiffW-1:0]);
+  assign write_label = token_valid_i ? token_label : write_label_q;
+  assign emit_live = flag_of(live_q, emit_label);
+  assign emit_stored_slot = entry_of(entry_q, emit_label).slot;
+  assign emit_empty = !(emit_live && (emit_stored_slot == sched_i.emit_slot));
+
+  // Sums beat as the MET unit delivers it
+  always_comb begin
+    sums_in                = '0;
+    sums_in.local_sums     = met_i.local_sums;
+    sums_in.merged         = met_i.merged;
+    sums_in.mag            = met_i.mag;
+    sums_in.angle          = met_i.angle;
+    sums_in.mag_ovf        = met_i.mag_ovf;
+    sums_in.saturated      = met_i.saturated;
+    sums_in.merged_partial = met_i.merged_partial;
+    sums_in.incomplete     = met_i.incomplete;
+    sums_in.head           = met_i.head;
+  end
+
+  // Store the event fields, and the sums when they arrive
+  for (genvar e = 0; e < NumEntries; e++) begin : g_entry
+    always_ff @(posedge clk_i) begin
+      if (token_valid_i && token_label == label_t'(e)) begin
+        entry_q[e] <= '{
+            slot: token_i.slot,
+            event_num: token_i.locked ? token_i.event_num : '0,
+            locked: token_i.locked,
+            bank: token_i.bank,
+            late_commit: token_i.late_commit,
+            vtx_missing: token_i.vtx_missing,
+            vtx_z0: token_i.vtx_z0,
+            link: token_i.link
+        };
+      end
+      if (met_i.valid && met_label == label_t'(e)) begin
+        sums_q[e] <= sums_in;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_label_q    <= '0;
+      prefetch_q       <= 1'b0;
+      prefetch_label_q <= '0;
+    end else begin
+      if (token_valid_i) begin
+        write_label_q <= token_label;
+      end
+      prefetch_q       <= beat_i.valid && (beat_i.beat == BeatW'(CandBeats - 1));
+      prefetch_label_q <= write_label;
+    end
+  end
+
+  // Record deadlines, counted from the release
+  for (genvar e = 0; e < NumEntries; e++) begin : g_age
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_q[e] <= Deadline;
+      end else if (sched_i.emit && emit_label == label_t'(e)) begin
+        age_q[e] <= AgeW'(1);
+      end else if (age_q[e] != Deadline) begin
+        age_q[e] <= age_q[e] + 1'b1;
+      end
+    end
+  end
+
+  // Records 88 cycles past their release
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      overdue[e] = age_q[e] == Deadline;
+    end
+  end
+
+  // A record is needed back once a later active slot owns its label
+  always_comb begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      needed[e]   = owner_of(owner_slot_q, queue_q[e].label) != queue_q[e].slot;
+      eligible[e] = queue_q[e].valid && needed[e] && flag_of(overdue, queue_q[e].label);
+    end
+  end
+
+  // Drop at most one waiting record per cycle, the oldest first
+  always_comb begin
+    drop_select = '0;
+    for (int e = NumEntries - 1; e >= 0; e--) begin
+      if (eligible[e]) begin
+        drop_select = '0;
+        drop_select[e] = 1'b1;
+      end
+    end
+  end
+
+  assign drop_now = |drop_select;
+
+  always_comb begin
+    drop_label = '0;
+    drop_empty = 1'b0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (drop_select[e]) begin
+        drop_label = queue_q[e].label;
+        drop_empty = queue_q[e].empty;
+      end
+    end
+  end
+
+  // Next record to start: the oldest waiting one that stays, else the one
+  // released in this cycle
+  always_comb begin
+    logic found;
+    logic blocked;
+    found       = 1'b0;
+    blocked     = 1'b0;
+    cand        = '0;
+    cand_select = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (queue_q[e].valid && !drop_select[e] && !found && !blocked) begin
+        if (eligible[e]) begin
+          blocked = 1'b1;
+        end else begin
+          found          = 1'b1;
+          cand           = queue_q[e];
+          cand_select[e] = 1'b1;
+        end
+      end
+    end
+    cand_from_queue = found;
+    if (!found && !blocked && sched_i.emit) begin
+      cand = '{valid: 1'b1, label: emit_label, slot: sched_i.emit_slot, empty: emit_empty};
+    end
+  end
+
+  // Header of the record about to start
+  always_comb begin
+    ym_hdr_beat_t fields;
+    fields                 = '0;
+    fields.slot            = cand.slot;
+    fields.empty           = cand.empty;
+    fields.dropped_records = dropped_q;
+    fields.chain_pos       = static_i.chain_pos;
+    fields.version         = RecordVersion;
+    if (!cand.empty) begin
+      fields.event_num   = entry_of(entry_q, cand.label).event_num;
+      fields.locked      = entry_of(entry_q, cand.label).locked;
+      fields.bank        = entry_of(entry_q, cand.label).bank;
+      fields.late_commit = entry_of(entry_q, cand.label).late_commit;
+      fields.vtx_missing = entry_of(entry_q, cand.label).vtx_missing;
+      fields.sync_error  = sync_flag_q;
+      fields.vtx_z0      = entry_of(entry_q, cand.label).vtx_z0;
+    end
+    header = beat_t'(fields);
+  end
+
+  // Output stream. A record released onto an idle bus is offered in its
+  // release cycle, so its header is driven straight from the entry registers.
+  assign tvalid_o = out_valid_q || cand.valid;
+  assign tdata_o = out_valid_q ? out_q : header;
+  assign tlast_o = out_valid_q && (beat_q == BeatW'(BeatTrailer));
+  assign accept = tvalid_o && tready_i;
+  assign load = !out_valid_q || accept;
+  assign start = cand.valid && (!out_valid_q || (accept && tlast_o));
+  assign push = sched_i.emit && !(start && !cand_from_queue);
+
+  // Cut the record on the bus once its storage is needed back
+  assign send_overdue = flag_of(overdue, send_label_q);
+  assign send_needed = owner_of(owner_slot_q, send_label_q) != send_slot_q;
+  assign cut_now = out_valid_q && !cut_q && (beat_q != BeatW'(BeatTrailer)) && send_overdue &&
+      send_needed;
+
+  assign cut = out_valid_q && (cut_q || cut_now);
+
+  // CRC of the beats as they are accepted
+  assign crc_base = out_valid_q ? crc_q : CrcInit;
+
+  ym_crc32 #(
+      .DataW(RecordW)
+  ) u_crc (
+      .crc_i (crc_base),
+      .data_i(tdata_o),
+      .crc_o (crc_next)
+  );
+
+  // Next beat after the one accepted now
+  always_comb begin
+    ym_sums_beat_t               sums;
+    ym_status_beat_t             status;
+    logic            [BeatW-1:0] index;
+    label_t                      label;
+    logic            [SlotW-1:0] slot;
+    logic                        empty;
+
+    index      = out_valid_q ? beat_q : '0;
+    label      = out_valid_q ? send_label_q : cand.label;
+    slot       = out_valid_q ? send_slot_q : cand.slot;
+    empty      = out_valid_q ? send_empty_q : cand.empty;
+    sums       = '0;
+    status     = '0;
+    send_read  = 1'b0;
+    send_addr  = RamAddrW'(index + 1'b1);
+    read_label = label;
+
+    if (!empty) begin
+      sums               = (met_i.valid && met_i.slot == slot) ? sums_in : sums_of(sums_q, label);
+      status.link        = entry_of(entry_q, label).link;
+      status.vtx_missing = entry_of(entry_q, label).vtx_missing;
+    end
+    status.prev_truncated = send_prev_cut_q;
+
+    next_index = index + 1'b1;
+    next_beat = '0;
+    if (cut) begin
+      next_beat  = trailer_beat(~crc_next, 1'b1, index + 1'b1);
+      next_index = BeatW'(BeatTrailer);
+    end else if (index == BeatW'(BeatStatus)) begin
+      next_beat = trailer_beat(~crc_next, 1'b0, BeatW'(BeatTrailer));
+    end else if (index == BeatW'(BeatSums)) begin
+      next_beat = beat_t'(status);
+    end else if (index == LastCandBeat) begin
+      next_beat = beat_t'(sums);
+    end else if (!empty) begin
+      next_beat = rdata_of(ram_rdata, label);
+      send_read = accept && (index < BeatW'(CandBeats - 1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q     <= 1'b0;
+      out_q           <= '0;
+      beat_q          <= '0;
+      send_label_q    <= '0;
+      send_slot_q     <= '0;
+      send_empty_q    <= 1'b0;
+      send_prev_cut_q <= 1'b0;
+      cut_q           <= 1'b0;
+      crc_q           <= CrcInit;
+    end else begin
+      if (cut_now) begin
+        cut_q <= 1'b1;
+      end
+      if (start && out_valid_q) begin
+        crc_q <= CrcInit;
+      end else if (accept) begin
+        crc_q <= crc_next;
+      end else if (start) begin
+        crc_q <= CrcInit;
+      end
+      if (start) begin
+        send_label_q    <= cand.label;
+        send_slot_q     <= cand.slot;
+        send_empty_q    <= cand.empty;
+        send_prev_cut_q <= prev_cut_q;
+        cut_q           <= 1'b0;
+      end
+      if (load) begin
+        if (start && (out_valid_q || !accept)) begin
+          out_valid_q <= 1'b1;
+          out_q       <= header;
+          beat_q      <= '0;
+        end else if (accept && !tlast_o) begin
+          out_valid_q <= 1'b1;
+          out_q       <= next_beat;
+          beat_q      <= next_index;
+        end else begin
+          out_valid_q <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Send-time header and status fields
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_flag_q <= 1'b0;
+      dropped_q   <= '0;
+      prev_cut_q  <= 1'b0;
+    end else begin
+      if (start && !cand.empty) begin
+        sync_flag_q <= sync_error_i;
+      end else if (sync_error_i) begin
+        sync_flag_q <= 1'b1;
+      end
+      if (start) begin
+        dropped_q <= DroppedW'(drop_now);
+      end else if (drop_now && dropped_q != '1) begin
+        dropped_q <= dropped_q + 1'b1;
+      end
+      if (start) begin
+        prev_cut_q <= 1'b0;
+      end else if (cut_now) begin
+        prev_cut_q <= 1'b1;
+      end
+    end
+  end
+
+  // Waiting records in release order
+  always_comb begin
+    int unsigned count;
+    queue_d        = '0;
+    queue_overflow = 1'b0;
+    count          = 0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (queue_q[e].valid && !drop_select[e] && !(start && cand_select[e])) begin
+        queue_d[count] = queue_q[e];
+        count++;
+      end
+    end
+    if (push) begin
+      if (count < NumEntries) begin
+        queue_d[count] = '{
+            valid: 1'b1,
+            label: emit_label,
+            slot: sched_i.emit_slot,
+            empty: emit_empty
+        };
+      end else begin
+        queue_overflow = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queue_q <= '0;
+    end else begin
+      queue_q <= queue_d;
+    end
+  end
+
+  // Storage in use from the token until the trailer is loaded, or the record
+  // is cut or dropped
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (out_valid_q && send_label_q == label_t'(e) && !send_empty_q &&
+            (cut_now || (accept && next_index == BeatW'(BeatTrailer)))) begin
+          live_q[e] <= 1'b0;
+        end
+        if (drop_now && drop_label == label_t'(e) && !drop_empty) begin
+          live_q[e] <= 1'b0;
+        end
+        if (token_valid_i && token_label == label_t'(e)) begin
+          live_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // Record storage, one RAM per label
+  for (genvar e = 0; e < NumEntries; e++) begin : g_ram
+    logic                send_here;
+    logic                prefetch_here;
+    logic [RamAddrW-1:0] addr;
+
+    assign send_here     = send_read && (read_label == label_t'(e));
+    assign prefetch_here = prefetch_q && (prefetch_label_q == label_t'(e));
+    assign ram_write[e]  = beat_i.valid && (write_label == label_t'(e));
+    assign ram_read[e]   = send_here || prefetch_here;
+    assign addr          = ram_write[e] ? beat_i.beat : (send_here ? send_addr : '0);
+
+    ym_ram_1p #(
+        .data_t(beat_t),
+        .Depth (RamDepth)
+    ) u_ram (
+        .clk_i  (clk_i),
+        .rst_ni (rst_ni),
+        .req_i  (ram_write[e] || ram_read[e]),
+        .we_i   (ram_write[e]),
+        .addr_i (addr),
+        .wdata_i({beat_i.upper, beat_i.lower}),
+        .rdata_o(ram_rdata[e])
+    );
+  end
+
+  assign busy_o        = (|live_q) || out_valid_q || queue_q[0].valid;
+  assign record_cut_o  = cut_now;
+  assign record_drop_o = drop_now;
+
+  logic unused_signals;
+  assign unused_signals = ^{
+    queue_overflow, sched_i.running, sched_i.phase, sched_i.readout, sched_i.readout_slot, static_i,
+    beat_i.first
+  };
+
+  // Checks
+`ifndef SYNTHESIS
+  a_stream_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      tvalid_o && !tready_i |=> tvalid_o && $stable(
+      {tlast_o, tdata_o}
+  ));
+
+  a_one_record_per_emit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !queue_overflow);
+
+  logic token_live;
+  assign token_live = flag_of(live_q, token_label);
+
+  a_writer_finds_free_storage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_valid_i |-> !token_live);
+
+  a_beat_follows_token :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_valid_i |-> beat_i.valid && beat_i.first && (beat_i.beat == '0));
+
+  logic [BeatW-1:0] following_beat;
+  assign following_beat = beat_i.beat + 1'b1;
+
+  a_beats_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      beat_i.valid && (beat_i.beat < BeatW'(CandBeats - 1)) |=>
+      beat_i.valid && (beat_i.beat == $past(
+      following_beat
+  )));
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_ram_check
+    a_prefetch_alone :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(g_ram[e].send_here && g_ram[e].prefetch_here));
+  end
+
+  a_ram_single_access :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (ram_write & ram_read) == '0);
+
+  logic [SlotW-1:0] sums_slot_q[NumEntries];
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_sums_slot
+    always_ff @(posedge clk_i) begin
+      if (met_i.valid && met_label == label_t'(e)) begin
+        sums_slot_q[e] <= met_i.slot;
+      end
+    end
+  end
+
+  a_sums_arrived :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_q && accept && !send_empty_q && (beat_q == LastCandBeat) && !cut_q && !cut_now |->
+      (met_i.valid && met_label == send_label_q && met_i.slot == send_slot_q) ||
+      (sums_slot_q[send_label_q] == send_slot_q));
+
+  logic [SlotW-1:0] started_slot_q;
+  logic             started_q;
+  logic [SlotW-1:0] slot_step;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      started_slot_q <= '0;
+      started_q      <= 1'b0;
+    end else if (start) begin
+      started_slot_q <= cand.slot;
+      started_q      <= 1'b1;
+    end else if (!busy_o && !sched_i.emit) begin
+      started_q <= 1'b0;
+    end
+  end
+
+  assign slot_step = cand.slot - started_slot_q;
+
+  a_records_in_slot_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start && started_q |-> (slot_step != '0) && !slot_step[SlotW-1]);
+`endif
+
+endmodule
