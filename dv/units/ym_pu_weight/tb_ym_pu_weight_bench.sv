@@ -1,0 +1,481 @@
+// Pile-up weight bench for one configuration
+
+module tb_ym_pu_weight_bench
+  import ym_pkg::*;
+#(
+    parameter ym_cfg_t Cfg  = YmCfgFull,
+    parameter string   Name = "full"
+) (
+    input  logic        clk_i,
+    input  logic        rst_ni,
+    output logic        done_o,
+    output int unsigned errors_o
+);
+
+  localparam int unsigned TrkCap = Cfg.trk_cap;
+  localparam int unsigned CluCap = Cfg.clu_cap;
+  localparam int unsigned MuCap = Cfg.mu_cap;
+  localparam int unsigned Banks = 2;
+  localparam int unsigned TableDepth = 256;
+  localparam int unsigned NeutralPhase = OffNeutral - OffTrackResult;
+  localparam int unsigned TablePhase = OffCandIn - OffTrackResult - 4;
+  localparam int unsigned BeatPhase = OffCandIn - OffTrackResult;
+  localparam int unsigned DrivePhases = NeutralPhase + 1;
+  localparam int unsigned IdleTail = 80;
+  localparam int unsigned MaxErrors = 20;
+  localparam int unsigned ObjFields = 9;
+  localparam int unsigned CandFields = 13;
+  localparam int unsigned RandomW = 2048;
+
+  typedef logic [Cfg.clu_cap-1:0][Dr2W-1:0] dr2_row_t;
+  typedef ym_neutral_t [Cfg.clu_cap-1:0] neutral_row_t;
+  typedef ym_muon_t [Cfg.mu_cap-1:0] muon_row_t;
+
+  // Unit under test
+  ym_bank_t [1:0] bank;
+  logic wtab_req;
+  logic wtab_write;
+  logic wtab_bank;
+  logic [7:0] wtab_addr;
+  ym_wtab_word_t wtab_wdata;
+  ym_wtab_word_t wtab_rdata;
+  ym_trk_res_t res;
+  dr2_row_t dr2;
+  logic res_first;
+  logic neutral_valid;
+  neutral_row_t neutral;
+  muon_row_t muon;
+  logic token_valid;
+  ym_token_t token;
+  ym_cand_beat_t beat;
+  logic token_valid_out;
+  ym_token_t token_out;
+
+  ym_pu_weight #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .bank_i         (bank),
+      .wtab_req_i     (wtab_req),
+      .wtab_write_i   (wtab_write),
+      .wtab_bank_i    (wtab_bank),
+      .wtab_addr_i    (wtab_addr),
+      .wtab_wdata_i   (wtab_wdata),
+      .wtab_rdata_o   (wtab_rdata),
+      .res_i          (res),
+      .dr2_i          (dr2),
+      .res_first_i    (res_first),
+      .neutral_valid_i(neutral_valid),
+      .neutral_i      (neutral),
+      .muon_i         (muon),
+      .token_valid_i  (token_valid),
+      .token_i        (token),
+      .beat_o         (beat),
+      .token_valid_o  (token_valid_out),
+      .token_o        (token_out)
+  );
+
+  // Cases
+  ym_wtab_word_t table_word[Banks][TableDepth];
+  int unsigned event_start[$];
+  ym_token_t event_token[$];
+  ym_trk_res_t event_res[$];
+  dr2_row_t event_dr2[$];
+  neutral_row_t event_neutral[$];
+  muon_row_t event_muon[$];
+  ym_cand_beat_t event_beat[$];
+
+  int unsigned cycle = 0;
+  int unsigned errors = 0;
+
+  assign errors_o = errors;
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // Random bits for the inputs that carry no event
+  function automatic logic [RandomW-1:0] random_bits();
+    logic [RandomW-1:0] bits;
+    for (int unsigned i = 0; i < RandomW / 32; i++) bits[i*32+:32] = $urandom;
+    return bits;
+  endfunction
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("tb_ym_pu_weight %s: %s", Name, message);
+    if (errors >= MaxErrors) $fatal(1, "tb_ym_pu_weight %s: too many errors", Name);
+  endfunction
+
+  function automatic int read_int(input int fd, input string what);
+    int value;
+    if ($fscanf(fd, "%d", value) != 1) $fatal(1, "tb_ym_pu_weight %s: cannot read %s", Name, what);
+    return value;
+  endfunction
+
+  function automatic void read_tag(input int fd, input string expected);
+    string tag;
+    if ($fscanf(fd, "%s", tag) != 1 || tag != expected) begin
+      $fatal(1, "tb_ym_pu_weight %s: expected a %s line, found '%s'", Name, expected, tag);
+    end
+  endfunction
+
+  function automatic ym_obj_t read_obj(input int fd);
+    ym_obj_t obj;
+    obj.pt      = PtW'(read_int(fd, "pt"));
+    obj.eta     = AngleW'(read_int(fd, "eta"));
+    obj.phi     = AngleW'(read_int(fd, "phi"));
+    obj.z0      = Z0W'(read_int(fd, "z0"));
+    obj.charge  = 1'(read_int(fd, "charge"));
+    obj.quality = QualW'(read_int(fd, "quality"));
+    obj.sat     = 1'(read_int(fd, "sat"));
+    obj.link    = 3'(read_int(fd, "link"));
+    obj.index   = 5'(read_int(fd, "index"));
+    return obj;
+  endfunction
+
+  function automatic ym_cand_t read_cand(input int fd);
+    ym_cand_t cand;
+    cand          = '0;
+    cand.ctype    = ym_ctype_e'(read_int(fd, "ctype"));
+    cand.pt       = PtW'(read_int(fd, "pt"));
+    cand.eta      = AngleW'(read_int(fd, "eta"));
+    cand.phi      = AngleW'(read_int(fd, "phi"));
+    cand.z0       = Z0W'(read_int(fd, "z0"));
+    cand.charge   = 1'(read_int(fd, "charge"));
+    cand.weight   = WeightW'(read_int(fd, "weight"));
+    cand.link     = 3'(read_int(fd, "link"));
+    cand.index    = 5'(read_int(fd, "index"));
+    cand.sat      = 1'(read_int(fd, "sat"));
+    cand.absorbed = 1'(read_int(fd, "absorbed"));
+    cand.claimed  = 1'(read_int(fd, "claimed"));
+    cand.pt_raw   = PtW'(read_int(fd, "pt_raw"));
+    return cand;
+  endfunction
+
+  function automatic string cand_text(input ym_cand_t c);
+    return $sformatf(
+        "ctype %0d pt %0d eta %0d phi %0d z0 %0d q %0d w %0d link %0d index %0d sat %0d abs %0d clm %0d raw %0d px %0d py %0d",
+        c.ctype,
+        c.pt,
+        c.eta,
+        c.phi,
+        c.z0,
+        c.charge,
+        c.weight,
+        c.link,
+        c.index,
+        c.sat,
+        c.absorbed,
+        c.claimed,
+        c.pt_raw,
+        c.px,
+        c.py
+    );
+  endfunction
+
+  // Read the settings, the table and the events
+  task automatic load_cases(input string dir);
+    int fd;
+    int unsigned events;
+    int unsigned bank_index;
+    int unsigned address;
+    logic [31:0] word;
+    string tag;
+
+    fd = $fopen({dir, "/", Name, "_banks.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_ym_pu_weight %s: no banks file in %s", Name, dir);
+    for (int unsigned b = 0; b < Banks; b++) begin
+      // Fill the fields this unit ignores with noise
+      bank[b]             = ym_bank_t'(random_bits());
+      bank[b].pv_dz       = Z0W'(read_int(fd, "pv_dz"));
+      bank[b].cone_dr2    = Dr2W'(read_int(fd, "cone_dr2"));
+      bank[b].min_dr2     = Dr2W'(read_int(fd, "min_dr2"));
+      bank[b].zone_eta[0] = (AngleW - 1)'(read_int(fd, "zone_eta"));
+      bank[b].zone_eta[1] = (AngleW - 1)'(read_int(fd, "zone_eta"));
+      bank[b].zone_eta[2] = (AngleW - 1)'(read_int(fd, "zone_eta"));
+      bank[b].log_offset  = 10'(read_int(fd, "log_offset"));
+    end
+    $fclose(fd);
+
+    fd = $fopen({dir, "/", Name, "_table.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_ym_pu_weight %s: no table file in %s", Name, dir);
+    for (int unsigned i = 0; i < Banks * TableDepth; i++) begin
+      if ($fscanf(fd, "%d %d %h", bank_index, address, word) != 3) begin
+        $fatal(1, "tb_ym_pu_weight %s: short table file", Name);
+      end
+      table_word[bank_index][address] = word;
+    end
+    $fclose(fd);
+
+    fd = $fopen({dir, "/", Name, "_events.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_ym_pu_weight %s: no events file in %s", Name, dir);
+    events = read_int(fd, "event count");
+    for (int unsigned e = 0; e < events; e++) begin
+      ym_token_t tok;
+      logic [6*$bits(ym_link_status_t)-1:0] link_bits;
+      dr2_row_t row;
+      neutral_row_t neutrals;
+      muon_row_t muons;
+      ym_cand_beat_t expected;
+
+      read_tag(fd, "E");
+      event_start.push_back(read_int(fd, "start"));
+      tok.event_num   = EventW'(read_int(fd, "event"));
+      tok.slot        = SlotW'(read_int(fd, "slot"));
+      tok.locked      = 1'(read_int(fd, "locked"));
+      tok.bank        = 1'(read_int(fd, "bank"));
+      tok.late_commit = 1'(read_int(fd, "late_commit"));
+      tok.vtx_missing = 1'(read_int(fd, "vtx_missing"));
+      tok.vtx_z0      = Z0W'(read_int(fd, "vtx_z0"));
+      if ($fscanf(fd, "%h", link_bits) != 1) $fatal(1, "tb_ym_pu_weight %s: no link status", Name);
+      tok.link = link_bits;
+      event_token.push_back(tok);
+
+      for (int unsigned j = 0; j < TrkCap; j++) begin
+        ym_trk_res_t r;
+        read_tag(fd, "T");
+        r.valid   = 1'(read_int(fd, "valid"));
+        r.obj     = read_obj(fd);
+        r.rank    = 6'(read_int(fd, "rank"));
+        r.linked  = 1'(read_int(fd, "linked"));
+        r.cluster = 6'(read_int(fd, "cluster"));
+        r.claimed = 1'(read_int(fd, "claimed"));
+        r.muon    = 3'(read_int(fd, "muon"));
+        for (int unsigned c = 0; c < CluCap; c++) row[c] = Dr2W'(read_int(fd, "dr2"));
+        event_res.push_back(r);
+        event_dr2.push_back(row);
+      end
+
+      for (int unsigned c = 0; c < CluCap; c++) begin
+        read_tag(fd, "N");
+        neutrals[c].valid    = 1'(read_int(fd, "valid"));
+        neutrals[c].obj      = read_obj(fd);
+        neutrals[c].residual = PtW'(read_int(fd, "residual"));
+        neutrals[c].absorbed = 1'(read_int(fd, "absorbed"));
+      end
+      event_neutral.push_back(neutrals);
+
+      for (int unsigned m = 0; m < MuCap; m++) begin
+        read_tag(fd, "M");
+        muons[m].valid   = 1'(read_int(fd, "valid"));
+        muons[m].obj     = read_obj(fd);
+        muons[m].claimed = 1'(read_int(fd, "claimed"));
+        muons[m].track   = read_obj(fd);
+      end
+      event_muon.push_back(muons);
+
+      for (int unsigned k = 0; k < CandBeats; k++) begin
+        read_tag(fd, "B");
+        expected       = '0;
+        expected.valid = 1'b1;
+        expected.first = (k == 0);
+        expected.beat  = 6'(k);
+        expected.lower = read_cand(fd);
+        expected.upper = read_cand(fd);
+        event_beat.push_back(expected);
+      end
+    end
+    if ($fscanf(fd, "%s", tag) == 1) $fatal(1, "tb_ym_pu_weight %s: events file too long", Name);
+    $fclose(fd);
+    if (events == 0) $fatal(1, "tb_ym_pu_weight %s: no events", Name);
+    $display("tb_ym_pu_weight %s: %0d events read", Name, events);
+  endtask
+
+  // Put noise on every input that carries nothing this cycle
+  function automatic void drive_idle();
+    res           = ym_trk_res_t'(random_bits());
+    res.valid     = 1'b0;
+    dr2           = dr2_row_t'(random_bits());
+    res_first     = 1'b0;
+    token_valid   = 1'b0;
+    token         = ym_token_t'(random_bits());
+    neutral_valid = 1'b0;
+    neutral       = neutral_row_t'(random_bits());
+    muon          = muon_row_t'(random_bits());
+  endfunction
+
+  // Fill both weight tables through the port and read them back
+  task automatic load_tables();
+    logic [$clog2(Banks)-1:0] last_bank;
+    logic [7:0] last_addr;
+    bit reading = 0;
+
+    for (int unsigned b = 0; b < Banks; b++) begin
+      for (int unsigned i = 0; i < TableDepth; i++) begin
+        @(negedge clk_i);
+        wtab_req   = 1'b1;
+        wtab_write = 1'b1;
+        wtab_bank  = 1'(b);
+        wtab_addr  = 8'(i);
+        wtab_wdata = table_word[b][i];
+      end
+    end
+    for (int unsigned n = 0; n <= Banks * TableDepth; n++) begin
+      @(negedge clk_i);
+      if (reading && wtab_rdata !== table_word[last_bank][last_addr]) begin
+        fail($sformatf(
+             "table %0d word %0d reads %h, expected %h",
+             last_bank,
+             last_addr,
+             wtab_rdata,
+             table_word[last_bank][last_addr]
+             ));
+      end
+      reading    = n < Banks * TableDepth;
+      last_bank  = 1'(n / TableDepth);
+      last_addr  = 8'(n % TableDepth);
+      wtab_req   = reading;
+      wtab_write = 1'b0;
+      wtab_bank  = last_bank;
+      wtab_addr  = last_addr;
+    end
+    wtab_req = 1'b0;
+    $display("tb_ym_pu_weight %s: both weight tables written and read back", Name);
+  endtask
+
+  // Drive the events, check every beat, and keep the table port busy
+  task automatic run_events();
+    int unsigned base;
+    int unsigned events;
+    int unsigned drive_event = 0;
+    int unsigned check_event = 0;
+    int unsigned idle = 0;
+    int unsigned pipe_bank[int unsigned];
+    bit port_read = 0;
+    logic port_bank;
+    logic [7:0] port_addr;
+
+    events = event_start.size();
+    base   = cycle + 8;
+    for (int unsigned e = 0; e < events; e++) begin
+      for (int unsigned k = 0; k < CluCap; k++) begin
+        pipe_bank[base+event_start[e]+TablePhase+k] = event_token[e].bank;
+      end
+    end
+
+    while (check_event < events || idle < IdleTail) begin
+      int unsigned now;
+      @(negedge clk_i);
+      now = cycle;
+
+      // Check the port read of the cycle before
+      if (port_read && wtab_rdata !== table_word[port_bank][port_addr]) begin
+        fail($sformatf(
+             "port read of table %0d word %0d gives %h, expected %h",
+             port_bank,
+             port_addr,
+             wtab_rdata,
+             table_word[port_bank][port_addr]
+             ));
+      end
+
+      // Check the output
+      if (check_event < events && now >= base + event_start[check_event] + BeatPhase) begin
+        int unsigned   k;
+        ym_cand_beat_t expected;
+        k = now - (base + event_start[check_event] + BeatPhase);
+        expected = event_beat[check_event*CandBeats+k];
+        if (beat !== expected) begin
+          fail($sformatf(
+               "event %0d beat %0d differs\n  lower %s\n  want  %s\n  upper %s\n  want  %s",
+               check_event,
+               k,
+               cand_text(
+                   beat.lower
+               ),
+               cand_text(
+                   expected.lower
+               ),
+               cand_text(
+                   beat.upper
+               ),
+               cand_text(
+                   expected.upper
+               )
+               ));
+          if ({beat.valid, beat.first, beat.beat} !== {expected.valid, expected.first, expected.beat}) begin
+            fail($sformatf("beat control %b %b %0d", beat.valid, beat.first, beat.beat));
+          end
+        end
+        if (token_valid_out !== (k == 0))
+          fail($sformatf("token valid %b on beat %0d", token_valid_out, k));
+        if (k == 0 && token_out !== event_token[check_event]) begin
+          fail($sformatf("event %0d token differs", check_event));
+        end
+        if (k == CandBeats - 1) begin
+          check_event++;
+          if (check_event % 50 == 0) begin
+            $display("tb_ym_pu_weight %s: %0d of %0d events checked", Name, check_event, events);
+          end
+        end
+      end else begin
+        if (beat.valid !== 1'b0 || token_valid_out !== 1'b0) begin
+          fail($sformatf("output valid between events at cycle %0d", now));
+        end
+        if (check_event == events) idle++;
+      end
+
+      // Drive the inputs
+      drive_idle();
+      if (drive_event < events && now >= base + event_start[drive_event]) begin
+        int unsigned phase;
+        phase = now - (base + event_start[drive_event]);
+        if (phase < TrkCap) begin
+          res = event_res[drive_event*TrkCap+phase];
+          dr2 = event_dr2[drive_event*TrkCap+phase];
+        end
+        if (phase == 0) begin
+          res_first   = 1'b1;
+          token_valid = 1'b1;
+          token       = event_token[drive_event];
+        end
+        if (phase == NeutralPhase) begin
+          neutral_valid = 1'b1;
+          neutral       = event_neutral[drive_event];
+          muon          = event_muon[drive_event];
+        end
+        if (phase == DrivePhases - 1) drive_event++;
+      end
+
+      // Read or rewrite a word of a bank the pipeline is not reading
+      port_read  = 0;
+      wtab_req   = 1'b0;
+      wtab_write = 1'b0;
+      if ($urandom_range(1, 0) == 1) begin
+        port_bank = 1'($urandom_range(1, 0));
+        if (pipe_bank.exists(now)) port_bank = !1'(pipe_bank[now]);
+        port_addr  = 8'($urandom_range(TableDepth - 1, 0));
+        wtab_req   = 1'b1;
+        wtab_write = 1'($urandom_range(1, 0));
+        wtab_bank  = port_bank;
+        wtab_addr  = port_addr;
+        wtab_wdata = table_word[port_bank][port_addr];
+        port_read  = !wtab_write;
+      end
+    end
+    $display("tb_ym_pu_weight %s: %0d events checked, port traffic throughout", Name, events);
+  endtask
+
+  initial begin
+    string dir;
+
+    done_o     = 1'b0;
+    wtab_req   = 1'b0;
+    wtab_write = 1'b0;
+    wtab_bank  = 1'b0;
+    wtab_addr  = '0;
+    wtab_wdata = '0;
+    bank       = '0;
+    drive_idle();
+
+    if (!$value$plusargs("cases=%s", dir)) $fatal(1, "tb_ym_pu_weight: +cases=DIR is missing");
+    load_cases(dir);
+
+    wait (rst_ni === 1'b1);
+    repeat (4) @(negedge clk_i);
+    load_tables();
+    run_events();
+    done_o = 1'b1;
+  end
+
+endmodule

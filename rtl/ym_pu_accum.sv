@@ -1,0 +1,167 @@
+// Neutral pile-up sum of one cluster
+
+module ym_pu_accum
+  import ym_pkg::*;
+#(
+    parameter  int unsigned MantW    = 16,
+    parameter  int unsigned MantExpW = 4,
+    parameter  int unsigned SumW     = 52,
+    localparam int unsigned Dr2ExpW  = $clog2(Dr2W)
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Event settings
+    input logic [Dr2W-1:0] min_dr2_i,
+    input logic [Dr2W-1:0] cone_dr2_i,
+
+    // Track stream: distance at the input, pT^2 two cycles later
+    input logic [    Dr2W-1:0] dr2_i,
+    input logic [   MantW-1:0] pt2_mant_i,
+    input logic [MantExpW-1:0] pt2_exp_i,
+    input logic                vertex_i,
+    input logic                first_i,
+
+    output logic [SumW-1:0] sum_o
+);
+
+  localparam int unsigned FracW = 8;
+  localparam int unsigned RecipW = 16;
+  localparam int unsigned ProductW = MantW + RecipW;
+  localparam int unsigned TermW = ProductW + 2 ** MantExpW - 1;
+
+  logic [Dr2W-1:0] dr2_q;
+
+  logic [Dr2W-1:0] dr2_norm;
+  logic [Dr2ExpW-1:0] dr2_exp;
+  logic in_cone_b_q;
+  logic [Dr2ExpW-1:0] dr2_exp_b_q;
+  logic [FracW-1:0] frac_b_q;
+
+  logic [RecipW-1:0] recip_c;
+  logic in_cone_c_q;
+  logic [Dr2ExpW-1:0] dr2_exp_c_q;
+  logic [MantW-1:0] pt2_mant_c_q;
+  logic [MantExpW-1:0] pt2_exp_c_q;
+  logic vertex_c_q;
+  logic first_c_q;
+
+  logic [ProductW-1:0] product_d_q;
+  logic [MantExpW-1:0] pt2_exp_d_q;
+  logic [Dr2ExpW-1:0] dr2_exp_d_q;
+  logic add_d_q;
+  logic first_d_q;
+
+  logic [TermW-1:0] term;
+  logic [TermW-1:0] term_e_q;
+  logic add_e_q;
+  logic first_e_q;
+
+  logic [SumW:0] sum_wide;
+  logic [SumW-1:0] sum_q;
+
+  // Register the distance
+  always_ff @(posedge clk_i) begin
+    dr2_q <= dr2_i;
+  end
+
+  // Find the leading one of dR2 and the eight bits below it
+  always_comb begin
+    dr2_exp = '0;
+    for (int unsigned i = 1; i < Dr2W; i++) begin
+      if (dr2_q[i]) dr2_exp = Dr2ExpW'(i);
+    end
+    dr2_norm = dr2_q << (Dr2ExpW'(Dr2W - 1) - dr2_exp);
+  end
+
+  always_ff @(posedge clk_i) begin
+    in_cone_b_q <= (dr2_q >= min_dr2_i) && (dr2_q < cone_dr2_i);
+    dr2_exp_b_q <= dr2_exp;
+    frac_b_q    <= FracW'(dr2_norm >> (Dr2W - 1 - FracW));
+  end
+
+  // Look up the reciprocal of the fraction
+  ym_pu_recip_rom u_recip_rom (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .addr_i(frac_b_q),
+      .data_o(recip_c)
+  );
+
+  // Copy pT^2 into each lane to keep the fan-out to all lanes out of the
+  // multiplier stage
+  always_ff @(posedge clk_i) begin
+    in_cone_c_q  <= in_cone_b_q;
+    dr2_exp_c_q  <= dr2_exp_b_q;
+    pt2_mant_c_q <= pt2_mant_i;
+    pt2_exp_c_q  <= pt2_exp_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vertex_c_q <= 1'b0;
+      first_c_q  <= 1'b0;
+    end else begin
+      vertex_c_q <= vertex_i;
+      first_c_q  <= first_i;
+    end
+  end
+
+  // Multiply the pT^2 mantissa by the reciprocal
+  always_ff @(posedge clk_i) begin
+    product_d_q <= pt2_mant_c_q * recip_c;
+    pt2_exp_d_q <= pt2_exp_c_q;
+    dr2_exp_d_q <= dr2_exp_c_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_d_q   <= 1'b0;
+      first_d_q <= 1'b0;
+    end else begin
+      add_d_q   <= vertex_c_q && in_cone_c_q;
+      first_d_q <= first_c_q;
+    end
+  end
+
+  // Scale the product back, truncating
+  assign term = (TermW'(product_d_q) << pt2_exp_d_q) >> dr2_exp_d_q;
+
+  always_ff @(posedge clk_i) begin
+    term_e_q <= add_d_q ? term : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      add_e_q   <= 1'b0;
+      first_e_q <= 1'b0;
+    end else begin
+      add_e_q   <= add_d_q;
+      first_e_q <= first_d_q;
+    end
+  end
+
+  // Accumulate with saturation, restarting at the first track
+  assign sum_wide = {1'b0, sum_q} + (SumW + 1)'(term_e_q);
+
+  always_ff @(posedge clk_i) begin
+    if (first_e_q) begin
+      sum_q <= SumW'(term_e_q);
+    end else if (add_e_q) begin
+      sum_q <= sum_wide[SumW] ? '1 : sum_wide[SumW-1:0];
+    end
+  end
+
+  assign sum_o = sum_q;
+
+`ifndef SYNTHESIS
+  // Checks
+  if (TermW > SumW) begin : g_bad_width
+    $error("ym_pu_accum: a term of %0d bits does not fit the %0d-bit sum", TermW, SumW);
+  end
+
+  a_controls_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({vertex_i, first_i}));
+`endif
+
+endmodule
