@@ -548,7 +548,8 @@ charged vertex tracks (w = 128, not claiming a muon) with
 * R[f] = round(2^16 / (1 + (f + 0.5) / 256)), the reciprocal table, 16 bits.
 * term = (m_q x R[f]) << e_q >> e_r, computed as a 32-bit product shifted left
   by e_q and then right by e_r with truncation.
-* S_i is the sum of the terms, 52 bits, saturating at 2^52 - 1.
+* S_i is the sum of the terms, 52 bits, saturating at 2^52 - 1 (with 48 tracks
+  it stays below 2^50, so the saturation never acts).
 
 After the last track, the table index is formed from the log2 of S_i:
 
@@ -705,6 +706,8 @@ bits 127:0 and, in bits 255:128, neutral slot k for k < 40 or muon slot k - 40
 for k >= 40. Charged slot k holds the track of rank k, neutral slot k the
 cluster of rank k, and muon slot m the muon of rank m. A slot with no object
 is an empty candidate (all zero). An unlocked event has only empty candidates.
+The record layout is the same in every build configuration: muon slot m is
+always on beat 40 + m, and slots beyond a collection's cap are empty.
 
 .. list-table:: Candidate (128 bits)
    :header-rows: 1
@@ -889,6 +892,20 @@ finished 88 cycles after its release time:
 * a record that has not started is dropped whole and counted in the next
   record's ``dropped_records`` and in ``RECORD_DROPS``.
 
+The check is made in every cycle from 88 cycles after the release on, and
+applies only once a later active slot that shares the record's storage has
+started. A record whose trailer is already on the bus is not cut. At most one
+record is dropped per cycle, and an overdue record whose storage is needed is
+never started.
+
+The fields of a record that depend on when it is sent (``sync_error``,
+``dropped_records``, ``prev_truncated``) are taken in the cycle the record
+starts: the cycle of its first offer on an idle bus, or the cycle the previous
+trailer is accepted. Events in that same cycle count toward the next record.
+An empty record has all-zero candidate and sums beats, and its status beat
+carries only ``prev_truncated``. A pending ``sync_error`` is kept for the next
+record that is not empty.
+
 Records are never reordered or duplicated. ``rec_tvalid_o`` stays high and the
 beat stays stable until it is accepted.
 
@@ -897,8 +914,12 @@ Registers
 
 The APB4 port has no wait states: ``pready_o`` is high in the access phase of
 every transfer out of reset. A write with ``pstrb_i`` not all ones writes only
-the enabled bytes. An access to an unmapped address reads zero and returns
-``pslverr_o`` for a write. *Static* registers can be written only while
+the enabled bytes, and a range check applies to the value after the bytes are
+merged. ``paddr_i[1:0]`` is ignored. An access to an unmapped address reads
+zero and returns ``pslverr_o`` for a write. A write to a read-only register
+returns ``pslverr_o`` and changes nothing. A read of a write-only register
+returns zero without an error. Reserved bits read as zero and are ignored on
+write. *Static* registers can be written only while
 ``CTRL.enable`` is clear and ``STATUS.busy`` is clear; otherwise the write
 returns ``pslverr_o`` and changes nothing. A write whose value is outside the
 stated range returns ``pslverr_o`` and changes nothing. *Banked* registers
@@ -992,7 +1013,7 @@ are written to and read from the staging bank.
      - ``SLOT_COUNT``
      - RO
      - 0
-     - [15:0] current slot count
+     - [15:0] current slot count; keeps its last value while the timer is stopped and restarts at 0
    * - 0x054
      - ``SYNC_ERRORS``
      - RO
@@ -1119,7 +1140,9 @@ and one that lands after applies to the next event, flagged late. Unlocked
 events use the active bank and never take a switch.
 
 The switch stays pending until the record of the switching event has been
-released. While it is pending, a write to a banked register, to the weight
+released. A ``COMMIT`` written while the block is not busy completes at once,
+and the staging bank becomes active in the next cycle. A write is refused when
+a switch is pending in either the setup or the access phase of the transfer. While it is pending, a write to a banked register, to the weight
 table or to ``COMMIT`` returns ``pslverr_o`` and changes nothing, and a read
 of the weight table returns zero with ``pslverr_o``. Clearing ``CTRL.enable``
 does not cancel a pending switch; the switch completes when the switching
