@@ -180,8 +180,9 @@ below), the timer starts at the next ``slot_sync_i`` pulse: that cycle is phase
 0 of the first slot, and the slot count of that slot is 0. From then on the
 timer runs freely and the slot count increments at every phase 0.
 
-A ``slot_sync_i`` pulse that arrives while the timer runs at a phase other
-than 0 does not move the timer. It sets ``IRQ_STATUS.sync_error``, increments
+The timing system sends the pulse at phase 0 of every slot. A pulse at phase 0,
+or while the timer is stopped, is not an error. A ``slot_sync_i`` pulse that
+arrives while the timer runs at a phase other than 0 does not move the timer. It sets ``IRQ_STATUS.sync_error``, increments
 ``SYNC_ERRORS`` and sets ``sync_error`` in the header of the next record sent.
 To realign, you clear ``CTRL.enable``, wait until ``STATUS.busy`` is clear, and
 set ``CTRL.enable`` again.
