@@ -61,7 +61,7 @@ case $simulator in
       -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL \
       --top-module "$top" -f "$test_dir/files.f" -Mdir "$obj" >>"$log" 2>&1 ||
       finish FAIL "build failed"
-    timeout "$time_limit" "$obj/V$top" +verilator+seed+1 +verilator+error+limit+1000 "${plusargs[@]}" >>"$log" 2>&1 ||
+    timeout "$time_limit" "$obj/V$top" +verilator+seed+1 "${plusargs[@]}" >>"$log" 2>&1 ||
       finish FAIL "run exited with $?"
     ;;
   sim4)
