@@ -1,0 +1,745 @@
+// Sum tree and cascade unit test, a chain of eight instances
+
+module tb_ym_sum_tree;
+  import ym_pkg::*;
+
+  localparam int unsigned NumInst = 8;
+  localparam int unsigned MaxEvents = 12;
+  localparam int unsigned NumCands = 2 * CandBeats;
+  localparam int unsigned BeatToClose = OffLocalSums - OffCandOut;
+  localparam int unsigned PosStep = HopLatency + 1;
+  localparam int unsigned Lead = 8;
+  localparam int unsigned Tail = CascadeWindowMax + PosStep * (NumInst - 1) + 16;
+  localparam int unsigned WatchdogCycles = 100000;
+  localparam int unsigned HeadNoiseOneIn = 8;
+  localparam int unsigned EventBase = 16'hFFFA;
+  localparam logic [EventW-1:0] CorruptMask = 16'h8000;
+  localparam longint SumXyMax = (longint'(1) << (SumXyW - 1)) - 1;
+  localparam longint SumXyMin = -(longint'(1) << (SumXyW - 1));
+  localparam longint SumPtMax = (longint'(1) << SumPtW) - 1;
+  localparam int unsigned PxMax = 16383;
+  localparam int unsigned RandomW = 288;
+
+  typedef enum int unsigned {
+    FillRandom,
+    FillFullScale,
+    FillExtreme
+  } fill_e;
+
+  typedef struct {
+    int unsigned t;
+    ym_cascade_t partial;
+    bit          close;
+  } timed_partial_t;
+
+  typedef struct {
+    int unsigned t;
+    ym_merge_t   merge;
+  } timed_merge_t;
+
+  typedef struct {
+    int unsigned k;
+    int unsigned t;
+    ym_cascade_t partial;
+  } injection_t;
+
+  logic                        clk = 1'b0;
+  logic                        rst_ni = 1'b0;
+  ym_static_t                  static_cfg;
+  ym_static_t                  static_in                  [  NumInst];
+  ym_cand_beat_t               beat                       [  NumInst];
+  logic                        token_valid                [  NumInst];
+  ym_token_t                   token                      [  NumInst];
+  ym_cascade_t                 cascade_in                 [  NumInst];
+  ym_cascade_t                 cascade_out                [  NumInst];
+  ym_merge_t                   merge                      [  NumInst];
+  logic                        discard                    [  NumInst];
+
+  // Phase setup
+  string                       phase_name;
+  int unsigned                 window;
+  int unsigned                 num_events;
+  int unsigned                 first_beat                 [MaxEvents];
+  logic           [EventW-1:0] event_num                  [MaxEvents];
+  logic           [ SlotW-1:0] slot                       [MaxEvents];
+  bit                          locked                     [  NumInst] [MaxEvents];
+  bit                          suppress                   [  NumInst] [MaxEvents];
+  bit                          corrupt                    [  NumInst] [MaxEvents];
+  logic signed    [   PxW-1:0] cand_px                    [  NumInst] [MaxEvents] [NumCands];
+  logic signed    [   PxW-1:0] cand_py                    [  NumInst] [MaxEvents] [NumCands];
+  logic           [   PtW-1:0] cand_pt                    [  NumInst] [MaxEvents] [NumCands];
+  ym_sums_t                    local_sums                 [  NumInst] [MaxEvents];
+  injection_t                  injections                 [        $];
+  int unsigned                 phase_first;
+  int unsigned                 phase_last;
+
+  // Expected and seen outputs
+  timed_partial_t              want_forward               [  NumInst] [        $];
+  timed_partial_t              seen_forward               [  NumInst] [        $];
+  timed_merge_t                want_merge                 [  NumInst] [        $];
+  timed_merge_t                seen_merge                 [  NumInst] [        $];
+  int unsigned                 want_discard               [  NumInst] [        $];
+  int unsigned                 seen_discard               [  NumInst] [        $];
+
+  int unsigned                 cycle = 0;
+  int unsigned                 errors = 0;
+  int unsigned                 merges_checked = 0;
+  int unsigned                 forwards_checked = 0;
+  int unsigned                 discards_checked = 0;
+  logic           [      31:0] rand_state = 32'h5eed_0042;
+
+  for (genvar k = 0; k < NumInst; k++) begin : g_inst
+    ym_sum_tree u_tree (
+        .clk_i        (clk),
+        .rst_ni       (rst_ni),
+        .static_i     (static_in[k]),
+        .beat_i       (beat[k]),
+        .token_valid_i(token_valid[k]),
+        .token_i      (token[k]),
+        .cascade_i    (cascade_in[k]),
+        .cascade_o    (cascade_out[k]),
+        .merge_o      (merge[k]),
+        .discard_o    (discard[k])
+    );
+  end
+
+  always #1 clk = ~clk;
+
+  // Draw a pseudo-random word
+  function automatic logic [31:0] next_random();
+    rand_state ^= rand_state << 13;
+    rand_state ^= rand_state >> 17;
+    rand_state ^= rand_state << 5;
+    return rand_state;
+  endfunction
+
+  function automatic logic [RandomW-1:0] random_bits();
+    logic [RandomW-1:0] bits;
+    for (int unsigned i = 0; i < RandomW; i += 32) begin
+      bits = {bits[RandomW-33:0], next_random()};
+    end
+    return bits;
+  endfunction
+
+  function automatic int signed random_signed(input int unsigned limit);
+    return int'(next_random() % (2 * limit + 1)) - int'(limit);
+  endfunction
+
+  // Reference arithmetic
+  function automatic longint clamp(input longint value, input longint low, input longint high);
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  function automatic ym_sums_t add_sums(input ym_sums_t a, input ym_sums_t b, output bit overflow);
+    longint   px;
+    longint   py;
+    longint   sum;
+    ym_sums_t result;
+    px = longint'(a.px) + longint'(b.px);
+    py = longint'(a.py) + longint'(b.py);
+    sum = longint'(a.sum) + longint'(b.sum);
+    overflow = px != clamp(px, SumXyMin, SumXyMax) || py != clamp(py, SumXyMin, SumXyMax) ||
+        sum > SumPtMax;
+    result.px = SumXyW'(clamp(px, SumXyMin, SumXyMax));
+    result.py = SumXyW'(clamp(py, SumXyMin, SumXyMax));
+    result.sum = SumPtW'(clamp(sum, 0, SumPtMax));
+    return result;
+  endfunction
+
+  function automatic int unsigned close_of(input int unsigned k, input int unsigned s);
+    return first_beat[s] + BeatToClose + ((k == 0) ? 0 : window + PosStep * k);
+  endfunction
+
+  // The event's token has come and its window has not opened
+  function automatic bit pending(input int unsigned s, input int unsigned t);
+    return t > first_beat[s] && t < first_beat[s] + BeatToClose;
+  endfunction
+
+  function automatic bit window_open(input int unsigned k, input int unsigned s,
+                                     input int unsigned t);
+    return t >= first_beat[s] + BeatToClose && t <= close_of(k, s);
+  endfunction
+
+  // Place of an event number in the phase, modulo 2^16
+  function automatic int unsigned event_index(input logic [EventW-1:0] number);
+    logic [EventW-1:0] offset;
+    offset = number - event_num[0];
+    return int'(offset);
+  endfunction
+
+  // Start a phase of events one slot apart
+  task automatic new_phase(input string name, input int unsigned events, input int unsigned w,
+                           input fill_e fill);
+    phase_name = name;
+    num_events = events;
+    window = w;
+    phase_first = cycle + Lead;
+    phase_last = phase_first + events * SlotCycles + BeatToClose + Tail;
+    injections.delete();
+    for (int unsigned s = 0; s < events; s++) begin
+      first_beat[s] = phase_first + s * SlotCycles;
+      event_num[s] = EventW'(EventBase + s + 7 * cycle);
+      slot[s] = SlotW'(next_random());
+      for (int unsigned k = 0; k < NumInst; k++) begin
+        locked[k][s]   = 1'b1;
+        suppress[k][s] = 1'b0;
+        corrupt[k][s]  = 1'b0;
+        for (int unsigned i = 0; i < NumCands; i++) begin
+          unique case (fill)
+            FillFullScale: begin
+              cand_px[k][s][i] = (s % 2 == 0) ? PxW'(PxMax) : -PxW'(PxMax);
+              cand_py[k][s][i] = (s % 2 == 0) ? -PxW'(PxMax) : PxW'(PxMax);
+              cand_pt[k][s][i] = PtW'(PxMax);
+            end
+            FillExtreme: begin
+              cand_px[k][s][i] = {1'b0, {(PxW - 1) {1'b1}}};
+              cand_py[k][s][i] = {1'b1, {(PxW - 1) {1'b0}}};
+              cand_pt[k][s][i] = '1;
+            end
+            default: begin
+              cand_px[k][s][i] = PxW'(random_signed(PxMax));
+              cand_py[k][s][i] = PxW'(random_signed(PxMax));
+              cand_pt[k][s][i] = PtW'(next_random());
+            end
+          endcase
+        end
+      end
+    end
+  endtask
+
+  // An unlocked event carries only empty candidates; its token keeps the number
+  task automatic unlock(input int unsigned k, input int unsigned s);
+    locked[k][s] = 1'b0;
+    for (int unsigned i = 0; i < NumCands; i++) begin
+      cand_px[k][s][i] = '0;
+      cand_py[k][s][i] = '0;
+      cand_pt[k][s][i] = '0;
+    end
+  endtask
+
+  task automatic inject(input int unsigned k, input int unsigned t, input logic [EventW-1:0] number,
+                        input ym_sums_t sums, input bit incomplete, input bit saturated);
+    injection_t entry;
+    entry.k = k;
+    entry.t = t;
+    entry.partial = '{
+        valid: 1'b1,
+        event_num: number,
+        sums: sums,
+        incomplete: incomplete,
+        saturated: saturated
+    };
+    injections.push_back(entry);
+  endtask
+
+  function automatic ym_sums_t random_sums();
+    ym_sums_t sums;
+    sums.px  = SumXyW'(random_signed(1 << 20));
+    sums.py  = SumXyW'(random_signed(1 << 20));
+    sums.sum = SumPtW'(next_random() % (1 << 20));
+    return sums;
+  endfunction
+
+  // Exact local sums
+  task automatic compute_local_sums();
+    for (int unsigned k = 0; k < NumInst; k++) begin
+      for (int unsigned s = 0; s < num_events; s++) begin
+        longint px = 0;
+        longint py = 0;
+        longint sum = 0;
+        for (int unsigned i = 0; i < NumCands; i++) begin
+          px += longint'(cand_px[k][s][i]);
+          py += longint'(cand_py[k][s][i]);
+          sum += longint'(cand_pt[k][s][i]);
+        end
+        local_sums[k][s].px  = SumXyW'(px);
+        local_sums[k][s].py  = SumXyW'(py);
+        local_sums[k][s].sum = SumPtW'(sum);
+      end
+    end
+  endtask
+
+  // Partials that reach instance k: the upstream forwards as wired, then injections
+  task automatic arrivals_of(input int unsigned k, output timed_partial_t arrivals[$]);
+    arrivals.delete();
+    for (int i = 0; i < want_forward[k-1].size(); i++) begin
+      timed_partial_t entry;
+      int unsigned s;
+      entry = want_forward[k-1][i];
+      s = event_index(entry.partial.event_num);
+      if (s < num_events && suppress[k][s]) continue;
+      if (s < num_events && corrupt[k][s]) entry.partial.event_num ^= CorruptMask;
+      arrivals.push_back(entry);
+    end
+    foreach (injections[i]) begin
+      if (injections[i].k == k) begin
+        timed_partial_t entry;
+        entry.t = injections[i].t;
+        entry.partial = injections[i].partial;
+        for (int j = arrivals.size() - 1; j >= 0; j--) begin
+          if (arrivals[j].t == entry.t) arrivals.delete(j);
+        end
+        arrivals.push_back(entry);
+      end
+    end
+    arrivals.sort() with (item.t);
+  endtask
+
+  // Expected merge report of one event
+  function automatic ym_merge_t merge_report(input int unsigned k, input int unsigned s,
+                                             input bit merged, input ym_sums_t sums,
+                                             input bit incomplete, input bit saturated);
+    ym_merge_t report;
+    report.valid = 1'b1;
+    report.slot = slot[s];
+    report.local_sums = local_sums[k][s];
+    report.head = k == 0;
+    report.merged_partial = merged;
+    if (merged) begin
+      report.merged = sums;
+      report.incomplete = incomplete;
+      report.saturated = saturated;
+    end else begin
+      report.merged = local_sums[k][s];
+      report.incomplete = locked[k][s] && k != 0;
+      report.saturated = 1'b0;
+    end
+    return report;
+  endfunction
+
+  // Model one instance from the cascade rules, cycle by cycle
+  task automatic model_instance(input int unsigned k);
+    timed_partial_t arrivals[$];
+    timed_partial_t forwards[$];
+    bit merged[MaxEvents];
+    ym_sums_t merged_sums[MaxEvents];
+    bit merged_incomplete[MaxEvents];
+    bit merged_saturated[MaxEvents];
+    bit held = 0;
+    ym_cascade_t held_partial;
+    int unsigned held_ready = 0;
+    int unsigned next = 0;
+
+    if (k == 0) begin
+      for (int unsigned s = 0; s < num_events; s++) begin
+        int unsigned close = close_of(0, s);
+        if (locked[0][s]) begin
+          forwards.push_back('{close + HopLatency,
+                             '{1'b1, event_num[s], local_sums[0][s], 1'b0, 1'b0}, 1'b1});
+        end
+        want_merge[0].push_back('{close + MergeLatency, merge_report(0, s, 0, '0, 0, 0)});
+      end
+    end else begin
+      arrivals_of(k, arrivals);
+      foreach (merged[s]) merged[s] = 0;
+      for (int unsigned t = phase_first; t <= phase_last; t++) begin
+        ym_cascade_t partial;
+        bit have_partial = 0;
+
+        // Hold a partial that comes early for the next event, else take it now
+        if (next < arrivals.size() && arrivals[next].t == t) begin
+          int early = -1;
+          for (int unsigned s = 0; s < num_events; s++) begin
+            if (pending(s, t) && arrivals[next].partial.event_num == event_num[s]) begin
+              early = s;
+            end
+          end
+          if (early >= 0 && !held) begin
+            held = 1;
+            held_partial = arrivals[next].partial;
+            held_ready = first_beat[early] + BeatToClose;
+          end else begin
+            partial = arrivals[next].partial;
+            have_partial = 1;
+          end
+          next++;
+        end else if (held && t >= held_ready) begin
+          partial = held_partial;
+          have_partial = 1;
+          held = 0;
+        end
+
+        // Merge into the oldest open window of the same number, else discard
+        if (have_partial) begin
+          bit taken = 0;
+          for (int unsigned s = 0; s < num_events; s++) begin
+            bit same_event;
+            same_event = window_open(k, s, t) && partial.event_num == event_num[s];
+            if (!taken && same_event && locked[k][s] && !merged[s]) begin
+              bit overflow;
+              taken = 1;
+              merged[s] = 1;
+              merged_sums[s] = add_sums(local_sums[k][s], partial.sums, overflow);
+              merged_incomplete[s] = partial.incomplete;
+              merged_saturated[s] = partial.saturated || overflow;
+              forwards.push_back(
+                  '{t + HopLatency,
+                  '{1'b1, event_num[s], merged_sums[s], merged_incomplete[s], merged_saturated[s]},
+                  1'b0});
+            end
+          end
+          if (!taken) want_discard[k].push_back(t + HopLatency);
+        end
+
+        // Close windows
+        for (int unsigned s = 0; s < num_events; s++) begin
+          if (t == close_of(k, s)) begin
+            if (locked[k][s] && !merged[s]) begin
+              forwards.push_back('{t + HopLatency,
+                                 '{1'b1, event_num[s], local_sums[k][s], 1'b1, 1'b0}, 1'b1});
+            end
+            want_merge[k].push_back('{t + MergeLatency,
+                                    merge_report
+                                    (
+                                        k,
+                                        s,
+                                        merged[s],
+                                        merged_sums[s],
+                                        merged_incomplete[s],
+                                        merged_saturated[s]
+                                    )
+                                    });
+          end
+        end
+      end
+      if (held) $fatal(1, "tb_ym_sum_tree: phase %s leaves a partial held at %0d", phase_name, k);
+    end
+
+    // One forward per cycle: a close goes first and a merge in the same cycle follows
+    forwards.sort() with (item.t * 2 + (item.close ? 0 : 1));
+    for (int unsigned i = 1; i < forwards.size(); i++) begin
+      if (forwards[i].t <= forwards[i-1].t) forwards[i].t = forwards[i-1].t + 1;
+    end
+    want_forward[k] = forwards;
+  endtask
+
+  // Drive one cycle of the chain's inputs
+  task automatic drive(input int unsigned c);
+    for (int unsigned k = 0; k < NumInst; k++) begin
+      ym_cand_beat_t b;
+      ym_token_t t;
+      ym_cascade_t up;
+      logic [RandomW-1:0] bits;
+      bits = random_bits();
+      b = bits[$bits(ym_cand_beat_t)-1:0];
+      bits = random_bits();
+      t = bits[$bits(ym_token_t)-1:0];
+      b.valid = 1'b0;
+      token_valid[k] = 1'b0;
+      if (c >= phase_first && c < phase_first + num_events * SlotCycles) begin
+        int unsigned s = (c - phase_first) / SlotCycles;
+        int unsigned j = (c - phase_first) % SlotCycles;
+        if (j < CandBeats) begin
+          b.valid = 1'b1;
+          b.first = j == 0;
+          b.beat = 6'(j);
+          b.lower.px = cand_px[k][s][2*j];
+          b.lower.py = cand_py[k][s][2*j];
+          b.lower.pt = cand_pt[k][s][2*j];
+          b.upper.px = cand_px[k][s][2*j+1];
+          b.upper.py = cand_py[k][s][2*j+1];
+          b.upper.pt = cand_pt[k][s][2*j+1];
+        end
+        if (j == 0) begin
+          token_valid[k] = 1'b1;
+          t.event_num = event_num[s];
+          t.slot = slot[s];
+          t.locked = locked[k][s];
+        end
+      end
+      beat[k]  = b;
+      token[k] = t;
+
+      // Wire the chain, with the faults of the phase
+      if (k == 0) begin
+        bits = random_bits();
+        up = bits[$bits(ym_cascade_t)-1:0];
+        up.valid = next_random() % HeadNoiseOneIn == 0;
+      end else begin
+        up = cascade_out[k-1];
+        if (up.valid) begin
+          int unsigned s = event_index(up.event_num);
+          if (s < num_events && suppress[k][s]) up = '0;
+          else if (s < num_events && corrupt[k][s]) up.event_num ^= CorruptMask;
+        end
+      end
+      foreach (injections[i]) begin
+        if (injections[i].k == k && injections[i].t == c) up = injections[i].partial;
+      end
+      cascade_in[k] = up;
+      static_in[k] = static_cfg;
+      static_in[k].chain_pos = 3'(k);
+      static_in[k].cascade_window = 6'(window);
+    end
+  endtask
+
+  // Record what the chain sends
+  task automatic monitor(input int unsigned c);
+    for (int unsigned k = 0; k < NumInst; k++) begin
+      if ($isunknown({cascade_out[k].valid, merge[k].valid, discard[k]})) begin
+        errors++;
+        $error("cycle %0d instance %0d: unknown output valid", c, k);
+      end
+      if (cascade_out[k].valid) seen_forward[k].push_back('{c, cascade_out[k], 1'b0});
+      if (merge[k].valid) seen_merge[k].push_back('{c, merge[k]});
+      if (discard[k]) seen_discard[k].push_back(c);
+    end
+  endtask
+
+  task automatic tick();
+    @(negedge clk);
+    cycle++;
+    monitor(cycle);
+  endtask
+
+  function automatic string describe_partial(input ym_cascade_t partial);
+    return $sformatf(
+        "event %h px %0d py %0d sum %0d incomplete %b saturated %b",
+        partial.event_num,
+        int'(partial.sums.px),
+        int'(partial.sums.py),
+        int'(partial.sums.sum),
+        partial.incomplete,
+        partial.saturated
+    );
+  endfunction
+
+  function automatic string describe_merge(input ym_merge_t merge);
+    return $sformatf(
+        "slot %h local px %0d merged px %0d py %0d sum %0d partial %b incomplete %b saturated %b",
+        merge.slot,
+        int'(merge.local_sums.px),
+        int'(merge.merged.px),
+        int'(merge.merged.py),
+        int'(merge.merged.sum),
+        merge.merged_partial,
+        merge.incomplete,
+        merge.saturated
+    );
+  endfunction
+
+  // Compare the phase's outputs with the model
+  task automatic compare();
+    for (int unsigned k = 0; k < NumInst; k++) begin
+      if (seen_forward[k].size() != want_forward[k].size()) begin
+        errors++;
+        $error("%s instance %0d: %0d forwards, expected %0d", phase_name, k,
+               seen_forward[k].size(), want_forward[k].size());
+      end
+      for (int i = 0; i < want_forward[k].size(); i++) begin
+        if (i >= seen_forward[k].size()) break;
+        forwards_checked++;
+        if (seen_forward[k][i].t != want_forward[k][i].t
+            || seen_forward[k][i].partial !== want_forward[k][i].partial) begin
+          errors++;
+          $error("%s instance %0d forward %0d: cycle %0d %s, expected cycle %0d %s", phase_name, k,
+                 i, seen_forward[k][i].t, describe_partial(seen_forward[k][i].partial),
+                 want_forward[k][i].t, describe_partial(want_forward[k][i].partial));
+        end
+      end
+      if (seen_merge[k].size() != want_merge[k].size()) begin
+        errors++;
+        $error("%s instance %0d: %0d merge reports, expected %0d", phase_name, k,
+               seen_merge[k].size(), want_merge[k].size());
+      end
+      for (int i = 0; i < want_merge[k].size(); i++) begin
+        if (i >= seen_merge[k].size()) break;
+        merges_checked++;
+        if (seen_merge[k][i].t != want_merge[k][i].t
+            || seen_merge[k][i].merge !== want_merge[k][i].merge) begin
+          errors++;
+          $error("%s instance %0d merge %0d: cycle %0d %s, expected cycle %0d %s", phase_name, k,
+                 i, seen_merge[k][i].t, describe_merge(seen_merge[k][i].merge), want_merge[k][i].t,
+                 describe_merge(want_merge[k][i].merge));
+        end
+      end
+      discards_checked += want_discard[k].size();
+      if (seen_discard[k].size() != want_discard[k].size()) begin
+        errors++;
+        $error("%s instance %0d: %0d discards, expected %0d", phase_name, k,
+               seen_discard[k].size(), want_discard[k].size());
+      end
+      for (int i = 0; i < want_discard[k].size(); i++) begin
+        if (i >= seen_discard[k].size()) break;
+        if (seen_discard[k][i] != want_discard[k][i]) begin
+          errors++;
+          $error("%s instance %0d discard %0d: cycle %0d, expected %0d", phase_name, k, i,
+                 seen_discard[k][i], want_discard[k][i]);
+        end
+      end
+    end
+  endtask
+
+  // Model, run and check one phase
+  task automatic run_phase();
+    int unsigned merged_reports = 0;
+    int unsigned incomplete_reports = 0;
+    int unsigned saturated_reports = 0;
+    int unsigned discards = 0;
+
+    compute_local_sums();
+    for (int unsigned k = 0; k < NumInst; k++) begin
+      want_forward[k].delete();
+      want_merge[k].delete();
+      want_discard[k].delete();
+      seen_forward[k].delete();
+      seen_merge[k].delete();
+      seen_discard[k].delete();
+    end
+    for (int unsigned k = 0; k < NumInst; k++) model_instance(k);
+
+    drive(cycle);
+    while (cycle < phase_last) begin
+      tick();
+      drive(cycle);
+    end
+    compare();
+
+    for (int unsigned k = 0; k < NumInst; k++) begin
+      discards += seen_discard[k].size();
+      for (int i = 0; i < seen_merge[k].size(); i++) begin
+        merged_reports += seen_merge[k][i].merge.merged_partial;
+        incomplete_reports += seen_merge[k][i].merge.incomplete;
+        saturated_reports += seen_merge[k][i].merge.saturated;
+      end
+    end
+    $display("tb_ym_sum_tree: %s: W %0d, %0d events, %0d merged, %0d incomplete, %0d saturated",
+             phase_name, window, num_events, merged_reports, incomplete_reports, saturated_reports);
+    $display("tb_ym_sum_tree: %s: %0d discards, %0d errors so far", phase_name, discards, errors);
+  endtask
+
+  // Require a property of the phase so that a scenario cannot pass vacuously
+  task automatic expect_count(input string what, input int unsigned seen, input int unsigned want);
+    if (seen != want) begin
+      errors++;
+      $error("%s: %0d %s, expected %0d", phase_name, seen, what, want);
+    end
+  endtask
+
+  function automatic int unsigned count_merged(input int unsigned k);
+    int unsigned n = 0;
+    for (int i = 0; i < seen_merge[k].size(); i++) n += seen_merge[k][i].merge.merged_partial;
+    return n;
+  endfunction
+
+  function automatic int unsigned count_flag(input int unsigned k, input bit saturated);
+    int unsigned n = 0;
+    for (int i = 0; i < seen_merge[k].size(); i++) begin
+      n += saturated ? seen_merge[k][i].merge.saturated : seen_merge[k][i].merge.incomplete;
+    end
+    return n;
+  endfunction
+
+  initial begin
+    ym_sums_t sums;
+    int unsigned c;
+
+    static_cfg = '0;
+    window = CascadeWindowDefault;
+    num_events = 0;
+    phase_first = 0;
+    drive(0);
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+
+    // Every instance merges random and full-scale events
+    new_phase("random", 8, CascadeWindowDefault, FillRandom);
+    run_phase();
+    for (int unsigned k = 1; k < NumInst; k++) expect_count("merged events", count_merged(k), 8);
+    new_phase("full scale", 4, CascadeWindowDefault, FillFullScale);
+    run_phase();
+    for (int unsigned k = 1; k < NumInst; k++) expect_count("merged events", count_merged(k), 4);
+
+    // A partial with a wrong event number at position 1
+    new_phase("faulty partial", 5, CascadeWindowDefault, FillRandom);
+    for (int unsigned s = 0; s < num_events; s++) event_num[s] = EventW'(16'hFFFE + s);
+    corrupt[1][2] = 1'b1;
+    run_phase();
+    expect_count("merged events at position 1", count_merged(1), 4);
+    expect_count("incomplete events at position 7", count_flag(7, 0), 1);
+    for (int unsigned k = 2; k < NumInst; k++) expect_count("merged events", count_merged(k), 5);
+
+    // Early, second early, late, wrong-number and repeated partials
+    new_phase("held and late", 8, CascadeWindowDefault, FillRandom);
+    c = first_beat[1] + BeatToClose;
+    suppress[3][1] = 1'b1;
+    inject(3, c - 6, event_num[1], random_sums(), 1'b0, 1'b0);
+    inject(3, c - 3, event_num[1], random_sums(), 1'b0, 1'b0);
+    c = first_beat[2] + BeatToClose;
+    inject(2, c + 5, event_num[2] ^ 16'h0100, random_sums(), 1'b0, 1'b0);
+    suppress[7][2] = 1'b1;
+    inject(7, c - 4, event_num[2], random_sums(), 1'b1, 1'b0);
+    inject(7, c, event_num[5], random_sums(), 1'b0, 1'b0);
+    suppress[5][3] = 1'b1;
+    inject(5, close_of(5, 3) + 1, event_num[3], random_sums(), 1'b0, 1'b0);
+    c = first_beat[4] + BeatToClose;
+    inject(6, c + 20, event_num[4], random_sums(), 1'b0, 1'b0);
+    inject(4, first_beat[5] - 5, event_num[5], random_sums(), 1'b0, 1'b0);
+    inject(6, first_beat[5] + BeatToClose - 1, event_num[5] ^ 16'h0001, random_sums(), 1'b0, 1'b0);
+    suppress[2][5] = 1'b1;
+    inject(2, close_of(2, 5), event_num[5], random_sums(), 1'b0, 1'b0);
+    suppress[4][6] = 1'b1;
+    sums = '{
+        px: SumXyW'(SumXyMax - 100),
+        py: SumXyW'(SumXyMin + 100),
+        sum: SumPtW'(SumPtMax - 10)
+    };
+    inject(4, first_beat[6] + BeatToClose - 1, event_num[6], sums, 1'b0, 1'b0);
+    run_phase();
+    expect_count("merged events at position 2", count_merged(2), 8);
+    expect_count("merged events at position 3", count_merged(3), 8);
+    expect_count("merged events at position 5", count_merged(5), 7);
+    expect_count("saturated events at position 4", count_flag(4, 1), 1);
+    expect_count("saturated events at position 7", count_flag(7, 1), 1);
+
+    // Narrowest and widest windows; at W = 47 a late partial meets the next event's window
+    new_phase("window 0", 5, 0, FillRandom);
+    run_phase();
+    for (int unsigned k = 1; k < NumInst; k++) expect_count("merged events", count_merged(k), 5);
+    new_phase("window 47", 5, CascadeWindowMax, FillRandom);
+    corrupt[6][2] = 1'b1;
+    run_phase();
+    expect_count("merged events at position 6", count_merged(6), 4);
+    expect_count("merged events at position 7", count_merged(7), 5);
+
+    // A held partial taken at C while the previous event closes in the same cycle
+    new_phase("close meets held", 4, 64 - PosStep * (NumInst - 1), FillRandom);
+    suppress[7][1] = 1'b1;
+    suppress[7][2] = 1'b1;
+    inject(7, first_beat[2] + BeatToClose - 3, event_num[2], random_sums(), 1'b0, 1'b0);
+    run_phase();
+    expect_count("merged events at position 7", count_merged(7), 3);
+
+    // Merged sums beyond their width
+    new_phase("saturation", 3, CascadeWindowDefault, FillExtreme);
+    run_phase();
+    expect_count("saturated events at position 4", count_flag(4, 1), 0);
+    expect_count("saturated events at position 5", count_flag(5, 1), 3);
+    expect_count("saturated events at position 7", count_flag(7, 1), 3);
+
+    // Unlocked events neither merge nor forward
+    new_phase("unlocked", 5, CascadeWindowDefault, FillRandom);
+    unlock(3, 1);
+    for (int unsigned k = 0; k < NumInst; k++) unlock(k, 3);
+    run_phase();
+    expect_count("merged events at position 3", count_merged(3), 3);
+    expect_count("merged events at position 4", count_merged(4), 3);
+    expect_count("merged events at position 5", count_merged(5), 4);
+
+    if (merges_checked == 0 || forwards_checked == 0 || discards_checked == 0) begin
+      $fatal(1, "tb_ym_sum_tree: nothing checked");
+    end
+    $display("tb_ym_sum_tree: %0d merge reports, %0d forwards and %0d discards checked",
+             merges_checked, forwards_checked, discards_checked);
+    if (errors != 0) $fatal(1, "tb_ym_sum_tree: %0d mismatches", errors);
+    $display("PASS tb_ym_sum_tree");
+    $finish;
+  end
+
+  // Fail a hung run
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "tb_ym_sum_tree: watchdog expired after %0d cycles", WatchdogCycles);
+  end
+
+endmodule

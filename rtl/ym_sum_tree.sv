@@ -1,0 +1,525 @@
+// Local sums and cascade merge
+
+module ym_sum_tree
+  import ym_pkg::*;
+(
+    input  logic          clk_i,
+    input  logic          rst_ni,
+    // The shared structs carry fields for other units
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  ym_static_t    static_i,
+    input  ym_cand_beat_t beat_i,
+    input  logic          token_valid_i,
+    input  ym_token_t     token_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  ym_cascade_t   cascade_i,
+    output ym_cascade_t   cascade_o,
+    output ym_merge_t     merge_o,
+    output logic          discard_o
+);
+
+  // The context is loaded in the cycle before C, counted from the first beat
+  localparam int unsigned LoadCount = OffLocalSums - OffCandOut - 1;
+  localparam int unsigned LoadCountW = $clog2(LoadCount + 1);
+
+  // Windows reach W + 3k = 68 cycles, past the next event's C
+  localparam int unsigned NumContexts = 2;
+  localparam int unsigned MaxChainPos = 7;
+  localparam int unsigned PosStep = HopLatency + 1;
+  localparam int unsigned MaxClose = CascadeWindowMax + PosStep * MaxChainPos;
+  localparam int unsigned AgeW = $clog2(MaxClose + 2);
+
+  typedef logic [AgeW-1:0] age_t;
+  typedef logic signed [SumXyW-1:0] sum_xy_t;
+  typedef logic [SumPtW-1:0] sum_pt_t;
+
+  typedef struct packed {
+    ym_sums_t sums;
+    logic     overflow;
+  } sat_sums_t;
+
+  typedef struct packed {
+    logic signed [PxW:0] px;
+    logic signed [PxW:0] py;
+    logic [PtW:0]        pt;
+  } pair_t;
+
+  typedef struct packed {
+    logic [EventW-1:0] event_num;
+    ym_sums_t          sums;
+    logic              incomplete;
+    logic              saturated;
+  } partial_t;
+
+  typedef struct packed {
+    logic              locked;
+    logic [EventW-1:0] event_num;
+    logic [SlotW-1:0]  slot;
+  } event_t;
+
+  // Add two sums, saturating each at the largest value of its sign
+  function automatic sat_sums_t add_saturating(input ym_sums_t a, input ym_sums_t b);
+    sat_sums_t              result;
+    logic signed [SumXyW:0] px;
+    logic signed [SumXyW:0] py;
+    logic        [SumPtW:0] pt;
+    px = {a.px[SumXyW-1], a.px} + {b.px[SumXyW-1], b.px};
+    py = {a.py[SumXyW-1], a.py} + {b.py[SumXyW-1], b.py};
+    pt = {1'b0, a.sum} + {1'b0, b.sum};
+    result.overflow = 1'b0;
+    result.sums.px = px[SumXyW-1:0];
+    result.sums.py = py[SumXyW-1:0];
+    result.sums.sum = pt[SumPtW-1:0];
+    if (px[SumXyW] != px[SumXyW-1]) begin
+      result.sums.px  = px[SumXyW] ? {1'b1, {(SumXyW - 1) {1'b0}}} : {1'b0, {(SumXyW - 1) {1'b1}}};
+      result.overflow = 1'b1;
+    end
+    if (py[SumXyW] != py[SumXyW-1]) begin
+      result.sums.py  = py[SumXyW] ? {1'b1, {(SumXyW - 1) {1'b0}}} : {1'b0, {(SumXyW - 1) {1'b1}}};
+      result.overflow = 1'b1;
+    end
+    if (pt[SumPtW]) begin
+      result.sums.sum = '1;
+      result.overflow = 1'b1;
+    end
+    return result;
+  endfunction
+
+  // Settings
+  logic                          head_q;
+  age_t                          close_q;
+
+  // Accumulation
+  logic                          pair_valid_q;
+  logic                          pair_start_q;
+  pair_t                         pair_q;
+  ym_sums_t                      acc_next;
+  ym_sums_t                      pair_sums;
+  ym_sums_t                      acc_q;
+  logic                          pending_q;
+  logic        [ LoadCountW-1:0] count_q;
+  event_t                        pending_event_q;
+  logic                          load;
+  logic                          load_sel_q;
+
+  // Contexts
+  logic        [NumContexts-1:0] ctx_valid_q;
+  age_t        [NumContexts-1:0] ctx_age_q;
+  event_t      [NumContexts-1:0] ctx_event_q;
+  ym_sums_t    [NumContexts-1:0] ctx_local_q;
+  logic        [NumContexts-1:0] ctx_merged_q;
+  ym_sums_t    [NumContexts-1:0] ctx_sums_q;
+  logic        [NumContexts-1:0] ctx_incomplete_q;
+  logic        [NumContexts-1:0] ctx_saturated_q;
+
+  // Partial input
+  logic                          arrive;
+  logic                          early;
+  logic                          release_held;
+  logic                          held_valid_q;
+  logic                          held_ready_q;
+  partial_t                      arrival;
+  partial_t                      held_q;
+  logic                          in_valid_q;
+  partial_t                      in_q;
+  logic        [NumContexts-1:0] in_window_q;
+
+  // Merge
+  logic                          older;
+  logic        [NumContexts-1:0] hit;
+  logic        [NumContexts-1:0] can_take;
+  logic        [NumContexts-1:0] take;
+  logic                          merge_now;
+  logic                          target;
+  sat_sums_t   [NumContexts-1:0] merged;
+  logic        [NumContexts-1:0] closing;
+  logic        [NumContexts-1:0] close_forward;
+  logic                          closing_any;
+  logic                          closing_ctx;
+
+  // Outputs
+  ym_cascade_t                   merge_fwd;
+  ym_cascade_t                   close_fwd;
+  logic                          skid_valid_q;
+  ym_cascade_t                   skid_q;
+  ym_merge_t                     merge_d;
+
+  // Register the chain position and window close
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q  <= 1'b1;
+      close_q <= '0;
+    end else begin
+      head_q <= static_i.chain_pos == '0;
+      close_q <= (static_i.chain_pos == '0) ? '0 :
+          age_t'(static_i.cascade_window) + age_t'(PosStep) * age_t'(static_i.chain_pos);
+    end
+  end
+
+  // Add the two candidates of a beat
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+      pair_start_q <= 1'b0;
+    end else begin
+      pair_valid_q <= beat_i.valid;
+      pair_start_q <= token_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (beat_i.valid) begin
+      pair_q.px <= (PxW + 1)'(beat_i.upper.px) + (PxW + 1)'(beat_i.lower.px);
+      pair_q.py <= (PxW + 1)'(beat_i.upper.py) + (PxW + 1)'(beat_i.lower.py);
+      pair_q.pt <= (PtW + 1)'(beat_i.upper.pt) + (PtW + 1)'(beat_i.lower.pt);
+    end
+  end
+
+  // Accumulate the event, restarting at its first beat
+  always_comb begin
+    pair_sums.px  = sum_xy_t'(pair_q.px);
+    pair_sums.py  = sum_xy_t'(pair_q.py);
+    pair_sums.sum = sum_pt_t'(pair_q.pt);
+  end
+
+  always_comb begin
+    acc_next = acc_q;
+    if (pair_start_q) begin
+      acc_next = pair_sums;
+    end else begin
+      acc_next.px  = acc_q.px + pair_sums.px;
+      acc_next.py  = acc_q.py + pair_sums.py;
+      acc_next.sum = acc_q.sum + pair_sums.sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_q <= '0;
+    end else if (pair_valid_q) begin
+      acc_q <= acc_next;
+    end
+  end
+
+  // Time the load from the token
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= 1'b0;
+      count_q   <= '0;
+    end else if (token_valid_i) begin
+      pending_q <= 1'b1;
+      count_q   <= LoadCountW'(1);
+    end else if (load) begin
+      pending_q <= 1'b0;
+      count_q   <= '0;
+    end else if (pending_q) begin
+      count_q <= count_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (token_valid_i) begin
+      pending_event_q <= '{
+          locked: token_i.locked,
+          event_num: token_i.event_num,
+          slot: token_i.slot
+      };
+    end
+  end
+
+  assign load = pending_q && count_q == LoadCountW'(LoadCount);
+
+  // Register the partial, or release the held one when the input is idle
+  assign arrive = cascade_i.valid && !head_q;
+  assign early = arrive && pending_q && !held_valid_q
+      && cascade_i.event_num == pending_event_q.event_num;
+  assign release_held = held_valid_q && held_ready_q && !arrive;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+      held_ready_q <= 1'b0;
+      in_valid_q   <= 1'b0;
+      in_window_q  <= '0;
+    end else begin
+      if (early) begin
+        held_valid_q <= 1'b1;
+        held_ready_q <= load;
+      end else if (release_held) begin
+        held_valid_q <= 1'b0;
+        held_ready_q <= 1'b0;
+      end else if (held_valid_q && load) begin
+        held_ready_q <= 1'b1;
+      end
+      in_valid_q <= (arrive && !early) || release_held;
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        in_window_q[c] <= ctx_valid_q[c] && ctx_age_q[c] <= close_q;
+      end
+    end
+  end
+
+  assign arrival = '{
+          event_num: cascade_i.event_num,
+          sums: cascade_i.sums,
+          incomplete: cascade_i.incomplete,
+          saturated: cascade_i.saturated
+      };
+
+  always_ff @(posedge clk_i) begin
+    if (early) begin
+      held_q <= arrival;
+    end
+    if (arrive) begin
+      in_q <= arrival;
+    end else if (release_held) begin
+      in_q <= held_q;
+    end
+  end
+
+  // Match the partial by event number, the older event first
+  assign older = load_sel_q;
+
+  always_comb begin
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      hit[c] = in_valid_q && in_window_q[c] && in_q.event_num == ctx_event_q[c].event_num;
+      can_take[c] = hit[c] && ctx_event_q[c].locked && !ctx_merged_q[c];
+      merged[c] = add_saturating(ctx_local_q[c], in_q.sums);
+    end
+    take = '0;
+    if (can_take[older]) begin
+      take[older] = 1'b1;
+    end else begin
+      take[!older] = can_take[!older];
+    end
+    merge_now = |take;
+    target = take[1];
+  end
+
+  // Find the context whose window closed in the cycle before
+  always_comb begin
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      closing[c] = ctx_valid_q[c] && ctx_age_q[c] == close_q + 1'b1;
+      close_forward[c] = closing[c] && ctx_event_q[c].locked && !ctx_merged_q[c] && !take[c];
+    end
+    closing_any = |closing;
+    closing_ctx = closing[1];
+  end
+
+  // Load, merge and retire contexts
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_sel_q   <= 1'b0;
+      ctx_valid_q  <= '0;
+      ctx_age_q    <= '0;
+      ctx_merged_q <= '0;
+    end else begin
+      if (load) begin
+        load_sel_q <= !load_sel_q;
+      end
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        if (load && load_sel_q == c[0]) begin
+          ctx_valid_q[c]  <= 1'b1;
+          ctx_age_q[c]    <= '0;
+          ctx_merged_q[c] <= 1'b0;
+        end else begin
+          if (ctx_valid_q[c]) begin
+            ctx_age_q[c] <= ctx_age_q[c] + 1'b1;
+          end
+          if (closing[c]) begin
+            ctx_valid_q[c] <= 1'b0;
+          end
+          if (take[c]) begin
+            ctx_merged_q[c] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      if (load && load_sel_q == c[0]) begin
+        ctx_event_q[c] <= pending_event_q;
+        ctx_local_q[c] <= acc_q;
+      end
+      if (take[c]) begin
+        ctx_sums_q[c] <= merged[c].sums;
+        ctx_incomplete_q[c] <= in_q.incomplete;
+        ctx_saturated_q[c] <= in_q.saturated || merged[c].overflow;
+      end
+    end
+  end
+
+  // Forward merged sums h cycles after the partial, local sums after the close
+  always_comb begin
+    merge_fwd = '0;
+    if (merge_now) begin
+      merge_fwd.valid      = 1'b1;
+      merge_fwd.event_num  = ctx_event_q[target].event_num;
+      merge_fwd.sums       = merged[target].sums;
+      merge_fwd.incomplete = in_q.incomplete;
+      merge_fwd.saturated  = in_q.saturated || merged[target].overflow;
+    end
+
+    close_fwd = '0;
+    if (|close_forward) begin
+      close_fwd.valid      = 1'b1;
+      close_fwd.event_num  = ctx_event_q[closing_ctx].event_num;
+      close_fwd.sums       = ctx_local_q[closing_ctx];
+      close_fwd.incomplete = !head_q;
+    end
+  end
+
+  // A held partial taken at C can meet the older event's close; the close goes first
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cascade_o    <= '0;
+      skid_valid_q <= 1'b0;
+      skid_q       <= '0;
+    end else begin
+      skid_valid_q <= 1'b0;
+      if (skid_valid_q) begin
+        cascade_o <= skid_q;
+      end else if (close_fwd.valid) begin
+        cascade_o <= close_fwd;
+        if (merge_fwd.valid) begin
+          skid_valid_q <= 1'b1;
+          skid_q <= merge_fwd;
+        end
+      end else begin
+        cascade_o <= merge_fwd;
+      end
+    end
+  end
+
+  // Report the event's sums two cycles after its close
+  always_comb begin
+    merge_d                = '0;
+    merge_d.valid          = closing_any;
+    merge_d.slot           = ctx_event_q[closing_ctx].slot;
+    merge_d.local_sums     = ctx_local_q[closing_ctx];
+    merge_d.merged         = ctx_local_q[closing_ctx];
+    merge_d.merged_partial = 1'b0;
+    merge_d.incomplete     = ctx_event_q[closing_ctx].locked && !head_q;
+    merge_d.saturated      = 1'b0;
+    merge_d.head           = head_q;
+    if (take[closing_ctx]) begin
+      merge_d.merged         = merged[closing_ctx].sums;
+      merge_d.merged_partial = 1'b1;
+      merge_d.incomplete     = in_q.incomplete;
+      merge_d.saturated      = in_q.saturated || merged[closing_ctx].overflow;
+    end else if (ctx_merged_q[closing_ctx]) begin
+      merge_d.merged         = ctx_sums_q[closing_ctx];
+      merge_d.merged_partial = 1'b1;
+      merge_d.incomplete     = ctx_incomplete_q[closing_ctx];
+      merge_d.saturated      = ctx_saturated_q[closing_ctx];
+    end
+  end
+
+  // Keep the outputs free of unknowns for the units that read them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_o   <= '0;
+      discard_o <= 1'b0;
+    end else begin
+      merge_o.valid <= merge_d.valid;
+      if (merge_d.valid) begin
+        merge_o <= merge_d;
+      end
+      discard_o <= in_valid_q && !merge_now;
+    end
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  logic [NumContexts-1:0] forwarded_q;
+  logic [NumContexts-1:0] forward_now;
+  ym_sums_t [NumContexts-1:0] expect_sums;
+
+  // Note which contexts have sent their partial on
+  always_comb begin
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      forward_now[c] = close_forward[c] || take[c];
+      expect_sums[c].px = ctx_local_q[c].px + in_q.sums.px;
+      expect_sums[c].py = ctx_local_q[c].py + in_q.sums.py;
+      expect_sums[c].sum = ctx_local_q[c].sum + in_q.sums.sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forwarded_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        if (load && load_sel_q == c[0]) begin
+          forwarded_q[c] <= 1'b0;
+        end else if (forward_now[c]) begin
+          forwarded_q[c] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_token_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {token_valid_i, beat_i.valid, cascade_i.valid}
+  ));
+
+  a_token_with_first_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_valid_i |-> beat_i.valid && beat_i.first);
+
+  a_one_event_accumulating :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_valid_i |-> !pending_q);
+
+  a_accumulator_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_valid_q && pair_start_q |=> acc_q == $past(
+      pair_sums
+  ));
+
+  a_context_free_at_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !ctx_valid_q[load_sel_q]);
+
+  a_merged_cleared_at_load :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      load |=> !ctx_merged_q[!load_sel_q] && ctx_age_q[!load_sel_q] == '0);
+
+  a_one_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(closing));
+
+  a_early_only_for_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) early |-> pending_q && !head_q);
+
+  a_head_takes_nothing :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_q |-> !in_valid_q);
+
+  a_skid_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      skid_valid_q |-> !merge_fwd.valid && !close_fwd.valid);
+
+  a_merge_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_o.valid |=> !merge_o.valid);
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_context_checks
+    a_one_forward_per_locked_event :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        closing[c] && ctx_event_q[c].locked |-> forwarded_q[c] || forward_now[c]);
+
+    a_no_second_forward :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        forward_now[c] |-> !forwarded_q[c] && ctx_event_q[c].locked);
+
+    a_merged_is_local_plus_partial :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        take[c] && !merged[c].overflow |=> ctx_sums_q[c] == $past(
+        expect_sums[c]
+    ));
+
+    a_overflow_saturates :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        take[c] && merged[c].overflow |=> ctx_saturated_q[c]);
+  end
+`endif
+
+endmodule
