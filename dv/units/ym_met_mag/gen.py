@@ -1,0 +1,142 @@
+#!/usr/bin/env python3
+"""Reference vectors for the missing transverse energy."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+SEED = 7
+SUM_W = 25
+MET_W = 16
+ANGLE_W = 12
+ATAN = np.array([524288, 309505, 163534, 83012, 41667, 20854, 10430, 5215,
+                 2608, 1304, 652, 326, 163, 81, 41, 20], dtype=np.int64)
+MAG_SLOPE = 0.0127
+ANGLE_BOUND = 2.0
+SUM_MIN = -(1 << (SUM_W - 1))
+SUM_MAX = (1 << (SUM_W - 1)) - 1
+
+
+def bit_length(values):
+    length = np.zeros_like(values)
+    for bit in range(63):
+        length = np.where(values >> bit != 0, bit + 1, length)
+    return length
+
+
+def magnitude(px, py):
+    """Magnitude as the larger of two shift-and-add estimates, saturated."""
+    a = np.maximum(np.abs(px), np.abs(py))
+    b = np.minimum(np.abs(px), np.abs(py))
+    estimate = np.maximum(127 * a + 24 * b, 106 * a + 74 * b)
+    mag = (estimate + 64) >> 7
+    overflow = mag > (1 << MET_W) - 1
+    return np.where(overflow, (1 << MET_W) - 1, mag), overflow
+
+
+def angle(px, py):
+    """Binary angle of (-px, -py) by the normalised vectoring CORDIC."""
+    big_x = -px
+    big_y = -py
+    a = np.abs(big_x)
+    b = np.abs(big_y)
+    swapped = b > a
+    a, b = np.where(swapped, b, a), np.where(swapped, a, b)
+    shift = 28 - bit_length(a)
+    x = a << np.maximum(shift, 0)
+    y = b << np.maximum(shift, 0)
+    z = np.zeros_like(x)
+    for i, step in enumerate(ATAN):
+        down = y >= 0
+        x, y, z = (np.where(down, x + (y >> i), x - (y >> i)),
+                   np.where(down, y - (x >> i), y + (x >> i)),
+                   np.where(down, z + step, z - step))
+    turn = (z + 512) >> 10
+    turn = np.where(swapped, 1024 - turn, turn)
+    turn = np.where(big_x < 0, 2048 - turn, turn)
+    turn = np.where(big_y < 0, -turn, turn)
+    return np.where(a == 0, 0, turn) % (1 << ANGLE_W)
+
+
+def cases(rng):
+    def full(n):
+        return rng.integers(SUM_MIN, SUM_MAX + 1, n)
+
+    def within(limit, n):
+        return rng.integers(-limit, limit + 1, n)
+
+    px, py = [], []
+
+    def add(x, y):
+        px.append(np.asarray(x, dtype=np.int64))
+        py.append(np.asarray(y, dtype=np.int64))
+
+    # Zero and every small vector
+    small = np.arange(-8, 9)
+    grid_x, grid_y = np.meshgrid(small, small)
+    add(grid_x.ravel(), grid_y.ravel())
+    add(within(100, 1000), within(100, 1000))
+
+    # Axes and diagonals, at the edges too
+    steps = np.concatenate([1 << np.arange(SUM_W - 1), rng.integers(1, SUM_MAX, 40),
+                            [SUM_MAX, 65535, 65536, 66000]])
+    zero = np.zeros_like(steps)
+    for sx, sy in ((1, 0), (-1, 0), (0, 1), (0, -1)):
+        add(sx * steps + zero, sy * steps + zero)
+    add([SUM_MIN, 0, SUM_MIN, SUM_MIN, SUM_MAX], [0, SUM_MIN, SUM_MIN, SUM_MAX, SUM_MIN])
+    for sx in (1, -1):
+        for sy in (1, -1):
+            add(sx * steps, sy * steps)
+            add(sx * steps, sy * (steps - 1))
+            add(sx * (steps - 1), sy * steps)
+
+    # Random sums over the full range, unsaturated ranges and the saturation edge
+    add(full(2000), full(2000))
+    add(within(1 << 16, 2000), within(1 << 16, 2000))
+    add(within(1 << 12, 1000), within(1 << 12, 1000))
+    direction = rng.uniform(0, 2 * np.pi, 2000)
+    radius = rng.uniform(64000, 67000, 2000)
+    add(np.rint(radius * np.cos(direction)), np.rint(radius * np.sin(direction)))
+    return np.concatenate(px), np.concatenate(py)
+
+
+def check(px, py, mag, overflow, turn):
+    hypot = np.hypot(px, py)
+    fine = ~overflow
+    mag_error = np.abs(mag - hypot)[fine] - (MAG_SLOPE * hypot[fine] + 1)
+    if mag_error.max() > 0:
+        sys.exit(f"gen: magnitude outside |mag - H| <= {MAG_SLOPE} H + 1 by {mag_error.max():.3f}")
+    if np.any(hypot[overflow] < ((1 << MET_W) - 1) / (1 + MAG_SLOPE)):
+        sys.exit("gen: magnitude saturated well below full scale")
+    nonzero = (px != 0) | (py != 0)
+    reference = np.arctan2(-py, -px) / (2 * np.pi) * (1 << ANGLE_W)
+    wrapped = (turn - reference + 2048) % 4096 - 2048
+    worst = np.abs(wrapped[nonzero]).max()
+    if worst > ANGLE_BOUND:
+        sys.exit(f"gen: angle error {worst:.3f} LSB exceeds {ANGLE_BOUND}")
+    if np.any(turn[~nonzero] != 0):
+        sys.exit("gen: zero vector has a nonzero angle")
+    print(f"gen: worst angle error {worst:.3f} LSB, {int(overflow.sum())} saturated magnitudes")
+
+
+def main():
+    outdir = Path(sys.argv[1])
+    outdir.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(SEED)
+    px, py = cases(rng)
+    px = np.clip(px, SUM_MIN, SUM_MAX)
+    py = np.clip(py, SUM_MIN, SUM_MAX)
+    mag, overflow = magnitude(px, py)
+    turn = angle(px, py)
+    check(px, py, mag, overflow, turn)
+    mask = (1 << SUM_W) - 1
+    with open(outdir / "met.txt", "w") as out:
+        for i in range(px.size):
+            out.write(f"{int(px[i]) & mask:07x} {int(py[i]) & mask:07x} {int(mag[i]):04x} "
+                      f"{int(turn[i]):03x} {int(overflow[i])}\n")
+    print(f"gen: {px.size} vectors in {outdir / 'met.txt'}")
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,160 @@
+// Missing transverse energy unit test
+
+module tb_ym_met_mag;
+  import ym_pkg::*;
+
+  localparam int unsigned Latency = MetMagLatency;
+  localparam int unsigned MaxGap = 40;
+  localparam int unsigned ProgressVectors = 1000;
+  localparam int unsigned WatchdogCycles = 1 << 20;
+  localparam int unsigned MergeW = $bits(ym_merge_t);
+
+  logic               clk = 1'b0;
+  logic               rst_ni = 1'b0;
+  ym_merge_t          merge;
+  ym_met_t            met;
+
+  ym_met_t            expected                   [$];
+  int unsigned        due                        [$];
+  int unsigned        cycle = 0;
+  int unsigned        errors = 0;
+  int unsigned        checked = 0;
+  int unsigned        saturated = 0;
+  logic        [31:0] rand_state = 32'h0bad_cafe;
+
+  ym_met_mag dut (
+      .clk_i  (clk),
+      .rst_ni (rst_ni),
+      .merge_i(merge),
+      .met_o  (met)
+  );
+
+  always #1 clk = ~clk;
+
+  // Draw a pseudo-random word
+  function automatic logic [31:0] next_random();
+    rand_state ^= rand_state << 13;
+    rand_state ^= rand_state >> 17;
+    rand_state ^= rand_state << 5;
+    return rand_state;
+  endfunction
+
+  function automatic ym_merge_t random_merge();
+    logic [MergeW-1:0] bits;
+    for (int unsigned i = 0; i < MergeW; i += 32) begin
+      bits = {bits[MergeW-33:0], next_random()};
+    end
+    return ym_merge_t'(bits);
+  endfunction
+
+  // Check every output against the queue
+  task automatic check();
+    begin
+      if (met.valid !== 1'b0 && met.valid !== 1'b1) begin
+        errors++;
+        $error("cycle %0d: met valid unknown", cycle);
+      end else if (due.size() != 0 && due[0] == cycle) begin
+        ym_met_t want;
+        void'(due.pop_front());
+        want = expected.pop_front();
+        checked++;
+        if (met !== want) begin
+          errors++;
+          $error("cycle %0d: px %0d py %0d gives mag %0d angle %0d ovf %b, expected %0d %0d %b",
+                 cycle, int'(want.merged.px), int'(want.merged.py), met.mag, met.angle,
+                 met.mag_ovf, want.mag, want.angle, want.mag_ovf);
+        end
+        if (checked % ProgressVectors == 0) begin
+          $display("tb_ym_met_mag: %0d vectors checked at cycle %0d", checked, cycle);
+        end
+      end else if (met.valid) begin
+        errors++;
+        $error("cycle %0d: met valid with no merge %0d cycles before", cycle, Latency);
+      end
+    end
+  endtask
+
+  // Advance one cycle
+  task automatic tick();
+    @(negedge clk);
+    cycle++;
+    check();
+  endtask
+
+  // Send one merge and queue its result
+  task automatic send(input logic [SumXyW-1:0] px, input logic [SumXyW-1:0] py,
+                      input logic [MetW-1:0] mag, input logic [AngleW-1:0] angle,
+                      input logic mag_ovf);
+    ym_met_t want;
+    merge = random_merge();
+    merge.valid = 1'b1;
+    merge.merged.px = px;
+    merge.merged.py = py;
+    want = '{
+        valid: 1'b1,
+        slot: merge.slot,
+        local_sums: merge.local_sums,
+        merged: merge.merged,
+        merged_partial: merge.merged_partial,
+        incomplete: merge.incomplete,
+        saturated: merge.saturated,
+        head: merge.head,
+        mag: mag,
+        angle: angle,
+        mag_ovf: mag_ovf
+    };
+    expected.push_back(want);
+    due.push_back(cycle + Latency);
+    if (mag_ovf) saturated++;
+    tick();
+    merge = random_merge();
+    merge.valid = 1'b0;
+  endtask
+
+  initial begin
+    string cases;
+    int fd;
+    static int unsigned sent = 0;
+    logic [SumXyW-1:0] px;
+    logic [SumXyW-1:0] py;
+    logic [MetW-1:0] mag;
+    logic [AngleW-1:0] angle;
+    logic mag_ovf;
+
+    if (!$value$plusargs("cases=%s", cases)) $fatal(1, "tb_ym_met_mag: +cases=DIR is missing");
+    fd = $fopen({cases, "/met.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_ym_met_mag: cannot open %s/met.txt", cases);
+
+    merge = '0;
+    repeat (3) @(negedge clk);
+    rst_ni = 1'b1;
+
+    // One merge per gap of Latency to MaxGap cycles
+    while ($fscanf(
+        fd, "%h %h %h %h %d", px, py, mag, angle, mag_ovf
+    ) == 5) begin
+      send(px, py, mag, angle, mag_ovf);
+      sent++;
+      repeat (Latency - 1 + next_random() % (MaxGap - Latency + 1)) tick();
+    end
+    $fclose(fd);
+    repeat (Latency + 2) tick();
+
+    if (sent == 0) $fatal(1, "tb_ym_met_mag: no vectors in %s/met.txt", cases);
+    if (checked != sent) begin
+      errors++;
+      $error("%0d results for %0d merges", checked, sent);
+    end
+    $display("tb_ym_met_mag: %0d vectors checked, %0d of them saturated", checked, saturated);
+    if (errors != 0) $fatal(1, "tb_ym_met_mag: %0d mismatches", errors);
+    $display("PASS tb_ym_met_mag");
+    $finish;
+  end
+
+  // Fail a hung run
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $fatal(1, "tb_ym_met_mag: watchdog expired after %0d cycles", WatchdogCycles);
+  end
+
+endmodule

@@ -1,0 +1,233 @@
+// Missing transverse energy
+
+module ym_met_mag
+  import ym_pkg::*;
+(
+    input  logic      clk_i,
+    input  logic      rst_ni,
+    input  ym_merge_t merge_i,
+    output ym_met_t   met_o
+);
+
+  localparam int unsigned Latency = MetMagLatency;
+
+  // Registers: magnitudes, octant, then the two paths side by side
+  localparam int unsigned AbsStage = 0;
+  localparam int unsigned OctantStage = 1;
+  localparam int unsigned TermStage = 2;
+  localparam int unsigned PairStage = 3;
+  localparam int unsigned SumStage = 4;
+  localparam int unsigned MaxStage = 5;
+  localparam int unsigned MagStage = 6;
+  localparam int unsigned AngleLatency = Latency - OctantStage - 1;
+
+  // 180 x 2^24 stays below 2^32
+  localparam int unsigned AbsW = SumXyW;
+  localparam int unsigned WeightedW = 32;
+  localparam int unsigned MagShift = 7;
+  localparam int unsigned RoundedW = WeightedW + 1;
+
+  typedef logic [AbsW-1:0] abs_t;
+  typedef logic [WeightedW-1:0] weighted_t;
+  typedef logic [RoundedW-1:0] rounded_t;
+
+  localparam rounded_t MagHalf = rounded_t'(2 ** (MagShift - 1));
+  localparam rounded_t MagLimit = rounded_t'(2 ** (MetW + MagShift));
+
+  function automatic abs_t magnitude(input logic signed [SumXyW-1:0] value);
+    return value[SumXyW-1] ? abs_t'(-value) : abs_t'(value);
+  endfunction
+
+  logic      [Latency-1:0] valid_q;
+  ym_merge_t               merge_q;
+
+  abs_t                    abs_x_q;
+  abs_t                    abs_y_q;
+  logic                    x_negative_q;
+  logic                    y_negative_q;
+  abs_t                    major_q;
+  abs_t                    minor_q;
+  logic                    swapped_q;
+  logic                    octant_x_negative_q;
+  logic                    octant_y_negative_q;
+
+  weighted_t               major_127_q;
+  weighted_t               minor_24_q;
+  weighted_t               major_96_q;
+  weighted_t               major_10_q;
+  weighted_t               minor_72_q;
+  weighted_t               minor_2_q;
+  weighted_t               steep_q;
+  weighted_t               major_106_q;
+  weighted_t               minor_74_q;
+  weighted_t               steep_sum_q;
+  weighted_t               shallow_sum_q;
+  weighted_t               weighted_q;
+  logic      [   MetW-1:0] mag_q               [MagStage:Latency-1];
+  logic                    mag_ovf_q           [MagStage:Latency-1];
+
+  logic                    angle_valid;
+  logic      [ AngleW-1:0] angle;
+
+  // Track the merge through the pipeline
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[Latency-2:0], merge_i.valid};
+    end
+  end
+
+  // Hold the merge fields; merges are a slot apart, longer than the pipeline
+  always_ff @(posedge clk_i) begin
+    if (merge_i.valid) begin
+      merge_q <= merge_i;
+    end
+  end
+
+  // Take the magnitudes of X = -px and Y = -py
+  always_ff @(posedge clk_i) begin
+    if (merge_i.valid) begin
+      abs_x_q <= magnitude(merge_i.merged.px);
+      abs_y_q <= magnitude(merge_i.merged.py);
+      x_negative_q <= merge_i.merged.px > 0;
+      y_negative_q <= merge_i.merged.py > 0;
+    end
+  end
+
+  // Order them as a >= b
+  always_ff @(posedge clk_i) begin
+    if (valid_q[AbsStage]) begin
+      swapped_q <= abs_y_q > abs_x_q;
+      major_q <= (abs_y_q > abs_x_q) ? abs_y_q : abs_x_q;
+      minor_q <= (abs_y_q > abs_x_q) ? abs_x_q : abs_y_q;
+      octant_x_negative_q <= x_negative_q;
+      octant_y_negative_q <= y_negative_q;
+    end
+  end
+
+  // Form the shifted terms of 127a + 24b and 106a + 74b
+  always_ff @(posedge clk_i) begin
+    if (valid_q[OctantStage]) begin
+      weighted_t major;
+      weighted_t minor;
+      major = weighted_t'(major_q);
+      minor = weighted_t'(minor_q);
+      major_127_q <= (major << 7) - major;
+      minor_24_q  <= (minor << 4) + (minor << 3);
+      major_96_q  <= (major << 6) + (major << 5);
+      major_10_q  <= (major << 3) + (major << 1);
+      minor_72_q  <= (minor << 6) + (minor << 3);
+      minor_2_q   <= minor << 1;
+    end
+  end
+
+  // Add them in pairs
+  always_ff @(posedge clk_i) begin
+    if (valid_q[TermStage]) begin
+      steep_q <= major_127_q + minor_24_q;
+      major_106_q <= major_96_q + major_10_q;
+      minor_74_q <= minor_72_q + minor_2_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[PairStage]) begin
+      steep_sum_q   <= steep_q;
+      shallow_sum_q <= major_106_q + minor_74_q;
+    end
+  end
+
+  // Take the larger estimate
+  always_ff @(posedge clk_i) begin
+    if (valid_q[SumStage]) begin
+      weighted_q <= (steep_sum_q > shallow_sum_q) ? steep_sum_q : shallow_sum_q;
+    end
+  end
+
+  // Round and saturate
+  always_ff @(posedge clk_i) begin
+    if (valid_q[MaxStage]) begin
+      rounded_t rounded;
+      rounded = rounded_t'(weighted_q) + MagHalf;
+      mag_ovf_q[MagStage] <= rounded >= MagLimit;
+      mag_q[MagStage] <= (rounded >= MagLimit) ? '1 : MetW'(rounded >> MagShift);
+    end
+  end
+
+  // Pad to the angle path
+  for (genvar s = MagStage + 1; s < Latency; s++) begin : g_pad
+    always_ff @(posedge clk_i) begin
+      if (valid_q[s-1]) begin
+        mag_q[s] <= mag_q[s-1];
+        mag_ovf_q[s] <= mag_ovf_q[s-1];
+      end
+    end
+  end
+
+  // Angle of the first-octant vector
+  ym_cordic_vec #(
+      .InW    (AbsW),
+      .Latency(AngleLatency)
+  ) u_angle (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (valid_q[OctantStage]),
+      .major_i     (major_q),
+      .minor_i     (minor_q),
+      .swapped_i   (swapped_q),
+      .x_negative_i(octant_x_negative_q),
+      .y_negative_i(octant_y_negative_q),
+      .valid_o     (angle_valid),
+      .angle_o     (angle)
+  );
+
+  // Assemble the result
+  always_comb begin
+    met_o                = '0;
+    met_o.valid          = valid_q[Latency-1];
+    met_o.slot           = merge_q.slot;
+    met_o.local_sums     = merge_q.local_sums;
+    met_o.merged         = merge_q.merged;
+    met_o.merged_partial = merge_q.merged_partial;
+    met_o.incomplete     = merge_q.incomplete;
+    met_o.saturated      = merge_q.saturated;
+    met_o.head           = merge_q.head;
+    met_o.mag            = mag_q[Latency-1];
+    met_o.angle          = angle;
+    met_o.mag_ovf        = mag_ovf_q[Latency-1];
+  end
+
+  // Checks
+`ifndef SYNTHESIS
+  a_valid_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(merge_i.valid));
+
+  a_merged_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_i.valid |-> !$isunknown(
+      merge_i.merged
+  ));
+
+  a_one_merge_in_flight :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_i.valid |-> valid_q[Latency-2:0] == '0);
+
+  a_paths_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) angle_valid == met_o.valid);
+
+  a_latency :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_i.valid |-> ##Latency met_o.valid);
+
+  a_fields_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q != '0 && !merge_i.valid |=> $stable(
+      merge_q
+  ));
+
+  a_result_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) met_o.valid |-> !$isunknown(
+      {met_o.mag, met_o.angle, met_o.mag_ovf}
+  ));
+`endif
+
+endmodule
