@@ -1,0 +1,796 @@
+=====================
+yurt-met design guide
+=====================
+
+yurt-met is a fixed-latency pipeline that turns one event per 64-cycle slot
+into one 52-beat record. Six link receivers parse frames into a buffer that
+holds four slots per link. At a programmable delay after each slot starts, the
+aligner reads the slot's frames out as one event and sends it down a static
+pipeline: object decode, collection sort, particle-flow linking, pile-up
+weighting, momentum rotation, local sums, cascade merge and MET. The record
+packer releases the event's record L cycles after its slot started. Every unit
+works on a fixed offset from the read-out, so no unit waits on another and
+there are no handshakes inside the pipeline. An event travels as an *event
+token* (``ym_token_t``) that carries its number, slot, settings bank, vertex
+and per-link status beside the data streams. The control unit owns the slot
+timer, the registers, the two settings banks and the counters. The ports,
+registers and the numbers of the algorithms are in the interface
+specification. This guide describes how the RTL is built.
+
+Block diagram
+=============
+
+The control unit drives the schedule (``ym_sched_t``), the static settings and
+both settings banks into the units, and collects the drop reports of the
+aligner, the decoder and the collection store. Those connections are left out
+of the drawing.
+
+::
+
+     link_*_i[5:0]                                    APB     slot_sync_i
+          |                                             |          |
+   +------v------+  ym_rx_t   +----------------+   +----v----------v----+
+   | ym_link_rx  |----------->| ym_event_align |   | ym_ctrl            |
+   | (six)       |  per link  | link buffers   |   | timer, registers,  |
+   +-------------+            +-------+--------+   | banks, counters    |
+                                      |            +--------------------+
+                                      | raw lanes, token
+                              +-------v--------+
+                              | ym_unpack      |
+                              +-------+--------+
+                                      | object lanes, token
+                              +-------v--------+
+                              | ym_obj_store   |  ym_bitonic_sorter (3)
+                              +-------+--------+
+                                      | clusters, muons, tracks by rank
+                              +-------v--------+
+                              | ym_pf_link     |
+                              +-------+--------+
+                                      | track results, neutrals, muons
+                              +-------v--------+
+                              | ym_pu_weight   |  weight tables (2)
+                              +-------+--------+
+                                      | candidate beats, token
+                              +-------v--------+
+                              | ym_cordic_xy   |
+                              +---+--------+---+
+                                  |        | candidate beats, token
+                cascade_i    +----v-----+  |
+                ------------>| ym_sum_  |  |
+                <------------| tree     |  |
+                cascade_o    +----+-----+  |
+                                  | merge  |
+                             +----v-----+  |
+                             | ym_met_  |  |
+                             | mag      |  |
+                             +----+-----+  |
+                                  | MET    |
+                             +----v--------v--+
+                             | ym_out_pack    |------> rec_*
+                             +----------------+
+
+The buses between the units are packed structs of ``rtl/ym_pkg.sv``.
+
+.. list-table:: Internal buses
+   :header-rows: 1
+   :widths: 22 20 58
+
+   * - Bus
+     - Type
+     - Contents
+   * - Receiver report
+     - ``ym_rx_t``
+     - One parsed word per cycle and link: header, object with its index, or
+       frame end with its fault bits, or a garbage word
+   * - Raw lanes
+     - ``ym_raw_lane_t``
+     - Word i of each link's frame at R + 2 + i, valid only for a used
+       contribution
+   * - Event token
+     - ``ym_token_t``
+     - Event number, slot, lock, bank, late commit, vertex and the status of
+       each link. Every unit delays it by its own latency
+   * - Object lanes
+     - ``ym_obj_lane_t``
+     - Decoded objects of links 0 to 4 that passed the cuts
+   * - Track result
+     - ``ym_trk_res_t``
+     - One track per cycle with its rank, linked cluster and claimed muon,
+       with the track's dR2 to each cluster beside it
+   * - Neutrals and muons
+     - ``ym_neutral_t``, ``ym_muon_t``
+     - Residual, absorbed flag and claim of each cluster and muon, in one
+       cycle after the last track
+   * - Candidate beat
+     - ``ym_cand_beat_t``
+     - Two ``ym_cand_t`` candidates in the layout of the record
+   * - Merge report
+     - ``ym_merge_t``
+     - Local and merged sums of one event and its cascade flags
+   * - MET
+     - ``ym_met_t``
+     - The merge report with the magnitude and angle added
+
+Clock and reset
+===============
+
+The block has one clock, ``clk``, constrained at 384 MHz in
+``syn/ym_top.sdc``. There are no clock gates and no other clock domain.
+
+``rst_ni`` is asserted asynchronously and released through ``ym_reset_sync``,
+two flops whose output is the reset of all units. The SDC times only the
+release of ``rst_ni`` into the first of those flops. The synchronized reset
+also drives ``pready_o`` directly, which is why APB is ready in the first
+cycle out of reset. Each link receiver raises its ``tready`` from a flop one
+cycle later.
+
+Every control register (valids, counters, state, pointers) has an asynchronous
+reset. Data registers are not reset, and most load only with a valid, so
+nothing downstream may depend on a data register that has not been written.
+The weight tables and the record storage are RAMs and are not reset. The
+four-state simulator runs of the unit tests start all registers at X to catch
+a read of such a value.
+
+Static schedule
+===============
+
+Read-out and release
+--------------------
+
+The slot timer in ``ym_ctrl_timer`` counts the phase (0 to 63) and the slot
+count, and keeps a history of which of the last eight slots were active. With
+D = L - 256, the aligner starts the read-out of slot s at slot start + D and
+the record packer releases it at slot start + L. Because L is between 324 and
+480, D is the low eight bits of ``LATENCY``. Its low six bits are the phase of
+both pulses, and bits 7:6 select which history bit decides the read-out. The
+release looks four slots further back in the same history. Both pulses are
+registered one cycle ahead, so they leave the timer as plain flops.
+
+Every step after the read-out start R happens at a fixed offset. The offsets
+are constants of ``ym_pkg`` (``OffAlignOut``, ``OffUnpackOut`` and so on) and
+each unit derives its internal timing from them. The interface specification,
+section Schedule, lists the offsets, and the unit sections below give the
+stages inside each unit.
+
+Why P = 256
+-----------
+
+P, the depth from read-out to release, is a whole number of slots. The
+read-out and the release then fall on the same phase, four slots apart, and
+the timer can take both from one history. The smallest such depth that works
+is four slots. The last candidate beat leaves the rotation at R + 207, well
+before a release at R + 256. The binding limit is the MET. In the worst case
+(chain position 7 with a window of 47), the cascade window closes at R + 280
+and the MET is ready at R + 304. The sums beat is record beat 49, so it cannot
+be offered before R + 256 + 49 = R + 305. A depth of three slots would offer
+the sums beat before its MET exists.
+
+Resources held longer than a slot
+---------------------------------
+
+A unit that finishes with an event within 64 cycles of taking it simply takes
+the next one. Where an event stays longer, the unit keeps more than one copy,
+as the hold table in the interface specification, section Schedule, requires.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Resource
+     - Copies
+     - Where
+   * - Link buffer regions
+     - 4 per link
+     - ``ym_align_link``, region = slot count mod 4
+   * - Collection banks
+     - 2 (ping-pong)
+     - ``ym_obj_store``
+   * - Linker cluster and muon units
+     - 2 (shadow and working)
+     - ``ym_pf_link``
+   * - Track ranks of the stream
+     - 2 (sorter output and stream copy)
+     - ``ym_obj_store``, tracks only
+   * - Candidate buffer
+     - 2 halves
+     - ``ym_pu_cand_buf``
+   * - Cascade contexts
+     - 2
+     - ``ym_sum_tree``
+   * - Record storage, sums and event fields
+     - 3 (by storage label)
+     - ``ym_out_pack``
+
+Units
+=====
+
+The units are described in pipeline order. Latencies are given for the full
+configuration. In the reduced configuration the streams are shorter but each
+offset stays the same.
+
+ym_link_rx
+----------
+
+One receiver per link parses AXI4-Stream words into frames. It holds the
+parser state (hunt, object or trailer), the object index and count, the gap
+timer and the running CRC of the frame. ``tready`` is a flop that is high from
+the cycle after the block leaves reset, so no word is refused.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - 1
+     - Register the port word, ``tlast`` and ``tuser``
+   * - 2
+     - Decode the header, check the CRC, decide the outcome and register the
+       report (``ym_rx_t``)
+
+The latency from the port to the report is ``RxLatency`` = 2 cycles, and the
+aligner delays the schedule fields by the same amount so that a word is judged
+against the phase at which it reached the port. The CRC is ``ym_crc32``, which
+folds a 64-bit word into the state in one cycle. Its next-state matrix is
+computed at elaboration and each output bit is a flat XOR tree, because a
+bit-serial loop synthesizes to about 80 XOR levels. A frame whose count is
+over the link cap is parsed to its end like any other, and its over-cap flag
+overrides the other outcomes. A disabled link clears the parser and reports
+nothing. There is no storage.
+
+The assertions check that ``tready`` is high out of reset, that an object word
+carries no other report, that a frame ends with one outcome, that only
+receiver faults are reported and that a disabled link stays quiet.
+
+ym_event_align
+--------------
+
+The aligner holds the frames of four slots per link and turns the frames of
+one slot into an event. Each link has its own ``ym_align_link``, which holds
+the link buffer, the state of the four regions (accepted, event number,
+objects received, done, fault bits), the frame in progress and the count of
+objects owed to the next read-out. The shared part holds the lock, the
+expected event number and the relock count, and decides each contribution.
+
+A header is accepted as the link's frame for the slot if it arrives in phases
+0 to 31 of an active slot and its region has no frame yet. Later headers in
+the window are duplicates and out-of-window headers are ``WINDOW`` drops. The
+objects of an accepted frame are written to the buffer at
+region x cap + index. A region is cleared at the start of its slot.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - R
+     - Read word 0 of each buffer, look at each link's region (accepted,
+       number), compare the numbers with the expected number, with the
+       pending switch and with each other, and register the comparisons
+   * - R + 1
+     - Cut the region, taking the word that arrives in this cycle into
+       account, and decide lock, relock, used links and the bank switch
+   * - R + 2
+     - Token out, and raw lane word i at R + 2 + i
+   * - R + 3
+     - Read-out drop reports (``SILENT``, ``INCOMPLETE``, ``SKIPPED``,
+       ``STALE``)
+
+The cut comes one cycle after the read-out start because the receiver reports
+lag the port by two cycles. The word reported in that cycle reached the port
+before the read-out and so still belongs to the event. The expected number is
+kept as an offset from the slot count, so it advances in slots without a
+read-out. Majority voting uses a 6 x 6 equality matrix registered at R, so the
+vote at R + 1 is a few adders and comparators.
+
+Each link buffer is a ``ym_ram_1r1w`` of 4 x cap words of 64 bits. Links 0 to
+3 use the 128 x 64 register-file macro. The muon and vertex buffers are small
+enough for flops. The RAM returns the old word when it is written and read at
+the same address in one cycle. That happens when a frame completes in the last
+cycle before the read-out, because its last object is written in the first
+read cycle, so the link keeps that object in a forwarding register.
+
+Objects that arrive after their read-out, or in a duplicate or out-of-window
+frame, are counted as received and dropped and added to the next read-out's
+status. Each link has two drop report ports. The first carries frame faults
+and per-word drops. The second carries read-out reports and garbage words, and
+holds a garbage word back for one cycle when both meet.
+
+``pipe_clear_i`` would flush the read-out for the watchdog. The watchdog is
+not built and the input is tied low (see ym_ctrl).
+
+The assertions check the token's timing against the read-out, that lanes are
+valid only inside the read window and only for used contributions, that
+dropped is at most received, that one header is accepted per region and
+window, that no buffer write hits the region being read, and that a switch or
+late commit comes only with a locked token.
+
+ym_unpack
+---------
+
+The decoder checks the objects of the used contributions lane by lane. It
+latches the cut settings of the token's bank and the static ``SAT_POLICY`` and
+``DEFAULT_Z0`` when the token arrives, and holds the token for the length of
+the event.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - R + 2
+     - Token in, with vertex word 0 on lane 5
+   * - R + 3 + i
+     - Register raw word i, decode the fields and find the first drop reason
+   * - R + 4 + i
+     - Object out on lanes 0 to 4, or a drop report for its link
+   * - R + 36
+     - Token out, with the decode drops of each link added to its dropped
+       count (saturating at 4095)
+
+The vertex is taken from word 0 of link 5, which arrives with the token, so
+the token leaves with ``vtx_z0`` and ``vtx_missing`` already set. There is no
+storage beyond the pipeline registers and the per-link drop counts of the
+event. The assertions check that words arrive on schedule with the right
+index, that tokens are a slot apart and leave 34 cycles after they arrive, and
+that no object is both kept and dropped.
+
+ym_obj_store and ym_bitonic_sorter
+----------------------------------
+
+The collection store fills one bank per collection with the decoded objects,
+sorts the bank when the token arrives and streams the objects in rank order.
+Objects are written at 32 x (link - first link) + index, with the link cap in
+place of 32, so the slot number is the tie-break key of the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Cycle
+     - Step
+   * - R + 4 to R + 35
+     - Write objects into the filling bank and set their valid bits
+   * - R + 36
+     - Token in. The bank enters the sorter and the other bank starts filling
+       with the next event
+   * - R + 43
+     - Tracks and clusters sorted (64 entries, 7 stages). Muons are sorted at
+       R + 40 (16 entries, 4 stages)
+   * - R + 44, R + 45
+     - Count the objects at or beyond each cap per link, in groups of eight
+       and then in total, and add them to the token as ``CAP`` drops
+   * - R + 48 to R + 67
+     - Stream two clusters and one muon per cycle to the linker
+   * - R + 68 to R + 115
+     - Stream one track per cycle, token with the first track
+
+``ym_bitonic_sorter`` is a full bitonic network with a register after every
+three compare layers. The key is {valid, pT, inverted slot}, so the hardest
+valid object comes first and a tie goes to the lower slot. Its stage registers
+load only with a valid set, to save power between events.
+
+The banks are flop arrays inside ``ym_obj_store`` and use no RAM wrapper,
+because the sorter reads all 64 entries in parallel and the stream reads two
+arbitrary entries per cycle. Each entry holds 53 bits (link and index follow
+from the slot).
+
+The track stream runs from R + 68 to R + 115, which is past the next event's
+sort at R + 107. The track ranks are therefore copied out of the sorter into a
+second register at the sort, and loaded into the stream register just before
+the stream starts. The cluster and muon streams end before the next sort and
+use the sorter output in place.
+
+The assertions check that objects come from the right lane with an index
+within the link cap, that no object is written into the bank that is
+streaming, that the sort finished before the stream starts, that cap drops
+reach the token before it leaves, and that tokens are a slot apart.
+``ym_bitonic_sorter`` checks its latency and that each output set is sorted.
+Elaboration fails if a sort size does not match the links of its collection or
+a cap does not fit.
+
+ym_pf_link
+----------
+
+The linker links tracks to clusters and lets tracks claim muons. It holds two
+copies of each cluster unit and muon unit. The shadow copy loads two clusters
+and one muon per cycle from R + 48 to R + 67 while the working copy still
+serves the previous event's tracks. All units swap to the shadow in the cycle
+of the first track. This is the fix for case DR-01 of the Design review.
+
+One track enters per cycle and is compared with all 40 clusters and 8 muons at
+once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 15 85
+
+   * - Stage
+     - Step
+   * - 0
+     - Track in at R + 68 + j (rank j)
+   * - 1
+     - Register the track
+   * - 2 to 4
+     - ``ym_pf_dist`` per cluster and muon: deta and wrapped dphi with the
+       clamp test, squares, then dR2 (131071 when clamped or absent) and the
+       limit test. The margin is subtracted from the track's pT once in stage
+       2, and the energy test of each cluster is registered in stage 4
+   * - 4 to 7
+     - ``ym_pf_argmin`` picks the nearest eligible cluster, two tree levels per
+       register, ties to the lower rank
+   * - 5
+     - Register the muon tests and order every pair of muons by dR2 in an
+       8 x 8 matrix
+   * - 6
+     - Claim the nearest unclaimed muon inside ``MUON_DR2`` and update the
+       claimed set
+   * - 7
+     - Add the track's pT to the linked sum of its cluster, unless it claimed
+       a muon
+   * - 8
+     - Track result out at R + 76 + j, with its dR2 to each cluster beside it
+
+A claim depends on the claims of the track before it, one cycle earlier. That
+loop is kept to one cycle by the preference matrix of stage 5, which leaves
+only an AND-OR over eight muons between the claimed set and its next value.
+The energy test compares pT_t - margin with pT_c in 15-bit signed arithmetic,
+which cannot wrap, instead of forming pT_c + margin for each cluster.
+
+At R + 124, one cycle after the last result, the residuals, absorbed flags and
+claims of the event are registered onto the neutral and muon outputs. That
+copy frees the linked sums for the next event, whose first track clears them.
+The storage is flops: 2 x 40 cluster units and 2 x 8 muon units of
+``ym_obj_t``, the linked sums (20 bits each) and the claimed tracks.
+
+The assertions check that the units change only at the first track, that
+shadows do not load during the swap, that each result carries the event number
+of its stream, that at most one muon is claimed per track and only an
+unclaimed one, and that the neutrals come 56 cycles after the first track.
+Elaboration fails if the search does not fit the eight-stage latency or the
+shadows cannot load within 20 cycles.
+
+ym_pu_weight
+------------
+
+This unit computes the neutral pile-up weights and assembles the candidate
+beats. It holds the candidate buffer (``ym_pu_cand_buf``), one pile-up
+accumulator and one index unit per cluster rank, and the two weight tables.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Step
+   * - R + 77 + j
+     - Register track result j, test it against the vertex (``PV_DZ``) and
+       write its charged slot into the buffer
+   * - R + 78 + j
+     - Square its pT and normalise pT^2 to a 16-bit mantissa and an exponent
+   * - R + 77 + j to R + 82 + j
+     - ``ym_pu_accum`` per cluster: register dR2, find its leading one and
+       fraction, look up the reciprocal (``ym_pu_recip_rom``), multiply,
+       shift, and add to the 52-bit sum
+   * - R + 124
+     - Capture the neutrals (with their eta zone) and muons into the buffer
+   * - R + 129 to R + 132
+     - ``ym_pu_index`` per cluster: pick the top nonzero 16-bit group of the
+       sum, find the leading one and four fraction bits, subtract
+       ``LOG_OFFSET`` and clamp to the table
+   * - R + 132 + k
+     - Read beat k: charged slot k, neutral slot k or muon slot k - 40, and the
+       weight table word of neutral k
+   * - R + 133 + k to R + 136 + k
+     - Form both slots with their weights, multiply pT by the weight, round,
+       and drive candidate beat k at R + 136 + k
+
+Each accumulator keeps its own registered copy of the pT^2 mantissa so that
+the fan-out to the 40 lanes does not sit in the multiplier stage. A zero sum
+gives a log of 0 and so index 0 without a special case (DR-03). A table byte
+above 128 is clamped at the lookup (DR-14). Beat k pairs charged slot k with
+neutral slot k or muon slot k - 40, so one table read per beat is enough
+(DR-13). Muon slot m is on beat 40 + m in both configurations.
+
+The charged slots are written into one ``ym_ram_1r1w`` per buffer half (48
+words of 61 bits, which the wrapper builds from flops). The neutrals and muons
+of a half are flop arrays written in one cycle. The halves alternate by event,
+so the beats of one event are read while the next event fills the other half
+(DR-02).
+
+Each weight table is a ``ym_ram_1p`` of 256 words of 32 bits, one per bank,
+built from the 256 x 32 RAM macro. The pipeline and the APB port share each
+table and the pipeline wins. The control unit keeps them apart. APB reaches
+only the staging bank, and while a switch is pending (when an event in flight
+may still read the old bank) APB accesses to the tables are refused.
+
+The assertions check the event spacing, that neutrals come 48 cycles after the
+first track result, that each emitted half carries the event it was filled
+with, that the port does not reach the bank being read, that no half of the
+buffer is written and read at once, and that beats leave in order with the
+token on beat 0. Elaboration fails if the index is not ready before the first
+beat.
+
+ym_cordic_xy
+------------
+
+The rotation unit computes px and py of both candidates of a beat with two
+``ym_cordic_rot`` lanes. A lane folds phi into -512 to 511 and notes the
+quadrant as ((phi + 512) >> 10) & 3, runs 16 rotation stages with the
+``CordicAtan`` constants of ``ym_pkg``, multiplies by the gain, rounds, and
+maps the result back to its quadrant. That is 20 registers, padded to the
+24-cycle latency of the schedule, so beat k leaves at R + 160 + k.
+
+Each candidate also travels beside its lane through 24 registers of 128 bits,
+loaded only with a valid, and the lane then replaces px and py. That is about
+6 kbit of flops for the two lanes. The token is held in one register, since
+events are a slot apart and the lanes are shorter than a slot. The assertions
+check the latency, that both lanes stay in step, that the token comes with
+beat 0 and stays stable, and that no output exceeds the range of pT.
+
+ym_sum_tree
+-----------
+
+The sum tree adds the candidates of an event and merges the partial sums of
+the instance upstream. It holds an accumulator, two event contexts, one held
+early partial and a skid register on ``cascade_o``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Step
+   * - R + 161 + k
+     - Add the two candidates of beat k
+   * - R + 162 + k
+     - Accumulate, restarting at beat 0
+   * - C = R + 212
+     - Load the local sums into a free context with the event's number and
+       lock, then count its age
+   * - C to close
+     - Merge a partial whose number matches and that arrives inside the
+       window, saturating each sum. Forward the merged sums two cycles after
+       the partial
+   * - close + 2
+     - Forward the local sums with ``incomplete`` if nothing merged, and report
+       the event to ``ym_met_mag``
+
+The window closes at C + W + 3k. With W up to 47 and k up to 7 it reaches
+C + 68, past the next event's C, so two contexts are kept. A partial is
+matched against the older context first. One partial that arrives before C
+with the number of the pending event is held and released at C as if it
+arrived then. In the cycle a held partial is taken, the older context can
+close. Both then need ``cascade_o``, so the close goes first and the merge
+follows one cycle later from the skid register. The discard pulse for
+``CASCADE_DISCARDS`` is any registered partial that no context takes.
+
+Storage is flops only. The assertions check that contexts are free when
+loaded, that one context closes per cycle, that each locked event forwards
+once, that a merge equals local plus partial when nothing overflows and sets
+``saturated`` when something does, and that the head instance takes no
+partial.
+
+ym_met_mag
+----------
+
+The MET unit takes the merge report and computes the magnitude and angle of
+(-px, -py) in 22 cycles, so the MET is complete at close + 24. The magnitude
+path takes the magnitudes of px and py, orders them, forms 127a + 24b and
+106a + 74b with shifts and adds over two stages, takes the larger, rounds and
+saturates at 65535. The angle path is ``ym_cordic_vec``, which shifts the
+major component so that its leading one sits at bit 27, runs 16 vectoring
+stages, rounds and unfolds the octant. The two paths run side by side and the
+magnitude is padded to the angle's length. The merge fields are held in one
+register because reports are a slot apart. There is no storage.
+
+The assertions check that one report is in flight, that both paths finish
+together, that the latency is 22 and that the result has no unknown bits.
+
+ym_out_pack
+-----------
+
+The record packer stores each event's record and sends it on the record port.
+It keeps three storage slots, selected by a label that counts 0, 1, 2 at each
+slot start. The slot count cannot serve as the index because 2^16 is not a
+multiple of three, and slots 65535 and 0 would share storage at the wrap. Each
+storage slot holds the event fields of the token, the sums beat and the
+candidate beats.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Step
+   * - R + 160 + k
+     - Write candidate beat k into the storage slot of the token's label, and
+       the token's fields into its registers
+   * - R + 208
+     - Read candidate beat 0 ahead, so the RAM output holds it
+   * - close + 24
+     - Store the MET fields as the sums beat
+   * - R + 256 (release)
+     - Offer the header, built from the event registers, on an idle bus, or
+       queue the record behind the one being sent
+   * - Each accepted beat
+     - Drive the next beat (candidate from the RAM, sums, status, trailer) and
+       read the candidate after it
+
+The header is driven combinationally from the event registers in the release
+cycle, which is how a record released onto an idle bus is offered at slot
+start + L. The RAM read is always one beat ahead and is issued only when a
+beat is accepted, so a stall leaves the RAM output unchanged. If the sums beat
+is needed in the cycle its MET arrives, the MET bypasses the sums register.
+The record CRC is a 256-bit ``ym_crc32`` over each accepted beat.
+
+Each record has an age counter from its release. From 88 cycles after the
+release on, once a later active slot owns its label, a record on the bus is
+cut and a waiting record is dropped, at most one per cycle, oldest first.
+Records wait in a three-entry queue in release order. The send-time fields
+(``sync_error``, ``dropped_records``, ``prev_truncated``) are latched when a
+record starts. ``busy_o`` is high while any storage slot is live, a record is
+on the bus or one is queued, and the control unit folds it into
+``STATUS.busy``.
+
+The candidate beats of each storage slot are a ``ym_ram_1p`` of 64 words of
+256 bits, built from the 64 x 256 RAM macro (48 words are used). The event
+fields and the three sums beats (DR-05) are flops. The assertions check that a
+beat is stable until accepted, that the queue does not overflow, that a token
+finds its storage free, that beats arrive in order, that no RAM is written and
+read in one cycle, that the sums arrived before the sums beat, and that
+records start in slot order.
+
+ym_ctrl
+-------
+
+The control unit holds the APB registers, the static settings, the two
+settings banks, the bank switch state and the interrupt status. It
+instantiates ``ym_ctrl_timer`` (slot timer, schedule, ``STATUS.busy`` and the
+sync check) and ``ym_ctrl_counters`` (the 96 drop counters and the event
+counters).
+
+APB has no wait states. The decode, the range check of the merged value, the
+old register word and the switch-pending flag are all registered in the setup
+phase, so ``pslverr_o`` and the register writes of the access phase start from
+flops. A weight table word is read in the setup phase, which returns read data
+in the access phase and gives a partial-strobe write the old word to merge
+with. A write to the banks is refused if a switch was pending in either phase,
+because the staging bank can flip between them.
+
+The bank switch has three flags. ``COMMIT`` sets the switch pending. The
+aligner takes it at the read-out of the first locked event at or after the
+named number, and the control unit flips the active bank at once. The switch
+stays pending until that event's record is released, or until the block goes
+idle if no event takes it. Every unit reads its settings from the bank named
+by the event's token, latched when the token arrives.
+
+The drop counters register each report with its link and reason decoded, add
+the reports of one counter in groups of four, and then add the groups into the
+saturating 16-bit counter. Each counter adds only the ports of the unit that
+decides its reason, which keeps the adders small. Interrupt status bits are
+sticky, and a bit set in the cycle of its clear stays set.
+
+The watchdog of the interface specification, section Watchdog, is not built.
+``pipe_clear_o`` is tied low, ``WATCHDOG_COUNT`` reads zero and
+``IRQ_STATUS.watchdog`` stays clear.
+
+The storage is flops: the static register set, two ``ym_bank_t`` banks and 96
+counters of 16 bits. The assertions check the APB phases and address
+stability, that static settings change only while disabled and idle, that the
+registers of the active bank do not change, that a take comes only while a
+switch is pending, and that a pending switch refuses bank writes. The timer
+checks the latency range, the pending count and single-cycle read-out and
+release pulses.
+
+Storage
+=======
+
+``ym_ram_1p`` and ``ym_ram_1r1w`` are the only RAM wrappers. An array of up to
+4096 bits is built from flops inside the wrapper. A larger array maps to the
+one macro of that shape, and any other shape stops elaboration with an error.
+The simulation models of the macros are in ``rtl/macros``.
+
+.. list-table:: Storage, full configuration
+   :header-rows: 1
+   :widths: 26 18 22 12 22
+
+   * - Array
+     - Unit
+     - Size
+     - Wrapper
+     - Built from
+   * - Link buffers, links 0 to 3
+     - ``ym_align_link``
+     - 4 x 128 x 64
+     - ``ym_ram_1r1w``
+     - ``fakeregfile_128x64``
+   * - Link buffer, link 4
+     - ``ym_align_link``
+     - 64 x 64
+     - ``ym_ram_1r1w``
+     - flops
+   * - Link buffer, link 5
+     - ``ym_align_link``
+     - 4 x 64
+     - ``ym_ram_1r1w``
+     - flops
+   * - Collection banks
+     - ``ym_obj_store``
+     - 2 x (64 + 64 + 16) x 53
+     - none
+     - flops
+   * - Cluster and muon units
+     - ``ym_pf_link``
+     - 2 x (40 + 8) x 61
+     - none
+     - flops
+   * - Charged slots
+     - ``ym_pu_cand_buf``
+     - 2 x 48 x 61
+     - ``ym_ram_1r1w``
+     - flops
+   * - Neutral and muon slots
+     - ``ym_pu_cand_buf``
+     - 2 x (40 x 51 + 8 x 60)
+     - none
+     - flops
+   * - Weight tables
+     - ``ym_pu_weight``
+     - 2 x 256 x 32
+     - ``ym_ram_1p``
+     - ``fakeram7_256x32``
+   * - Record candidate beats
+     - ``ym_out_pack``
+     - 3 x 64 x 256
+     - ``ym_ram_1p``
+     - ``fakeram7_64x256``
+   * - Record event fields and sums
+     - ``ym_out_pack``
+     - 3 x (238 + 181)
+     - none
+     - flops
+   * - Drop counters
+     - ``ym_ctrl_counters``
+     - 96 x 16
+     - none
+     - flops
+
+The full configuration therefore uses nine macros and the reduced one five
+(the link buffers of the reduced configuration fit in flops).
+
+Build configurations
+====================
+
+The sizes are one ``ym_cfg_t`` parameter, ``Cfg``, of ``ym_top``, and the
+units that depend on them take it too. The schedule, the record layout and the
+register map are the same in both configurations. Slots beyond a collection's
+cap are sent as empty candidates, and muon slot m is always on beat 40 + m.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Field
+     - ``YmCfgFull``
+     - ``YmCfgReduced``
+   * - Collection caps (tracks, clusters, muons)
+     - 48, 40, 8
+     - 8, 8, 2
+   * - Link caps (track, cluster, muon links)
+     - 32, 32, 16
+     - 8, 8, 4
+   * - Sort sizes (tracks, clusters, muons)
+     - 64, 64, 16
+     - 16, 16, 4
+
+The full configuration is the one the interface specification describes. It is
+the default of ``ym_top`` and is read through ``rtl/ym_sim.f`` for simulation
+(with the macro models) and ``rtl/ym_syn.f`` for synthesis. The reduced
+configuration is the layout build. ``ym_top_pnr`` instantiates ``ym_top`` with
+``YmCfgReduced`` and is read through ``rtl/ym_pnr.f``. The unit tests of
+``ym_obj_store``, ``ym_pf_link`` and ``ym_pu_weight`` run both configurations.
+Each sort size must match the links of its collection and the cluster cap must
+be even, and elaboration stops if a configuration breaks either rule.

@@ -1,0 +1,640 @@
+==========================
+yurt-met verification plan
+==========================
+
+yurt-met is verified bottom up against references written from the interface
+specification rather than from the RTL. Every unit has its own testbench in
+``dv/units``, which drives the unit's ports cycle by cycle, compares its
+outputs in each cycle with a reference (a Python script that uses plain
+integers, zlib and numpy, or a model inside the testbench), and runs with the
+RTL's concurrent assertions enabled. Each unit test runs once in Verilator and
+once in the four-state simulator. The top-level testbench drives the whole
+block through its ports with link transmitters, an upstream neighbour, a
+record consumer and an APB master. It compares each record beat, cascade
+transfer and APB response with a cycle-stepped model of the specification, and
+a separate script checks the records again with floating point and zlib.
+Formal proofs, planted faults (mutants) and code coverage measure how much the
+tests see. Every test prints its progress and ends with a ``PASS`` line, and a
+test that cannot run is a failure.
+
+Unit tests
+==========
+
+``make test`` runs each folder of ``dv/units`` through ``dv/run_unit.sh``,
+once in each simulator. If the folder has a ``gen.py``, the script writes the
+stimulus and expected values first and passes their folder to the testbench as
+``+cases``. A test passes only if it prints ``PASS tb_<unit>``. The log of
+each run is ``build/units/<unit>/<simulator>.log``. The testbenches of
+``ym_obj_store``, ``ym_pf_link`` and ``ym_pu_weight`` run the full and the
+reduced configuration side by side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 20 28 24 14
+
+   * - Folder
+     - Unit under test
+     - Stimulus
+     - Checks
+     - Reference
+   * - ``ym_link_rx``
+     - ``ym_link_rx`` with link caps 32 and 1
+     - 14 phases of port words: good frames back to back and with gaps, empty
+       frames, short, long and lost trailers, CRC errors, timeouts at
+       ``TIMEOUT`` 16, 3, 1 and 255, garbage, headers that are not valid,
+       over-cap counts up to 4095, a disabled link, 300 random frames
+     - Each field of the receiver report in each cycle, and that each
+       outcome occurred
+     - ``gen.py``, a parser written from the Frame reception section, with
+       zlib's CRC
+   * - ``ym_crc32``
+     - ``ym_crc32`` at 64 and 256 bits
+     - 2000 single steps from random states and 200 whole messages per width
+     - The next state and the final CRC
+     - zlib, through ``gen.py``
+   * - ``ym_event_align``
+     - ``ym_event_align`` with its link buffers
+     - Receiver reports and the schedule. A directed run at D = 128 (majority
+       lock, header phase sweep, completion one cycle before and at the
+       read-out, a link that resumes mid-frame, duplicates, out-of-window
+       headers, every frame fault, frames that outlast the read-out), then
+       random runs at D = 68 and D = 224, with bank commits before, in and
+       after the named slot
+     - Token fields, raw lanes, drop reports, the switch and
+       late commit, and that the counters balance the records per link
+     - A model of the Alignment section in the testbench
+   * - ``ym_unpack``
+     - ``ym_unpack``
+     - 400 events with random settings in both banks, fields near every cut
+       edge, junk in the unused bits, dropped counts near 4095
+     - Object lanes, drop reports, the outgoing token with its vertex and
+       dropped counts
+     - A model of the Object decode section in the testbench
+   * - ``ym_bitonic_sorter``
+     - ``ym_bitonic_sorter``, N = 64, 16 and 4
+     - 300 to 400 sets per size, with the store's key and with keys that
+       mostly tie
+     - Output order and latency
+     - A stable insertion sort
+   * - ``ym_obj_store``
+     - ``ym_obj_store``, both configurations
+     - 300 events each
+     - Cluster, muon and track streams in rank order, cap drops, token
+     - A model of the Collections section in the testbench
+   * - ``ym_pf_link``
+     - ``ym_pf_link``, both configurations
+     - Phases: phi seam, clamp edges, distance ties, energy test, residuals,
+       muon claims, sparse events, gaps, back-to-back full events, 50 random
+       events
+     - Track results and their distances, neutrals and muons, token
+     - A model of the Linking section, itself checked against distances
+       worked by hand
+   * - ``ym_pu_weight``
+     - ``ym_pu_weight`` with its buffer, accumulators and tables, both
+       configurations
+     - 170 events each: vertex and cone edges in both banks, zones, sums
+       aimed at index 0 and 255, clamped table bytes, claimed and standalone
+       muons, an unlocked event, back-to-back events, APB traffic to the other
+       bank throughout
+     - Every candidate beat bit for bit, token, weight table read-back
+     - ``gen.py``, the Weights section in Python integers
+   * - ``ym_cordic_xy``
+     - ``ym_cordic_xy``
+     - 10528 beats back to back: pT 0, 1 and 16383 at the seam and quadrant
+       angles, sweeps, 8000 random
+     - px and py exact, the other fields unchanged, tokens
+     - ``gen.py``, the Candidate momentum algorithm in numpy, checked within
+       2 LSB of cos and sin
+   * - ``ym_sum_tree``
+     - Eight ``ym_sum_tree`` instances wired as a chain
+     - Phases: random and full-scale events, a partial with a wrong number,
+       early, second early, late and repeated partials, windows of 0 and 47,
+       a held partial meeting a close, merged sums past their width, unlocked
+       events. Event numbers start at 0xFFFA to cross the wrap
+     - Merge reports, ``cascade_o`` transfers and discards,
+       and the required number of merges, incomplete and saturated events per
+       phase
+     - A cycle model of the Sums and cascade section in the testbench
+   * - ``ym_met_mag``
+     - ``ym_met_mag``
+     - 9382 vectors: zero and small sums, axes and diagonals, random sums
+       over the full range, the saturation edge
+     - Magnitude, overflow and angle exact, and within the error bounds of
+       the specification
+     - ``gen.py``, the Missing transverse energy algorithms in numpy
+   * - ``ym_out_pack``
+     - ``ym_out_pack`` with its RAMs
+     - Random stalls at L = 384, L = 324 and L = 480, a 70-cycle stall, slot
+       counts that wrap, a long stall with cuts and drops
+     - Every beat, the cycle of each first offer, each cut and drop, the CRC
+       step
+     - A model of the Record format section in the testbench, zlib vectors
+       from ``gen.py``
+   * - ``ym_ctrl``
+     - ``ym_ctrl`` with stand-ins for the aligner and the record packer
+     - Every register and access type, byte strobes, range limits, the
+       schedule at L = 324, 384 and 480, commits before and after the
+       read-out and at idle, counter saturation and clear, interrupts
+     - Read data, ``pslverr_o``, read-out and release cycles, counters,
+       ``irq_o``
+     - Expected values in the testbench
+   * - ``ym_top_regs``
+     - ``ym_top``
+     - Register map at reset, static writes while enabled and busy, timer
+       start, syncs at other phases, disable in mid-slot, a commit while
+       running, a realign on a shifted sync grid, L at both limits, a reset in
+       the middle of a record
+     - Outputs in reset, read data and errors, the slot, version and
+       ``sync_error`` of every record header, its first offer at slot start +
+       L
+     - Expected values in the testbench
+   * - ``ym_ram_1p``
+     - Four ``ym_ram_1p`` (flops and both macros)
+     - 20000 cycles of random traffic
+     - Every read
+     - An array in the testbench
+   * - ``ym_ram_1r1w``
+     - Three ``ym_ram_1r1w`` (flops and the macro)
+     - 20000 cycles of random traffic, one read in four at the written address
+     - Every read, including the old word on a same-address write
+     - An array in the testbench
+   * - ``ym_reset_sync``
+     - ``ym_reset_sync``
+     - 50 resets at random points of the clock period
+     - Assertion at once and release after two edges
+     - The testbench
+
+Top-level environment
+=====================
+
+``dv/top/tb_top.sv`` instantiates ``ym_top`` in the full configuration. Once
+per clock edge it samples the input ports, steps the model with the sample,
+checks the outputs, and drives the next cycle's inputs. The test is chosen
+with ``+test=NAME``. ``+dump=FILE`` writes the records for the independent
+check.
+
+Link transmitters
+-----------------
+
+Each link has a ``ym_link_tx`` (``dv/top/ym_env_pkg.sv``) that queues the
+words of one frame per slot, with the header at a chosen phase (the skew) and
+a correct CRC. A frame plan adds one fault.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Fault hook
+     - Effect
+   * - ``FrameCrc``
+     - One CRC bit flipped
+   * - ``FrameShort``
+     - ``tlast`` on an object word
+   * - ``FrameLostTrailer``
+     - The trailer left out, sent without ``tlast``, or left out with the
+       whole frame sent again
+   * - ``FrameTimeout``
+     - A 40-cycle gap inside the frame
+   * - ``FrameSlow``
+     - A 6-cycle gap before every object, so the frame outlasts its read-out
+   * - ``FrameOvercap``
+     - Objects added past the link cap
+   * - ``FrameSilent``
+     - No frame
+   * - ``FrameResumeMid``
+     - No header, and the first objects left out, as if the link came back in
+       the middle of a frame
+   * - ``FrameDuplicate``
+     - The frame sent twice in one window
+   * - ``FrameEventOffset``
+     - The event number moved by the given amount
+   * - ``FrameGarbage``
+     - Random words ahead of the header
+   * - ``FrameWindow``
+     - A skew that puts the header after phase 31
+
+The objects come from the case files of ``dv/tests/cases``, made by
+``dv/tests/gen_events.py`` (``full``, ``random``, ``seam`` and ``saturated``).
+Each pass through a case file rotates the objects by 409 phi counts, so a long
+test keeps finding new angles.
+
+Upstream neighbour, consumer and APB master
+-------------------------------------------
+
+When the chain position is above 0, ``ym_cascade_src`` sends one partial per
+slot inside the window. One partial in twenty has ``incomplete`` set and one
+in twenty ``saturated``, and each of its sums is pushed close to its limit one
+time in twenty so that the merge saturates. The ``cascade_chain`` test also
+sends partials that are early, late, wrongly numbered, doubled, or that land
+on the close. The record consumer holds ``rec_tready_i`` low at random, 10% of
+cycles by default, and for fixed stretches in ``backpressure_cut``. The APB
+master runs the configuration, range probes, commits and counter reads.
+
+Reference model
+---------------
+
+``ym_model`` (``dv/tlm/ym_model_pkg.sv``) is a transaction-level model of the
+specification, apart from the watchdog. It steps once per clock edge with the
+sampled inputs and models the timer, the six receivers, the aligner with its
+lock and accounting, the register file with both banks, and the cascade
+windows. At each read-out it computes the event in one call (decode, cuts,
+collections, linking, weights, momenta, sums and MET) and files the expected
+record, which takes its send-time fields when the port sends it. It returns
+the expected response of each APB access phase.
+
+Scoreboard
+----------
+
+The testbench and its scoreboard (``ym_scoreboard``) check the following in
+every test.
+
+* Outputs are low in reset, ``link_tready_o`` is high out of reset, and
+  ``pready_o`` is high in every access phase.
+* ``prdata_o`` and ``pslverr_o`` match the model in each access phase.
+* A record beat stays on the bus, unchanged, until it is accepted.
+* Each record belongs to the next expected slot. Records left out before it
+  must have been due for a drop.
+* A record is first offered at its release, or in the cycle after the
+  previous record's trailer.
+* A cut comes no earlier than 88 cycles after the release, and a record whose
+  storage was needed is not left uncut.
+* Every beat, including the trailer's CRC, equals the model's record.
+* In each whole record, received equals used plus dropped for each link,
+  and the local sums equal the sums of the candidates' px and py.
+* Every ``cascade_o`` transfer comes in the expected cycle with the expected
+  value.
+* At the end, no record or transfer is owed, ``STATUS`` shows the block idle,
+  ``WATCHDOG_COUNT`` is 0, ``SYNC_ERRORS``, ``RECORD_CUTS``, ``RECORD_DROPS``
+  and ``CASCADE_DISCARDS`` equal the model's counts, and without cuts or drops
+  the ``DROPS`` counters of each link (except ``GARBAGE`` and ``SILENT``) add
+  up to the dropped fields of its records.
+
+``dv/tests/check_records.py`` then reads the dump and checks, without the
+model, the CRC of each record against zlib, the trailer's count and truncated
+flag, each candidate's px and py within 2 LSB of pT cos(phi) and pT sin(phi),
+and the MET within 2 LSB of atan2 and within 1.27% + 1 of the hypot.
+
+Top-level tests
+===============
+
+``dv/top/tests.mk`` builds ``tb_top`` once with Verilator and runs each test
+as ``make top-NAME`` with its own fixed seed. A test passes when the testbench
+prints ``PASS tb_top NAME`` and ``check_records.py`` passes on its dump.
+Unless the table says otherwise, a test runs 80 events at L = 384, chain
+position 2 with a window of 20, 10% random stalls and the ``random`` case
+file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 30
+
+   * - Test
+     - Stimulus
+     - What it adds to the common checks
+   * - ``clean_full``
+     - 200 events of the ``full`` case file, every link at its cap
+     - ``CAP``, ``CUT`` and ``RANGE`` drops, full-rate pipeline
+   * - ``clean_random``
+     - First event 0xFFC0, so the numbers wrap
+     - Event numbers and lock across the wrap
+   * - ``random_init``
+     - Random first event
+     - Nothing beyond ``clean_random`` yet (see Not tested or not built)
+   * - ``empty``
+     - 40 events with no objects, chain position 0
+     - Empty events, head instance
+   * - ``latency_min``
+     - ``full`` case file, L = 324, chain position 0
+     - Shortest read-out delay
+   * - ``latency_max``
+     - ``full`` case file, L = 480, chain position 7, window 40
+     - Longest delay and a late cascade close (W + 3k = 61)
+   * - ``seam``
+     - 36 events of the ``seam`` case file
+     - Objects across the phi seam and on the rotation quadrant boundaries
+   * - ``reset_mid``
+     - 30 slots, a reset in mid-traffic, an APB write in the first cycle out
+       of reset, then a new run
+     - Outputs in reset, recovery, counters restart
+   * - ``fault_crc``
+     - 15% of frames with a CRC error, 10% with garbage ahead of the header
+     - ``CRC`` and ``GARBAGE``
+   * - ``fault_short``
+     - 12% short frames, 8% timeouts, 4% slow frames
+     - ``SHORT``, ``TIMEOUT``, ``INCOMPLETE`` and late objects
+   * - ``fault_lost_trailer``
+     - 21% of frames with a lost trailer, in its three forms
+     - ``LONG``, and frames that would merge two events
+   * - ``fault_silent``
+     - All links silent for three slots, link 2 silent in slots 10 to 13 and
+       back in the middle of a frame in slot 14, link 0 out of the window
+       every seventh slot, 5% silent frames, a sync at phase 20 of slot 20
+     - ``SILENT``, ``WINDOW``, ``GARBAGE``, ``sync_error``
+   * - ``fault_skew``
+     - ``full`` case file, header phase stepping through 0 to 31 per link
+     - Every header phase of the window
+   * - ``fault_duplicate``
+     - 12% of frames sent twice, 6% with the number moved by 1 to 5 either
+       way
+     - ``DUPLICATE``, ``SKIPPED``, ``STALE``
+   * - ``fault_lock_majority``
+     - Link 3 one event behind throughout, links 0 to 2 off by 1000 in slots
+       20 to 39, ``RELOCK`` 3
+     - Lock by majority, relock away and back
+   * - ``fault_overcap``
+     - ``full`` case file, 12% of frames over the link cap
+     - ``OVERCAP``
+   * - ``fault_saturated``
+     - 60 events of the ``saturated`` case file (every object saturated in
+       even events), ``SAT_POLICY`` 0b010101
+     - ``SATURATED`` drops and saturated objects kept
+   * - ``cascade_chain``
+     - Chain position 3, every kind of partial
+     - Merges, discards and ``CASCADE_DISCARDS``
+   * - ``commit_slot``
+     - A commit written in the named slot before its read-out, refused bank
+       and table accesses while pending, then a commit written after the
+       named read-out
+     - Bank switch on time and late, ``late_commit``
+   * - ``backpressure_cut``
+     - 70 events of the ``full`` case file, 3% random stalls, a 420-cycle
+       stall from 20 cycles after the release of slot 18, and a 100-cycle
+       stall from 10 cycles after the release of slot 43
+     - Cut and dropped records, ``RECORD_CUTS``, ``RECORD_DROPS``
+   * - ``throughput``
+     - 10000 events of the ``full`` case file with 5% stalls
+     - Sustained full rate over a long run
+
+Four-state simulator runs
+=========================
+
+``make test`` runs each unit test a second time in the four-state simulator,
+which starts all registers at X. A test that passes in Verilator and fails
+there usually reads a register that was never reset or written. Its command is
+kept with the site tools (see Site tools, section Four-state simulation), and
+``make sim4 UNIT=name`` runs one unit. The ``ym_top_regs`` unit test runs the
+whole of ``ym_top`` through reset, so it is the four-state run of the top
+level. The top-level tests run in Verilator only.
+
+Cover points
+============
+
+The cover points below are the plan's names for the corner cases of the
+requirements. Each is to be written as a ``cover property`` with that label in
+the RTL or in ``tb_top``. The table gives the test whose stimulus is built to
+reach each case. Until the properties exist, that is by construction of the
+stimulus and not a measured hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Case
+     - Stimulus
+   * - ``c_seam_dr2``
+     - A track and a cluster or muon whose phi difference wraps at the seam
+       have a dR2 inside the clamp
+     - Top-level ``seam`` (a pair at phi 4094 and 2 in every event), and
+       unit ``ym_pf_link``
+   * - ``c_seam_quadrant``
+     - A candidate at phi 0 or 4095, or on either side of a quadrant boundary
+       of the rotation
+     - Top-level ``seam``, unit ``ym_cordic_xy``
+   * - ``c_lost_trailer_merge``
+     - A valid header in the trailer position ends the frame as ``LONG`` and
+       starts the next one
+     - Top-level ``fault_lost_trailer``, unit ``ym_link_rx``
+   * - ``c_silent_resume_mid_frame``
+     - A link silent at two or more read-outs in a row sends objects without
+       a header and then a good frame
+     - Top-level ``fault_silent`` (link 2), unit ``ym_event_align``
+   * - ``c_saturated_event``
+     - Every object of an event has pT 0x3FFF
+     - Top-level ``fault_saturated``
+   * - ``c_saturated_chain_sum``
+     - A merged sum saturates in an instance down the chain
+     - Unit ``ym_sum_tree`` (full-scale and saturation phases), and
+       top-level ``cascade_chain``
+   * - ``c_commit_in_named_slot``
+     - A write of ``COMMIT`` for event E lands in E's slot before its
+       read-out, and E takes the switch without ``late_commit``
+     - Top-level ``commit_slot``, units ``ym_event_align`` and ``ym_ctrl``
+   * - ``c_commit_late``
+     - A write of ``COMMIT`` for event E lands after E's read-out, and the
+       next event takes the switch with ``late_commit``
+     - Top-level ``commit_slot``, units ``ym_event_align`` and ``ym_ctrl``
+   * - ``c_drop_crc``
+     - A frame ends with ``CRC``
+     - Top-level ``fault_crc``
+   * - ``c_drop_short``
+     - A frame ends with ``SHORT``
+     - Top-level ``fault_short``
+   * - ``c_drop_long``
+     - A frame ends with ``LONG``
+     - Top-level ``fault_lost_trailer``
+   * - ``c_drop_timeout``
+     - A frame ends with ``TIMEOUT``
+     - Top-level ``fault_short``
+   * - ``c_drop_overcap``
+     - A frame ends with ``OVERCAP``
+     - Top-level ``fault_overcap``
+   * - ``c_drop_skipped``
+     - A contribution is ``SKIPPED``
+     - Top-level ``fault_duplicate``, ``fault_lock_majority``
+   * - ``c_drop_stale``
+     - A contribution is ``STALE``
+     - Top-level ``fault_duplicate``, ``fault_lock_majority``
+   * - ``c_drop_duplicate``
+     - A second header of a link in one window (DR-06)
+     - Top-level ``fault_duplicate``
+   * - ``c_drop_window``
+     - A header after phase 31
+     - Top-level ``fault_silent``
+   * - ``c_drop_incomplete``
+     - A frame not complete at its read-out
+     - Top-level ``fault_short``, unit ``ym_event_align``
+   * - ``c_drop_range``
+     - An object outside the eta or z0 range
+     - Top-level ``clean_full``, unit ``ym_unpack``
+   * - ``c_drop_cut``
+     - An object below the pT or quality cut
+     - Top-level ``clean_full``, unit ``ym_unpack``
+   * - ``c_drop_saturated``
+     - A saturated object dropped by ``SAT_POLICY``
+     - Top-level ``fault_saturated``
+   * - ``c_drop_cap``
+     - An object ranked at or beyond its collection's cap
+     - Top-level ``clean_full``
+   * - ``c_drop_garbage``
+     - A garbage word
+     - Top-level ``fault_crc``, ``fault_silent``
+   * - ``c_drop_silent``
+     - An enabled link with no frame at a read-out
+     - Top-level ``fault_silent``
+   * - ``c_record_cut``
+     - A record on the bus is cut (DR-07)
+     - Top-level ``backpressure_cut``, unit ``ym_out_pack``
+   * - ``c_record_drop``
+     - A waiting record is dropped whole (DR-07)
+     - Top-level ``backpressure_cut``, unit ``ym_out_pack``
+
+Each case of the Design review has its own cover point, except those already
+named above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Case
+     - Stimulus
+   * - ``c_dr01_linker_overlap``
+     - The first track of an event while the shadows hold the next event's
+       clusters (DR-01)
+     - Unit ``ym_pf_link`` (back-to-back full events), and
+       top-level ``clean_full``
+   * - ``c_dr02_cand_buf_overlap``
+     - One half of the candidate buffer is read while the other fills (DR-02)
+     - Unit ``ym_pu_weight``, top-level ``clean_full``
+   * - ``c_dr03_zero_pu_sum``
+     - A neutral with a pile-up sum of 0 (DR-03)
+     - Unit ``ym_pu_weight``
+   * - ``c_dr04_claimed_track``
+     - A charged slot emptied by a claim (DR-04)
+     - Units ``ym_pf_link`` and ``ym_pu_weight``
+   * - ``c_dr05_sums_after_next_met``
+     - A sums beat sent after the next event's MET has arrived (DR-05)
+     - Unit ``ym_out_pack`` (70-cycle stall)
+   * - ``c_dr08_faulty_partial_in_chain``
+     - A wrong partial at one position of a chain of eight, the rest still
+       merge (DR-08)
+     - Unit ``ym_sum_tree``
+   * - ``c_dr09_sync_off_phase``
+     - A pulse on ``slot_sync_i`` at a phase other than 0 while the timer
+       runs (DR-09)
+     - Units ``ym_ctrl`` and ``ym_top_regs``, top-level ``fault_silent``
+   * - ``c_dr10_disable_mid_slot``
+     - A write that clears ``CTRL.enable`` in the middle of a slot (DR-10)
+     - Units ``ym_ctrl`` and ``ym_top_regs``, every top-level test at its end
+   * - ``c_dr11_bank_write_pending``
+     - A bank or table access refused while a switch is pending (DR-11)
+     - Top-level ``commit_slot``, units ``ym_ctrl`` and ``ym_top_regs``
+   * - ``c_dr12_overcap_past_readout``
+     - An over-cap frame still open at its read-out (DR-12)
+     - Unit ``ym_event_align``
+   * - ``c_dr13_muon_beats``
+     - A beat with a muon slot beside a charged slot (DR-13)
+     - Unit ``ym_pu_weight``, top-level ``clean_full``
+   * - ``c_dr14_weight_clamp``
+     - A weight table byte above 128 (DR-14)
+     - Unit ``ym_pu_weight``, and every top-level test (its tables hold
+       bytes up to 175)
+   * - ``c_r2_1_relock``
+     - A relock after ``RELOCK`` slots with more links on another number
+       (R2-1)
+     - Top-level ``fault_lock_majority``, unit ``ym_event_align``
+   * - ``c_r2_3_static_write_busy``
+     - A static register write refused while busy (R2-3)
+     - Units ``ym_ctrl`` and ``ym_top_regs``
+   * - ``c_r2_4_commit_unread_event``
+     - A commit for a number that is never read out completes (R2-4)
+     - Units ``ym_event_align`` and ``ym_ctrl``
+   * - ``c_r2_5_late_objects``
+     - Objects that arrive after their read-out are counted in the next
+       record (R2-5)
+     - Unit ``ym_event_align``, top-level ``fault_short``
+
+Case R2-2 has no cover point because the watchdog is not built.
+
+Formal proofs
+=============
+
+Three proofs are written for SymbiYosys, each with a harness that constrains
+the inputs the way the rest of the block drives them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Folder
+     - Property
+   * - ``formal/slot_timer``
+     - With L in range and changed only while disabled and idle, every active
+       slot gets one read-out at slot start + D and one release at
+       slot start + L, with the right slot counts, and the block is busy until
+       then. A second task covers reaching a release
+   * - ``formal/sum_tree``
+     - With one token per slot and 48 beats per event, the local sums
+       reported for an event equal the exact sum of its candidates
+   * - ``formal/out_pack``
+     - With at most one release per slot and a consumer that is always
+       ready, each release sends 52 beats with ``tlast`` on the last, and no
+       record is cut or dropped (the record RAMs are replaced by a stub)
+
+``make formal`` is not built yet, so these proofs are not run by any target
+and no result is recorded here.
+
+Mutants
+=======
+
+``dv/mutants.tsv`` lists 30 planted faults, 15 in control logic and 15 in the
+datapath, drawn by ``scripts/mutants/draw.py`` from a fixed seed over the
+lines of 16 units. ``make mutants`` runs ``scripts/mutants/run.py``, which
+applies each mutant to its own copy of ``rtl`` and ``dv`` under
+``build/mutants`` and runs the unit test named in the table. The unmutated
+tests run first, and a mutant is judged only against a test that passes
+unmutated. A mutant is killed when its test fails with a check, an assertion
+or the cycle watchdog. At most two survivors may be waived, each with a
+written reason in ``dv/mutants_waivers.tsv``. The outcomes go to
+``dv/mutants_results.tsv``, which does not exist yet, so no mutant result is
+recorded here.
+
+Coverage
+========
+
+The requirement is 90% of the RTL's lines and branches, every exclusion with a
+reason, and the plan's cover points. Verilator measures line and branch
+coverage. ``dv/scripts/coverage.py`` runs the tests with coverage enabled,
+reads the exclusions of ``dv/coverage_waivers.txt``, reports each cover
+property and covergroup with its hits, and fails if a cover point named in
+this plan exists nowhere. The ``make coverage`` target is not built yet and no
+coverage figure is recorded here.
+
+Status
+======
+
+When this plan was last updated, the results of ``make test`` in
+``build/results`` were as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Result
+   * - Unit tests, Verilator
+     - All 17 pass
+   * - Unit tests, four-state simulator
+     - ``ym_crc32``, ``ym_ram_1p``, ``ym_ram_1r1w`` and ``ym_reset_sync``
+       pass, ``ym_pu_weight`` fails, and the other 12 have no result
+   * - Top-level tests
+     - Not run by ``make test`` (see below)
+
+Not tested or not built
+=======================
+
+* The watchdog of the interface specification, section Watchdog, is not
+  built. The top-level tests only check that ``WATCHDOG_COUNT`` stays 0, and
+  case R2-2 of the Design review is untested.
+* ``make test`` does not run the top-level tests. ``dv/top/tests.mk`` is not
+  included by the Makefile, whose top-level rule looks for test folders that
+  do not exist. The ``throughput`` target also still reports "not built yet".
+* ``random_init`` does not start the design from a random state. Nothing in
+  ``dv/top/tests.mk`` sets one, so the test differs from ``clean_random`` only
+  in its seed and first event.
+* The top level runs only the full configuration and only one instance. The
+  reduced configuration is tested in the three unit tests that take it, and
+  a chain of instances only in the ``ym_sum_tree`` unit test.
+* The cover points of this plan are not written yet.
+* ``make formal``, ``make coverage`` and equivalence checking are not built.
