@@ -159,9 +159,10 @@ asynchronously. Its release reaches the logic through a two-flop synchronizer,
 so the block leaves reset at the second clock edge after ``rst_ni`` rises.
 While the block is in reset, ``link_tready_o`` is low, ``pready_o`` is low,
 ``rec_tvalid_o`` and ``cascade_o.valid`` are low and ``irq_o`` is low.
-``pready_o`` rises when the block leaves reset, so an APB access in the first
-cycle after that completes normally. ``link_tready_o`` rises one cycle later,
-and link words are taken from then on.
+``pready_o`` and ``link_tready_o`` rise when the block leaves reset, and link
+words are taken from then on. An APB transfer whose setup phase falls in
+reset gets one wait state (``pready_o`` low in its first access cycle) and then
+completes normally. Every other transfer has no wait state.
 
 After reset every register holds its reset value, the block is disabled, the
 aligner is unlocked, every counter is zero and no record is pending. The
@@ -914,7 +915,8 @@ Registers
 =========
 
 The APB4 port has no wait states: ``pready_o`` is high in the access phase of
-every transfer out of reset. A write with ``pstrb_i`` not all ones writes only
+every transfer out of reset, except the one wait state of a transfer whose
+setup phase fell in reset. A write with ``pstrb_i`` not all ones writes only
 the enabled bytes, and a range check applies to the value after the bytes are
 merged. ``paddr_i[1:0]`` is ignored. An access to an unmapped address reads
 zero and returns ``pslverr_o`` for a write. A write to a read-only register

@@ -8,6 +8,6 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*: 'rst_ni'"
 // single build uses all of them
 lint_off -rule UNUSEDPARAM -file "*/ym_pkg.sv"
 
-// The configuration port's ready is the synchronized reset itself, so the
-// reset net takes that port's name in the top level
-lint_off -rule SYNCASYNCNET -file "*" -match "*: 'pready_o'"
+// The synchronized reset also drives the ready outputs of the link and
+// configuration ports, which counts as a synchronous use of the reset net
+lint_off -rule SYNCASYNCNET -file "*" -match "*u_reset_sync.sync_q'"

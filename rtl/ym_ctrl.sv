@@ -335,6 +335,9 @@ module ym_ctrl
 
   logic                                                    setup;
   logic                                                    access;
+  logic                                                    capture;
+  logic                                                    late_setup;
+  logic                                                    setup_seen_q;
   logic                                                    write;
   ym_reg_e                                                 register;
   logic                                                    staging;
@@ -396,7 +399,7 @@ module ym_ctrl
 
   // Decode the transfer
   assign setup    = psel_i && !penable_i;
-  assign access   = psel_i && penable_i;
+  assign access   = psel_i && penable_i && setup_seen_q;
   assign write    = access && pwrite_i;
   assign register = decode(paddr_i[11:2]);
   assign staging  = !active_q;
@@ -430,6 +433,19 @@ module ym_ctrl
   assign merged     = merge_bytes(register_read, pwdata_i, pstrb_i);
   assign write_word = merge_bytes(setup_word_q, pwdata_i, pstrb_i);
 
+  // Give one wait state to a transfer whose setup phase fell in reset, so
+  // that its access phase still starts from a decoded setup
+  assign late_setup = psel_i && penable_i && !setup_seen_q;
+  assign capture    = setup || late_setup;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_seen_q <= 1'b0;
+    end else begin
+      setup_seen_q <= capture;
+    end
+  end
+
   // Decode, read and range-check in the setup phase, so that pslverr_o and the
   // register writes start from flops. Settings change only through the bus,
   // so the setup values still hold in the access phase. A bank write is
@@ -441,7 +457,7 @@ module ym_ctrl
       setup_in_range_q <= 1'b0;
       setup_word_q     <= '0;
       setup_pending_q  <= 1'b0;
-    end else if (setup) begin
+    end else if (capture) begin
       setup_register_q <= register;
       setup_in_range_q <= in_range(register, merged);
       setup_word_q     <= register_read;
@@ -472,18 +488,18 @@ module ym_ctrl
     if (!rst_ni) begin
       prdata_q    <= '0;
       wtab_read_q <= 1'b0;
-    end else if (setup) begin
+    end else if (capture) begin
       prdata_q <= (pwrite_i || register == RegWtable || register == RegCommit) ? '0 : register_read;
       wtab_read_q <= !pwrite_i && (register == RegWtable) && !pending_q;
     end
   end
 
   assign prdata_o = wtab_read_q ? DataW'(wtab_rdata_i) : prdata_q;
-  assign pready_o = rst_ni;
+  assign pready_o = rst_ni && !late_setup;
   assign pslverr_o = access && error;
 
   // Weight table, read in the setup phase so that a partial write can merge
-  assign wtab_req_o = (setup || write) && (register == RegWtable) && !pending_q;
+  assign wtab_req_o = (capture || write) && (register == RegWtable) && !pending_q;
   assign wtab_write_o = write;
   assign wtab_bank_o = staging;
   assign wtab_addr_o = paddr_i[9:2];
@@ -585,7 +601,7 @@ module ym_ctrl
   // Checks
 `ifndef SYNTHESIS
   a_access_after_setup :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(setup));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(capture));
 
   a_decode_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> setup_register_q == register);
@@ -614,7 +630,7 @@ module ym_ctrl
       pending_q && write && bank_register |-> pslverr_o);
 
   a_ready_out_of_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pready_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !late_setup |-> pready_o);
 `endif
 
 endmodule

@@ -28,7 +28,7 @@ module ym_link_rx
     StateTrailer
   } state_e;
 
-  logic                ready_q;
+  logic                ready;
   logic                word_valid_q;
   logic                word_last_q;
   logic                word_user_q;
@@ -60,15 +60,8 @@ module ym_link_rx
   logic                gap_expired;
 
   // Take a word every cycle once out of reset
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ready_q <= 1'b0;
-    end else begin
-      ready_q <= 1'b1;
-    end
-  end
-
-  assign tready_o = ready_q;
+  assign ready = rst_ni;
+  assign tready_o = ready;
 
   // Register the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -77,7 +70,7 @@ module ym_link_rx
       word_last_q  <= 1'b0;
       word_user_q  <= 1'b0;
     end else begin
-      word_valid_q <= tvalid_i && ready_q;
+      word_valid_q <= tvalid_i;
       word_last_q  <= tlast_i;
       word_user_q  <= tuser_i;
     end
@@ -218,9 +211,6 @@ module ym_link_rx
 
   // Checks
 `ifndef SYNTHESIS
-  a_ready_out_of_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rst_ni |=> tready_o);
-
   a_object_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rx_o.obj |-> !(rx_o.hdr || rx_o.done || rx_o.garbage));

@@ -405,8 +405,7 @@ module tb_ym_top_regs;
         next_record_slot = 0;
         last_allowed_slot = -1;
       end else begin
-        // The links take words from one cycle after the block leaves reset
-        if (link_tready !== (cycle == release_cycle + ResetSyncCycles ? '0 : '1)) begin
+        if (link_tready !== '1) begin
           fail($sformatf(
                "link_tready_o %b, %0d cycles after rst_ni rose", link_tready, cycle - release_cycle
                ));
