@@ -18,8 +18,6 @@ MACROS := $(notdir $(MACRO_MODELS:.sv=))
 UNITS := $(patsubst dv/units/%/,%,$(sort $(wildcard dv/units/*/)))
 SIMULATORS := verilator sim4
 UNIT_RESULTS := $(foreach sim,$(SIMULATORS),$(UNITS:%=$(BUILD)/results/unit.%.$(sim)))
-TOP_TESTS := $(patsubst dv/top/tests/%/,%,$(sort $(wildcard dv/top/tests/*/)))
-TOP_RESULTS := $(TOP_TESTS:%=$(BUILD)/results/top.%)
 
 # Verilator build jobs per test, 0 for one per core
 export BUILD_JOBS ?= 0
@@ -31,10 +29,11 @@ FORMAT := verible-verilog-format --flagfile=.verible-format
 	coverage formal mutants throughput FORCE
 
 help:
-	@echo "Targets: lint test elab sim4 UNIT=name format format-check check-tools clean"
-	@echo "Not built yet: coverage formal mutants synth pnr throughput"
+	@echo "Targets: lint test elab sim4 UNIT=name mutants format format-check check-tools clean"
+	@echo "Not built yet: coverage formal"
 
 include tools/tools.mk
+include dv/top/tests.mk
 
 check-tools:
 	@for tool in verilator slang python3 $(SITE_TOOLS); do \
@@ -72,9 +71,6 @@ $(BUILD)/results/unit.%.verilator: FORCE
 $(BUILD)/results/unit.%.sim4: FORCE
 	@dv/run_unit.sh $* sim4 $@
 
-# Stand-in until a rule runs the top-level tests
-$(BUILD)/results/top.%: FORCE | $(UNIT_RESULTS)
-	@mkdir -p $(@D); echo FAIL >$@; echo "FAIL  top $*: no rule runs top-level tests yet"
 
 format:
 	$(FORMAT) --inplace $(SV_SOURCES)
@@ -86,7 +82,14 @@ format-check:
 	done; \
 	exit $$status
 
-coverage formal mutants throughput:
+# Run the planted faults of dv/mutants.tsv, each in its own copy of the design
+MUTANT_DIR ?= $(BUILD)/mutants
+
+mutants:
+	scripts/mutants/run.py --table dv/mutants.tsv --results dv/mutants_results.tsv \
+	  --work $(MUTANT_DIR)
+
+coverage formal:
 	@echo "make $@: not built yet" >&2; exit 1
 
 clean:

@@ -2,7 +2,7 @@
 # Run one unit test
 #
 # SIM4 holds the four-state simulator's command, with {files} and {top} in
-# place of the file list and the top module.
+# place of the file list and the top module, and SIM4_SEED its seed option.
 
 set -uo pipefail
 
@@ -68,6 +68,7 @@ case $simulator in
     [[ -n ${SIM4:-} ]] || finish FAIL "SIM4 names no four-state simulator"
     command=${SIM4//\{files\}/$test_dir/files.f}
     command=${command//\{top\}/$top}
+    command="$command ${SIM4_SEED//\{seed\}/1}"
     # shellcheck disable=SC2086
     timeout "$time_limit" $command "${plusargs[@]}" >>"$log" 2>&1 ||
       finish FAIL "run exited with $?"

@@ -1,0 +1,1532 @@
+// yurt-met transaction-level model
+
+package ym_model_pkg;
+
+  import ym_pkg::*;
+
+  typedef bit [RecordW-1:0] ym_beat_t;
+  typedef bit [92:0] ym_casc_bits_t;
+
+  // Input ports as sampled at one clock edge
+  typedef struct {
+    bit                           rst_n;
+    bit                           slot_sync;
+    bit [NumLinks-1:0]            tvalid;
+    bit [NumLinks-1:0]            tlast;
+    bit [NumLinks-1:0]            tuser;
+    bit [NumLinks-1:0][WordW-1:0] tdata;
+    ym_casc_bits_t                cascade;
+    bit                           psel;
+    bit                           penable;
+    bit                           pwrite;
+    bit [11:0]                    paddr;
+    bit [31:0]                    pwdata;
+    bit [3:0]                     pstrb;
+    bit                           rec_done;
+  } ym_sample_t;
+
+  // Expected APB response of one access phase
+  typedef struct {
+    bit access;
+    bit         check_rdata;
+    bit         check_err;
+    bit [31:0]  rdata;
+    bit         err;
+  } ym_apb_expect_t;
+
+  typedef struct {
+    longint        cycle;
+    ym_casc_bits_t value;
+  } ym_casc_out_t;
+
+  // Frame outcomes
+  typedef enum int {
+    OutOpen,
+    OutGood,
+    OutCrc,
+    OutShort,
+    OutLong,
+    OutTimeout
+  } ym_outcome_e;
+
+  typedef enum int {
+    RoleSlot,
+    RoleDuplicate,
+    RoleWindow
+  } ym_role_e;
+
+  // Decoded object
+  typedef struct {
+    int pt;
+    int eta;
+    int phi;
+    int z0;
+    bit charge;
+    int quality;
+    bit sat;
+    int link;
+    int index;
+    int key;
+  } ym_mobj_t;
+
+  // Register addresses
+  localparam bit [11:0] AddrId = 12'h000;
+  localparam bit [11:0] AddrCtrl = 12'h004;
+  localparam bit [11:0] AddrStatus = 12'h008;
+  localparam bit [11:0] AddrIrqStatus = 12'h00C;
+  localparam bit [11:0] AddrIrqMask = 12'h010;
+  localparam bit [11:0] AddrCounterClear = 12'h014;
+  localparam bit [11:0] AddrLatency = 12'h020;
+  localparam bit [11:0] AddrLinkEnable = 12'h024;
+  localparam bit [11:0] AddrLinkId = 12'h028;
+  localparam bit [11:0] AddrChainPos = 12'h02C;
+  localparam bit [11:0] AddrRelock = 12'h030;
+  localparam bit [11:0] AddrTimeout = 12'h034;
+  localparam bit [11:0] AddrSatPolicy = 12'h038;
+  localparam bit [11:0] AddrCascadeWindow = 12'h03C;
+  localparam bit [11:0] AddrDefaultZ0 = 12'h040;
+  localparam bit [11:0] AddrSlotCount = 12'h050;
+  localparam bit [11:0] AddrBankFirst = 12'h100;
+  localparam bit [11:0] AddrTrkCut = 12'h100;
+  localparam bit [11:0] AddrCluCut = 12'h104;
+  localparam bit [11:0] AddrMuCut = 12'h108;
+  localparam bit [11:0] AddrZ0Range = 12'h10C;
+  localparam bit [11:0] AddrLinkDr2 = 12'h110;
+  localparam bit [11:0] AddrEnergyMargin = 12'h114;
+  localparam bit [11:0] AddrMuonDr2 = 12'h118;
+  localparam bit [11:0] AddrPvDz = 12'h11C;
+  localparam bit [11:0] AddrConeDr2 = 12'h120;
+  localparam bit [11:0] AddrMinDr2 = 12'h124;
+  localparam bit [11:0] AddrZoneEta01 = 12'h128;
+  localparam bit [11:0] AddrZoneEta2 = 12'h12C;
+  localparam bit [11:0] AddrLogOffset = 12'h130;
+  localparam bit [11:0] AddrCommit = 12'h140;
+  localparam bit [11:0] AddrWtable = 12'h800;
+  localparam int unsigned NumBankRegs = 13;
+  localparam bit [31:0] IdValue = 32'h594D_0001;
+
+  localparam bit [31:0] BankMask[NumBankRegs] = '{
+      32'h7FF7_3FFF,
+      32'h7FF7_3FFF,
+      32'h7FF7_3FFF,
+      32'h03FF_03FF,
+      32'h0001_FFFF,
+      32'h0000_3FFF,
+      32'h0001_FFFF,
+      32'h0000_03FF,
+      32'h0001_FFFF,
+      32'h0001_FFFF,
+      32'h07FF_07FF,
+      32'h0000_07FF,
+      32'h0000_03FF
+  };
+
+  localparam bit [31:0] BankReset[NumBankRegs] = '{
+      32'h7FF0_0000,
+      32'h7FF0_0000,
+      32'h7FF0_0000,
+      32'h01FF_0200,
+      32'd1024,
+      32'h0000_3FFF,
+      32'd256,
+      32'd40,
+      32'd16384,
+      32'd16,
+      32'h07FF_07FF,
+      32'h0000_07FF,
+      32'd0
+  };
+
+  localparam int AtanTable[CordicStages] = '{
+      524288,
+      309505,
+      163534,
+      83012,
+      41667,
+      20854,
+      10430,
+      5215,
+      2608,
+      1304,
+      652,
+      326,
+      163,
+      81,
+      41,
+      20
+  };
+
+  // Arithmetic helpers
+
+  function automatic int bit_length(longint unsigned value);
+    int length = 0;
+    while (value != 0) begin
+      length++;
+      value >>= 1;
+    end
+    return length;
+  endfunction
+
+  function automatic int sext(longint unsigned value, int width);
+    longint shifted;
+    shifted = longint'(value << (64 - width));
+    return int'(shifted >>> (64 - width));
+  endfunction
+
+  function automatic int abs_int(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  // CRC-32 as zlib computes it, byte at a time, least significant byte first
+  function automatic bit [31:0] crc_table(bit [7:0] index);
+    bit [31:0] value = 32'(index);
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      value = value[0] ? (value >> 1) ^ 32'hEDB8_8320 : value >> 1;
+    end
+    return value;
+  endfunction
+
+  class ym_crc;
+    static bit [31:0] table_value[256];
+    static bit        table_ready       = 0;
+
+    static function void build();
+      if (table_ready) return;
+      for (int index = 0; index < 256; index++) table_value[index] = crc_table(8'(index));
+      table_ready = 1;
+    endfunction
+
+    // Update a running state (held inverted) with the bytes of a word
+    static function bit [31:0] update(bit [31:0] state, bit [RecordW-1:0] data, int num_bytes);
+      build();
+      for (int index = 0; index < num_bytes; index++) begin
+        state = (state >> 8) ^ table_value[state[7:0]^data[8*index+:8]];
+      end
+      return state;
+    endfunction
+  endclass
+
+  function automatic bit [31:0] crc_of_beats(ym_beat_t beats[$], int count);
+    bit [31:0] state = '1;
+    for (int index = 0; index < count; index++) state = ym_crc::update(state, beats[index], 32);
+    return ~state;
+  endfunction
+
+  // Rotation of p by a binary angle
+  function automatic void cordic_rotate(input int p, input int phi, output int px, output int py);
+    int quadrant;
+    longint residual, x, y, z, x_next, y_next, big_x, big_y;
+    quadrant = ((phi + 512) >> 10) & 3;
+    residual = ((phi - 1024 * quadrant + 512) & 4095) - 512;
+    x = longint'(p) <<< 6;
+    y = 0;
+    z = residual <<< 10;
+    for (int i = 0; i < CordicStages; i++) begin
+      if (z >= 0) begin
+        x_next = x - (y >>> i);
+        y_next = y + (x >>> i);
+        z = z - AtanTable[i];
+      end else begin
+        x_next = x + (y >>> i);
+        y_next = y - (x >>> i);
+        z = z + AtanTable[i];
+      end
+      x = x_next;
+      y = y_next;
+    end
+    big_x = (x * 39797 + (longint'(1) <<< 21)) >>> 22;
+    big_y = (y * 39797 + (longint'(1) <<< 21)) >>> 22;
+    case (quadrant)
+      0: begin
+        px = int'(big_x);
+        py = int'(big_y);
+      end
+      1: begin
+        px = int'(-big_y);
+        py = int'(big_x);
+      end
+      2: begin
+        px = int'(-big_x);
+        py = int'(-big_y);
+      end
+      default: begin
+        px = int'(big_y);
+        py = int'(-big_x);
+      end
+    endcase
+  endfunction
+
+  // MET angle of (-px, -py)
+  function automatic int cordic_angle(longint px, longint py);
+    longint big_x, big_y, a, b, x, y, z, x_next, y_next, turn;
+    bit swapped;
+    int shift;
+    big_x = -px;
+    big_y = -py;
+    a = big_x < 0 ? -big_x : big_x;
+    b = big_y < 0 ? -big_y : big_y;
+    swapped = b > a;
+    if (swapped) begin
+      x = a;
+      a = b;
+      b = x;
+    end
+    if (a == 0) return 0;
+    shift = 28 - bit_length(a);
+    x = a <<< shift;
+    y = b <<< shift;
+    z = 0;
+    for (int i = 0; i < CordicStages; i++) begin
+      if (y >= 0) begin
+        x_next = x + (y >>> i);
+        y_next = y - (x >>> i);
+        z = z + AtanTable[i];
+      end else begin
+        x_next = x - (y >>> i);
+        y_next = y + (x >>> i);
+        z = z - AtanTable[i];
+      end
+      x = x_next;
+      y = y_next;
+    end
+    turn = (z + 512) >>> 10;
+    if (swapped) turn = 1024 - turn;
+    if (big_x < 0) turn = 2048 - turn;
+    if (big_y < 0) turn = -turn;
+    return int'(turn & 4095);
+  endfunction
+
+  // MET magnitude by alpha-max-beta-min
+  function automatic void met_magnitude(input longint px, input longint py, output int mag,
+                                        output bit overflow);
+    longint a, b, first, second, big_m, rounded;
+    a = px < 0 ? -px : px;
+    b = py < 0 ? -py : py;
+    if (b > a) begin
+      first = a;
+      a = b;
+      b = first;
+    end
+    first = 127 * a + 24 * b;
+    second = 106 * a + 74 * b;
+    big_m = first > second ? first : second;
+    rounded = (big_m + 64) >>> 7;
+    overflow = rounded > 65535;
+    mag = overflow ? 65535 : int'(rounded);
+  endfunction
+
+  // Reciprocal table entry
+  function automatic longint recip(int f);
+    longint denominator = 513 + 2 * f;
+    return ((longint'(1) <<< 26) / denominator + 1) >>> 1;
+  endfunction
+
+  // Distance with the seam
+  function automatic int delta_r2(int eta_a, int phi_a, int eta_b, int phi_b);
+    int deta, dphi;
+    deta = sext(longint'(eta_a - eta_b), 13);
+    dphi = sext(longint'((phi_a - phi_b) & 4095), 12);
+    if (abs_int(deta) > DeltaClamp || abs_int(dphi) > DeltaClamp) return 131071;
+    return deta * deta + dphi * dphi;
+  endfunction
+
+  // Log2 table index of a neutral's sum
+  function automatic int log_index(longint unsigned sum, int offset);
+    int exponent, fraction, value;
+    if (sum == 0) return 0;
+    exponent = bit_length(sum) - 1;
+    fraction = int'(((sum << 4) >> exponent) & 15);
+    value = 16 * exponent + fraction - offset;
+    if (value < 0) value = 0;
+    if (value > 255) value = 255;
+    return value;
+  endfunction
+
+  // One pile-up term
+  function automatic longint unsigned weight_term(int pt, int dr2);
+    longint unsigned q, m_q, product;
+    int e_q, e_r, f, r;
+    q   = longint'(pt) * longint'(pt);
+    e_q = bit_length(q) - 16;
+    if (e_q < 0) e_q = 0;
+    m_q = q >> e_q;
+    r = dr2;
+    e_r = bit_length(longint'(r)) - 1;
+    f = ((r << (16 - e_r)) >> 8) & 8'hFF;
+    product = (m_q * longint'(recip(f))) & 64'hFFFF_FFFF;
+    return (product << e_q) >> e_r;
+  endfunction
+
+  function automatic bit [127:0] pack_cand(int ctype, int pt, int eta, int phi, int z0, bit charge,
+                                           int weight, int px, int py, int link, int index, bit sat,
+                                           bit absorbed, bit claimed, int pt_raw);
+    bit [127:0] cand = '0;
+    cand[1:0]     = 2'(ctype);
+    cand[15:2]    = 14'(pt);
+    cand[27:16]   = 12'(eta);
+    cand[39:28]   = 12'(phi);
+    cand[49:40]   = 10'(z0);
+    cand[50]      = charge;
+    cand[58:51]   = 8'(weight);
+    cand[74:59]   = 16'(px);
+    cand[90:75]   = 16'(py);
+    cand[93:91]   = 3'(link);
+    cand[98:94]   = 5'(index);
+    cand[99]      = sat;
+    cand[100]     = absorbed;
+    cand[101]     = claimed;
+    cand[115:102] = 14'(pt_raw);
+    return cand;
+  endfunction
+
+  function automatic bit [73:0] pack_sums(longint px, longint py, longint sum);
+    bit [73:0] value;
+    value[23:0]  = 24'(sum);
+    value[48:24] = 25'(py);
+    value[73:49] = 25'(px);
+    return value;
+  endfunction
+
+  function automatic longint clamp_signed(longint value, int width, inout bit saturated);
+    longint high = (longint'(1) <<< (width - 1)) - 1;
+    longint low = -(longint'(1) <<< (width - 1));
+    if (value > high) begin
+      saturated = 1;
+      return high;
+    end
+    if (value < low) begin
+      saturated = 1;
+      return low;
+    end
+    return value;
+  endfunction
+
+  // Settings bank
+  class ym_bank;
+    bit [31:0] regs[NumBankRegs];
+    bit [31:0] wtable[256];
+
+    function void reset_regs();
+      for (int index = 0; index < NumBankRegs; index++) regs[index] = BankReset[index];
+    endfunction
+
+    function void copy_from(ym_bank other);
+      regs   = other.regs;
+      wtable = other.wtable;
+    endfunction
+
+    function int pt_min(int collection);
+      return int'(regs[collection][13:0]);
+    endfunction
+    function int qual_min(int collection);
+      return int'(regs[collection][18:16]);
+    endfunction
+    function int eta_max(int collection);
+      return int'(regs[collection][30:20]);
+    endfunction
+    function int z0_min();
+      return sext(longint'(regs[3][9:0]), 10);
+    endfunction
+    function int z0_max();
+      return sext(longint'(regs[3][25:16]), 10);
+    endfunction
+    function int link_dr2();
+      return int'(regs[4][16:0]);
+    endfunction
+    function int energy_margin();
+      return int'(regs[5][13:0]);
+    endfunction
+    function int muon_dr2();
+      return int'(regs[6][16:0]);
+    endfunction
+    function int pv_dz();
+      return int'(regs[7][9:0]);
+    endfunction
+    function int cone_dr2();
+      return int'(regs[8][16:0]);
+    endfunction
+    function int min_dr2();
+      int value = int'(regs[9][16:0]);
+      return value == 0 ? 1 : value;
+    endfunction
+    function int zone_bound(int zone);
+      case (zone)
+        0: return int'(regs[10][10:0]);
+        1: return int'(regs[10][26:16]);
+        default: return int'(regs[11][10:0]);
+      endcase
+    endfunction
+    function int log_offset();
+      return int'(regs[12][9:0]);
+    endfunction
+  endclass
+
+  // One received frame
+  class ym_frame;
+    ym_role_e           role;
+    longint             slot;
+    bit          [15:0] event_num;
+    int                 count;
+    bit                 overcap;
+    bit          [63:0] objects        [$];
+    int                 received_early;
+    int                 seen;
+    ym_outcome_e        outcome;
+    longint             end_cycle;
+    bit          [31:0] crc_state;
+  endclass
+
+  // Expected record
+  class ym_record;
+    longint   slot;
+    longint   release_cycle;
+    bit       ready;
+    bit       locked;
+    ym_beat_t beats         [RecordBeats];
+
+    // Fill the fields the output port decides and return the beats sent
+    function void finish(int dropped_records, bit prev_truncated, int beats_sent,
+                         ref ym_beat_t sent[$]);
+      ym_beat_t trailer = '0;
+      sent.delete();
+      beats[BeatHeader][47:40] = 8'(dropped_records > 255 ? 255 : dropped_records);
+      beats[BeatStatus][193]   = prev_truncated;
+      for (int index = 0; index < beats_sent; index++) sent.push_back(beats[index]);
+      trailer[31:0] = crc_of_beats(sent, beats_sent);
+      trailer[32] = beats_sent != RecordBeats - 1;
+      trailer[38:33] = 6'(beats_sent);
+      sent.push_back(trailer);
+    endfunction
+  endclass
+
+  // Event between read-out and its cascade close
+  class ym_event;
+    ym_record        record;
+    bit              locked;
+    bit       [15:0] event_num;
+    longint          complete_cycle;
+    longint          close_cycle;
+    longint          local_px;
+    longint          local_py;
+    longint          local_sum;
+    bit              merged;
+    bit              done;
+  endclass
+
+  class ym_model;
+    // Configuration
+    bit                   enable;
+    bit            [ 8:0] latency;
+    bit            [ 5:0] link_enable;
+    bit            [17:0] link_id;
+    bit            [ 2:0] chain_pos;
+    bit            [ 7:0] relock;
+    bit            [ 7:0] timeout;
+    bit            [ 5:0] sat_policy;
+    bit            [ 5:0] cascade_window;
+    bit            [ 9:0] default_z0;
+    bit            [ 5:0] irq_mask;
+    ym_bank               bank                 [       2];
+    bit                   active_bank;
+    bit                   switch_pending;
+    bit                   switch_taken;
+    longint               switch_slot;
+    bit            [15:0] commit_event;
+
+    // Timer
+    longint               cycle;
+    bit            [ 2:0] reset_history;
+    bit                   in_reset;
+    bit                   running;
+    int                   phase;
+    longint               slot;
+    bit                   slot_active[longint];
+    longint               slot_start[longint];
+    longint               first_start;
+    int                   outstanding;
+    bit                   sync_error_pending;
+    int                   sync_errors;
+
+    // Receivers
+    ym_frame              current              [NumLinks];
+    longint               last_word            [NumLinks];
+    ym_frame              slot_frame[longint];
+    int                   pending_received     [NumLinks];
+    int                   garbage              [NumLinks];
+
+    // Aligner
+    bit                   locked;
+    bit            [15:0] expected;
+    int                   relock_run;
+
+    // Cascade
+    ym_event              events               [       $];
+    bit                   held_valid;
+    ym_casc_bits_t        held_value;
+    int                   cascade_discards;
+
+    // Results
+    ym_record             records              [       $];
+    ym_record             releasing            [       $];
+    ym_casc_out_t         cascade_out          [       $];
+    int                   events_done;
+    int                   late_commits;
+    bit                   verbose;
+
+    function new();
+      bank[0] = new();
+      bank[1] = new();
+      for (int index = 0; index < 256; index++) begin
+        bank[0].wtable[index] = '0;
+        bank[1].wtable[index] = '0;
+      end
+      cycle = 0;
+      reset_history = '0;
+      verbose = 0;
+      do_reset();
+    endfunction
+
+    function void do_reset();
+      enable = 0;
+      latency = 9'(LatencyDefault);
+      link_enable = 6'h3F;
+      link_id = 18'h2C688;
+      chain_pos = 0;
+      relock = 4;
+      timeout = 16;
+      sat_policy = 0;
+      cascade_window = 6'(CascadeWindowDefault);
+      default_z0 = 0;
+      irq_mask = 0;
+      bank[0].reset_regs();
+      bank[1].reset_regs();
+      active_bank = 0;
+      switch_pending = 0;
+      switch_taken = 0;
+      commit_event = 0;
+      running = 0;
+      phase = 0;
+      slot = -1;
+      slot_active.delete();
+      slot_start.delete();
+      outstanding = 0;
+      sync_error_pending = 0;
+      sync_errors = 0;
+      for (int link = 0; link < NumLinks; link++) begin
+        current[link] = null;
+        last_word[link] = 0;
+        pending_received[link] = 0;
+      end
+      slot_frame.delete();
+      locked = 0;
+      expected = 0;
+      relock_run = 0;
+      events.delete();
+      held_valid = 0;
+      cascade_discards = 0;
+      records.delete();
+      releasing.delete();
+      cascade_out.delete();
+    endfunction
+
+    function int delay_d();
+      return int'(latency) - PipeDepth;
+    endfunction
+
+    function int link_cap(int link);
+      if (link == LinkVtx) return VtxLinkCap;
+      if (link == LinkMu) return 16;
+      return 32;
+    endfunction
+
+    function bit busy();
+      return outstanding > 0;
+    endfunction
+
+    // A record dropped whole never shows a trailer
+    function void record_dropped();
+      if (outstanding > 0) outstanding--;
+    endfunction
+
+    // Response to an access phase without applying it
+    function ym_apb_expect_t apb_peek(ym_sample_t in);
+      if (!(in.psel && in.penable)) return '{default: 0};
+      return apb(in, 0);
+    endfunction
+
+    // Called once per clock edge with the sampled inputs
+    function ym_apb_expect_t step(ym_sample_t in);
+      ym_apb_expect_t response = '{default: 0};
+      cycle++;
+      reset_history = {reset_history[1:0], in.rst_n};
+      if (!in.rst_n || reset_history != 3'b111) begin
+        if (!in_reset) do_reset();
+        in_reset = 1;
+        return response;
+      end
+      in_reset = 0;
+
+      if (in.rec_done && outstanding > 0) outstanding--;
+      step_timer(in.slot_sync);
+      step_release();
+      step_readout();
+      for (int link = 0; link < NumLinks; link++) begin
+        if (!link_enable[link]) continue;
+        if (in.tvalid[link]) begin
+          receive(link, in.tdata[link], in.tlast[link], in.tuser[link]);
+          last_word[link] = cycle;
+        end else if (current[link] != null && cycle - last_word[link] > longint'(timeout)) begin
+          end_frame(link, OutTimeout);
+        end
+      end
+      step_cascade(in.cascade);
+      if (in.psel && in.penable) response = apb(in);
+      if (running && !enable && !busy()) running = 0;
+
+      // A switch that no read-out took completes while the block is not busy
+      if (!busy() && switch_pending && !switch_taken) begin
+        active_bank = !active_bank;
+        switch_pending = 0;
+      end
+      return response;
+    endfunction
+
+    // Slot timer
+    function void step_timer(bit sync);
+      if (running) begin
+        phase = (phase + 1) % SlotCycles;
+        if (sync && phase != 0) begin
+          sync_error_pending = 1;
+          sync_errors++;
+        end
+        if (phase == 0) begin
+          slot++;
+          slot_start[slot]  = cycle;
+          slot_active[slot] = enable;
+          if (enable) outstanding++;
+        end
+      end else if (enable && !busy() && sync) begin
+        running = 1;
+        phase = 0;
+        slot = 0;
+        first_start = cycle;
+        slot_start[slot] = cycle;
+        slot_active[slot] = 1;
+        outstanding++;
+      end
+    endfunction
+
+    // Release bookkeeping
+    function void step_release();
+      while (releasing.size() > 0 && releasing[0].release_cycle <= cycle) begin
+        ym_record record = releasing.pop_front();
+        record.beats[BeatHeader][37] = sync_error_pending;
+        sync_error_pending = 0;
+        if (switch_pending && switch_taken && switch_slot == record.slot) begin
+          switch_pending = 0;
+          switch_taken   = 0;
+        end
+      end
+    endfunction
+
+    // Frame reception
+    function bit valid_header(int link, bit [63:0] data, bit last, bit user);
+      return user && !last && data[63:48] == HeaderMarker && data[42:40] == link_id[3*link+:3];
+    endfunction
+
+    function void receive(int link, bit [63:0] data, bit last, bit user);
+      ym_frame frame = current[link];
+      bit header = valid_header(link, data, last, user);
+      if (frame == null) begin
+        if (header) start_frame(link, data);
+        else garbage[link]++;
+        return;
+      end
+      if (frame.seen < frame.count) begin
+        if (header) begin
+          end_frame(link, OutShort);
+          start_frame(link, data);
+        end else if (last) begin
+          end_frame(link, OutShort);
+        end else begin
+          take_object(link, frame, data);
+        end
+      end else begin
+        if (header) begin
+          end_frame(link, OutLong);
+          start_frame(link, data);
+        end else if (!last) begin
+          end_frame(link, OutLong);
+          garbage[link]++;
+        end else if (data[31:0] != ~frame.crc_state) begin
+          end_frame(link, OutCrc);
+        end else begin
+          end_frame(link, OutGood);
+        end
+      end
+    endfunction
+
+    function void start_frame(int link, bit [63:0] data);
+      ym_frame frame = new();
+      longint  key;
+      frame.event_num = data[39:24];
+      frame.count = int'(data[11:0]);
+      frame.overcap = frame.count > link_cap(link);
+      frame.seen = 0;
+      frame.received_early = 0;
+      frame.outcome = OutOpen;
+      frame.crc_state = ym_crc::update('1, RecordW'(data), 8);
+      frame.slot = slot;
+      if (running && phase < WindowCycles && slot_active.exists(slot) && slot_active[slot]) begin
+        key = slot * 8 + link;
+        if (slot_frame.exists(key)) begin
+          frame.role = RoleDuplicate;
+        end else begin
+          frame.role = RoleSlot;
+          slot_frame[key] = frame;
+        end
+      end else begin
+        frame.role = RoleWindow;
+      end
+      current[link] = frame;
+    endfunction
+
+    function void take_object(int link, ym_frame frame, bit [63:0] data);
+      frame.crc_state = ym_crc::update(frame.crc_state, RecordW'(data), 8);
+      frame.seen++;
+      if (frame.role == RoleSlot && cycle < slot_start[frame.slot] + delay_d()) begin
+        frame.received_early++;
+        if (!frame.overcap) frame.objects.push_back(data);
+      end else begin
+        pending_received[link]++;
+      end
+    endfunction
+
+    function void end_frame(int link, ym_outcome_e outcome);
+      current[link].outcome = outcome;
+      current[link].end_cycle = cycle;
+      current[link] = null;
+    endfunction
+
+    // Read-out of the slot whose start was D cycles ago
+    function void step_readout();
+      longint readout_slot;
+      if (slot < 0) return;
+      for (readout_slot = slot; readout_slot >= 0 && readout_slot >= slot - 4; readout_slot--) begin
+        if (slot_start.exists(readout_slot) && slot_start[readout_slot] + delay_d() == cycle) begin
+          if (slot_active[readout_slot]) readout(readout_slot);
+        end
+      end
+    endfunction
+
+    // Good and complete at the read-out
+    function bit frame_good(ym_frame frame);
+      return frame != null && !frame.overcap && frame.outcome == OutGood && frame.end_cycle < cycle;
+    endfunction
+
+    // Majority number: ties go to the lowest link among the tied groups
+    function void majority(ym_frame frames[NumLinks], bit exclude_valid, bit [15:0] exclude,
+                           output int best_count, output bit [15:0] best_num);
+      best_count = 0;
+      best_num   = 0;
+      for (int link = 0; link < NumLinks; link++) begin
+        int count = 0;
+        if (!link_enable[link] || !frame_good(frames[link])) continue;
+        if (exclude_valid && frames[link].event_num == exclude) continue;
+        for (int other = 0; other < NumLinks; other++) begin
+          if (link_enable[other] && frame_good(
+                  frames[other]
+              ) && frames[other].event_num == frames[link].event_num)
+            count++;
+        end
+        if (count > best_count) begin
+          best_count = count;
+          best_num   = frames[link].event_num;
+        end
+      end
+    endfunction
+
+    function void readout(longint readout_slot);
+      ym_frame       frames  [NumLinks];
+      int            received[NumLinks];
+      int            used    [NumLinks];
+      bit      [7:0] faults  [NumLinks];
+      bit            use_link[NumLinks];
+      int count, other_count, match_count;
+      bit [15:0] number, other_num;
+      bit       event_locked;
+      ym_record record;
+      ym_event  state;
+
+      // Contributions
+      for (int link = 0; link < NumLinks; link++) begin
+        longint key = readout_slot * 8 + link;
+        frames[link] = slot_frame.exists(key) ? slot_frame[key] : null;
+        if (slot_frame.exists(key)) slot_frame.delete(key);
+        received[link] = pending_received[link] + (frames[link] != null ?
+                                                   frames[link].received_early : 0);
+        pending_received[link] = 0;
+        if (!link_enable[link]) received[link] = 0;
+      end
+
+      // Lock and relock
+      if (!locked) begin
+        majority(frames, 0, 0, count, number);
+        if (count > 0) begin
+          locked = 1;
+          expected = number;
+          relock_run = 0;
+        end
+      end else begin
+        expected = expected + 1'b1;
+        match_count = 0;
+        for (int link = 0; link < NumLinks; link++) begin
+          if (link_enable[link] && frame_good(frames[link]) && frames[link].event_num == expected)
+            match_count++;
+        end
+        majority(frames, 1, expected, other_count, other_num);
+        if (other_count > match_count) begin
+          relock_run++;
+          if (relock_run >= int'(relock)) begin
+            expected   = other_num;
+            relock_run = 0;
+          end
+        end else begin
+          relock_run = 0;
+        end
+      end
+      event_locked = locked;
+
+      for (int link = 0; link < NumLinks; link++) begin
+        bit [15:0] diff;
+        faults[link]   = '0;
+        use_link[link] = 0;
+        if (!link_enable[link]) continue;
+        if (frames[link] == null) faults[link][6] = 1;
+        else if (frames[link].overcap) faults[link][4] = 1;
+        else if (frames[link].outcome != OutOpen && frames[link].end_cycle < cycle &&
+                 frames[link].outcome != OutGood) begin
+          case (frames[link].outcome)
+            OutCrc:   faults[link][0] = 1;
+            OutShort: faults[link][1] = 1;
+            OutLong:  faults[link][2] = 1;
+            default:  faults[link][3] = 1;
+          endcase
+        end else if (!frame_good(frames[link])) faults[link][7] = 1;
+        else if (!event_locked) faults[link][5] = 1;
+        else begin
+          diff = frames[link].event_num - expected;
+          if (diff != 0) faults[link][5] = 1;
+          else use_link[link] = 1;
+        end
+      end
+
+      record = new();
+      record.slot = readout_slot;
+      record.release_cycle = slot_start[readout_slot] + int'(latency);
+      record.locked = event_locked;
+      record.ready = 0;
+      process_event(record, frames, use_link, used, event_locked);
+
+      // Status beat
+      for (int link = 0; link < NumLinks; link++) begin
+        int dropped = received[link] - used[link];
+        record.beats[BeatStatus][32*link+:8] = faults[link];
+        record.beats[BeatStatus][32*link+8+:12] =
+            12'(received[link] > 4095 ? 4095 : received[link]);
+        record.beats[BeatStatus][32*link+20+:12] = 12'(dropped > 4095 ? 4095 : dropped);
+      end
+      record.beats[BeatStatus][192] = record.beats[BeatHeader][36];
+      records.push_back(record);
+      releasing.push_back(record);
+
+      state = new();
+      state.record = record;
+      state.locked = event_locked;
+      state.event_num = event_locked ? expected : 16'd0;
+      state.complete_cycle = cycle + OffLocalSums;
+      state.close_cycle = chain_pos == 0 ? state.complete_cycle :
+          state.complete_cycle + int'(cascade_window) + 3 * int'(chain_pos);
+      state.local_px = sext(longint'(record.beats[BeatSums][73:49]), 25);
+      state.local_py = sext(longint'(record.beats[BeatSums][48:24]), 25);
+      state.local_sum = longint'(record.beats[BeatSums][23:0]);
+      state.merged = 0;
+      state.done = 0;
+      events.push_back(state);
+    endfunction
+
+    // Decode, cuts, collections, linking, weights, momenta and local sums
+    function void process_event(ym_record record, ym_frame frames[NumLinks], bit use_link[NumLinks],
+                                ref int used[NumLinks], input bit event_locked);
+      ym_bank settings;
+      bit     bank_index;
+      bit     late;
+      bit     vtx_missing;
+      int     vtx_z0;
+      ym_mobj_t tracks[$], clusters[$], muons[$];
+      bit [127:0] charged[48], neutral[40], muon_cand[8];
+      longint sum_px, sum_py, sum_pt;
+      int track_weight      [48];
+      bit track_claims      [48];
+      int claim_of_muon     [ 8];
+      int cluster_link_sum  [40];
+      int cluster_link_count[40];
+
+      for (int link = 0; link < NumLinks; link++) used[link] = 0;
+      foreach (charged[index]) charged[index] = '0;
+      foreach (neutral[index]) neutral[index] = '0;
+      foreach (muon_cand[index]) muon_cand[index] = '0;
+
+      // Bank of the event
+      bank_index = active_bank;
+      late = 0;
+      if (event_locked && switch_pending && !switch_taken && event_at_or_after(
+              expected, commit_event
+          )) begin
+        bank_index = !active_bank;
+        active_bank = !active_bank;
+        switch_taken = 1;
+        switch_slot = record.slot;
+        late = expected != commit_event;
+        if (late) late_commits++;
+      end
+      settings = bank[bank_index];
+
+      // Vertex
+      vtx_missing = 1;
+      vtx_z0 = sext(longint'(default_z0), 10);
+      if (use_link[LinkVtx] && frames[LinkVtx].objects.size() > 0) begin
+        vtx_missing = 0;
+        vtx_z0 = sext(longint'(frames[LinkVtx].objects[0][47:38]), 10);
+        used[LinkVtx] = 1;
+      end
+
+      // Decode and cuts
+      for (int link = 0; link < LinkVtx; link++) begin
+        int collection = link < LinkClu0 ? 0 : (link < LinkMu ? 1 : 2);
+        int first_link = collection == 0 ? LinkTrk0 : (collection == 1 ? LinkClu0 : LinkMu);
+        if (!use_link[link]) continue;
+        foreach (frames[link].objects[index]) begin
+          bit [63:0] word = frames[link].objects[index];
+          ym_mobj_t object;
+          object.pt = int'(word[13:0]);
+          object.eta = sext(longint'(word[25:14]), 12);
+          object.phi = int'(word[37:26]);
+          object.z0 = collection == 0 ? sext(longint'(word[47:38]), 10) : 0;
+          object.charge = collection == 0 ? word[48] : 1'b0;
+          object.quality = int'(word[51:49]);
+          object.sat = object.pt == int'(PtSaturated);
+          object.link = link;
+          object.index = index;
+          object.key = 32 * (link - first_link) + index;
+          if (object.sat && sat_policy[link]) continue;
+          if (object.pt < settings.pt_min(
+                  collection
+              ) || object.quality < settings.qual_min(
+                  collection
+              ))
+            continue;
+          if (abs_int(object.eta) > settings.eta_max(collection)) continue;
+          if (collection == 0 && (object.z0 < settings.z0_min() || object.z0 > settings.z0_max()))
+            continue;
+          case (collection)
+            0: insert_sorted(tracks, object);
+            1: insert_sorted(clusters, object);
+            default: insert_sorted(muons, object);
+          endcase
+        end
+      end
+
+      // Caps
+      while (tracks.size() > 48) void'(tracks.pop_back());
+      while (clusters.size() > 40) void'(clusters.pop_back());
+      while (muons.size() > 8) void'(muons.pop_back());
+      foreach (tracks[index]) used[tracks[index].link]++;
+      foreach (clusters[index]) used[clusters[index].link]++;
+      foreach (muons[index]) used[muons[index].link]++;
+
+      // Muon claims, then cluster links
+      foreach (claim_of_muon[index]) claim_of_muon[index] = -1;
+      foreach (cluster_link_sum[index]) begin
+        cluster_link_sum[index]   = 0;
+        cluster_link_count[index] = 0;
+      end
+      foreach (tracks[rank]) begin
+        int best = -1;
+        int best_dr2 = 0;
+        track_claims[rank] = 0;
+        foreach (muons[muon]) begin
+          int dr2;
+          if (claim_of_muon[muon] >= 0) continue;
+          dr2 = delta_r2(tracks[rank].eta, tracks[rank].phi, muons[muon].eta, muons[muon].phi);
+          if (dr2 <= settings.muon_dr2() && (best < 0 || dr2 < best_dr2)) begin
+            best = muon;
+            best_dr2 = dr2;
+          end
+        end
+        if (best >= 0) begin
+          claim_of_muon[best] = rank;
+          track_claims[rank]  = 1;
+          continue;
+        end
+        foreach (clusters[cluster]) begin
+          int dr2;
+          dr2 = delta_r2(tracks[rank].eta, tracks[rank].phi, clusters[cluster].eta,
+                         clusters[cluster].phi);
+          if (dr2 <= settings.link_dr2() &&
+              tracks[rank].pt <= clusters[cluster].pt + settings.energy_margin() &&
+              (best < 0 || dr2 < best_dr2)) begin
+            best = cluster;
+            best_dr2 = dr2;
+          end
+        end
+        if (best >= 0) begin
+          cluster_link_sum[best] += tracks[rank].pt;
+          cluster_link_count[best]++;
+        end
+      end
+
+      // Charged candidates
+      sum_px = 0;
+      sum_py = 0;
+      sum_pt = 0;
+      foreach (tracks[rank]) begin
+        ym_mobj_t track = tracks[rank];
+        int weight, pt, px, py;
+        weight = abs_int(track.z0 - vtx_z0) <= settings.pv_dz() ? WeightOne : 0;
+        track_weight[rank] = weight;
+        if (track_claims[rank]) begin
+          charged[rank] =
+              pack_cand(0, 0, 0, 0, 0, 0, 0, 0, 0, track.link, track.index, 0, 0, 1, track.pt);
+          continue;
+        end
+        pt = (track.pt * weight + 64) >> 7;
+        cordic_rotate(pt, track.phi, px, py);
+        charged[rank] = pack_cand(
+            1,
+            pt,
+            track.eta,
+            track.phi,
+            track.z0,
+            track.charge,
+            weight,
+            px,
+            py,
+            track.link,
+            track.index,
+            track.sat,
+            0,
+            0,
+            track.pt
+        );
+        sum_px += px;
+        sum_py += py;
+        sum_pt += pt;
+      end
+
+      // Neutral candidates
+      foreach (clusters[rank]) begin
+        ym_mobj_t cluster = clusters[rank];
+        longint unsigned weight_sum = 0;
+        longint unsigned limit = (longint'(1) <<< 52) - 1;
+        int residual, index, zone, weight, pt, px, py;
+        bit absorbed;
+        foreach (tracks[track]) begin
+          int dr2;
+          if (track_weight[track] != WeightOne || track_claims[track]) continue;
+          dr2 = delta_r2(tracks[track].eta, tracks[track].phi, cluster.eta, cluster.phi);
+          if (dr2 < settings.min_dr2() || dr2 >= settings.cone_dr2()) continue;
+          weight_sum += weight_term(tracks[track].pt, dr2);
+          if (weight_sum > limit) weight_sum = limit;
+        end
+        residual = cluster.pt - cluster_link_sum[rank];
+        if (residual < 0) residual = 0;
+        absorbed = residual == 0 && cluster_link_count[rank] > 0;
+        index = log_index(weight_sum, settings.log_offset());
+        zone = 3;
+        for (int bound = 2; bound >= 0; bound--) begin
+          if (abs_int(cluster.eta) < settings.zone_bound(bound)) zone = bound;
+        end
+        weight = int'(settings.wtable[index][8*zone+:8]);
+        if (weight > WeightOne) weight = WeightOne;
+        pt = residual == 0 ? 0 : (residual * weight + 64) >> 7;
+        cordic_rotate(pt, cluster.phi, px, py);
+        neutral[rank] = pack_cand(
+            2,
+            pt,
+            cluster.eta,
+            cluster.phi,
+            0,
+            0,
+            weight,
+            px,
+            py,
+            cluster.link,
+            cluster.index,
+            cluster.sat,
+            absorbed,
+            0,
+            residual
+        );
+        sum_px += px;
+        sum_py += py;
+        sum_pt += pt;
+      end
+
+      // Muon candidates
+      foreach (muons[rank]) begin
+        ym_mobj_t muon = muons[rank];
+        int px, py;
+        if (claim_of_muon[rank] >= 0) begin
+          ym_mobj_t track = tracks[claim_of_muon[rank]];
+          cordic_rotate(track.pt, track.phi, px, py);
+          muon_cand[rank] = pack_cand(
+              3,
+              track.pt,
+              track.eta,
+              track.phi,
+              track.z0,
+              track.charge,
+              WeightOne,
+              px,
+              py,
+              muon.link,
+              muon.index,
+              track.sat,
+              0,
+              1,
+              track.pt
+          );
+          sum_pt += track.pt;
+        end else begin
+          cordic_rotate(muon.pt, muon.phi, px, py);
+          muon_cand[rank] = pack_cand(
+              3,
+              muon.pt,
+              muon.eta,
+              muon.phi,
+              0,
+              0,
+              WeightOne,
+              px,
+              py,
+              muon.link,
+              muon.index,
+              muon.sat,
+              0,
+              0,
+              muon.pt
+          );
+          sum_pt += muon.pt;
+        end
+        sum_px += px;
+        sum_py += py;
+      end
+
+      // Record beats
+      foreach (record.beats[index]) record.beats[index] = '0;
+      record.beats[BeatHeader][15:0] = event_locked ? expected : 16'd0;
+      record.beats[BeatHeader][31:16] = 16'(record.slot);
+      record.beats[BeatHeader][32] = event_locked;
+      record.beats[BeatHeader][34] = bank_index;
+      record.beats[BeatHeader][35] = late;
+      record.beats[BeatHeader][36] = vtx_missing;
+      record.beats[BeatHeader][50:48] = chain_pos;
+      record.beats[BeatHeader][63:56] = RecordVersion;
+      record.beats[BeatHeader][73:64] = 10'(vtx_z0);
+      for (int beat = 0; beat < CandBeats; beat++) begin
+        record.beats[1+beat][127:0]   = charged[beat];
+        record.beats[1+beat][255:128] = beat < 40 ? neutral[beat] : muon_cand[beat-40];
+      end
+      record.beats[BeatSums][73:0] = pack_sums(sum_px, sum_py, sum_pt);
+    endfunction
+
+    function void insert_sorted(ref ym_mobj_t list[$], input ym_mobj_t object);
+      int position = list.size();
+      for (int index = 0; index < list.size(); index++) begin
+        if (object.pt > list[index].pt ||
+            (object.pt == list[index].pt && object.key < list[index].key)) begin
+          position = index;
+          break;
+        end
+      end
+      list.insert(position, object);
+    endfunction
+
+    // Cascade windows, merges and forwarding
+    function void step_cascade(ym_casc_bits_t partial);
+      // Events reaching their local sums
+      foreach (events[index]) begin
+        ym_event state = events[index];
+        if (state.done || state.complete_cycle != cycle) continue;
+        if (chain_pos == 0) begin
+          finish_event(state, state.local_px, state.local_py, state.local_sum, 0, 0, 0);
+          if (state.locked) send_cascade(cycle + HopLatency, state, 0, 0);
+        end else if (held_valid) begin
+          held_valid = 0;
+          offer_partial(state, held_value);
+        end
+      end
+
+      // A partial arriving now belongs to the event that carries its number
+      if (chain_pos != 0 && partial[92]) begin
+        ym_event window = null;
+        ym_event upcoming = null;
+        foreach (events[index]) begin
+          if (cycle >= events[index].complete_cycle && cycle <= events[index].close_cycle &&
+              window == null)
+            window = events[index];
+          if (cycle < events[index].complete_cycle && upcoming == null) upcoming = events[index];
+        end
+        if (window != null && partial[91:76] == window.event_num) begin
+          offer_partial(window, partial);
+        end else if (upcoming != null && upcoming.locked &&
+                     partial[91:76] == upcoming.event_num && !held_valid) begin
+          held_valid = 1;
+          held_value = partial;
+          if (verbose) $display("ym_model: cycle %0d partial %0d held", cycle, partial[91:76]);
+        end else begin
+          cascade_discards++;
+          if (verbose) $display("ym_model: cycle %0d partial %0d discarded", cycle, partial[91:76]);
+        end
+      end
+
+      // Windows closing now
+      foreach (events[index]) begin
+        ym_event state = events[index];
+        if (state.done || chain_pos == 0 || state.close_cycle != cycle) continue;
+        finish_event(state, state.local_px, state.local_py, state.local_sum, 0, state.locked, 0);
+        if (state.locked) send_cascade(cycle + HopLatency, state, 1, 0);
+      end
+
+      while (events.size() > 0 && events[0].done && events[0].close_cycle < cycle)
+      void'(events.pop_front());
+    endfunction
+
+    function void offer_partial(ym_event state, ym_casc_bits_t partial);
+      longint px, py, sum;
+      bit saturated = 0;
+      if (!state.locked || state.merged || partial[91:76] != state.event_num) begin
+        cascade_discards++;
+        if (verbose) $display("ym_model: cycle %0d partial %0d discarded", cycle, partial[91:76]);
+        return;
+      end
+      if (verbose) $display("ym_model: cycle %0d partial %0d merged", cycle, partial[91:76]);
+      px  = clamp_signed(state.local_px + sext(longint'(partial[75:51]), 25), 25, saturated);
+      py  = clamp_signed(state.local_py + sext(longint'(partial[50:26]), 25), 25, saturated);
+      sum = state.local_sum + longint'(partial[25:2]);
+      if (sum > (longint'(1) <<< 24) - 1) begin
+        sum = (longint'(1) <<< 24) - 1;
+        saturated = 1;
+      end
+      state.merged = 1;
+      finish_event(state, px, py, sum, 1, partial[1], saturated | partial[0]);
+      send_cascade(cycle + HopLatency, state, partial[1], saturated | partial[0]);
+    endfunction
+
+    function void finish_event(ym_event state, longint px, longint py, longint sum,
+                               bit merged_partial, bit incomplete, bit saturated);
+      ym_record record = state.record;
+      int mag;
+      bit overflow;
+      if (!state.locked) begin
+        px = 0;
+        py = 0;
+        sum = 0;
+        incomplete = 0;
+        saturated = 0;
+        merged_partial = 0;
+      end
+      met_magnitude(px, py, mag, overflow);
+      record.beats[BeatSums][147:74] = pack_sums(px, py, sum);
+      record.beats[BeatSums][163:148] = 16'(mag);
+      record.beats[BeatSums][175:164] = 12'(cordic_angle(px, py));
+      record.beats[BeatSums][176] = overflow;
+      record.beats[BeatSums][177] = saturated;
+      record.beats[BeatSums][178] = merged_partial;
+      record.beats[BeatSums][179] = incomplete;
+      record.beats[BeatSums][180] = chain_pos == 0;
+      record.ready = 1;
+      state.done = 1;
+      events_done++;
+    endfunction
+
+    function void send_cascade(longint when, ym_event state, bit incomplete, bit saturated);
+      ym_casc_out_t transfer;
+      transfer.cycle = when;
+      transfer.value = '0;
+      transfer.value[92] = 1;
+      transfer.value[91:76] = state.event_num;
+      transfer.value[75:2] = state.record.beats[BeatSums][147:74];
+      transfer.value[1] = incomplete;
+      transfer.value[0] = saturated;
+      cascade_out.push_back(transfer);
+    endfunction
+
+    // Register access
+    function bit [31:0] merge_bytes(bit [31:0] old_value, bit [31:0] data, bit [3:0] strobe);
+      bit [31:0] value = old_value;
+      for (int lane = 0; lane < 4; lane++) if (strobe[lane]) value[8*lane+:8] = data[8*lane+:8];
+      return value;
+    endfunction
+
+    function ym_apb_expect_t apb(ym_sample_t in, bit apply = 1);
+      ym_apb_expect_t response = '{default: 0};
+      bit [11:0] address = in.paddr;
+      bit static_open = !enable && !busy();
+      bit [31:0] value;
+      int bank_reg;
+      response.access = 1;
+      response.check_err = 1;
+      response.check_rdata = !in.pwrite;
+
+      if (address >= AddrWtable && address < 12'hC00) begin
+        int index = int'((address - AddrWtable) >> 2);
+        if (switch_pending) begin
+          response.err   = 1;
+          response.rdata = 0;
+        end else if (in.pwrite) begin
+          if (apply)
+            bank[!active_bank].wtable[index] = merge_bytes(
+                bank[!active_bank].wtable[index], in.pwdata, in.pstrb
+            );
+        end else begin
+          response.rdata = bank[!active_bank].wtable[index];
+        end
+        return response;
+      end
+
+      if (address >= AddrBankFirst && address < AddrBankFirst + 4 * NumBankRegs) begin
+        bank_reg = int'((address - AddrBankFirst) >> 2);
+        if (in.pwrite) begin
+          if (switch_pending) response.err = 1;
+          else if (apply)
+            bank[!active_bank].regs[bank_reg] = merge_bytes(
+                bank[!active_bank].regs[bank_reg], in.pwdata, in.pstrb
+            ) & BankMask[bank_reg];
+        end else begin
+          response.rdata = bank[!active_bank].regs[bank_reg];
+        end
+        return response;
+      end
+
+      // Read-only status and counters are not predicted
+      if ((address >= 12'h400 && address < 12'h580) || address == AddrStatus ||
+          address == AddrIrqStatus || (address >= AddrSlotCount && address <= 12'h064)) begin
+        response.check_rdata = 0;
+        response.check_err   = !in.pwrite;
+        if (address == AddrIrqStatus) response.check_err = 1;
+        return response;
+      end
+
+      case (address)
+        AddrId: begin
+          response.rdata = IdValue;
+          response.check_err = !in.pwrite;
+        end
+        AddrCtrl: begin
+          if (in.pwrite && apply) enable = merge_bytes(32'(enable), in.pwdata, in.pstrb) & 1;
+          response.rdata = 32'(enable);
+        end
+        AddrIrqMask: begin
+          if (in.pwrite && apply) irq_mask = 6'(merge_bytes(32'(irq_mask), in.pwdata, in.pstrb));
+          response.rdata = 32'(irq_mask);
+        end
+        AddrCounterClear: begin
+          response.check_rdata = 0;
+        end
+        AddrCommit: begin
+          response.check_rdata = 0;
+          if (in.pwrite) begin
+            if (switch_pending) response.err = 1;
+            else if (apply) begin
+              value = merge_bytes(32'(commit_event), in.pwdata, in.pstrb);
+              commit_event = value[15:0];
+              switch_pending = 1;
+              switch_taken = 0;
+            end
+          end
+        end
+        AddrLatency: begin
+          value = merge_bytes(32'(latency), in.pwdata, in.pstrb) & 32'h1FF;
+          if (in.pwrite) begin
+            if (!static_open || value < LatencyMin || value > LatencyMax) response.err = 1;
+            else if (apply) latency = 9'(value);
+          end
+          response.rdata = 32'(latency);
+        end
+        AddrLinkEnable: begin
+          value = merge_bytes(32'(link_enable), in.pwdata, in.pstrb);
+          if (in.pwrite) begin
+            if (!static_open) response.err = 1;
+            else if (apply) link_enable = 6'(value);
+          end
+          response.rdata = 32'(link_enable);
+        end
+        AddrLinkId: begin
+          value = merge_bytes(32'(link_id), in.pwdata, in.pstrb);
+          if (in.pwrite) begin
+            if (!static_open) response.err = 1;
+            else if (apply) link_id = 18'(value);
+          end
+          response.rdata = 32'(link_id);
+        end
+        AddrChainPos: begin
+          value = merge_bytes(32'(chain_pos), in.pwdata, in.pstrb);
+          if (in.pwrite) begin
+            if (!static_open) response.err = 1;
+            else if (apply) chain_pos = 3'(value);
+          end
+          response.rdata = 32'(chain_pos);
+        end
+        AddrRelock: begin
+          value = merge_bytes(32'(relock), in.pwdata, in.pstrb) & 32'hFF;
+          if (in.pwrite) begin
+            if (!static_open || value == 0) response.err = 1;
+            else if (apply) relock = 8'(value);
+          end
+          response.rdata = 32'(relock);
+        end
+        AddrTimeout: begin
+          value = merge_bytes(32'(timeout), in.pwdata, in.pstrb) & 32'hFF;
+          if (in.pwrite) begin
+            if (!static_open || value == 0) response.err = 1;
+            else if (apply) timeout = 8'(value);
+          end
+          response.rdata = 32'(timeout);
+        end
+        AddrSatPolicy: begin
+          value = merge_bytes(32'(sat_policy), in.pwdata, in.pstrb);
+          if (in.pwrite) begin
+            if (!static_open) response.err = 1;
+            else if (apply) sat_policy = 6'(value);
+          end
+          response.rdata = 32'(sat_policy);
+        end
+        AddrCascadeWindow: begin
+          value = merge_bytes(32'(cascade_window), in.pwdata, in.pstrb) & 32'h3F;
+          if (in.pwrite) begin
+            if (!static_open || value > CascadeWindowMax) response.err = 1;
+            else if (apply) cascade_window = 6'(value);
+          end
+          response.rdata = 32'(cascade_window);
+        end
+        AddrDefaultZ0: begin
+          value = merge_bytes(32'(default_z0), in.pwdata, in.pstrb);
+          if (in.pwrite) begin
+            if (!static_open) response.err = 1;
+            else if (apply) default_z0 = 10'(value);
+          end
+          response.rdata = 32'(default_z0);
+        end
+        default: begin
+          response.err   = in.pwrite;
+          response.rdata = 0;
+        end
+      endcase
+      return response;
+    endfunction
+
+  endclass
+
+endpackage

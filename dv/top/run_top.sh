@@ -1,0 +1,66 @@
+#!/usr/bin/env bash
+# Run one top-level test and check its record dump
+#
+# SIM4 holds the four-state simulator's command, with {files} and {top} in
+# place of the file list and the top module; SIM4_SEED and SIM4_RANDOM_INIT
+# hold its seed option and its random-start options.
+
+set -uo pipefail
+
+test_name=${1:?test name}
+simulator=${2:?simulator}
+seed=${3:?seed}
+result=${4:?result file}
+
+work_dir=build/top/$simulator
+log=$work_dir/$test_name.log
+dump=$work_dir/$test_name.rec
+time_limit=${TEST_TIME_LIMIT:-900}
+start=$SECONDS
+
+mkdir -p "$work_dir" "$(dirname "$result")"
+rm -f "$result" "$dump"
+: >"$log"
+
+finish() {
+  local outcome=$1
+  local reason=${2:-}
+  echo "$outcome" >"$result"
+  if [[ $outcome == PASS ]]; then
+    printf 'PASS  top %-18s %-9s %4ds\n' "$test_name" "$simulator" $((SECONDS - start))
+  else
+    printf 'FAIL  top %-18s %-9s %4ds  %s (log %s)\n' "$test_name" "$simulator" \
+      $((SECONDS - start)) "$reason" "$log"
+    tail -n 20 "$log" | sed 's/^/      | /'
+  fi
+  exit 0
+}
+
+plusargs=("+test=$test_name" "+dump=$dump")
+case $simulator in
+  verilator)
+    timeout "$time_limit" build/top/obj/Vtb_top "+verilator+seed+$seed" "${plusargs[@]}" \
+      >>"$log" 2>&1 || finish FAIL "run exited with $?"
+    ;;
+  sim4)
+    [[ -n ${SIM4:-} ]] || finish FAIL "SIM4 names no four-state simulator"
+    files=$work_dir/files.f
+    { cat rtl/ym_sim.f; echo dv/tlm/ym_model_pkg.sv; echo dv/top/ym_env_pkg.sv; echo dv/top/tb_top.sv; } >"$files"
+    command=${SIM4//\{files\}/$files}
+    command=${command//\{top\}/tb_top}
+    command="$command ${SIM4_SEED//\{seed\}/$seed}"
+    if [[ $test_name == random_init ]]; then
+      command="$command ${SIM4_RANDOM_INIT//\{seed\}/$seed}"
+    fi
+    # shellcheck disable=SC2086
+    timeout "$time_limit" $command "${plusargs[@]}" >>"$log" 2>&1 ||
+      finish FAIL "run exited with $?"
+    ;;
+  *)
+    finish FAIL "unknown simulator $simulator"
+    ;;
+esac
+
+grep -qE "^PASS tb_top $test_name\s*$" "$log" || finish FAIL "no PASS tb_top $test_name line"
+python3 dv/tests/check_records.py "$dump" >>"$log" 2>&1 || finish FAIL "record check failed"
+finish PASS

@@ -1,0 +1,829 @@
+// yurt-met top-level testbench
+
+module tb_top;
+
+  import ym_pkg::*;
+  import ym_model_pkg::*;
+  import ym_env_pkg::*;
+
+  localparam int unsigned SyncBase = 40;
+  localparam longint CycleLimitPerEvent = 400;
+
+  // APB request
+  typedef struct {
+    bit        write;
+    bit [11:0] addr;
+    bit [31:0] data;
+    bit [3:0]  strb;
+    longint    setup_cycle;
+  } apb_req_t;
+
+  logic                                  clk;
+  logic                                  rst_ni;
+  logic                                  slot_sync_i;
+  logic        [NumLinks-1:0][WordW-1:0] link_tdata_i;
+  logic        [NumLinks-1:0]            link_tvalid_i;
+  logic        [NumLinks-1:0]            link_tready_o;
+  logic        [NumLinks-1:0]            link_tlast_i;
+  logic        [NumLinks-1:0]            link_tuser_i;
+  ym_cascade_t                           cascade_i;
+  ym_cascade_t                           cascade_o;
+  logic        [        11:0]            paddr_i;
+  logic                                  psel_i;
+  logic                                  penable_i;
+  logic                                  pwrite_i;
+  logic        [        31:0]            pwdata_i;
+  logic        [         3:0]            pstrb_i;
+  logic        [         2:0]            pprot_i;
+  logic        [        31:0]            prdata_o;
+  logic                                  pready_o;
+  logic                                  pslverr_o;
+  logic        [ RecordW-1:0]            rec_tdata_o;
+  logic                                  rec_tvalid_o;
+  logic                                  rec_tready_i;
+  logic                                  rec_tlast_o;
+  logic                                  irq_o;
+
+  ym_top u_dut (
+      .clk          (clk),
+      .rst_ni       (rst_ni),
+      .slot_sync_i  (slot_sync_i),
+      .link_tdata_i (link_tdata_i),
+      .link_tvalid_i(link_tvalid_i),
+      .link_tready_o(link_tready_o),
+      .link_tlast_i (link_tlast_i),
+      .link_tuser_i (link_tuser_i),
+      .cascade_i    (cascade_i),
+      .cascade_o    (cascade_o),
+      .paddr_i      (paddr_i),
+      .psel_i       (psel_i),
+      .penable_i    (penable_i),
+      .pwrite_i     (pwrite_i),
+      .pwdata_i     (pwdata_i),
+      .pstrb_i      (pstrb_i),
+      .pprot_i      (pprot_i),
+      .prdata_o     (prdata_o),
+      .pready_o     (pready_o),
+      .pslverr_o    (pslverr_o),
+      .rec_tdata_o  (rec_tdata_o),
+      .rec_tvalid_o (rec_tvalid_o),
+      .rec_tready_i (rec_tready_i),
+      .rec_tlast_o  (rec_tlast_o),
+      .irq_o        (irq_o)
+  );
+
+  // Environment
+  ym_model              model;
+  ym_scoreboard         board;
+  ym_link_tx            tx               [NumLinks];
+  ym_cascade_src        upstream;
+  ym_case_file          cases;
+
+  // Test settings
+  string                test_name;
+  string                case_dir;
+  string                dump_path;
+  int                   num_events;
+  int                   latency;
+  int                   chain_pos;
+  int                   cascade_window;
+  int                   stall_permille;
+  int                   relock;
+  int                   timeout_cycles;
+  int                   sat_policy;
+  bit                   sync_running;
+  longint               cycle_limit;
+  longint               stall_from;
+  longint               stall_until;
+  bit            [15:0] first_event;
+  longint               first_start;
+  int                   phi_step;
+  bit                   banks_ready;
+  longint               debug_cycles = 0;
+  longint               extra_sync = -1;
+  bit            [17:0] link_id_map;
+  bit            [ 5:0] link_enable_map;
+  bit                   reset_seen;
+
+  // APB master state
+  apb_req_t             apb_queue        [       $];
+  int                   apb_state;
+  int                   apb_issued;
+  int                   apb_done;
+  bit            [31:0] apb_rdata        [int];
+  bit                   apb_err          [int];
+  longint               apb_cycle        [int];
+
+  // Clock
+  initial begin
+    clk = 0;
+    forever #1 clk = ~clk;
+  end
+
+  // Sample, check and drive, once per edge
+  always @(posedge clk) begin
+    ym_sample_t            sample;
+    ym_apb_expect_t        expect_apb;
+    longint                now;
+    bit                    valid;
+    bit             [63:0] data;
+    bit                    last;
+    bit                    user;
+
+    sample.rst_n = rst_ni === 1'b1;
+    sample.slot_sync = slot_sync_i === 1'b1;
+    sample.tvalid = link_tvalid_i;
+    sample.tlast = link_tlast_i;
+    sample.tuser = link_tuser_i;
+    sample.tdata = link_tdata_i;
+    sample.cascade = cascade_i;
+    sample.psel = psel_i;
+    sample.penable = penable_i;
+    sample.pwrite = pwrite_i;
+    sample.paddr = paddr_i;
+    sample.pwdata = pwdata_i;
+    sample.pstrb = pstrb_i;
+    sample.rec_done = rec_tvalid_o === 1'b1 && rec_tready_i && rec_tlast_o === 1'b1;
+    expect_apb = model.step(sample);
+    now = model.cycle;
+    if (debug_cycles > now)
+      $display(
+          "tb_top: cycle %0d rst %b enable %0d running %0d phase %0d apb %b%b tready %b pready %b",
+          now,
+          rst_ni,
+          model.enable,
+          model.running,
+          model.phase,
+          psel_i,
+          penable_i,
+          link_tready_o,
+          pready_o
+      );
+
+    // Check from the second edge in reset, since the first resets a random start state
+    if (model.in_reset) begin
+      if (reset_seen && (link_tready_o !== '0 || pready_o !== 1'b0 || rec_tvalid_o !== 1'b0 ||
+          cascade_o.valid !== 1'b0 || irq_o !== 1'b0))
+        board.error("outputs not low in reset");
+      if (!rst_ni) reset_seen = 1;
+      board.restart();
+    end else begin
+      if (link_tready_o !== '1) board.error("link_tready_o low out of reset");
+      if (rec_tvalid_o === 1'bx || cascade_o.valid === 1'bx) board.error("valid is unknown");
+      if (expect_apb.access) begin
+        if (pready_o !== 1'b1) board.error("pready_o low in an access phase");
+        if (expect_apb.check_err && pslverr_o !== expect_apb.err)
+          board.error($sformatf(
+                      "pslverr_o %b at 0x%03h, expected %b", pslverr_o, paddr_i, expect_apb.err));
+        if (expect_apb.check_rdata && !pwrite_i && prdata_o !== expect_apb.rdata)
+          board.error(
+              $sformatf(
+              "prdata_o 0x%08h at 0x%03h, expected 0x%08h", prdata_o, paddr_i, expect_apb.rdata));
+      end
+      board.record_port(rec_tvalid_o === 1'b1, rec_tready_i, rec_tdata_o, rec_tlast_o === 1'b1);
+      board.cascade_port(cascade_o);
+    end
+
+    // Slot sync source
+    slot_sync_i <= sync_running && (now + 1 == extra_sync ||
+                                    (now + 1 >= SyncBase && (now + 1 - SyncBase) % SlotCycles == 0));
+
+    // Link transmitters
+    for (int link = 0; link < NumLinks; link++) begin
+      tx[link].drive(now + 1, valid, data, last, user);
+      link_tvalid_i[link] <= valid;
+      link_tdata_i[link]  <= data;
+      link_tlast_i[link]  <= last;
+      link_tuser_i[link]  <= user;
+    end
+
+    // Upstream neighbour
+    cascade_i <= upstream.drive(now + 1);
+
+    // Record consumer
+    if (now + 1 >= stall_from && now + 1 < stall_until) rec_tready_i <= 1'b0;
+    else rec_tready_i <= $urandom_range(999, 0) >= stall_permille;
+
+    // APB master
+    if (apb_state == 2 && pready_o === 1'b1) begin
+      apb_rdata[apb_done] = prdata_o;
+      apb_err[apb_done]   = pslverr_o;
+      apb_cycle[apb_done] = now;
+      apb_done++;
+      apb_state = 0;
+      psel_i <= 1'b0;
+      penable_i <= 1'b0;
+    end
+    if (apb_state == 1) begin
+      penable_i <= 1'b1;
+      apb_state = 2;
+    end else if (apb_state == 0 && apb_queue.size() > 0 &&
+                 now + 1 >= apb_queue[0].setup_cycle) begin
+      apb_req_t request;
+      request = apb_queue.pop_front();
+      psel_i <= 1'b1;
+      penable_i <= 1'b0;
+      pwrite_i <= request.write;
+      paddr_i <= request.addr;
+      pwdata_i <= request.data;
+      pstrb_i <= request.strb;
+      apb_state = 1;
+    end
+
+    if (now > cycle_limit) begin
+      $display("FAIL tb_top %s: watchdog at cycle %0d", test_name, now);
+      $fatal(1, "tb_top: test hung");
+    end
+  end
+
+  // Test thread helpers, run on the falling edge
+
+  task automatic wait_cycle(longint target);
+    while (model.cycle < target) @(negedge clk);
+  endtask
+
+  task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
+                            longint setup_cycle, output bit [31:0] rdata, output bit err,
+                            output longint done_cycle);
+    apb_req_t request;
+    int ticket;
+    request.write = write;
+    request.addr = addr;
+    request.data = data;
+    request.strb = strb;
+    request.setup_cycle = setup_cycle;
+    ticket = apb_issued;
+    apb_issued++;
+    apb_queue.push_back(request);
+    while (apb_done <= ticket) @(negedge clk);
+    rdata = apb_rdata[ticket];
+    err = apb_err[ticket];
+    done_cycle = apb_cycle[ticket];
+    apb_rdata.delete(ticket);
+    apb_err.delete(ticket);
+    apb_cycle.delete(ticket);
+  endtask
+
+  task automatic apb_write(bit [11:0] addr, bit [31:0] data, bit expect_err = 0);
+    bit [31:0] rdata;
+    bit err;
+    longint done_cycle;
+    apb_access(1, addr, data, 4'hF, 0, rdata, err, done_cycle);
+    if (err != expect_err)
+      board.error($sformatf("write 0x%08h to 0x%03h returned pslverr %b", data, addr, err));
+  endtask
+
+  task automatic apb_read(bit [11:0] addr, output bit [31:0] rdata);
+    bit err;
+    longint done_cycle;
+    apb_access(0, addr, 0, 4'h0, 0, rdata, err, done_cycle);
+  endtask
+
+  // Weight table entry of the tests
+  function automatic bit [31:0] weight_word(int index, int variant);
+    bit [31:0] word;
+    for (int zone = 0; zone < 4; zone++) begin
+      int value = (index * (zone + 3) + 37 * zone + 11 * variant) % 176;
+      word[8*zone+:8] = 8'(value);
+    end
+    return word;
+  endfunction
+
+  // Banked settings of the tests
+  task automatic write_bank(int variant);
+    bit [31:0] cut_trk, cut_clu, cut_mu;
+    cut_trk = variant == 0 ? {1'b0, 11'd1800, 1'b0, 3'd1, 2'b0, 14'd4} :
+        {1'b0, 11'd1500, 1'b0, 3'd2, 2'b0, 14'd10};
+    cut_clu = variant == 0 ? {1'b0, 11'd1900, 1'b0, 3'd0, 2'b0, 14'd4} :
+        {1'b0, 11'd1700, 1'b0, 3'd1, 2'b0, 14'd20};
+    cut_mu = {1'b0, 11'd1700, 1'b0, 3'd1, 2'b0, 14'd8};
+    apb_write(AddrTrkCut, cut_trk);
+    apb_write(AddrCluCut, cut_clu);
+    apb_write(AddrMuCut, cut_mu);
+    apb_write(AddrZ0Range,
+              variant == 0 ? {6'b0, 10'd400, 6'b0, 10'(-400)} : {6'b0, 10'd300, 6'b0, 10'(-350)});
+    apb_write(AddrLinkDr2, variant == 0 ? 1024 : 600);
+    apb_write(AddrEnergyMargin, variant == 0 ? 400 : 100);
+    apb_write(AddrMuonDr2, 256);
+    apb_write(AddrPvDz, variant == 0 ? 40 : 25);
+    apb_write(AddrConeDr2, variant == 0 ? 16384 : 9000);
+    apb_write(AddrMinDr2, variant == 0 ? 16 : 0);
+    apb_write(AddrZoneEta01, {5'b0, 11'd1000, 5'b0, 11'd500});
+    apb_write(AddrZoneEta2, 1500);
+    apb_write(AddrLogOffset, variant == 0 ? 200 : 180);
+    for (int index = 0; index < 256; index++)
+      apb_write(12'(AddrWtable + 4 * index), weight_word(index, variant));
+  endtask
+
+  // Read back every banked register and a few table words
+  task automatic read_bank();
+    bit [31:0] rdata;
+    for (int index = 0; index < NumBankRegs; index++)
+      apb_read(12'(AddrBankFirst + 4 * index), rdata);
+    for (int index = 0; index < 256; index += 37) apb_read(12'(AddrWtable + 4 * index), rdata);
+  endtask
+
+  task automatic reset_block(int cycles);
+    @(negedge clk);
+    rst_ni = 0;
+    repeat (cycles) @(negedge clk);
+    rst_ni = 1;
+  endtask
+
+  // Static settings, range checks and the first bank
+  task automatic configure();
+    bit [31:0] rdata;
+    bit err;
+    longint done_cycle;
+    apb_read(AddrId, rdata);
+    apb_write(AddrLatency, 323, 1);
+    apb_write(AddrLatency, 481, 1);
+    apb_write(AddrRelock, 0, 1);
+    apb_write(AddrCascadeWindow, 48, 1);
+    apb_write(12'h044, 32'h1234, 1);
+    apb_read(12'h044, rdata);
+    apb_write(AddrLatency, latency);
+    apb_write(AddrLinkEnable, link_enable_map);
+    apb_write(AddrLinkId, link_id_map);
+    apb_write(AddrChainPos, chain_pos);
+    apb_write(AddrCascadeWindow, cascade_window);
+    apb_write(AddrRelock, relock);
+    apb_write(AddrTimeout, timeout_cycles);
+    apb_write(AddrSatPolicy, sat_policy);
+    apb_write(AddrDefaultZ0, 10'(-7));
+
+    // Write one byte lane only, then restore
+    apb_access(1, AddrDefaultZ0, 32'h0000_0105, 4'b0010, 0, rdata, err, done_cycle);
+    apb_read(AddrDefaultZ0, rdata);
+    apb_write(AddrDefaultZ0, 10'(-7));
+    apb_write(AddrIrqStatus, 32'h3F);
+    apb_write(AddrIrqMask, 6'h3F);
+    apb_read(AddrId, rdata);
+    apb_read(AddrLatency, rdata);
+    apb_read(AddrLinkId, rdata);
+    apb_read(AddrLinkEnable, rdata);
+    write_bank(0);
+    read_bank();
+    apb_write(AddrCommit, first_event);
+  endtask
+
+  // Enable and find the first slot start
+  task automatic enable_block();
+    bit [31:0] rdata;
+    bit err;
+    longint done_cycle, sync;
+    wait_cycle(model.cycle + 1);
+    sync = SyncBase + SlotCycles * ((model.cycle - SyncBase) / SlotCycles + 1);
+    wait_cycle(sync + 20);
+    apb_access(1, AddrCtrl, 1, 4'hF, 0, rdata, err, done_cycle);
+    first_start = SyncBase + SlotCycles * ((done_cycle + SlotCycles - SyncBase) / SlotCycles);
+  endtask
+
+  function automatic longint slot_start(int slot);
+    return first_start + longint'(SlotCycles) * slot;
+  endfunction
+
+  function automatic bit [15:0] event_of(int slot);
+    return first_event + 16'(slot);
+  endfunction
+
+  // Frame plan of one link in one slot
+  function automatic ym_frame_plan_t plan_for(int slot, int link);
+    ym_frame_plan_t plan;
+    int roll = $urandom_range(99, 0);
+    plan.skew  = $urandom_range(31, 0);
+    plan.fault = FrameNormal;
+    plan.param = 0;
+    if (test_name == "fault_silent" && slot < 3) plan.fault = FrameSilent;
+    if (slot < 3 && test_name != "fault_lock_majority") return plan;
+    case (test_name)
+      "fault_crc":
+      if (roll < 15) begin
+        plan.fault = FrameCrc;
+        plan.param = $urandom_range(31, 0);
+      end else if (roll < 25) begin
+        plan.fault = FrameGarbage;
+        plan.param = $urandom_range(3, 1);
+      end
+      "fault_short":
+      if (roll < 12) begin
+        plan.fault = FrameShort;
+        plan.param = $urandom_range(20, 0);
+      end else if (roll < 20) begin
+        plan.fault = FrameTimeout;
+        plan.param = $urandom_range(20, 0);
+      end else if (roll < 24 && link != LinkVtx) begin
+        plan.fault = FrameSlow;
+        plan.param = 6;
+      end
+      "fault_lost_trailer":
+      if (roll < 21) begin
+        plan.fault = FrameLostTrailer;
+        plan.param = roll % 3;
+        if (plan.param == 2) while (plan.skew > 8) plan.skew -= 8;
+      end
+      "fault_silent": begin
+        if (link == 2 && slot >= 10 && slot < 14) plan.fault = FrameSilent;
+        if (link == 2 && slot == 14) begin
+          plan.fault = FrameResumeMid;
+          plan.param = 3;
+        end
+        if (link == 0 && slot % 7 == 3) begin
+          plan.fault = FrameWindow;
+          plan.skew  = $urandom_range(50, 32);
+        end
+        if (link != 2 && roll < 5) plan.fault = FrameSilent;
+      end
+      "fault_skew": plan.skew = (slot + 7 * link) % 32;
+      "fault_duplicate":
+      if (roll < 12) begin
+        plan.fault = FrameDuplicate;
+        plan.skew  = $urandom_range(6, 0);
+      end else if (roll < 18) begin
+        plan.fault = FrameEventOffset;
+        plan.param = roll < 15 ? $urandom_range(5, 1) : -$urandom_range(5, 1);
+      end
+      "fault_lock_majority": begin
+        if (link == 3) begin
+          plan.fault = FrameEventOffset;
+          plan.param = -1;
+        end
+        if (slot >= 20 && slot < 40 && link < 3) begin
+          plan.fault = FrameEventOffset;
+          plan.param = 1000;
+        end
+      end
+      "fault_overcap":
+      if (roll < 12) begin
+        plan.fault = FrameOvercap;
+        plan.param = $urandom_range(3, 1);
+      end
+      default: ;
+    endcase
+    if (test_name == "fault_lock_majority" && link == 3) plan.skew = 0;
+    return plan;
+  endfunction
+
+  // Queue the frames and the partial of one slot
+  task automatic send_slot(int slot);
+    longint start = slot_start(slot);
+    bit [63:0] objects[$];
+    ym_frame_plan_t plan;
+    int case_index = slot % cases.num_events;
+    int phi_offset = (slot / cases.num_events) * phi_step;
+    for (int link = 0; link < NumLinks; link++) begin
+      plan = plan_for(slot, link);
+      if (test_name == "empty") objects.delete();
+      else cases.objects(case_index, link, phi_offset, objects);
+      if (plan.fault == FrameDuplicate) while (objects.size() > 8) void'(objects.pop_back());
+      if (plan.fault == FrameOvercap) begin
+        while (objects.size() < model.link_cap(link))
+            objects.push_back(objects.size() > 0 ? objects[0] : 64'h1_0001);
+      end
+      tx[link].send_frame(link_id_map[3*link+:3], event_of(slot), objects, start + plan.skew, plan);
+    end
+    if (chain_pos > 0) send_partial(slot);
+  endtask
+
+  // Upstream partial of one slot
+  task automatic send_partial(int slot);
+    longint complete = slot_start(slot) + (latency - PipeDepth) + OffLocalSums;
+    longint close = complete + cascade_window + 3 * chain_pos;
+    ym_casc_bits_t value = '0;
+    int mode = 0;
+    value[92] = 1;
+    value[91:76] = event_of(slot);
+    value[75:51] = 25'($signed($urandom_range(60000, 0)) - 30000);
+    value[50:26] = 25'($signed($urandom_range(60000, 0)) - 30000);
+    value[25:2] = 24'($urandom_range(200000, 0));
+    value[1] = $urandom_range(19, 0) == 0;
+    value[0] = $urandom_range(19, 0) == 0;
+    if (test_name == "cascade_chain") begin
+      mode = $urandom_range(6, 0);
+      $display("tb_top: slot %0d partial mode %0d, window %0d to %0d", slot, mode, complete, close);
+    end
+    // Push a few merged sums past their range
+    if ($urandom_range(19, 0) == 0) value[75:51] = 25'h0FF_FFF0;
+    if ($urandom_range(19, 0) == 0) value[50:26] = 25'h100_0010;
+    if ($urandom_range(19, 0) == 0) value[25:2] = 24'hFF_FFF0;
+    case (mode)
+      1: upstream.push(complete - $urandom_range(25, 1), value);
+      2: upstream.push(close + $urandom_range(8, 1), value);
+      3: begin
+        value[91:76] = value[91:76] + 16'd1;
+        upstream.push(complete + $urandom_range(cascade_window, 0), value);
+      end
+      4: begin
+        upstream.push(complete - $urandom_range(25, 10), value);
+        value[75:51] = value[75:51] + 1;
+        upstream.push(complete - $urandom_range(8, 1), value);
+      end
+      5: begin
+        upstream.push(complete + $urandom_range(5, 0), value);
+        upstream.push(close - $urandom_range(3, 0), value);
+      end
+      6: upstream.push(close, value);
+      default: upstream.push(complete + $urandom_range(cascade_window + 3 * chain_pos, 0), value);
+    endcase
+  endtask
+
+  // Run slots from first to first + count - 1, with the disable in the last
+  task automatic run_slots(int first, int count, bit disable_at_end);
+    for (int slot = first; slot < first + count; slot++) begin
+      wait_cycle(slot_start(slot) - 24);
+      send_slot(slot);
+      if (slot == first + 1 && model.first_start != first_start)
+        board.error($sformatf("timer started at %0d, expected %0d", model.first_start, first_start
+                    ));
+      fork
+        slot_actions(slot);
+      join_none
+    end
+    if (disable_at_end) begin
+      wait_cycle(slot_start(first + count - 1) + 10);
+      apb_write(AddrCtrl, 0);
+    end
+  endtask
+
+  // Settings changes and stalls tied to slots
+  task automatic slot_actions(int slot);
+    case (test_name)
+      "commit_slot": begin
+        if (slot == 4) commit_sequence();
+      end
+      "fault_silent": if (slot == 20) extra_sync = slot_start(20) + 20;
+      "backpressure_cut": begin
+        if (slot == 20) begin
+          stall_from  = slot_start(18) + latency + 20;
+          stall_until = stall_from + 420;
+        end
+        if (slot == 45) begin
+          stall_from  = slot_start(43) + latency + 10;
+          stall_until = stall_from + 100;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Commits landing in the named slot and after its read-out
+  task automatic commit_sequence();
+    bit [31:0] rdata;
+    bit err;
+    longint done_cycle;
+    int target;
+    wait (banks_ready);
+    wait_pending_clear();
+    write_bank(1);
+    target = current_slot() + 3;
+    wait_cycle(slot_start(target) + 5);
+    apb_write(AddrCommit, event_of(target));
+    apb_write(AddrTrkCut, 0, 1);
+    apb_access(0, AddrWtable, 0, 4'h0, 0, rdata, err, done_cycle);
+    if (!err) board.error("weight table read while a switch is pending returned no error");
+    $display("tb_top: commit for event %0d written in its own slot", event_of(target));
+    wait_pending_clear();
+    write_bank(0);
+    target = current_slot() + 3;
+    wait_cycle(slot_start(target) + (latency - PipeDepth) + 6);
+    apb_write(AddrCommit, event_of(target));
+    $display("tb_top: commit for event %0d written after its read-out", event_of(target));
+  endtask
+
+  function automatic int current_slot();
+    return int'((model.cycle - first_start) / SlotCycles);
+  endfunction
+
+  task automatic wait_pending_clear();
+    bit [31:0] rdata;
+    do apb_read(AddrStatus, rdata); while (rdata[4]);
+  endtask
+
+  // Second bank after the first switch has finished
+  task automatic finish_banks();
+    banks_ready = 0;
+    wait_pending_clear();
+    write_bank(0);
+    banks_ready = 1;
+  endtask
+
+  // Let every owed record leave, then compare the counters
+  task automatic drain();
+    bit [31:0] rdata;
+    longint limit = model.cycle + latency + 8 * SlotCycles + 600;
+    while (model.records.size() > 0 && model.cycle < limit) @(negedge clk);
+    wait_cycle(model.cycle + 200);
+    apb_read(AddrStatus, rdata);
+    if (rdata[2] || rdata[0])
+      board.error($sformatf(
+                  "STATUS 0x%0h after the last record, expected not running or busy", rdata));
+    check_counter(12'h064, 0, "WATCHDOG_COUNT");
+    check_counter(12'h054, model.sync_errors, "SYNC_ERRORS");
+    check_counter(12'h05C, board.cuts_since_reset, "RECORD_CUTS");
+    check_counter(12'h058, board.drops_since_reset, "RECORD_DROPS");
+    check_counter(12'h060, model.cascade_discards, "CASCADE_DISCARDS");
+    if (board.cuts_since_reset == 0 && board.drops_since_reset == 0) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        longint total = 0;
+        bit saturated = 0;
+        for (int reason = 0; reason < NumReasons; reason++) begin
+          if (reason == ReasonGarbage || reason == ReasonSilent) continue;
+          apb_read(12'(12'h400 + 64 * link + 4 * reason), rdata);
+          total += rdata;
+          if (rdata == 16'hFFFF) saturated = 1;
+        end
+        // A saturated counter no longer adds up
+        if (!saturated && total != board.dropped_sum[link])
+          board.error($sformatf(
+                      "link %0d DROPS counters add up to %0d, records dropped %0d",
+                      link,
+                      total,
+                      board.dropped_sum[link]
+                      ));
+      end
+    end
+  endtask
+
+  task automatic check_counter(bit [11:0] addr, int expected, string name);
+    bit [31:0] rdata;
+    apb_read(addr, rdata);
+    $display("tb_top: %s = %0d", name, rdata);
+    if (rdata != expected) board.error($sformatf("%s is %0d, expected %0d", name, rdata, expected));
+  endtask
+
+  task automatic set_defaults();
+    num_events = 200;
+    latency = LatencyDefault;
+    chain_pos = 2;
+    cascade_window = 20;
+    stall_permille = 100;
+    relock = 4;
+    timeout_cycles = 16;
+    sat_policy = 0;
+    stall_from = 0;
+    stall_until = 0;
+    phi_step = 409;
+    link_id_map = 18'h2C688;
+    link_enable_map = 6'h3F;
+    case_dir = "dv/tests/cases";
+    case (test_name)
+      "clean_full": ;
+      "clean_random", "random_init", "reset_mid", "fault_crc", "fault_short",
+          "fault_lost_trailer", "fault_silent", "fault_skew", "fault_duplicate",
+          "fault_lock_majority", "fault_overcap", "cascade_chain", "commit_slot":
+      num_events = 80;
+      "empty": begin
+        num_events = 40;
+        chain_pos  = 0;
+      end
+      "latency_min": begin
+        num_events = 80;
+        latency = LatencyMin;
+        chain_pos = 0;
+      end
+      "latency_max": begin
+        num_events = 80;
+        latency = LatencyMax;
+        chain_pos = 7;
+        cascade_window = 40;
+      end
+      "seam": num_events = 36;
+      "fault_saturated": begin
+        num_events = 60;
+        sat_policy = 6'b010101;
+      end
+      "backpressure_cut": begin
+        num_events = 70;
+        stall_permille = 30;
+      end
+      "throughput": begin
+        num_events = 10000;
+        stall_permille = 50;
+      end
+      default: begin
+        $display("FAIL tb_top %s: unknown test", test_name);
+        $fatal(1, "tb_top: unknown test %s", test_name);
+      end
+    endcase
+    if (test_name == "fault_lock_majority") relock = 3;
+    if (test_name == "cascade_chain") chain_pos = 3;
+
+    // A disabled cluster link, and ids other than the link numbers
+    if (test_name == "fault_crc") link_enable_map = 6'h3B;
+    if (test_name == "fault_duplicate") link_id_map = {3'd1, 3'd6, 3'd0, 3'd7, 3'd2, 3'd5};
+    void'($value$plusargs("events=%d", num_events));
+    void'($value$plusargs("cases=%s", case_dir));
+  endtask
+
+  function automatic string case_file();
+    case (test_name)
+      "clean_full", "latency_min", "latency_max", "fault_overcap", "throughput",
+          "fault_skew", "backpressure_cut":
+      return {case_dir, "/full.txt"};
+      "seam": return {case_dir, "/seam.txt"};
+      "fault_saturated": return {case_dir, "/saturated.txt"};
+      default: return {case_dir, "/random.txt"};
+    endcase
+  endfunction
+
+  task automatic start_run();
+    configure();
+    $display("tb_top: configured at cycle %0d", model.cycle);
+    enable_block();
+    $display("tb_top: enabled, first slot starts at cycle %0d", first_start);
+  endtask
+
+  // Test body
+  initial begin
+    bit [31:0] rdata;
+    bit err;
+    longint done_cycle;
+
+    rst_ni = 0;
+    reset_seen = 0;
+    sync_running = 0;
+    slot_sync_i = 0;
+    link_tvalid_i = '0;
+    link_tdata_i = '0;
+    link_tlast_i = '0;
+    link_tuser_i = '0;
+    cascade_i = '0;
+    psel_i = 0;
+    penable_i = 0;
+    pwrite_i = 0;
+    paddr_i = '0;
+    pwdata_i = '0;
+    pstrb_i = '0;
+    pprot_i = '0;
+    rec_tready_i = 1;
+    apb_state = 0;
+    apb_issued = 0;
+    apb_done = 0;
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "clean_full";
+    void'($value$plusargs("debug=%d", debug_cycles));
+    set_defaults();
+    model = new();
+    model.verbose = $test$plusargs("verbose");
+    board = new(model);
+    upstream = new();
+    upstream.verbose = $test$plusargs("verbose");
+    cases = new();
+    for (int link = 0; link < NumLinks; link++) tx[link] = new(link);
+    if (!cases.load(case_file())) begin
+      $display("FAIL tb_top %s: cannot read %s", test_name, case_file());
+      $fatal(1, "tb_top: no case file");
+    end
+    if ($value$plusargs("dump=%s", dump_path)) begin
+      board.dump_fd = $fopen(dump_path, "w");
+      if (board.dump_fd == 0) $fatal(1, "tb_top: cannot write %s", dump_path);
+    end
+    first_event = 16'($urandom_range(65535, 0));
+    if (test_name == "clean_random") first_event = 16'hFFC0;
+    cycle_limit = 20000 + CycleLimitPerEvent * num_events;
+    $display("tb_top: test %s, %0d events, L = %0d, chain position %0d, first event %0d",
+             test_name, num_events, latency, chain_pos, first_event);
+
+    repeat (5) @(negedge clk);
+    rst_ni = 1;
+    sync_running = 1;
+    repeat (10) @(negedge clk);
+    start_run();
+
+    if (test_name == "reset_mid") begin
+      fork
+        run_slots(0, 30, 0);
+        finish_banks();
+      join
+      wait_cycle(slot_start(30) + 37);
+      $display("tb_top: reset in mid-traffic at cycle %0d", model.cycle);
+      for (int link = 0; link < NumLinks; link++) tx[link].flush();
+      reset_block(3);
+      // The access phase lands in the first cycle after reset ends
+      apb_access(1, AddrIrqMask, 32'h15, 4'hF, model.cycle + 2, rdata, err, done_cycle);
+      apb_read(AddrIrqMask, rdata);
+      first_event = first_event + 16'd1000;
+      start_run();
+    end
+
+    fork
+      run_slots(0, num_events, 1);
+      finish_banks();
+    join
+    drain();
+    board.final_checks();
+    if (board.dump_fd != 0) $fclose(board.dump_fd);
+
+    $display("tb_top: %0d records, %0d cut, %0d dropped, %0d cascade transfers, %0d errors",
+             board.records_seen, board.records_cut, board.records_dropped, board.cascade_seen,
+             board.errors);
+    if (board.errors == 0 && board.records_seen > 0) begin
+      $display("PASS tb_top %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL tb_top %s", test_name);
+      $fatal(1, "tb_top: %0d errors", board.errors);
+    end
+  end
+
+endmodule

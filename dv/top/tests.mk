@@ -1,0 +1,64 @@
+# Top-level tests
+
+TOP_BUILD ?= build/top
+TOP_OBJ := $(TOP_BUILD)/obj
+TOP_BIN := $(TOP_OBJ)/Vtb_top
+TOP_TIME_LIMIT ?= 900
+TOP_VERILATOR_FLAGS ?=
+TOP_DV_FILES := dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/top/tb_top.sv
+TOP_CASES := $(wildcard dv/tests/cases/*.txt)
+
+TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mid \
+  random_init fault_crc fault_short fault_lost_trailer fault_silent fault_skew \
+  fault_duplicate fault_lock_majority fault_overcap fault_saturated cascade_chain \
+  commit_slot backpressure_cut throughput
+
+# Fixed seed per test
+TOP_SEED_clean_full := 101
+TOP_SEED_clean_random := 102
+TOP_SEED_empty := 103
+TOP_SEED_latency_min := 104
+TOP_SEED_latency_max := 105
+TOP_SEED_seam := 106
+TOP_SEED_reset_mid := 107
+TOP_SEED_random_init := 108
+TOP_SEED_fault_crc := 109
+TOP_SEED_fault_short := 110
+TOP_SEED_fault_lost_trailer := 111
+TOP_SEED_fault_silent := 112
+TOP_SEED_fault_skew := 113
+TOP_SEED_fault_duplicate := 114
+TOP_SEED_fault_lock_majority := 115
+TOP_SEED_fault_overcap := 116
+TOP_SEED_fault_saturated := 117
+TOP_SEED_cascade_chain := 118
+TOP_SEED_commit_slot := 119
+TOP_SEED_backpressure_cut := 120
+TOP_SEED_throughput := 121
+
+.PHONY: top-build throughput $(addprefix top-,$(TOP_TESTS))
+
+top-build: $(TOP_BIN)
+
+$(TOP_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_DV_FILES)
+	@mkdir -p $(TOP_BUILD)
+	@echo "BUILD tb_top"
+	@verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
+	  $(TOP_VERILATOR_FLAGS) --top-module tb_top -f rtl/ym_sim.f $(TOP_DV_FILES) -Mdir $(TOP_OBJ) \
+	  >$(TOP_BUILD)/build.log 2>&1 || { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
+
+# One result per test and simulator for make test
+TOP_SIMULATORS ?= verilator sim4
+TOP_RESULTS := $(foreach sim,$(TOP_SIMULATORS),$(TOP_TESTS:%=$(BUILD)/results/top.%.$(sim)))
+
+$(BUILD)/results/top.%.verilator: $(TOP_BIN) $(TOP_CASES) FORCE
+	@dv/top/run_top.sh $* verilator $(TOP_SEED_$*) $@
+
+$(BUILD)/results/top.%.sim4: $(TOP_CASES) FORCE
+	@dv/top/run_top.sh $* sim4 $(TOP_SEED_$*) $@
+
+# Run one test by hand: make top-clean_full
+$(addprefix top-,$(TOP_TESTS)): top-%: $(BUILD)/results/top.%.verilator
+	@grep -qx PASS $<
+
+throughput: top-throughput

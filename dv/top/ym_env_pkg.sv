@@ -1,0 +1,505 @@
+// yurt-met top-level environment
+
+package ym_env_pkg;
+
+  import ym_pkg::*;
+  import ym_model_pkg::*;
+
+  // Link word waiting in a transmitter
+  typedef struct {
+    bit [63:0] data;
+    bit        last;
+    bit        user;
+    longint    earliest;
+    int        gap;
+  } ym_tx_word_t;
+
+  // Frame faults a transmitter can add
+  typedef enum int {
+    FrameNormal,
+    FrameCrc,
+    FrameShort,
+    FrameLostTrailer,
+    FrameSilent,
+    FrameDuplicate,
+    FrameEventOffset,
+    FrameGarbage,
+    FrameTimeout,
+    FrameWindow,
+    FrameOvercap,
+    FrameResumeMid,
+    FrameSlow
+  } ym_frame_fault_e;
+
+  typedef struct {
+    int              skew;
+    ym_frame_fault_e fault;
+    int              param;
+  } ym_frame_plan_t;
+
+  // One link transmitter
+  class ym_link_tx;
+    int          link;
+    ym_tx_word_t queue      [$];
+    longint      last_sent;
+    int          words_sent;
+
+    function new(int link_index);
+      link = link_index;
+      last_sent = 0;
+      words_sent = 0;
+    endfunction
+
+    function void flush();
+      queue.delete();
+    endfunction
+
+    function void push(bit [63:0] data, bit last, bit user, longint earliest, int gap);
+      ym_tx_word_t word;
+      word.data = data;
+      word.last = last;
+      word.user = user;
+      word.earliest = earliest;
+      word.gap = gap;
+      queue.push_back(word);
+    endfunction
+
+    // Word for the given cycle, if any
+    function void drive(longint cycle, output bit valid, output bit [63:0] data, output bit last,
+                        output bit user);
+      valid = 0;
+      data  = '0;
+      last  = 0;
+      user  = 0;
+      if (queue.size() == 0) return;
+      if (cycle < queue[0].earliest || cycle <= last_sent + queue[0].gap) return;
+      valid = 1;
+      data = queue[0].data;
+      last = queue[0].last;
+      user = queue[0].user;
+      last_sent = cycle;
+      words_sent++;
+      void'(queue.pop_front());
+    endfunction
+
+    function bit idle();
+      return queue.size() == 0;
+    endfunction
+
+    // Queue one frame with its faults
+    function void send_frame(bit [2:0] link_id, bit [15:0] event_num, bit [63:0] objects[$],
+                             longint start, ym_frame_plan_t plan);
+      bit [63:0] header;
+      bit [31:0] crc;
+      bit [31:0] state;
+      int count;
+      bit [63:0] words[$];
+
+      if (plan.fault == FrameSilent) return;
+      words = objects;
+      if (plan.fault == FrameOvercap) begin
+        for (int extra = 0; extra < plan.param; extra++)
+        words.push_back({$urandom, $urandom} & 64'h000F_FFFF_FFFF_FFFF);
+      end
+      if (plan.fault == FrameEventOffset) event_num = event_num + 16'(plan.param);
+      count = words.size();
+      header = '0;
+      header[63:48] = HeaderMarker;
+      header[42:40] = link_id;
+      header[39:24] = event_num;
+      header[11:0] = 12'(count);
+
+      state = ym_crc::update('1, RecordW'(header), 8);
+      foreach (words[index]) state = ym_crc::update(state, RecordW'(words[index]), 8);
+      crc = ~state;
+      if (plan.fault == FrameCrc) crc = crc ^ (32'h1 << (plan.param % 32));
+
+      if (plan.fault == FrameGarbage) begin
+        for (int extra = 0; extra < plan.param; extra++) push({$urandom, $urandom}, 0, 0, start, 0);
+      end
+
+      if (plan.fault != FrameResumeMid) push(header, 0, 1, start, 0);
+      foreach (words[index]) begin
+        int gap = plan.fault == FrameSlow ? plan.param : 0;
+        if (plan.fault == FrameResumeMid && index < plan.param) continue;
+        if (plan.fault == FrameTimeout && index == plan.param) gap = 40;
+        if (plan.fault == FrameShort && index == plan.param) begin
+          push(words[index], 1, 0, start, 0);
+          return;
+        end
+        push(words[index], 0, 0, start, gap);
+      end
+      if (plan.fault == FrameTimeout && plan.param >= count) begin
+        push({32'b0, crc}, 1, 0, start, 40);
+        return;
+      end
+
+      // A lost trailer is left out, sent without tlast, or followed by the frame again
+      if (plan.fault == FrameLostTrailer) begin
+        if (plan.param == 1) push({32'b0, crc}, 0, 0, start, 0);
+        if (plan.param == 2) begin
+          push(header, 0, 1, start, 0);
+          foreach (words[index]) push(words[index], 0, 0, start, 0);
+          push({32'b0, crc}, 1, 0, start, 0);
+        end
+        return;
+      end
+      push({32'b0, crc}, 1, 0, start, 0);
+      if (plan.fault == FrameDuplicate) begin
+        push(header, 0, 1, start, 0);
+        foreach (words[index]) push(words[index], 0, 0, start, 0);
+        push({32'b0, crc}, 1, 0, start, 0);
+      end
+    endfunction
+  endclass
+
+  // Events read from a case file
+  class ym_case_file;
+    string        path;
+    int           num_events;
+    bit    [63:0] words      [$];
+    int           first      [$];
+    int           count      [$];
+
+    function new();
+      num_events = 0;
+    endfunction
+
+    function bit load(string file_path);
+      int fd, code, link_count;
+      string tag, comment;
+      bit [63:0] word;
+      path = file_path;
+      fd   = $fopen(path, "r");
+      if (fd == 0) return 0;
+      code = $fgets(comment, fd);
+      code = $fscanf(fd, "%s %d", tag, num_events);
+      if (code != 2 || tag != "events" || num_events <= 0) begin
+        $fclose(fd);
+        return 0;
+      end
+      for (int entry = 0; entry < num_events * NumLinks; entry++) begin
+        code = $fscanf(fd, "%s %d", tag, link_count);
+        if (code != 2 || tag != "L") begin
+          $fclose(fd);
+          return 0;
+        end
+        first.push_back(words.size());
+        count.push_back(link_count);
+        for (int index = 0; index < link_count; index++) begin
+          code = $fscanf(fd, "%h", word);
+          words.push_back(word);
+        end
+      end
+      $fclose(fd);
+      return 1;
+    endfunction
+
+    // Objects of one link, rotated in phi by the given offset
+    function void objects(int event_index, int link, int phi_offset, ref bit [63:0] result[$]);
+      int entry = (event_index % num_events) * NumLinks + link;
+      result.delete();
+      for (int index = 0; index < count[entry]; index++) begin
+        bit [63:0] word = words[first[entry]+index];
+        if (link != LinkVtx) word[37:26] = word[37:26] + 12'(phi_offset);
+        result.push_back(word);
+      end
+    endfunction
+  endclass
+
+  // Upstream neighbour partials
+  class ym_cascade_src;
+    ym_casc_out_t queue   [$];
+    bit           verbose;
+
+    function void push(longint cycle, ym_casc_bits_t value);
+      ym_casc_out_t transfer;
+      int position = queue.size();
+      if (verbose) $display("ym_cascade_src: partial %0d for cycle %0d", value[91:76], cycle);
+      transfer.cycle = cycle;
+      transfer.value = value;
+      for (int index = 0; index < queue.size(); index++) begin
+        if (queue[index].cycle > cycle) begin
+          position = index;
+          break;
+        end
+      end
+      queue.insert(position, transfer);
+    endfunction
+
+    function ym_casc_bits_t drive(longint cycle);
+      while (queue.size() > 0 && queue[0].cycle < cycle) void'(queue.pop_front());
+      if (queue.size() > 0 && queue[0].cycle == cycle) return queue.pop_front().value;
+      return '0;
+    endfunction
+  endclass
+
+  // Record and cascade checks against the model
+  class ym_scoreboard;
+    ym_model  model;
+    int       errors;
+    int       records_seen;
+    int       records_cut;
+    int       records_dropped;
+    int       cascade_seen;
+    int       dump_fd;
+    int       progress_every;
+
+    bit       prev_valid;
+    bit       prev_ready;
+    bit       prev_last;
+    ym_beat_t prev_data;
+    ym_beat_t beats             [       $];
+    longint   accepted          [       $];
+    bit       first_noted;
+    longint   first_offer;
+    bit       trailer_noted;
+    longint   trailer_offer;
+    bit       have_prev;
+    longint   last_done;
+    bit       prev_cut;
+
+    // Since the last reset, for the counter checks
+    int       cuts_since_reset;
+    int       drops_since_reset;
+    longint   dropped_sum       [NumLinks];
+
+    function new(ym_model handle);
+      model = handle;
+      errors = 0;
+      records_seen = 0;
+      records_cut = 0;
+      records_dropped = 0;
+      cascade_seen = 0;
+      dump_fd = 0;
+      progress_every = 100;
+      restart();
+    endfunction
+
+    function void restart();
+      prev_valid = 0;
+      prev_ready = 0;
+      prev_last  = 0;
+      prev_data  = '0;
+      beats.delete();
+      accepted.delete();
+      first_noted = 0;
+      trailer_noted = 0;
+      have_prev = 0;
+      last_done = 0;
+      prev_cut = 0;
+      cuts_since_reset = 0;
+      drops_since_reset = 0;
+      foreach (dropped_sum[link]) dropped_sum[link] = 0;
+    endfunction
+
+    function void error(string message);
+      errors++;
+      if (errors <= 30) $display("ERROR cycle %0d: %s", model.cycle, message);
+    endfunction
+
+    // Record port, sampled every cycle out of reset
+    function void record_port(bit valid, bit ready, ym_beat_t data, bit last);
+      longint cycle = model.cycle;
+      if (prev_valid && !prev_ready && (!valid || data != prev_data || last != prev_last))
+        error("record beat changed or withdrawn before it was accepted");
+      if (valid && !first_noted) begin
+        first_noted = 1;
+        first_offer = cycle;
+      end
+      if (valid && last && !trailer_noted) begin
+        trailer_noted = 1;
+        trailer_offer = cycle;
+      end
+      if (valid && ready) begin
+        beats.push_back(data);
+        accepted.push_back(cycle);
+        if (last) finish_record();
+      end
+      prev_valid = valid;
+      prev_ready = ready;
+      prev_last  = last;
+      prev_data  = data;
+    endfunction
+
+    function void finish_record();
+      bit [15:0] slot16 = beats[0][31:16];
+      int position = -1;
+      int beats_sent = beats.size() - 1;
+      ym_record expected;
+      ym_beat_t sent[$];
+      longint release_cycle, offer_due;
+
+      for (int index = 0; index < model.records.size() && index < 8; index++) begin
+        if (16'(model.records[index].slot) == slot16) begin
+          position = index;
+          break;
+        end
+      end
+      if (position < 0) begin
+        error($sformatf("record for slot %0d was not expected", slot16));
+        next_record();
+        return;
+      end
+
+      // Records left out before this one were dropped whole
+      for (int index = 0; index < position; index++) begin
+        ym_record dropped = model.records.pop_front();
+        records_dropped++;
+        drops_since_reset++;
+        model.record_dropped();
+        if (!have_prev || last_done < dropped.release_cycle + 86)
+          error($sformatf(
+                "record of slot %0d dropped while the bus was free at release + 88", dropped.slot));
+      end
+      expected = model.records.pop_front();
+      release_cycle = expected.release_cycle;
+      if (!expected.ready) error($sformatf("model record of slot %0d not complete", slot16));
+
+      // Release time
+      offer_due = release_cycle;
+      if (have_prev && last_done + 1 > offer_due) offer_due = last_done + 1;
+      if (first_offer != offer_due)
+        error($sformatf(
+              "record of slot %0d first offered at %0d, expected %0d (release %0d)",
+              slot16,
+              first_offer,
+              offer_due,
+              release_cycle
+              ));
+
+      // Cuts
+      if (beats_sent != RecordBeats - 1) begin
+        records_cut++;
+        cuts_since_reset++;
+        if (trailer_offer < release_cycle + 88)
+          error($sformatf(
+                "record of slot %0d cut at %0d, before release + 88", slot16, trailer_offer));
+      end else if (model.slot_active.exists(
+              expected.slot + 3
+          ) && model.slot_active[expected.slot+3] &&
+              accepted[RecordBeats-2] > release_cycle + 98) begin
+        error($sformatf("record of slot %0d not cut although its storage was needed", slot16));
+      end
+
+      // Bits
+      expected.finish(position, prev_cut, beats_sent, sent);
+      if (sent.size() != beats.size()) error("record length differs");
+      for (int index = 0; index < beats.size() && index < sent.size(); index++) begin
+        if (beats[index] !== sent[index]) begin
+          error($sformatf(
+                "slot %0d beat %0d differs\n  seen     %h\n  expected %h\n  xor      %h",
+                slot16,
+                index,
+                beats[index],
+                sent[index],
+                beats[index] ^ sent[index]
+                ));
+        end
+      end
+      structure_checks(slot16, beats_sent);
+
+      if (dump_fd != 0) begin
+        $fwrite(dump_fd, "R %0d %0d\n", slot16, beats.size());
+        foreach (beats[index]) $fwrite(dump_fd, "%h\n", beats[index]);
+      end
+      records_seen++;
+      if (records_seen % progress_every == 0)
+        $display(
+            "tb_top: %0d records checked, %0d cut, %0d dropped, %0d errors at cycle %0d",
+            records_seen,
+            records_cut,
+            records_dropped,
+            errors,
+            model.cycle
+        );
+      prev_cut  = beats_sent != RecordBeats - 1;
+      have_prev = 1;
+      last_done = model.cycle;
+      next_record();
+    endfunction
+
+    function void next_record();
+      beats.delete();
+      accepted.delete();
+      first_noted   = 0;
+      trailer_noted = 0;
+    endfunction
+
+    // Checks that need only the record itself
+    function void structure_checks(bit [15:0] slot16, int beats_sent);
+      int used[NumLinks];
+      longint px, py;
+      if (beats_sent < RecordBeats - 1) return;
+      foreach (used[link]) used[link] = 0;
+      px = 0;
+      py = 0;
+      for (int beat = 1; beat <= CandBeats; beat++) begin
+        for (int half = 0; half < 2; half++) begin
+          bit [127:0] cand = beats[beat][128*half+:128];
+          if (cand[1:0] != 0 || cand[101]) used[cand[93:91]]++;
+          px += sext(longint'(cand[74:59]), 16);
+          py += sext(longint'(cand[90:75]), 16);
+        end
+      end
+      if (!beats[BeatHeader][36]) used[LinkVtx]++;
+      for (int link = 0; link < NumLinks; link++) begin
+        int received = int'(beats[BeatStatus][32*link+8+:12]);
+        int dropped = int'(beats[BeatStatus][32*link+20+:12]);
+        dropped_sum[link] += dropped;
+        if (received < 4095 && received != used[link] + dropped)
+          error($sformatf(
+                "slot %0d link %0d received %0d, used %0d, dropped %0d",
+                slot16,
+                link,
+                received,
+                used[link],
+                dropped
+                ));
+      end
+      if (px != sext(
+              longint'(beats[BeatSums][73:49]), 25
+          ) || py != sext(
+              longint'(beats[BeatSums][48:24]), 25
+          ))
+        error($sformatf("slot %0d local sums differ from the candidates' sums", slot16));
+    endfunction
+
+    // Cascade output, sampled every cycle out of reset
+    function void cascade_port(ym_casc_bits_t value);
+      longint cycle = model.cycle;
+      while (model.cascade_out.size() > 0 && model.cascade_out[0].cycle < cycle) begin
+        error($sformatf("cascade_o transfer due at %0d did not come", model.cascade_out[0].cycle));
+        void'(model.cascade_out.pop_front());
+      end
+      if (value[92]) begin
+        if (model.cascade_out.size() > 0 && model.cascade_out[0].cycle == cycle) begin
+          ym_casc_out_t transfer = model.cascade_out.pop_front();
+          cascade_seen++;
+          if (transfer.value != value)
+            error($sformatf("cascade_o differs\n  seen     %h\n  expected %h", value, transfer.value
+                  ));
+        end else begin
+          error($sformatf("cascade_o transfer not expected: %h", value));
+        end
+      end else if (model.cascade_out.size() > 0 && model.cascade_out[0].cycle == cycle) begin
+        error($sformatf("cascade_o transfer missing, expected %h", model.cascade_out[0].value));
+        void'(model.cascade_out.pop_front());
+      end
+    endfunction
+
+    // Records still owed at the end
+    function void final_checks();
+      while (model.records.size() > 0) begin
+        error($sformatf("record of slot %0d never seen", model.records[0].slot));
+        void'(model.records.pop_front());
+      end
+      if (beats.size() != 0) error("a record was left unfinished on the bus");
+      while (model.cascade_out.size() > 0) begin
+        error("cascade_o transfer never seen");
+        void'(model.cascade_out.pop_front());
+      end
+    endfunction
+  endclass
+
+endpackage
