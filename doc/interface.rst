@@ -606,22 +606,25 @@ be the cycle in which the local sums of an event are complete: read-out start
   local sums for one cycle, two cycles later (at C + 2), and its merged sums
   equal its local sums.
 * For k >= 1, the window of the event runs from C to its close at
-  C + W + 3k, with W = ``CASCADE_WINDOW``. A partial whose event number equals
-  the event's number and that arrives in the window is merged: the merged sums
-  are local plus partial, and ``cascade_o`` carries them h = 2 cycles after the
-  partial arrived. If no partial is merged by the close, ``cascade_o`` carries
-  the local sums at close + 2 with ``incomplete`` set, and the record's
-  ``incomplete`` flag is set.
-* A partial that arrives before C is held if no other partial is held, and is
-  treated at C as if it arrived then. A partial with another number, a second
-  early partial, and one that arrives after the close or after a partial was
-  merged, is discarded and counted in ``CASCADE_DISCARDS``.
+  C + W + 3k, with W = ``CASCADE_WINDOW``, both cycles included. A partial
+  whose event number equals that of an event whose window is open and that has
+  not merged a partial yet is merged: the merged sums are local plus partial,
+  and ``cascade_o`` carries them h = 2 cycles after the partial arrived. If
+  no partial is merged by the close, ``cascade_o`` carries the local sums at
+  close + 2 with ``incomplete`` set, and the record's ``incomplete`` flag is
+  set.
+* Any other partial is held if no partial is held, and discarded otherwise.
+  At the next C of a locked event, a held partial that carries that event's number
+  is merged as if it arrived then, and a held partial with another number is
+  discarded. So a partial that arrives before its window opens is merged when
+  it opens, and a late or mismatched partial is discarded at the next C at the
+  latest. Every discarded partial is counted in ``CASCADE_DISCARDS``.
 * The merged ``incomplete`` and ``saturated`` flags are the OR of the
   instance's own and the partial's flags.
 * A merged sum that does not fit its width saturates at the largest value of
   its sign and sets ``saturated``.
-* An unlocked event neither merges nor forwards, and every partial in its
-  window is discarded and counted.
+* An unlocked event has no window: it neither merges nor forwards, and its
+  merged sums equal its local sums (zero).
 
 Because every instance closes h + 1 cycles after the one before it, a partial
 forwarded at an instance's close arrives in the next instance's window. The MET
