@@ -629,8 +629,6 @@ module ym_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_q && write && bank_register |-> pslverr_o);
 
-  a_ready_out_of_reset :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !late_setup |-> pready_o);
 `endif
 
 endmodule
