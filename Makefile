@@ -29,8 +29,7 @@ FORMAT := verible-verilog-format --flagfile=.verible-format
 	coverage formal mutants throughput FORCE
 
 help:
-	@echo "Targets: lint test elab sim4 UNIT=name mutants format format-check check-tools clean"
-	@echo "Not built yet: coverage formal"
+	@echo "Targets: lint test elab sim4 UNIT=name mutants coverage formal format format-check check-tools clean"
 
 include tools/tools.mk
 include dv/top/tests.mk
@@ -89,8 +88,29 @@ mutants:
 	scripts/mutants/run.py --table dv/mutants.tsv --results dv/mutants_results.tsv \
 	  --work $(MUTANT_DIR)
 
-coverage formal:
-	@echo "make $@: not built yet" >&2; exit 1
+# Line, branch and cover point coverage of every unit and top-level test
+coverage:
+	python3 dv/scripts/coverage.py --build $(BUILD)/coverage
+
+# Every proof of formal/, then a count
+PROOFS := $(notdir $(basename $(sort $(wildcard formal/*/*.sby))))
+
+formal: $(PROOFS:%=$(BUILD)/results/formal.%)
+	@$(if $^,,echo "no proofs found" >&2;) \
+	passed=$$(cat /dev/null $^ | grep -cx PASS || true); \
+	failed=$$(($(words $^) - passed)); \
+	echo "formal: $$passed passed, $$failed failed"; \
+	[[ $$failed -eq 0 && $$passed -gt 0 ]]
+
+# A proof passes only when every task of its file passes
+$(BUILD)/results/formal.%: FORCE
+	@mkdir -p $(@D) $(BUILD)/formal; \
+	start=$$SECONDS; log=$(BUILD)/formal/$*.log; \
+	if sby -f --prefix $(BUILD)/formal/$* formal/$*/$*.sby >$$log 2>&1; \
+	then result=PASS; else result=FAIL; fi; \
+	echo $$result >$@; \
+	printf '%s  formal %-14s %4ds  (log %s)\n' $$result $* $$((SECONDS - start)) $$log; \
+	if [[ $$result == FAIL ]]; then grep -E 'summary: |ERROR' $$log | tail -n 8 | sed 's/^/      | /'; fi
 
 clean:
 	rm -rf $(BUILD)

@@ -180,6 +180,19 @@ module ym_ctrl_timer
 
   a_emit_single :
   assert property (@(posedge clk_i) disable iff (!rst_ni) emit_q |=> !emit_q);
+
+  a_readout_from_history :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      readout_q == (running_q && phase_q == offset_phase && hist[{1'b0, offset_slots}]));
+
+  a_emit_from_history :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      emit_q == (running_q && phase_q == offset_phase && hist[emit_slots]));
+
+  a_stopped_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !running_q |-> hist_q == '0 && pending_q == '0 && !readout_q && !emit_q);
+
 `endif
 
 endmodule

@@ -487,6 +487,14 @@ module ym_event_align
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       token_valid_o && !token_o.locked |-> token_o.event_num == '0);
 
+
+  a_token_for_read_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sched_i.readout ##1 !flush |=> token_valid_o);
+
+  a_expected_from_offset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) cut_q |-> expected_q == slot_q + offset_q);
+
 `endif
 
 endmodule

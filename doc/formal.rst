@@ -1,0 +1,178 @@
+=============
+Formal proofs
+=============
+
+Four units of yurt-met have formal proofs: the slot timer, the record packer,
+the event aligner and the sum tree. Each proof lives in its own folder under
+``formal/``. The harness module ``<name>_fv.sv`` instantiates the unit,
+constrains its inputs and holds the checks, and ``<name>.sby`` tells
+SymbiYosys how to run it.
+
+Running the proofs
+==================
+
+``make formal`` runs every ``formal/*/*.sby`` file, prints one line per proof
+and ends with a count. It fails when a proof fails, stops with an error or
+ends undecided. The proofs take about five minutes one after the other, and
+about three with ``make -j8 formal``. The work folders and logs are placed in
+``build/formal``. To run a single proof, call SymbiYosys from the repository
+root, because the file paths in the ``.sby`` files are relative to it::
+
+    sby -f --prefix build/formal/slot_timer formal/slot_timer/slot_timer.sby
+
+Every ``.sby`` file has two tasks. The ``prove`` task is the proof itself. The
+``cover`` task drives the design into a state in which the main check has
+something to check, such as the read-out of an active slot. A cover that
+cannot be reached fails the proof, so constraints that leave no legal trace
+are caught.
+
+Yosys reads the RTL with ``read_slang`` and with ``SYNTHESIS`` defined, which
+leaves out the units' own concurrent assertions, because the proof front end
+takes only immediate assertions. Each harness therefore states its checks
+twice: as immediate assertions under ``FORMAL`` for the proof, and as
+concurrent assertions otherwise, so that a simulation of the harness checks
+them too.
+
+Every harness holds reset in the first cycle and releases it for good.
+Helper assertions in each harness tie the unit's internal registers to the
+harness state. They are proven like the main checks and let the induction
+close at a small depth. They name internal signals, so a renamed register
+stops the proof at elaboration and fails it.
+
+Results
+=======
+
+All four proofs are complete, which means that the checks hold in every
+reachable state and not only for a bounded number of cycles. The run times
+were measured on 8 cores, with both tasks of a file running at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 26 30 15 15
+
+   * - Proof
+     - Unit
+     - Engine
+     - Proof time
+     - Cover time
+   * - ``slot_timer``
+     - ``ym_ctrl_timer``
+     - smtbmc with yices, k-induction, depth 3
+     - 3 s
+     - 5 s (depth 80)
+   * - ``out_pack``
+     - ``ym_out_pack``
+     - abc pdr
+     - 20 s to 80 s
+     - 70 s (depth 60)
+   * - ``event_align``
+     - ``ym_event_align``, ``ym_align_link``
+     - smtbmc with yices, k-induction, depth 3
+     - 7 s
+     - 3 min (depth 80)
+   * - ``sum_tree``
+     - ``ym_sum_tree``
+     - smtbmc with yices, k-induction, depth 4
+     - 3 s
+     - 16 s (depth 60)
+
+Slot timer
+==========
+
+The harness picks one cycle, any cycle and not only a slot start, and follows
+it for L cycles, with L the value of ``LATENCY`` in that cycle and D = L - 256.
+The proof shows that:
+
+* D cycles later ``readout`` is high exactly when the picked cycle was phase 0
+  of an active slot, and ``readout_slot`` then carries that slot's count;
+* L cycles later the same holds for ``emit`` and ``emit_slot``;
+* ``busy`` stays high from phase 0 of an active slot until its release, so a
+  ``LATENCY`` write cannot land while the slot waits;
+* every read-out and release pulse has seen one latency for its whole delay.
+
+Because the picked cycle is free, every active slot gets exactly one read-out
+at D and one release at L, and a slot that is not active gets neither. The
+proof also shows the schedule that the other proofs rely on:
+
+* ``slot_start`` is high exactly at phase 0 of a running timer;
+* while the timer runs, the phase steps by one, and the slot count and
+  ``accept`` change only at a slot start, where the count steps by one or
+  restarts at 0;
+* read-out and release pulses come only while the timer runs, at least 64
+  cycles apart.
+
+``LATENCY`` is kept within 324 to 480 and may change only in the cycle after
+one with ``CTRL.enable`` and ``busy`` low, as the register rules allow.
+``slot_sync_i``, ``CTRL.enable`` and the packer's busy flag are free.
+
+Record packer
+=============
+
+With the consumer always ready and releases at least 64 cycles apart, the
+proof shows that every release offers the header of a record in the release
+cycle, with the released slot in it. ``rec_tvalid_o`` then stays high for
+exactly 52 cycles, the handshake of the ``rec_tlast_o`` beat comes 51 cycles
+after the release, and no record is cut or dropped. Beyond these, there are no
+``tlast`` handshakes, so every release ends exactly one record.
+
+Tokens, candidate beats, MET results and the slot fields of the schedule are
+free. The record RAMs are replaced by a stand-in whose read data is free, so
+the beat contents are not checked.
+
+Event aligner
+=============
+
+The proof shows that:
+
+* a token leaves two cycles after every read-out and at no other time,
+  except that a pipeline clear at phase 0 drops it, and it carries the
+  read-out's slot;
+* a locked token has the number of the token before it plus the difference
+  of their slot counts, modulo 2^16, unless its number was taken from the
+  links at its own read-out, as at a first lock or a relock, so consecutive
+  active slots get consecutive numbers;
+* while locked, the aligner takes another number exactly at the read-out that
+  completes ``RELOCK`` consecutive read-outs with o > m (the counts of the
+  interface specification, section Lock), and never earlier;
+* each enabled link accepts at most one header into a region between two
+  clears of that region.
+
+The slot count changes only at a slot start, where the region of the new slot
+is cleared, so the last point gives at most one accepted header per link and
+window.
+
+Read-outs are constrained to come only while the timer runs and at least 64
+cycles apart, which the slot timer proof shows. The static settings are held
+constant and ``RELOCK`` is at least 1. The receiver words of all six links,
+the other schedule fields, the pipeline clear and the bank switch inputs are
+free. The link buffers are replaced by a stand-in whose read data is free.
+The cover task lets only link 0 carry headers, which shortens its search.
+
+Sum tree
+========
+
+The harness picks one event and adds the px, py and weighted pT of both
+candidates of its 48 beats. The proof shows that the event's report on
+``merge_o`` carries its slot and local sums equal to these exact sums, and
+that the report comes at most 122 cycles after the token. The proof takes
+the candidate fields at their full widths with no restriction on their
+values. The 25-bit and 24-bit sums cannot wrap, because 96 candidates of at
+most 2^15 in magnitude sum to less than 2^22.
+
+Each token comes with the first of 48 consecutive beats, tokens are at least
+64 cycles apart, ``CASCADE_WINDOW`` is at most 47 and the static settings are
+constant. The cascade input is free.
+
+What is not proven
+==================
+
+* The units are proven alone. The control unit around the slot timer, the
+  register interface and the pipeline between the aligner and the sum tree
+  are not part of any proof.
+* Reset is applied only at the start. A reset in mid-run is not covered.
+* The packer is checked only with a consumer that is always ready. Cuts,
+  drops, the record contents and the CRC are left to simulation.
+* The aligner's choice of the winning number, the frame outcomes, the drop
+  accounting and the bank switch are not checked.
+* The sum tree's merged sums, cascade forwarding, saturation and discards are
+  not proven here. The unit's own assertions check them in simulation.

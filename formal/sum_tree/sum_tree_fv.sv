@@ -1,0 +1,244 @@
+// Sum tree proof harness
+
+module sum_tree_fv
+  import ym_pkg::*;
+(
+    input logic          clk_i,
+    input logic          rst_ni,
+    input ym_static_t    static_i,
+    input ym_cand_beat_t beat_i,
+    input logic          token_valid_i,
+    input ym_token_t     token_i,
+    input ym_cascade_t   cascade_i,
+    input logic          watch_i
+);
+
+  localparam int unsigned AgeW = 8;
+  localparam logic [AgeW-1:0] AgeMax = '1;
+  localparam logic [AgeW-1:0] LastBeatAge = AgeW'(CandBeats - 1);
+  localparam logic [AgeW-1:0] LoadAge = AgeW'(OffLocalSums - OffCandOut - 1);
+  localparam logic [AgeW-1:0] ContextAge = LoadAge + 1'b1;
+  localparam int unsigned MaxChainPos = 7;
+  localparam int unsigned CloseMax = CascadeWindowMax + (HopLatency + 1) * MaxChainPos;
+  localparam logic [AgeW-1:0] ReportAgeMax = ContextAge + AgeW'(CloseMax + 2);
+
+  typedef logic signed [SumXyW-1:0] sum_xy_t;
+  typedef logic [SumPtW-1:0] sum_pt_t;
+
+  ym_cascade_t             cascade;
+  ym_merge_t               merge;
+  logic                    discard;
+
+  logic                    init_q = 1'b1;
+  logic                    settled_q = 1'b0;
+  logic        [ AgeW-1:0] since_token_q;
+  logic                    watched_q;
+  logic                    watching_q;
+  logic        [ AgeW-1:0] age_q;
+  logic        [SlotW-1:0] slot_q;
+  logic                    loaded_q;
+  logic                    context_q;
+  logic                    closing_q;
+  logic                    reported_q;
+  ym_sums_t                beat_sums;
+  ym_sums_t                expect_q;
+  logic        [ AgeW-1:0] close_age;
+  logic                    watch_start;
+
+  ym_sum_tree u_sum_tree (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .static_i     (static_i),
+      .beat_i       (beat_i),
+      .token_valid_i(token_valid_i),
+      .token_i      (token_i),
+      .cascade_i    (cascade_i),
+      .cascade_o    (cascade),
+      .merge_o      (merge),
+      .discard_o    (discard)
+  );
+
+  always_ff @(posedge clk_i) begin
+    init_q    <= 1'b0;
+    settled_q <= rst_ni;
+  end
+
+  // Add the two candidates of a beat exactly
+  always_comb begin
+    beat_sums.px  = sum_xy_t'(beat_i.upper.px) + sum_xy_t'(beat_i.lower.px);
+    beat_sums.py  = sum_xy_t'(beat_i.upper.py) + sum_xy_t'(beat_i.lower.py);
+    beat_sums.sum = sum_pt_t'(beat_i.upper.pt) + sum_pt_t'(beat_i.lower.pt);
+  end
+
+  // Window close of the chain position, in cycles after the context load
+  assign close_age = (static_i.chain_pos == '0) ? '0 :
+      AgeW'(static_i.cascade_window) + AgeW'(HopLatency + 1) * AgeW'(static_i.chain_pos);
+
+  // Count cycles since the last token
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_token_q <= AgeMax;
+    end else if (token_valid_i) begin
+      since_token_q <= AgeW'(1);
+    end else if (since_token_q != AgeMax) begin
+      since_token_q <= since_token_q + 1'b1;
+    end
+  end
+
+  // Follow one event from its token to its report
+  assign watch_start = token_valid_i && watch_i && !watched_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      watched_q  <= 1'b0;
+      watching_q <= 1'b0;
+      age_q      <= '0;
+      slot_q     <= '0;
+      loaded_q   <= 1'b0;
+      context_q  <= 1'b0;
+      closing_q  <= 1'b0;
+      reported_q <= 1'b0;
+      expect_q   <= '0;
+    end else if (watch_start) begin
+      watched_q  <= 1'b1;
+      watching_q <= 1'b1;
+      age_q      <= AgeW'(1);
+      slot_q     <= token_i.slot;
+      loaded_q   <= 1'b0;
+      closing_q  <= 1'b0;
+      reported_q <= 1'b0;
+      expect_q   <= beat_sums;
+    end else if (watching_q) begin
+      age_q <= (age_q == AgeMax) ? age_q : age_q + 1'b1;
+      if (age_q <= LastBeatAge) begin
+        expect_q.px  <= expect_q.px + beat_sums.px;
+        expect_q.py  <= expect_q.py + beat_sums.py;
+        expect_q.sum <= expect_q.sum + beat_sums.sum;
+      end
+      if (u_sum_tree.load && !loaded_q) begin
+        loaded_q  <= 1'b1;
+        context_q <= u_sum_tree.load_sel_q;
+      end
+      closing_q <= loaded_q && !closing_q && !reported_q && u_sum_tree.closing[context_q];
+      if (closing_q) begin
+        reported_q <= 1'b1;
+      end
+    end
+  end
+
+`ifdef FORMAL
+  // Hold reset in the first cycle only
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  // Settings are static, and each event is 48 beats from its token, one token per slot
+  always_comb begin
+    assume (static_i.cascade_window <= 6'(CascadeWindowMax));
+    assume (beat_i.valid == (token_valid_i || (since_token_q <= LastBeatAge)));
+    if (token_valid_i) begin
+      assume (beat_i.first && beat_i.beat == '0);
+      assume (since_token_q >= AgeW'(SlotCycles));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!init_q) begin
+      assume (static_i == $past(static_i));
+    end
+  end
+
+  // Check the local sums of the watched event when it is reported
+  always_comb begin
+    if (rst_ni && closing_q) begin
+      assert (merge.valid);
+      assert (merge.slot == slot_q);
+      assert (merge.local_sums == expect_q);
+    end
+    if (rst_ni && watching_q && age_q > ReportAgeMax) begin
+      assert (reported_q);
+    end
+  end
+
+  // Reach a report of non-zero sums
+  always_comb begin
+    if (rst_ni && closing_q) begin
+      cover (merge.local_sums.px != '0 && merge.local_sums.py != '0 && merge.local_sums.sum != '0);
+    end
+  end
+
+  // Steps of the accumulation, for the induction
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      assert (u_sum_tree.pending_q == (since_token_q >= 1 && since_token_q <= LoadAge));
+      assert (!u_sum_tree.pending_q || u_sum_tree.count_q == 6'(since_token_q));
+      assert (u_sum_tree.pair_valid_q == (since_token_q >= 1 && since_token_q <= LastBeatAge + 1));
+      assert (u_sum_tree.pair_start_q == (since_token_q == 1));
+    end
+    if (rst_ni && settled_q) begin
+      assert (u_sum_tree.close_q == 7'(close_age));
+      assert (u_sum_tree.head_q == (static_i.chain_pos == '0));
+    end
+    if (rst_ni && settled_q) begin
+      for (int c = 0; c < 2; c++) begin
+        if (u_sum_tree.ctx_valid_q[c]) begin
+          assert (u_sum_tree.ctx_age_q[c] <= u_sum_tree.close_q + 1'b1);
+        end
+      end
+      if (u_sum_tree.pending_q) begin
+        assert (!u_sum_tree.ctx_valid_q[u_sum_tree.load_sel_q]);
+      end else if (u_sum_tree.ctx_valid_q[u_sum_tree.load_sel_q]) begin
+        assert (int'(u_sum_tree.ctx_age_q[u_sum_tree.load_sel_q]) >= int'(since_token_q) + 12);
+      end
+      if (u_sum_tree.ctx_valid_q[!u_sum_tree.load_sel_q]) begin
+        if (u_sum_tree.pending_q) begin
+          assert (int'(u_sum_tree.ctx_age_q[!u_sum_tree.load_sel_q]) >= int'(since_token_q) + 12);
+        end else begin
+          assert (int'(u_sum_tree.ctx_age_q[!u_sum_tree.load_sel_q]) == int'(since_token_q) - int'(ContextAge));
+        end
+      end
+    end
+    if (rst_ni && !watching_q) begin
+      assert (!loaded_q && !closing_q && !reported_q);
+    end
+    if (rst_ni && closing_q) begin
+      assert (loaded_q && !reported_q);
+    end
+    if (rst_ni && watching_q && !reported_q) begin
+      assert (watched_q);
+      assert (age_q == since_token_q || age_q >= AgeW'(SlotCycles));
+      if (age_q <= LoadAge) begin
+        assert (u_sum_tree.pending_event_q.slot == slot_q);
+      end
+      if (age_q <= LastBeatAge + 1) begin
+        assert (u_sum_tree.acc_next == expect_q);
+      end else if (age_q <= LoadAge) begin
+        assert (u_sum_tree.acc_q == expect_q);
+      end
+      assert (loaded_q == (age_q > LoadAge));
+      if (loaded_q) begin
+        assert (u_sum_tree.ctx_valid_q[context_q] || closing_q);
+        assert (u_sum_tree.ctx_local_q[context_q] == expect_q);
+        assert (u_sum_tree.ctx_event_q[context_q].slot == slot_q);
+        assert (u_sum_tree.ctx_age_q[context_q] == 7'(age_q - ContextAge));
+        assert (age_q <= ContextAge + close_age + AgeW'(2));
+        assert (closing_q == (age_q == ContextAge + close_age + AgeW'(2)));
+      end
+    end
+  end
+`else
+  // Same checks in concurrent form for simulation
+  a_local_sums_exact :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      closing_q |-> merge.valid && merge.slot == slot_q && merge.local_sums == expect_q);
+
+  a_local_sums_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      watching_q && age_q > ReportAgeMax |-> reported_q);
+`endif
+
+endmodule
