@@ -151,6 +151,7 @@ module ym_out_pack
   logic                                      send_overdue;
   logic                                      send_needed;
   logic                                      load;
+  logic                                      send_free;
   beat_t                                     header;
   beat_t                                     next_beat;
   logic          [     BeatW-1:0]            next_index;
@@ -568,15 +569,19 @@ module ym_out_pack
     end
   end
 
-  // Storage in use from the token until the trailer is loaded, or the record
-  // is cut or dropped
+  // Storage is in use from the token until the status beat is accepted, or
+  // until the record is cut or dropped. A cut record frees its storage at the
+  // cut and must not free it again when its last beats are accepted, because
+  // the next event of the label can own the storage by then.
+  assign send_free = out_valid_q && !send_empty_q &&
+      (cut_now || (accept && !cut_q && beat_q == BeatW'(BeatStatus)));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       live_q <= '0;
     end else begin
       for (int unsigned e = 0; e < NumEntries; e++) begin
-        if (out_valid_q && send_label_q == label_t'(e) && !send_empty_q &&
-            (cut_now || (accept && next_index == BeatW'(BeatTrailer)))) begin
+        if (send_free && send_label_q == label_t'(e)) begin
           live_q[e] <= 1'b0;
         end
         if (drop_now && drop_label == label_t'(e) && !drop_empty) begin
@@ -661,6 +666,27 @@ module ym_out_pack
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         !(g_ram[e].send_here && g_ram[e].prefetch_here));
   end
+
+  a_free_own_storage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) send_free |-> entry_of(
+      entry_q, send_label_q
+  ).slot == send_slot_q);
+
+  logic [SlotW-1:0] drop_slot;
+
+  always_comb begin
+    drop_slot = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (drop_select[e]) begin
+        drop_slot = queue_q[e].slot;
+      end
+    end
+  end
+
+  a_drop_own_storage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_now && !drop_empty |-> entry_of(
+      entry_q, drop_label
+  ).slot == drop_slot);
 
   a_ram_single_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ram_write & ram_read) == '0);

@@ -114,23 +114,28 @@ module ym_sum_tree
 
   // Partial input
   logic                          arrive;
-  logic                          early;
-  logic                          release_held;
-  logic                          held_valid_q;
-  logic                          held_ready_q;
-  partial_t                      arrival;
-  partial_t                      held_q;
   logic                          in_valid_q;
   partial_t                      in_q;
   logic        [NumContexts-1:0] in_window_q;
 
+  // Hold register
+  logic                          held_valid_q;
+  partial_t                      held_q;
+  logic        [NumContexts-1:0] opening;
+  logic                          resolve;
+  logic        [NumContexts-1:0] held_hit;
+  logic                          held_discard;
+  logic                          hold_free;
+  logic                          stray;
+  logic                          hold_load;
+  logic                          stray_discard;
+
   // Merge
   logic                          older;
-  logic        [NumContexts-1:0] hit;
   logic        [NumContexts-1:0] can_take;
+  logic        [NumContexts-1:0] take_in;
   logic        [NumContexts-1:0] take;
-  logic                          merge_now;
-  logic                          target;
+  partial_t    [NumContexts-1:0] source;
   sat_sums_t   [NumContexts-1:0] merged;
   logic        [NumContexts-1:0] closing;
   logic        [NumContexts-1:0] close_forward;
@@ -138,8 +143,8 @@ module ym_sum_tree
   logic                          closing_ctx;
 
   // Outputs
-  ym_cascade_t                   merge_fwd;
-  ym_cascade_t                   close_fwd;
+  ym_cascade_t [NumContexts-1:0] forward;
+  logic                          first_ctx;
   logic                          skid_valid_q;
   ym_cascade_t                   skid_q;
   ym_merge_t                     merge_d;
@@ -227,72 +232,91 @@ module ym_sum_tree
     end
   end
 
-  assign load = pending_q && count_q == LoadCountW'(LoadCount);
+  assign load   = pending_q && count_q == LoadCountW'(LoadCount);
 
-  // Register the partial, or release the held one when the input is idle
+  // Register the partial and the windows it can meet
   assign arrive = cascade_i.valid && !head_q;
-  assign early = arrive && pending_q && !held_valid_q
-      && cascade_i.event_num == pending_event_q.event_num;
-  assign release_held = held_valid_q && held_ready_q && !arrive;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_valid_q <= 1'b0;
-      held_ready_q <= 1'b0;
-      in_valid_q   <= 1'b0;
-      in_window_q  <= '0;
+      in_valid_q  <= 1'b0;
+      in_window_q <= '0;
     end else begin
-      if (early) begin
-        held_valid_q <= 1'b1;
-        held_ready_q <= load;
-      end else if (release_held) begin
-        held_valid_q <= 1'b0;
-        held_ready_q <= 1'b0;
-      end else if (held_valid_q && load) begin
-        held_ready_q <= 1'b1;
-      end
-      in_valid_q <= (arrive && !early) || release_held;
+      in_valid_q <= arrive;
       for (int unsigned c = 0; c < NumContexts; c++) begin
         in_window_q[c] <= ctx_valid_q[c] && ctx_age_q[c] <= close_q;
       end
     end
   end
 
-  assign arrival = '{
+  always_ff @(posedge clk_i) begin
+    if (arrive) begin
+      in_q <= '{
           event_num: cascade_i.event_num,
           sums: cascade_i.sums,
           incomplete: cascade_i.incomplete,
           saturated: cascade_i.saturated
       };
-
-  always_ff @(posedge clk_i) begin
-    if (early) begin
-      held_q <= arrival;
-    end
-    if (arrive) begin
-      in_q <= arrival;
-    end else if (release_held) begin
-      in_q <= held_q;
     end
   end
 
-  // Match the partial by event number, the older event first
+  // Settle the held partial when a locked event reaches C, in the same stage
+  // as a partial arriving at C. The held one counts as the earlier arrival: it
+  // merges first, and the register it frees can take the other.
+  always_comb begin
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      opening[c]  = ctx_valid_q[c] && ctx_age_q[c] == age_t'(1) && ctx_event_q[c].locked;
+      held_hit[c] = held_valid_q && opening[c] && held_q.event_num == ctx_event_q[c].event_num;
+    end
+    resolve      = held_valid_q && |opening;
+    held_discard = resolve && !(|held_hit);
+  end
+
+  // Match the arrival to an open window by event number, the older event first
   assign older = load_sel_q;
 
   always_comb begin
     for (int unsigned c = 0; c < NumContexts; c++) begin
-      hit[c] = in_valid_q && in_window_q[c] && in_q.event_num == ctx_event_q[c].event_num;
-      can_take[c] = hit[c] && ctx_event_q[c].locked && !ctx_merged_q[c];
-      merged[c] = add_saturating(ctx_local_q[c], in_q.sums);
+      can_take[c] = in_valid_q && in_window_q[c] && in_q.event_num == ctx_event_q[c].event_num &&
+          ctx_event_q[c].locked && !ctx_merged_q[c] && !held_hit[c];
     end
-    take = '0;
+    take_in = '0;
     if (can_take[older]) begin
-      take[older] = 1'b1;
+      take_in[older] = 1'b1;
     end else begin
-      take[!older] = can_take[!older];
+      take_in[!older] = can_take[!older];
     end
-    merge_now = |take;
-    target = take[1];
+    take = take_in | held_hit;
+  end
+
+  // Hold an unmatched arrival if the register is free, else discard it
+  assign hold_free = !held_valid_q || resolve;
+  assign stray = in_valid_q && !(|take_in);
+  assign hold_load = stray && hold_free;
+  assign stray_discard = stray && !hold_free;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_valid_q <= 1'b0;
+    end else if (hold_load) begin
+      held_valid_q <= 1'b1;
+    end else if (resolve) begin
+      held_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hold_load) begin
+      held_q <= in_q;
+    end
+  end
+
+  // Add the partial to the local sums of each context
+  always_comb begin
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      source[c] = held_hit[c] ? held_q : in_q;
+      merged[c] = add_saturating(ctx_local_q[c], source[c].sums);
+    end
   end
 
   // Find the context whose window closed in the cycle before
@@ -344,50 +368,45 @@ module ym_sum_tree
       end
       if (take[c]) begin
         ctx_sums_q[c] <= merged[c].sums;
-        ctx_incomplete_q[c] <= in_q.incomplete;
-        ctx_saturated_q[c] <= in_q.saturated || merged[c].overflow;
+        ctx_incomplete_q[c] <= source[c].incomplete;
+        ctx_saturated_q[c] <= source[c].saturated || merged[c].overflow;
       end
     end
   end
 
   // Forward merged sums h cycles after the partial, local sums after the close
   always_comb begin
-    merge_fwd = '0;
-    if (merge_now) begin
-      merge_fwd.valid      = 1'b1;
-      merge_fwd.event_num  = ctx_event_q[target].event_num;
-      merge_fwd.sums       = merged[target].sums;
-      merge_fwd.incomplete = in_q.incomplete;
-      merge_fwd.saturated  = in_q.saturated || merged[target].overflow;
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      forward[c] = '0;
+      forward[c].event_num = ctx_event_q[c].event_num;
+      if (take[c]) begin
+        forward[c].valid      = 1'b1;
+        forward[c].sums       = merged[c].sums;
+        forward[c].incomplete = source[c].incomplete;
+        forward[c].saturated  = source[c].saturated || merged[c].overflow;
+      end else if (close_forward[c]) begin
+        forward[c].valid      = 1'b1;
+        forward[c].sums       = ctx_local_q[c];
+        forward[c].incomplete = !head_q;
+      end
     end
-
-    close_fwd = '0;
-    if (|close_forward) begin
-      close_fwd.valid      = 1'b1;
-      close_fwd.event_num  = ctx_event_q[closing_ctx].event_num;
-      close_fwd.sums       = ctx_local_q[closing_ctx];
-      close_fwd.incomplete = !head_q;
-    end
+    first_ctx = forward[older].valid ? older : !older;
   end
 
-  // A held partial taken at C can meet the older event's close; the close goes first
+  // Windows overlap when W + 3k exceeds 63, so both events can forward in one
+  // cycle. The older event goes first and the newer one follows a cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cascade_o    <= '0;
       skid_valid_q <= 1'b0;
       skid_q       <= '0;
     end else begin
-      skid_valid_q <= 1'b0;
+      skid_valid_q <= forward[0].valid && forward[1].valid;
+      skid_q       <= forward[!first_ctx];
       if (skid_valid_q) begin
         cascade_o <= skid_q;
-      end else if (close_fwd.valid) begin
-        cascade_o <= close_fwd;
-        if (merge_fwd.valid) begin
-          skid_valid_q <= 1'b1;
-          skid_q <= merge_fwd;
-        end
       end else begin
-        cascade_o <= merge_fwd;
+        cascade_o <= forward[first_ctx];
       end
     end
   end
@@ -406,8 +425,8 @@ module ym_sum_tree
     if (take[closing_ctx]) begin
       merge_d.merged         = merged[closing_ctx].sums;
       merge_d.merged_partial = 1'b1;
-      merge_d.incomplete     = in_q.incomplete;
-      merge_d.saturated      = in_q.saturated || merged[closing_ctx].overflow;
+      merge_d.incomplete     = source[closing_ctx].incomplete;
+      merge_d.saturated      = source[closing_ctx].saturated || merged[closing_ctx].overflow;
     end else if (ctx_merged_q[closing_ctx]) begin
       merge_d.merged         = ctx_sums_q[closing_ctx];
       merge_d.merged_partial = 1'b1;
@@ -426,7 +445,7 @@ module ym_sum_tree
       if (merge_d.valid) begin
         merge_o <= merge_d;
       end
-      discard_o <= in_valid_q && !merge_now;
+      discard_o <= held_discard || stray_discard;
     end
   end
 
@@ -440,9 +459,9 @@ module ym_sum_tree
   always_comb begin
     for (int unsigned c = 0; c < NumContexts; c++) begin
       forward_now[c] = close_forward[c] || take[c];
-      expect_sums[c].px = ctx_local_q[c].px + in_q.sums.px;
-      expect_sums[c].py = ctx_local_q[c].py + in_q.sums.py;
-      expect_sums[c].sum = ctx_local_q[c].sum + in_q.sums.sum;
+      expect_sums[c].px = ctx_local_q[c].px + source[c].sums.px;
+      expect_sums[c].py = ctx_local_q[c].py + source[c].sums.py;
+      expect_sums[c].sum = ctx_local_q[c].sum + source[c].sums.sum;
     end
   end
 
@@ -488,15 +507,30 @@ module ym_sum_tree
   a_one_close :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(closing));
 
-  a_early_only_for_pending :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) early |-> pending_q && !head_q);
+  a_one_discard :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(held_discard && stray_discard));
+
+  a_one_source_per_context :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (take_in & held_hit) == '0);
+
+  a_one_window_opens :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(opening));
+
+  a_held_settled_at_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resolve && !hold_load |=> !held_valid_q);
+
+  a_held_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_valid_q && !resolve |=> held_valid_q && $stable(
+      held_q
+  ));
 
   a_head_takes_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_q |-> !in_valid_q);
 
   a_skid_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      skid_valid_q |-> !merge_fwd.valid && !close_fwd.valid);
+      skid_valid_q |-> !forward[0].valid && !forward[1].valid);
 
   a_merge_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) merge_o.valid |=> !merge_o.valid);

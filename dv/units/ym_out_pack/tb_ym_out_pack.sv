@@ -539,6 +539,14 @@ module tb_ym_out_pack;
     expect_count("headers with dropped records", dropped_reported, 1, 16);
     expect_count("status beats with prev_truncated", prev_cut_reported, 1, 16);
 
+    // A cut record still on the bus when the next event of its storage arrives
+    missing.delete();
+    run_phase("stall past the next token", LatencyDefault, 10, 0, 3, 10, 100);
+    expect_count("cut records", cut_records, 2, 2);
+    expect_count("whole records", whole, 8, 8);
+    expect_count("dropped records", drop_records, 0, 0);
+    expect_count("empty records", empties, 0, 0);
+
     if (errors != 0) $fatal(1, "tb_ym_out_pack: %0d errors", errors);
     $display("PASS tb_ym_out_pack");
     $finish;

@@ -29,7 +29,7 @@ module tb_ym_sum_tree;
   typedef struct {
     int unsigned t;
     ym_cascade_t partial;
-    bit          close;
+    int unsigned order;
   } timed_partial_t;
 
   typedef struct {
@@ -86,6 +86,8 @@ module tb_ym_sum_tree;
   int unsigned                 merges_checked = 0;
   int unsigned                 forwards_checked = 0;
   int unsigned                 discards_checked = 0;
+  bit                          held                       [  NumInst];
+  ym_cascade_t                 held_partial               [  NumInst];
   logic           [      31:0] rand_state = 32'h5eed_0042;
 
   for (genvar k = 0; k < NumInst; k++) begin : g_inst
@@ -150,14 +152,13 @@ module tb_ym_sum_tree;
     return first_beat[s] + BeatToClose + ((k == 0) ? 0 : window + PosStep * k);
   endfunction
 
-  // The event's token has come and its window has not opened
-  function automatic bit pending(input int unsigned s, input int unsigned t);
-    return t > first_beat[s] && t < first_beat[s] + BeatToClose;
+  function automatic int unsigned complete_of(input int unsigned s);
+    return first_beat[s] + BeatToClose;
   endfunction
 
   function automatic bit window_open(input int unsigned k, input int unsigned s,
                                      input int unsigned t);
-    return t >= first_beat[s] + BeatToClose && t <= close_of(k, s);
+    return t >= complete_of(s) && t <= close_of(k, s);
   endfunction
 
   // Place of an event number in the phase, modulo 2^16
@@ -307,7 +308,8 @@ module tb_ym_sum_tree;
     return report;
   endfunction
 
-  // Model one instance from the cascade rules, cycle by cycle
+  // Model one instance from the cascade rules, cycle by cycle. The hold
+  // register carries over from one phase to the next.
   task automatic model_instance(input int unsigned k);
     timed_partial_t arrivals[$];
     timed_partial_t forwards[$];
@@ -315,9 +317,6 @@ module tb_ym_sum_tree;
     ym_sums_t merged_sums[MaxEvents];
     bit merged_incomplete[MaxEvents];
     bit merged_saturated[MaxEvents];
-    bit held = 0;
-    ym_cascade_t held_partial;
-    int unsigned held_ready = 0;
     int unsigned next = 0;
 
     if (k == 0) begin
@@ -325,7 +324,7 @@ module tb_ym_sum_tree;
         int unsigned close = close_of(0, s);
         if (locked[0][s]) begin
           forwards.push_back('{close + HopLatency,
-                             '{1'b1, event_num[s], local_sums[0][s], 1'b0, 1'b0}, 1'b1});
+                             '{1'b1, event_num[s], local_sums[0][s], 1'b0, 1'b0}, s});
         end
         want_merge[0].push_back('{close + MergeLatency, merge_report(0, s, 0, '0, 0, 0)});
       end
@@ -335,50 +334,46 @@ module tb_ym_sum_tree;
       for (int unsigned t = phase_first; t <= phase_last; t++) begin
         ym_cascade_t partial;
         bit have_partial = 0;
+        int opening = -1;
 
-        // Hold a partial that comes early for the next event, else take it now
         if (next < arrivals.size() && arrivals[next].t == t) begin
-          int early = -1;
-          for (int unsigned s = 0; s < num_events; s++) begin
-            if (pending(s, t) && arrivals[next].partial.event_num == event_num[s]) begin
-              early = s;
-            end
-          end
-          if (early >= 0 && !held) begin
-            held = 1;
-            held_partial = arrivals[next].partial;
-            held_ready = first_beat[early] + BeatToClose;
-          end else begin
-            partial = arrivals[next].partial;
-            have_partial = 1;
-          end
-          next++;
-        end else if (held && t >= held_ready) begin
-          partial = held_partial;
+          partial = arrivals[next].partial;
           have_partial = 1;
-          held = 0;
+          next++;
         end
 
-        // Merge into the oldest open window of the same number, else discard
+        // The held partial goes first at the C of a locked event
+        for (int unsigned s = 0; s < num_events; s++) begin
+          if (t == complete_of(s) && locked[k][s]) opening = s;
+        end
+        if (opening >= 0 && held[k]) begin
+          held[k] = 0;
+          if (held_partial[k].event_num == event_num[opening]) begin
+            merge_partial(k, opening, t, held_partial[k], merged, merged_sums, merged_incomplete,
+                          merged_saturated, forwards);
+          end else begin
+            want_discard[k].push_back(t + HopLatency);
+          end
+        end
+
+        // Merge into the oldest open window of the same number, else hold or discard
         if (have_partial) begin
           bit taken = 0;
           for (int unsigned s = 0; s < num_events; s++) begin
-            bit same_event;
-            same_event = window_open(k, s, t) && partial.event_num == event_num[s];
-            if (!taken && same_event && locked[k][s] && !merged[s]) begin
-              bit overflow;
+            if (!taken && window_open(
+                    k, s, t
+                ) && locked[k][s] && !merged[s] && partial.event_num == event_num[s]) begin
               taken = 1;
-              merged[s] = 1;
-              merged_sums[s] = add_sums(local_sums[k][s], partial.sums, overflow);
-              merged_incomplete[s] = partial.incomplete;
-              merged_saturated[s] = partial.saturated || overflow;
-              forwards.push_back(
-                  '{t + HopLatency,
-                  '{1'b1, event_num[s], merged_sums[s], merged_incomplete[s], merged_saturated[s]},
-                  1'b0});
+              merge_partial(k, s, t, partial, merged, merged_sums, merged_incomplete,
+                            merged_saturated, forwards);
             end
           end
-          if (!taken) want_discard[k].push_back(t + HopLatency);
+          if (!taken && !held[k]) begin
+            held[k] = 1;
+            held_partial[k] = partial;
+          end else if (!taken) begin
+            want_discard[k].push_back(t + HopLatency);
+          end
         end
 
         // Close windows
@@ -386,7 +381,7 @@ module tb_ym_sum_tree;
           if (t == close_of(k, s)) begin
             if (locked[k][s] && !merged[s]) begin
               forwards.push_back('{t + HopLatency,
-                                 '{1'b1, event_num[s], local_sums[k][s], 1'b1, 1'b0}, 1'b1});
+                                 '{1'b1, event_num[s], local_sums[k][s], 1'b1, 1'b0}, s});
             end
             want_merge[k].push_back('{t + MergeLatency,
                                     merge_report
@@ -402,15 +397,29 @@ module tb_ym_sum_tree;
           end
         end
       end
-      if (held) $fatal(1, "tb_ym_sum_tree: phase %s leaves a partial held at %0d", phase_name, k);
     end
 
-    // One forward per cycle: a close goes first and a merge in the same cycle follows
-    forwards.sort() with (item.t * 2 + (item.close ? 0 : 1));
+    // One forward per cycle: the older event goes first and the newer one follows
+    forwards.sort() with (item.t * MaxEvents + item.order);
     for (int unsigned i = 1; i < forwards.size(); i++) begin
       if (forwards[i].t <= forwards[i-1].t) forwards[i].t = forwards[i-1].t + 1;
     end
     want_forward[k] = forwards;
+  endtask
+
+  task automatic merge_partial(
+      input int unsigned k, input int unsigned s, input int unsigned t, input ym_cascade_t partial,
+      ref bit merged[MaxEvents], ref ym_sums_t merged_sums[MaxEvents],
+      ref bit merged_incomplete[MaxEvents], ref bit merged_saturated[MaxEvents],
+      ref timed_partial_t forwards[$]);
+    bit overflow;
+    merged[s] = 1;
+    merged_sums[s] = add_sums(local_sums[k][s], partial.sums, overflow);
+    merged_incomplete[s] = partial.incomplete;
+    merged_saturated[s] = partial.saturated || overflow;
+    forwards.push_back(
+        '{t + HopLatency,
+        '{1'b1, event_num[s], merged_sums[s], merged_incomplete[s], merged_saturated[s]}, s});
   endtask
 
   // Drive one cycle of the chain's inputs
@@ -480,7 +489,7 @@ module tb_ym_sum_tree;
         errors++;
         $error("cycle %0d instance %0d: unknown output valid", c, k);
       end
-      if (cascade_out[k].valid) seen_forward[k].push_back('{c, cascade_out[k], 1'b0});
+      if (cascade_out[k].valid) seen_forward[k].push_back('{c, cascade_out[k], 0});
       if (merge[k].valid) seen_merge[k].push_back('{c, merge[k]});
       if (discard[k]) seen_discard[k].push_back(c);
     end
@@ -630,8 +639,40 @@ module tb_ym_sum_tree;
     return n;
   endfunction
 
+  // Require one forward or discard at a given cycle, to pin a scenario down
+  task automatic expect_forward(input int unsigned k, input int unsigned t,
+                                input logic [EventW-1:0] number, input ym_sums_t sums);
+    bit found = 0;
+    for (int i = 0; i < seen_forward[k].size(); i++) begin
+      if (seen_forward[k][i].t == t && seen_forward[k][i].partial.event_num == number &&
+          seen_forward[k][i].partial.sums == sums) begin
+        found = 1;
+      end
+    end
+    if (!found) begin
+      errors++;
+      $error("%s instance %0d: no forward of event %h at cycle %0d", phase_name, k, number, t);
+    end
+  endtask
+
+  task automatic expect_discard(input int unsigned k, input int unsigned t);
+    bit found = 0;
+    for (int i = 0; i < seen_discard[k].size(); i++) found |= seen_discard[k][i] == t;
+    if (!found) begin
+      errors++;
+      $error("%s instance %0d: no discard at cycle %0d", phase_name, k, t);
+    end
+  endtask
+
+  function automatic ym_sums_t plus(input ym_sums_t a, input ym_sums_t b);
+    bit overflow;
+    return add_sums(a, b, overflow);
+  endfunction
+
   initial begin
     ym_sums_t sums;
+    ym_sums_t early_sums;
+    ym_sums_t late_sums;
     int unsigned c;
 
     static_cfg = '0;
@@ -674,6 +715,7 @@ module tb_ym_sum_tree;
     inject(5, close_of(5, 3) + 1, event_num[3], random_sums(), 1'b0, 1'b0);
     c = first_beat[4] + BeatToClose;
     inject(6, c + 20, event_num[4], random_sums(), 1'b0, 1'b0);
+    suppress[4][5] = 1'b1;
     inject(4, first_beat[5] - 5, event_num[5], random_sums(), 1'b0, 1'b0);
     inject(6, first_beat[5] + BeatToClose - 1, event_num[5] ^ 16'h0001, random_sums(), 1'b0, 1'b0);
     suppress[2][5] = 1'b1;
@@ -692,6 +734,58 @@ module tb_ym_sum_tree;
     expect_count("saturated events at position 4", count_flag(4, 1), 1);
     expect_count("saturated events at position 7", count_flag(7, 1), 1);
 
+    // A partial 52 cycles before its C, inside the window of the event before,
+    // is held and merged at C; the second partial of that event is discarded
+    new_phase("held across a window", 4, 40, FillRandom);
+    c = complete_of(2);
+    suppress[3][2] = 1'b1;
+    early_sums = random_sums();
+    late_sums = random_sums();
+    inject(3, c - 52, event_num[2], early_sums, 1'b0, 1'b0);
+    inject(3, c - 14, event_num[2], late_sums, 1'b0, 1'b0);
+    run_phase();
+    expect_count("merged events at position 3", count_merged(3), 4);
+    expect_forward(3, c + HopLatency, event_num[2], plus(local_sums[3][2], early_sums));
+    expect_discard(3, c - 14 + HopLatency);
+    expect_count("discards at position 3", seen_discard[3].size(), 1);
+
+    // Late and repeated partials are held and discarded at the next locked C,
+    // across an unlocked event and across the end of the phase
+    new_phase("late held", 5, CascadeWindowDefault, FillRandom);
+    inject(2, close_of(2, 0) + 3, event_num[0], random_sums(), 1'b0, 1'b0);
+    inject(2, close_of(2, 0) + 6, event_num[0], random_sums(), 1'b0, 1'b0);
+    inject(5, close_of(5, 1) + 2, event_num[1], random_sums(), 1'b0, 1'b0);
+    unlock(5, 2);
+    c = complete_of(3);
+    suppress[6][3] = 1'b1;
+    inject(6, c - 5, event_num[3], random_sums(), 1'b0, 1'b0);
+    inject(6, c, event_num[3], random_sums(), 1'b0, 1'b0);
+    inject(6, c + 1, event_num[3], random_sums(), 1'b0, 1'b0);
+    inject(1, c - 2, event_num[3] ^ 16'h0040, random_sums(), 1'b0, 1'b0);
+    inject(1, c, event_num[3], random_sums(), 1'b0, 1'b0);
+    inject(7, close_of(7, 4) + 1, event_num[4], random_sums(), 1'b0, 1'b0);
+    run_phase();
+    expect_discard(2, close_of(2, 0) + 6 + HopLatency);
+    expect_discard(2, complete_of(1) + HopLatency);
+    expect_discard(5, complete_of(3) + HopLatency);
+    expect_discard(6, c + 1 + HopLatency);
+    expect_discard(6, complete_of(4) + HopLatency);
+    expect_discard(1, c + HopLatency);
+    expect_count("discards at position 1", seen_discard[1].size(), 2);
+    expect_count("discards at position 2", seen_discard[2].size(), 2);
+    // The chain merges hop by hop, so instance 5 sees event 2 at C + 10
+    expect_discard(5, complete_of(2) + 5 * HopLatency + HopLatency);
+    expect_count("discards at position 5", seen_discard[5].size(), 2);
+    expect_count("discards at position 6", seen_discard[6].size(), 2);
+    expect_count("discards at position 7", seen_discard[7].size(), 0);
+    expect_count("merged events at position 5", count_merged(5), 4);
+    expect_count("partials held at the end", held[7], 1);
+    new_phase("held from the phase before", 2, CascadeWindowDefault, FillRandom);
+    run_phase();
+    expect_discard(7, complete_of(0) + HopLatency);
+    expect_count("discards at position 7", seen_discard[7].size(), 1);
+    for (int unsigned k = 1; k < NumInst; k++) expect_count("merged events", count_merged(k), 2);
+
     // Narrowest and widest windows; at W = 47 a late partial meets the next event's window
     new_phase("window 0", 5, 0, FillRandom);
     run_phase();
@@ -709,6 +803,22 @@ module tb_ym_sum_tree;
     inject(7, first_beat[2] + BeatToClose - 3, event_num[2], random_sums(), 1'b0, 1'b0);
     run_phase();
     expect_count("merged events at position 7", count_merged(7), 3);
+
+    // Overlapping windows at W = 47: a held partial and a partial for the
+    // older event merge at the same C, then a merge meets the older close
+    new_phase("two forwards in a cycle", 6, CascadeWindowMax, FillRandom);
+    for (int unsigned s = 1; s <= 4; s++) suppress[7][s] = 1'b1;
+    early_sums = random_sums();
+    late_sums  = random_sums();
+    inject(7, complete_of(2), event_num[1], late_sums, 1'b0, 1'b0);
+    inject(7, complete_of(2) - 3, event_num[2], early_sums, 1'b0, 1'b0);
+    inject(7, close_of(7, 3), event_num[4], random_sums(), 1'b0, 1'b0);
+    run_phase();
+    expect_forward(7, complete_of(2) + HopLatency, event_num[1], plus(local_sums[7][1], late_sums));
+    expect_forward(7, complete_of(2) + HopLatency + 1, event_num[2], plus(
+                   local_sums[7][2], early_sums));
+    expect_forward(7, close_of(7, 3) + HopLatency, event_num[3], local_sums[7][3]);
+    expect_count("merged events at position 7", count_merged(7), 5);
 
     // Merged sums beyond their width
     new_phase("saturation", 3, CascadeWindowDefault, FillExtreme);
