@@ -618,13 +618,21 @@ be the cycle in which the local sums of an event are complete: read-out start
   is merged as if it arrived then, and a held partial with another number is
   discarded. So a partial that arrives before its window opens is merged when
   it opens, and a late or mismatched partial is discarded at the next C at the
-  latest. Every discarded partial is counted in ``CASCADE_DISCARDS``.
+  latest. Every discarded partial is counted in ``CASCADE_DISCARDS``. At a C,
+  the held partial is settled before a partial that arrives in the same cycle,
+  which then finds the hold register free. If two open windows carry the
+  partial's number, it merges into the older event. A held partial stays held
+  across unlocked events and while the timer is stopped.
 * The merged ``incomplete`` and ``saturated`` flags are the OR of the
   instance's own and the partial's flags.
 * A merged sum that does not fit its width saturates at the largest value of
   its sign and sets ``saturated``.
 * An unlocked event has no window: it neither merges nor forwards, and its
   merged sums equal its local sums (zero).
+
+When W + 3k exceeds 63, the windows of two events overlap and both can
+forward in the same cycle. The older event's transfer then leaves in that
+cycle and the newer event's one cycle later.
 
 Because every instance closes h + 1 cycles after the one before it, a partial
 forwarded at an instance's close arrives in the next instance's window. The MET
