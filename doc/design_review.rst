@@ -8,7 +8,8 @@ the plan and reported each fault with its failing case. A second review of the
 same plan added cases R2-1 to R2-5. The table gives each case, its severity,
 the fix that the specification now carries, and the test or run that covers
 it. A test is named by its folder under ``dv/units/`` or by its top-level test
-name (``make test`` runs both).
+name (``make test`` runs both), and a proof by its folder under ``formal/``
+(``make formal``).
 
 .. list-table::
    :header-rows: 1
@@ -26,7 +27,7 @@ name (``make test`` runs both).
      - serious
      - Shadow registers in every distance and muon unit, swapped in one
        cycle at the first track; linked sums copied out at the last track.
-     - ``ym_pf_link`` (back-to-back full events)
+     - ``ym_pf_link`` (back-to-back full events), ``clean_full``
    * - DR-02
      - An event's candidate fields live only in its collection bank and the
        linker, which later events overwrite before the event's record is
@@ -34,7 +35,7 @@ name (``make test`` runs both).
      - serious
      - Double-buffered candidate buffer filled from the track stream and the
        linker's bundle.
-     - ``ym_pu_weight`` (back-to-back events)
+     - ``ym_pu_weight`` (back-to-back events), ``clean_full``
    * - DR-03
      - A neutral with no vertex track in its cone has a pile-up sum of 0, for
        which the log2 index is undefined and wraps.
@@ -60,28 +61,28 @@ name (``make test`` runs both).
      - serious
      - The first header of a link in a window is its frame; later ones are
        duplicates, dropped and counted.
-     - ``ym_event_align``
+     - ``ym_event_align``, ``fault_duplicate``
    * - DR-07
      - A consumer that holds ``tready`` low for long has no defined outcome
        for the records whose storage is reclaimed.
      - serious
      - Stall budget in the specification; cut a started record, drop an
        unstarted one and count it; random stalls stay at or below 10%.
-     - ``ym_out_pack`` (long stall)
+     - ``ym_out_pack`` (long stall), ``backpressure_cut``
    * - DR-08
      - In a chain of eight, every instance closes its cascade window at the
        same time, so one faulty partial makes all later ones late.
      - serious
      - Window closes at C + W + 3k with chain position k; one early partial
        is held.
-     - ``ym_sum_tree`` (chain of eight)
+     - ``ym_sum_tree`` (chain of eight), ``cascade_chain``, proof ``sum_tree``
    * - DR-09
      - A timer that runs from reset has no tie to the links, so an instance
        reset alone never sees headers in its windows again.
      - serious
      - Shared ``slot_sync_i``; the timer starts at the first sync after
        enable; a sync at another phase is flagged and ignored.
-     - ``ym_ctrl``, ``ym_top_regs``
+     - ``ym_ctrl``, ``ym_top_regs``, proof ``slot_timer``
    * - DR-10
      - Enable is a static register, so the block can only be stopped by a
        reset.
@@ -100,7 +101,7 @@ name (``make test`` runs both).
        read-out, so its outcome depends on L and on its phase.
      - minor
      - A count over the cap drops the contribution whatever the timing.
-     - ``ym_link_rx``, ``ym_event_align``
+     - ``ym_link_rx``, ``ym_event_align``, ``fault_overcap``
    * - DR-13
      - With one weight-table read per cycle, a beat of two neutrals takes two
        cycles and the candidate stream needs 68 cycles.
@@ -119,7 +120,7 @@ name (``make test`` runs both).
      - serious
      - Lock by the majority of good frames; relock when more links agree on
        another number than match for ``RELOCK`` slots.
-     - ``ym_event_align`` (majority lock)
+     - ``ym_event_align`` (majority lock), ``fault_lock_majority``
    * - R2-2
      - A watchdog clear removes every token in flight, so the next slot
        misses again and the block never recovers.
@@ -141,11 +142,11 @@ name (``make test`` runs both).
      - minor
      - Switch at the first event at or after E, modulo 2^16; a disable
        completes a pending switch once the block is idle.
-     - ``ym_event_align``, ``ym_ctrl``
+     - ``ym_event_align``, ``ym_ctrl``, ``commit_slot``
    * - R2-5
      - Objects of frames that outlast their read-out, or of rejected frames,
        fall in no record, so used plus dropped cannot equal received.
      - serious
      - Such objects are attributed, as received and dropped, to the next
        event read out after they arrive.
-     - ``ym_event_align`` (accounting)
+     - ``ym_event_align`` (accounting); every top-level test checks received = used + dropped
