@@ -380,10 +380,13 @@ Cover points
 ============
 
 The cover points below are the plan's names for the corner cases of the
-requirements. Each is to be written as a ``cover property`` with that label in
-the RTL or in ``tb_top``. The table gives the test whose stimulus is built to
-reach each case. Until the properties exist, that is by construction of the
-stimulus and not a measured hit.
+requirements. Each is a ``cover property`` with that label in ``tb_top``. It is
+set from the model's view of the stimulus (frames, read-outs, decoded objects,
+partials and APB accesses) or from the records that the scoreboard has
+checked, so it shows that the case reached the block and was compared. At its
+end each test prints the cover points it reached with their hit counts. The
+table gives the top-level tests that reach each case with their fixed seeds,
+and the unit tests whose stimulus is built for it.
 
 .. list-table::
    :header-rows: 1
@@ -395,27 +398,33 @@ stimulus and not a measured hit.
    * - ``c_seam_dr2``
      - A track and a cluster or muon whose phi difference wraps at the seam
        have a dR2 inside the clamp
-     - Top-level ``seam`` (a pair at phi 4094 and 2 in every event), and
-       unit ``ym_pf_link``
+     - Top-level ``seam`` (a pair at phi 4094 and 2 in every event) and every
+       test with objects, unit ``ym_pf_link``
    * - ``c_seam_quadrant``
      - A candidate at phi 0 or 4095, or on either side of a quadrant boundary
        of the rotation
-     - Top-level ``seam``, unit ``ym_cordic_xy``
+     - Top-level ``seam`` and every test with objects, unit ``ym_cordic_xy``
    * - ``c_lost_trailer_merge``
      - A valid header in the trailer position ends the frame as ``LONG`` and
        starts the next one
      - Top-level ``fault_lost_trailer``, unit ``ym_link_rx``
    * - ``c_silent_resume_mid_frame``
-     - A link silent at two or more read-outs in a row sends objects without
-       a header and then a good frame
-     - Top-level ``fault_silent`` (link 2), unit ``ym_event_align``
+     - A link silent at two or more read-outs in a row sends objects without a
+       header and then a good frame
+     - Top-level ``fault_silent`` (link 2) and ``fault_short``,
+       unit ``ym_event_align``
    * - ``c_saturated_event``
      - Every object of an event has pT 0x3FFF
      - Top-level ``fault_saturated``
    * - ``c_saturated_chain_sum``
      - A merged sum saturates in an instance down the chain
-     - Unit ``ym_sum_tree`` (full-scale and saturation phases), and
-       top-level ``cascade_chain``
+     - Top-level ``cascade_chain`` and every test at chain position above 0,
+       unit ``ym_sum_tree``
+   * - ``c_cascade_overlap``
+     - Two overlapping cascade windows forward in the same cycle, so the newer
+       event's transfer leaves one cycle later
+     - Top-level ``latency_max`` (W + 3k = 68, one window merging in its last
+       cycles while the next opens on a held partial)
    * - ``c_commit_in_named_slot``
      - A write of ``COMMIT`` for event E lands in E's slot before its
        read-out, and E takes the switch without ``late_commit``
@@ -435,7 +444,7 @@ stimulus and not a measured hit.
      - Top-level ``fault_lost_trailer``
    * - ``c_drop_timeout``
      - A frame ends with ``TIMEOUT``
-     - Top-level ``fault_short``
+     - Top-level ``fault_short`` and ``fault_lost_trailer``
    * - ``c_drop_overcap``
      - A frame ends with ``OVERCAP``
      - Top-level ``fault_overcap``
@@ -449,23 +458,26 @@ stimulus and not a measured hit.
      - A second header of a link in one window (DR-06)
      - Top-level ``fault_duplicate``
    * - ``c_drop_window``
-     - A header after phase 31
-     - Top-level ``fault_silent``
+     - A header after phase 31 while the timer runs
+     - Top-level ``fault_silent``, and the fault tests whose frames run late
    * - ``c_drop_incomplete``
      - A frame not complete at its read-out
      - Top-level ``fault_short``, unit ``ym_event_align``
    * - ``c_drop_range``
      - An object outside the eta or z0 range
-     - Top-level ``clean_full``, unit ``ym_unpack``
+     - Top-level ``clean_full`` and every test with the full or random case
+       file, unit ``ym_unpack``
    * - ``c_drop_cut``
      - An object below the pT or quality cut
-     - Top-level ``clean_full``, unit ``ym_unpack``
+     - Top-level ``clean_full`` and every test with objects,
+       unit ``ym_unpack``
    * - ``c_drop_saturated``
      - A saturated object dropped by ``SAT_POLICY``
      - Top-level ``fault_saturated``
    * - ``c_drop_cap``
      - An object ranked at or beyond its collection's cap
-     - Top-level ``clean_full``
+     - Top-level ``clean_full`` and every test with the full or random case
+       file
    * - ``c_drop_garbage``
      - A garbage word
      - Top-level ``fault_crc``, ``fault_silent``
@@ -490,60 +502,75 @@ named above.
      - Case
      - Stimulus
    * - ``c_dr01_linker_overlap``
-     - The first track of an event while the shadows hold the next event's
-       clusters (DR-01)
-     - Unit ``ym_pf_link`` (back-to-back full events), and
-       top-level ``clean_full``
+     - An event with more than 44 tracks is followed in the next slot by an
+       event with clusters, so the next clusters load into the shadows while
+       the last tracks stream (DR-01)
+     - Top-level ``clean_full`` and every test with the full or random case
+       file, unit ``ym_pf_link`` (back-to-back full events)
    * - ``c_dr02_cand_buf_overlap``
-     - One half of the candidate buffer is read while the other fills (DR-02)
-     - Unit ``ym_pu_weight``, top-level ``clean_full``
+     - Two events with candidates in consecutive slots, so one half of the
+       candidate buffer is read while the other fills (DR-02)
+     - Top-level ``clean_full`` and every test with objects,
+       unit ``ym_pu_weight``
    * - ``c_dr03_zero_pu_sum``
      - A neutral with a pile-up sum of 0 (DR-03)
-     - Unit ``ym_pu_weight``
+     - Every top-level test with the full or random case file,
+       unit ``ym_pu_weight``
    * - ``c_dr04_claimed_track``
      - A charged slot emptied by a claim (DR-04)
-     - Units ``ym_pf_link`` and ``ym_pu_weight``
+     - Every top-level test with objects, units ``ym_pf_link``
+       and ``ym_pu_weight``
    * - ``c_dr05_sums_after_next_met``
-     - A sums beat sent after the next event's MET has arrived (DR-05)
-     - Unit ``ym_out_pack`` (70-cycle stall)
+     - A sums beat sent after the next event's MET is complete (DR-05)
+     - Top-level ``backpressure_cut``, and every test at chain position 0,
+       where this holds for every record; unit ``ym_out_pack`` (70-cycle
+       stall)
    * - ``c_dr08_faulty_partial_in_chain``
-     - A wrong partial at one position of a chain of eight, the rest still
-       merge (DR-08)
-     - Unit ``ym_sum_tree``
+     - A partial discarded by this instance, after which the instance still
+       merges the next partial (DR-08)
+     - Top-level ``cascade_chain``. The chain of eight is built only in
+       unit ``ym_sum_tree``
    * - ``c_dr09_sync_off_phase``
-     - A pulse on ``slot_sync_i`` at a phase other than 0 while the timer
-       runs (DR-09)
-     - Units ``ym_ctrl`` and ``ym_top_regs``, top-level ``fault_silent``
+     - A pulse on ``slot_sync_i`` at a phase other than 0 while the timer runs
+       (DR-09)
+     - Top-level ``fault_silent``, units ``ym_ctrl`` and ``ym_top_regs``
    * - ``c_dr10_disable_mid_slot``
      - A write that clears ``CTRL.enable`` in the middle of a slot (DR-10)
-     - Units ``ym_ctrl`` and ``ym_top_regs``, every top-level test at its end
+     - Every top-level test at its end, units ``ym_ctrl`` and ``ym_top_regs``
    * - ``c_dr11_bank_write_pending``
-     - A bank or table access refused while a switch is pending (DR-11)
+     - A bank, table or ``COMMIT`` access refused while a switch is pending
+       (DR-11)
      - Top-level ``commit_slot``, units ``ym_ctrl`` and ``ym_top_regs``
    * - ``c_dr12_overcap_past_readout``
      - An over-cap frame still open at its read-out (DR-12)
-     - Unit ``ym_event_align``
+     - Top-level ``fault_overcap`` (over-cap frames with a gap before every
+       object), unit ``ym_event_align``
    * - ``c_dr13_muon_beats``
      - A beat with a muon slot beside a charged slot (DR-13)
-     - Unit ``ym_pu_weight``, top-level ``clean_full``
+     - Top-level ``clean_full`` and every test with the full or random case
+       file, unit ``ym_pu_weight``
    * - ``c_dr14_weight_clamp``
-     - A weight table byte above 128 (DR-14)
-     - Unit ``ym_pu_weight``, and every top-level test (its tables hold
-       bytes up to 175)
+     - A neutral whose weight table byte is above 128 (DR-14)
+     - Every top-level test with objects (its tables hold bytes up to 175),
+       unit ``ym_pu_weight``
    * - ``c_r2_1_relock``
      - A relock after ``RELOCK`` slots with more links on another number
        (R2-1)
      - Top-level ``fault_lock_majority``, unit ``ym_event_align``
    * - ``c_r2_3_static_write_busy``
-     - A static register write refused while busy (R2-3)
-     - Units ``ym_ctrl`` and ``ym_top_regs``
+     - A static register write refused while the block is disabled and busy
+       (R2-3)
+     - Every top-level test at its end, units ``ym_ctrl`` and ``ym_top_regs``
    * - ``c_r2_4_commit_unread_event``
-     - A commit for a number that is never read out completes (R2-4)
-     - Units ``ym_event_align`` and ``ym_ctrl``
+     - A switch named while busy for an event that no read-out takes completes
+       when the block stops being busy (R2-4)
+     - Top-level ``commit_slot`` (its last commit), units ``ym_event_align``
+       and ``ym_ctrl``
    * - ``c_r2_5_late_objects``
-     - Objects that arrive after their read-out are counted in the next
-       record (R2-5)
-     - Unit ``ym_event_align``, top-level ``fault_short``
+     - Objects of a link's frame that arrive after its read-out are counted in
+       the next record (R2-5)
+     - Top-level ``fault_short`` and ``fault_overcap``,
+       unit ``ym_event_align``
 
 Case R2-2 has no cover point because the watchdog is not built.
 
@@ -636,5 +663,7 @@ Not tested or not built
 * The top level runs only the full configuration and only one instance. The
   reduced configuration is tested in the three unit tests that take it, and
   a chain of instances only in the ``ym_sum_tree`` unit test.
-* The cover points of this plan are not written yet.
+* The cover points exist only in ``tb_top``. The unit testbenches do not
+  count them, so the unit tests named in the Cover points tables are reached by
+  construction of their stimulus and not by a measured hit.
 * ``make formal``, ``make coverage`` and equivalence checking are not built.

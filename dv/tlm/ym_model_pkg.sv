@@ -28,6 +28,7 @@ package ym_model_pkg;
   // Expected APB response of one access phase
   typedef struct {
     bit access;
+    bit         wait_state;
     bit         check_rdata;
     bit         check_err;
     bit [31:0]  rdata;
@@ -37,7 +38,104 @@ package ym_model_pkg;
   typedef struct {
     longint        cycle;
     ym_casc_bits_t value;
+    longint        slot;
   } ym_casc_out_t;
+
+  // Cover points seen by the model and the scoreboard
+  typedef enum int {
+    CovSeamDr2,
+    CovSeamQuadrant,
+    CovLostTrailerMerge,
+    CovSilentResumeMidFrame,
+    CovSaturatedEvent,
+    CovSaturatedChainSum,
+    CovCascadeOverlap,
+    CovCommitInNamedSlot,
+    CovCommitLate,
+    CovDropCrc,
+    CovDropShort,
+    CovDropLong,
+    CovDropTimeout,
+    CovDropOvercap,
+    CovDropSkipped,
+    CovDropStale,
+    CovDropDuplicate,
+    CovDropWindow,
+    CovDropIncomplete,
+    CovDropRange,
+    CovDropCut,
+    CovDropSaturated,
+    CovDropCap,
+    CovDropGarbage,
+    CovDropSilent,
+    CovRecordCut,
+    CovRecordDrop,
+    CovDr01LinkerOverlap,
+    CovDr02CandBufOverlap,
+    CovDr03ZeroPuSum,
+    CovDr04ClaimedTrack,
+    CovDr05SumsAfterNextMet,
+    CovDr08FaultyPartialInChain,
+    CovDr09SyncOffPhase,
+    CovDr10DisableMidSlot,
+    CovDr11BankWritePending,
+    CovDr12OvercapPastReadout,
+    CovDr13MuonBeats,
+    CovDr14WeightClamp,
+    CovR21Relock,
+    CovR23StaticWriteBusy,
+    CovR24CommitUnreadEvent,
+    CovR25LateObjects,
+    NumCover
+  } ym_cover_e;
+
+  localparam string CoverNames[NumCover] = '{
+      "c_seam_dr2",
+      "c_seam_quadrant",
+      "c_lost_trailer_merge",
+      "c_silent_resume_mid_frame",
+      "c_saturated_event",
+      "c_saturated_chain_sum",
+      "c_cascade_overlap",
+      "c_commit_in_named_slot",
+      "c_commit_late",
+      "c_drop_crc",
+      "c_drop_short",
+      "c_drop_long",
+      "c_drop_timeout",
+      "c_drop_overcap",
+      "c_drop_skipped",
+      "c_drop_stale",
+      "c_drop_duplicate",
+      "c_drop_window",
+      "c_drop_incomplete",
+      "c_drop_range",
+      "c_drop_cut",
+      "c_drop_saturated",
+      "c_drop_cap",
+      "c_drop_garbage",
+      "c_drop_silent",
+      "c_record_cut",
+      "c_record_drop",
+      "c_dr01_linker_overlap",
+      "c_dr02_cand_buf_overlap",
+      "c_dr03_zero_pu_sum",
+      "c_dr04_claimed_track",
+      "c_dr05_sums_after_next_met",
+      "c_dr08_faulty_partial_in_chain",
+      "c_dr09_sync_off_phase",
+      "c_dr10_disable_mid_slot",
+      "c_dr11_bank_write_pending",
+      "c_dr12_overcap_past_readout",
+      "c_dr13_muon_beats",
+      "c_dr14_weight_clamp",
+      "c_r2_1_relock",
+      "c_r2_3_static_write_busy",
+      "c_r2_4_commit_unread_event",
+      "c_r2_5_late_objects"
+  };
+
+  typedef bit [NumCover-1:0] ym_cover_t;
 
   // Frame outcomes
   typedef enum int {
@@ -480,20 +578,24 @@ package ym_model_pkg;
   class ym_record;
     longint   slot;
     longint   release_cycle;
+    longint   met_cycle;
     bit       ready;
     bit       locked;
+    int       num_tracks;
+    int       num_clusters;
     ym_beat_t beats         [RecordBeats];
 
-    // Fill the fields the output port decides and return the beats sent
-    function void finish(int dropped_records, bit prev_truncated, int beats_sent,
-                         ref ym_beat_t sent[$]);
+    // Fill the fields taken when the record starts and return the beats sent
+    function void finish(int dropped_records, bit prev_truncated, bit sync_error, int beats_sent,
+                         bit truncated, ref ym_beat_t sent[$]);
       ym_beat_t trailer = '0;
       sent.delete();
+      beats[BeatHeader][37]    = sync_error;
       beats[BeatHeader][47:40] = 8'(dropped_records > 255 ? 255 : dropped_records);
       beats[BeatStatus][193]   = prev_truncated;
       for (int index = 0; index < beats_sent; index++) sent.push_back(beats[index]);
       trailer[31:0] = crc_of_beats(sent, beats_sent);
-      trailer[32] = beats_sent != RecordBeats - 1;
+      trailer[32] = truncated;
       trailer[38:33] = 6'(beats_sent);
       sent.push_back(trailer);
     endfunction
@@ -532,6 +634,8 @@ package ym_model_pkg;
     bit                   switch_taken;
     longint               switch_slot;
     bit            [15:0] commit_event;
+    longint               commit_cycle;
+    bit                   commit_while_busy;
 
     // Timer
     longint               cycle;
@@ -544,7 +648,7 @@ package ym_model_pkg;
     longint               slot_start[longint];
     longint               first_start;
     int                   outstanding;
-    bit                   sync_error_pending;
+    longint               sync_error_cycles    [       $];
     int                   sync_errors;
 
     // Receivers
@@ -553,6 +657,8 @@ package ym_model_pkg;
     ym_frame              slot_frame[longint];
     int                   pending_received     [NumLinks];
     int                   garbage              [NumLinks];
+    int                   silent_run           [NumLinks];
+    bit                   resume_armed         [NumLinks];
 
     // Aligner
     bit                   locked;
@@ -564,6 +670,7 @@ package ym_model_pkg;
     bit                   held_valid;
     ym_casc_bits_t        held_value;
     int                   cascade_discards;
+    bit                   discard_before_merge;
 
     // Results
     ym_record             records              [       $];
@@ -572,6 +679,14 @@ package ym_model_pkg;
     int                   events_done;
     int                   late_commits;
     bit                   verbose;
+
+    // APB transfer phases
+    bit                   setup_in_reset;
+    bit                   setup_pending;
+
+    // Cover points hit in the current step, and the previous read-out
+    ym_cover_t            cover_now;
+    ym_record             last_readout;
 
     function new();
       bank[0] = new();
@@ -583,6 +698,7 @@ package ym_model_pkg;
       cycle = 0;
       reset_history = '0;
       verbose = 0;
+      setup_in_reset = 0;
       do_reset();
     endfunction
 
@@ -604,18 +720,23 @@ package ym_model_pkg;
       switch_pending = 0;
       switch_taken = 0;
       commit_event = 0;
+      commit_cycle = 0;
+      commit_while_busy = 0;
+      setup_pending = 0;
       running = 0;
       phase = 0;
       slot = -1;
       slot_active.delete();
       slot_start.delete();
       outstanding = 0;
-      sync_error_pending = 0;
+      sync_error_cycles.delete();
       sync_errors = 0;
       for (int link = 0; link < NumLinks; link++) begin
         current[link] = null;
         last_word[link] = 0;
         pending_received[link] = 0;
+        silent_run[link] = 0;
+        resume_armed[link] = 0;
       end
       slot_frame.delete();
       locked = 0;
@@ -624,6 +745,8 @@ package ym_model_pkg;
       events.delete();
       held_valid = 0;
       cascade_discards = 0;
+      discard_before_merge = 0;
+      last_readout = null;
       records.delete();
       releasing.delete();
       cascade_out.delete();
@@ -648,20 +771,16 @@ package ym_model_pkg;
       if (outstanding > 0) outstanding--;
     endfunction
 
-    // Response to an access phase without applying it
-    function ym_apb_expect_t apb_peek(ym_sample_t in);
-      if (!(in.psel && in.penable)) return '{default: 0};
-      return apb(in, 0);
-    endfunction
-
     // Called once per clock edge with the sampled inputs
     function ym_apb_expect_t step(ym_sample_t in);
       ym_apb_expect_t response = '{default: 0};
       cycle++;
+      cover_now = '0;
       reset_history = {reset_history[1:0], in.rst_n};
       if (!in.rst_n || reset_history != 3'b111) begin
         if (!in_reset) do_reset();
         in_reset = 1;
+        if (in.psel && !in.penable) setup_in_reset = 1;
         return response;
       end
       in_reset = 0;
@@ -680,11 +799,23 @@ package ym_model_pkg;
         end
       end
       step_cascade(in.cascade);
-      if (in.psel && in.penable) response = apb(in);
+
+      // A transfer whose setup phase fell in reset waits one cycle
+      if (in.psel && in.penable && setup_in_reset) begin
+        response.access = 1;
+        response.wait_state = 1;
+        setup_in_reset = 0;
+      end else if (in.psel && in.penable) begin
+        response = apb(in);
+      end else if (in.psel) begin
+        setup_in_reset = 0;
+        setup_pending  = switch_pending;
+      end
       if (running && !enable && !busy()) running = 0;
 
       // A switch that no read-out took completes while the block is not busy
       if (!busy() && switch_pending && !switch_taken) begin
+        if (commit_while_busy) cover_now[CovR24CommitUnreadEvent] = 1;
         active_bank = !active_bank;
         switch_pending = 0;
       end
@@ -696,8 +827,9 @@ package ym_model_pkg;
       if (running) begin
         phase = (phase + 1) % SlotCycles;
         if (sync && phase != 0) begin
-          sync_error_pending = 1;
+          sync_error_cycles.push_back(cycle);
           sync_errors++;
+          cover_now[CovDr09SyncOffPhase] = 1;
         end
         if (phase == 0) begin
           slot++;
@@ -720,8 +852,6 @@ package ym_model_pkg;
     function void step_release();
       while (releasing.size() > 0 && releasing[0].release_cycle <= cycle) begin
         ym_record record = releasing.pop_front();
-        record.beats[BeatHeader][37] = sync_error_pending;
-        sync_error_pending = 0;
         if (switch_pending && switch_taken && switch_slot == record.slot) begin
           switch_pending = 0;
           switch_taken   = 0;
@@ -739,7 +869,7 @@ package ym_model_pkg;
       bit header = valid_header(link, data, last, user);
       if (frame == null) begin
         if (header) start_frame(link, data);
-        else garbage[link]++;
+        else count_garbage(link);
         return;
       end
       if (frame.seen < frame.count) begin
@@ -753,17 +883,25 @@ package ym_model_pkg;
         end
       end else begin
         if (header) begin
+          cover_now[CovLostTrailerMerge] = 1;
           end_frame(link, OutLong);
           start_frame(link, data);
         end else if (!last) begin
           end_frame(link, OutLong);
-          garbage[link]++;
+          count_garbage(link);
         end else if (data[31:0] != ~frame.crc_state) begin
           end_frame(link, OutCrc);
         end else begin
           end_frame(link, OutGood);
         end
       end
+    endfunction
+
+    // A link back after silent read-outs sends the rest of a frame as garbage first
+    function void count_garbage(int link);
+      garbage[link]++;
+      cover_now[CovDropGarbage] = 1;
+      if (silent_run[link] >= 2) resume_armed[link] = 1;
     endfunction
 
     function void start_frame(int link, bit [63:0] data);
@@ -781,12 +919,14 @@ package ym_model_pkg;
         key = slot * 8 + link;
         if (slot_frame.exists(key)) begin
           frame.role = RoleDuplicate;
+          cover_now[CovDropDuplicate] = 1;
         end else begin
           frame.role = RoleSlot;
           slot_frame[key] = frame;
         end
       end else begin
         frame.role = RoleWindow;
+        if (running && phase >= WindowCycles) cover_now[CovDropWindow] = 1;
       end
       current[link] = frame;
     endfunction
@@ -799,10 +939,22 @@ package ym_model_pkg;
         if (!frame.overcap) frame.objects.push_back(data);
       end else begin
         pending_received[link]++;
+        if (frame.role == RoleSlot) cover_now[CovR25LateObjects] = 1;
       end
     endfunction
 
     function void end_frame(int link, ym_outcome_e outcome);
+      if (current[link].overcap) cover_now[CovDropOvercap] = 1;
+      else
+        case (outcome)
+          OutCrc:     cover_now[CovDropCrc] = 1;
+          OutShort:   cover_now[CovDropShort] = 1;
+          OutLong:    cover_now[CovDropLong] = 1;
+          OutTimeout: cover_now[CovDropTimeout] = 1;
+          default:    ;
+        endcase
+      if (outcome == OutGood && resume_armed[link]) cover_now[CovSilentResumeMidFrame] = 1;
+      resume_armed[link] = 0;
       current[link].outcome = outcome;
       current[link].end_cycle = cycle;
       current[link] = null;
@@ -888,8 +1040,9 @@ package ym_model_pkg;
         if (other_count > match_count) begin
           relock_run++;
           if (relock_run >= int'(relock)) begin
-            expected   = other_num;
+            expected = other_num;
             relock_run = 0;
+            cover_now[CovR21Relock] = 1;
           end
         end else begin
           relock_run = 0;
@@ -902,6 +1055,10 @@ package ym_model_pkg;
         faults[link]   = '0;
         use_link[link] = 0;
         if (!link_enable[link]) continue;
+        silent_run[link] = frames[link] == null ? silent_run[link] + 1 : 0;
+        if (frames[link] != null && frames[link].overcap &&
+            (frames[link].outcome == OutOpen || frames[link].end_cycle >= cycle))
+          cover_now[CovDr12OvercapPastReadout] = 1;
         if (frames[link] == null) faults[link][6] = 1;
         else if (frames[link].overcap) faults[link][4] = 1;
         else if (frames[link].outcome != OutOpen && frames[link].end_cycle < cycle &&
@@ -918,7 +1075,11 @@ package ym_model_pkg;
           diff = frames[link].event_num - expected;
           if (diff != 0) faults[link][5] = 1;
           else use_link[link] = 1;
+          if (diff != 0 && !diff[15]) cover_now[CovDropSkipped] = 1;
+          if (diff[15]) cover_now[CovDropStale] = 1;
         end
+        if (faults[link][6]) cover_now[CovDropSilent] = 1;
+        if (faults[link][7]) cover_now[CovDropIncomplete] = 1;
       end
 
       record = new();
@@ -953,6 +1114,19 @@ package ym_model_pkg;
       state.merged = 0;
       state.done = 0;
       events.push_back(state);
+      record.met_cycle = state.close_cycle + MetLatency;
+
+      // Back-to-back events that share the linker and the candidate buffer
+      if (last_readout != null && last_readout.slot + 1 == readout_slot && last_readout.locked &&
+          event_locked) begin
+        if (last_readout.num_tracks > int'(SlotCycles + OffClusterLoad - OffTrackStream) &&
+            record.num_clusters > 0)
+          cover_now[CovDr01LinkerOverlap] = 1;
+        if (last_readout.num_tracks + last_readout.num_clusters > 0 &&
+            record.num_tracks + record.num_clusters > 0)
+          cover_now[CovDr02CandBufOverlap] = 1;
+      end
+      last_readout = record;
     endfunction
 
     // Decode, cuts, collections, linking, weights, momenta and local sums
@@ -964,6 +1138,7 @@ package ym_model_pkg;
       bit     vtx_missing;
       int     vtx_z0;
       ym_mobj_t tracks[$], clusters[$], muons[$];
+      int num_objects, num_saturated;
       bit [127:0] charged[48], neutral[40], muon_cand[8];
       longint sum_px, sum_py, sum_pt;
       int track_weight      [48];
@@ -989,6 +1164,8 @@ package ym_model_pkg;
         switch_slot = record.slot;
         late = expected != commit_event;
         if (late) late_commits++;
+        if (!late && commit_cycle >= slot_start[record.slot]) cover_now[CovCommitInNamedSlot] = 1;
+        if (late && 16'(expected - commit_event) == 16'd1) cover_now[CovCommitLate] = 1;
       end
       settings = bank[bank_index];
 
@@ -1002,6 +1179,8 @@ package ym_model_pkg;
       end
 
       // Decode and cuts
+      num_objects   = 0;
+      num_saturated = 0;
       for (int link = 0; link < LinkVtx; link++) begin
         int collection = link < LinkClu0 ? 0 : (link < LinkMu ? 1 : 2);
         int first_link = collection == 0 ? LinkTrk0 : (collection == 1 ? LinkClu0 : LinkMu);
@@ -1019,16 +1198,29 @@ package ym_model_pkg;
           object.link = link;
           object.index = index;
           object.key = 32 * (link - first_link) + index;
-          if (object.sat && sat_policy[link]) continue;
+          num_objects++;
+          if (object.sat) num_saturated++;
+          if (object.sat && sat_policy[link]) begin
+            cover_now[CovDropSaturated] = 1;
+            continue;
+          end
           if (object.pt < settings.pt_min(
                   collection
               ) || object.quality < settings.qual_min(
                   collection
-              ))
+              )) begin
+            cover_now[CovDropCut] = 1;
             continue;
-          if (abs_int(object.eta) > settings.eta_max(collection)) continue;
-          if (collection == 0 && (object.z0 < settings.z0_min() || object.z0 > settings.z0_max()))
+          end
+          if (abs_int(
+                  object.eta
+              ) > settings.eta_max(
+                  collection
+              ) || (collection == 0 &&
+                    (object.z0 < settings.z0_min() || object.z0 > settings.z0_max()))) begin
+            cover_now[CovDropRange] = 1;
             continue;
+          end
           case (collection)
             0: insert_sorted(tracks, object);
             1: insert_sorted(clusters, object);
@@ -1037,10 +1229,22 @@ package ym_model_pkg;
         end
       end
 
+      if (num_objects > 0 && num_saturated == num_objects) cover_now[CovSaturatedEvent] = 1;
+
       // Caps
+      if (tracks.size() > 48 || clusters.size() > 40 || muons.size() > 8) cover_now[CovDropCap] = 1;
       while (tracks.size() > 48) void'(tracks.pop_back());
       while (clusters.size() > 40) void'(clusters.pop_back());
       while (muons.size() > 8) void'(muons.pop_back());
+      record.num_tracks   = tracks.size();
+      record.num_clusters = clusters.size();
+
+      // Pairs across the phi seam that are inside the clamp
+      foreach (tracks[rank]) begin
+        foreach (clusters[other])
+        if (seam_pair(tracks[rank], clusters[other])) cover_now[CovSeamDr2] = 1;
+        foreach (muons[other]) if (seam_pair(tracks[rank], muons[other])) cover_now[CovSeamDr2] = 1;
+      end
       foreach (tracks[index]) used[tracks[index].link]++;
       foreach (clusters[index]) used[clusters[index].link]++;
       foreach (muons[index]) used[muons[index].link]++;
@@ -1066,7 +1270,8 @@ package ym_model_pkg;
         end
         if (best >= 0) begin
           claim_of_muon[best] = rank;
-          track_claims[rank]  = 1;
+          track_claims[rank] = 1;
+          cover_now[CovDr04ClaimedTrack] = 1;
           continue;
         end
         foreach (clusters[cluster]) begin
@@ -1143,12 +1348,16 @@ package ym_model_pkg;
         if (residual < 0) residual = 0;
         absorbed = residual == 0 && cluster_link_count[rank] > 0;
         index = log_index(weight_sum, settings.log_offset());
+        if (weight_sum == 0) cover_now[CovDr03ZeroPuSum] = 1;
         zone = 3;
         for (int bound = 2; bound >= 0; bound--) begin
           if (abs_int(cluster.eta) < settings.zone_bound(bound)) zone = bound;
         end
         weight = int'(settings.wtable[index][8*zone+:8]);
-        if (weight > WeightOne) weight = WeightOne;
+        if (weight > WeightOne) begin
+          weight = WeightOne;
+          cover_now[CovDr14WeightClamp] = 1;
+        end
         pt = residual == 0 ? 0 : (residual * weight + 64) >> 7;
         cordic_rotate(pt, cluster.phi, px, py);
         neutral[rank] = pack_cand(
@@ -1237,8 +1446,25 @@ package ym_model_pkg;
       for (int beat = 0; beat < CandBeats; beat++) begin
         record.beats[1+beat][127:0]   = charged[beat];
         record.beats[1+beat][255:128] = beat < 40 ? neutral[beat] : muon_cand[beat-40];
+        for (int half = 0; half < 2; half++) begin
+          bit [127:0] cand = record.beats[1+beat][128*half+:128];
+          if (cand[1:0] != 0 && quadrant_edge(int'(cand[39:28]))) cover_now[CovSeamQuadrant] = 1;
+        end
       end
       record.beats[BeatSums][73:0] = pack_sums(sum_px, sum_py, sum_pt);
+    endfunction
+
+    // Phi difference that wraps at the seam, with a distance inside the clamp
+    function bit seam_pair(ym_mobj_t track, ym_mobj_t other);
+      int raw = track.phi - other.phi;
+      if (raw >= -2048 && raw < 2048) return 0;
+      return delta_r2(track.eta, track.phi, other.eta, other.phi) < 131071;
+    endfunction
+
+    // Phi 0 or 4095, or either side of a quadrant boundary of the rotation
+    function bit quadrant_edge(int phi);
+      int offset = (phi + 512) % 1024;
+      return phi == 0 || phi == 4095 || offset == 0 || offset == 1023;
     endfunction
 
     function void insert_sorted(ref ym_mobj_t list[$], input ym_mobj_t object);
@@ -1255,39 +1481,38 @@ package ym_model_pkg;
 
     // Cascade windows, merges and forwarding
     function void step_cascade(ym_casc_bits_t partial);
-      // Events reaching their local sums
+      // Events reaching their local sums; a held partial meets the next locked event and
+      // leaves the hold register free for a partial that arrives in the same cycle
       foreach (events[index]) begin
         ym_event state = events[index];
         if (state.done || state.complete_cycle != cycle) continue;
         if (chain_pos == 0) begin
           finish_event(state, state.local_px, state.local_py, state.local_sum, 0, 0, 0);
           if (state.locked) send_cascade(cycle + HopLatency, state, 0, 0);
-        end else if (held_valid) begin
+        end else if (state.locked && held_valid) begin
           held_valid = 0;
-          offer_partial(state, held_value);
+          if (held_value[91:76] == state.event_num) merge_partial(state, held_value);
+          else discard_partial(held_value, "held");
         end
       end
 
-      // A partial arriving now belongs to the event that carries its number
+      // A partial merges into the open window of its event, or waits in the hold register
       if (chain_pos != 0 && partial[92]) begin
         ym_event window = null;
-        ym_event upcoming = null;
         foreach (events[index]) begin
-          if (cycle >= events[index].complete_cycle && cycle <= events[index].close_cycle &&
-              window == null)
-            window = events[index];
-          if (cycle < events[index].complete_cycle && upcoming == null) upcoming = events[index];
+          ym_event state = events[index];
+          if (state.locked && !state.merged && !state.done && cycle >= state.complete_cycle &&
+              cycle <= state.close_cycle && state.event_num == partial[91:76] && window == null)
+            window = state;
         end
-        if (window != null && partial[91:76] == window.event_num) begin
-          offer_partial(window, partial);
-        end else if (upcoming != null && upcoming.locked &&
-                     partial[91:76] == upcoming.event_num && !held_valid) begin
+        if (window != null) begin
+          merge_partial(window, partial);
+        end else if (!held_valid) begin
           held_valid = 1;
           held_value = partial;
           if (verbose) $display("ym_model: cycle %0d partial %0d held", cycle, partial[91:76]);
         end else begin
-          cascade_discards++;
-          if (verbose) $display("ym_model: cycle %0d partial %0d discarded", cycle, partial[91:76]);
+          discard_partial(partial, "arriving");
         end
       end
 
@@ -1303,14 +1528,16 @@ package ym_model_pkg;
       void'(events.pop_front());
     endfunction
 
-    function void offer_partial(ym_event state, ym_casc_bits_t partial);
+    function void discard_partial(ym_casc_bits_t partial, string reason);
+      cascade_discards++;
+      discard_before_merge = 1;
+      if (verbose)
+        $display("ym_model: cycle %0d partial %0d discarded (%s)", cycle, partial[91:76], reason);
+    endfunction
+
+    function void merge_partial(ym_event state, ym_casc_bits_t partial);
       longint px, py, sum;
       bit saturated = 0;
-      if (!state.locked || state.merged || partial[91:76] != state.event_num) begin
-        cascade_discards++;
-        if (verbose) $display("ym_model: cycle %0d partial %0d discarded", cycle, partial[91:76]);
-        return;
-      end
       if (verbose) $display("ym_model: cycle %0d partial %0d merged", cycle, partial[91:76]);
       px  = clamp_signed(state.local_px + sext(longint'(partial[75:51]), 25), 25, saturated);
       py  = clamp_signed(state.local_py + sext(longint'(partial[50:26]), 25), 25, saturated);
@@ -1319,6 +1546,9 @@ package ym_model_pkg;
         sum = (longint'(1) <<< 24) - 1;
         saturated = 1;
       end
+      if (saturated) cover_now[CovSaturatedChainSum] = 1;
+      if (discard_before_merge) cover_now[CovDr08FaultyPartialInChain] = 1;
+      discard_before_merge = 0;
       state.merged = 1;
       finish_event(state, px, py, sum, 1, partial[1], saturated | partial[0]);
       send_cascade(cycle + HopLatency, state, partial[1], saturated | partial[0]);
@@ -1360,7 +1590,23 @@ package ym_model_pkg;
       transfer.value[75:2] = state.record.beats[BeatSums][147:74];
       transfer.value[1] = incomplete;
       transfer.value[0] = saturated;
+      transfer.slot = state.record.slot;
+
+      // Overlapping windows that forward in one cycle: the newer event's transfer waits a cycle
+      foreach (cascade_out[index]) begin
+        if (cascade_out[index].cycle != when) continue;
+        if (cascade_out[index].slot < transfer.slot) transfer.cycle = when + 1;
+        else cascade_out[index].cycle = when + 1;
+        cover_now[CovCascadeOverlap] = 1;
+        if (verbose) $display("ym_model: cycle %0d two transfers due at %0d", cycle, when);
+      end
       cascade_out.push_back(transfer);
+      for (int index = cascade_out.size() - 1; index > 0; index--) begin
+        if (cascade_out[index-1].cycle <= cascade_out[index].cycle) break;
+        transfer = cascade_out[index-1];
+        cascade_out[index-1] = cascade_out[index];
+        cascade_out[index] = transfer;
+      end
     endfunction
 
     // Register access
@@ -1372,19 +1618,22 @@ package ym_model_pkg;
 
     function ym_apb_expect_t apb(ym_sample_t in, bit apply = 1);
       ym_apb_expect_t response = '{default: 0};
-      bit [11:0] address = in.paddr;
+      bit [11:0] address = {in.paddr[11:2], 2'b00};
       bit static_open = !enable && !busy();
+      bit pending = switch_pending || setup_pending;
       bit [31:0] value;
       int bank_reg;
       response.access = 1;
       response.check_err = 1;
       response.check_rdata = !in.pwrite;
+      setup_pending = 0;
 
       if (address >= AddrWtable && address < 12'hC00) begin
         int index = int'((address - AddrWtable) >> 2);
-        if (switch_pending) begin
-          response.err   = 1;
+        if (pending) begin
+          response.err = 1;
           response.rdata = 0;
+          cover_now[CovDr11BankWritePending] = 1;
         end else if (in.pwrite) begin
           if (apply)
             bank[!active_bank].wtable[index] = merge_bytes(
@@ -1399,33 +1648,51 @@ package ym_model_pkg;
       if (address >= AddrBankFirst && address < AddrBankFirst + 4 * NumBankRegs) begin
         bank_reg = int'((address - AddrBankFirst) >> 2);
         if (in.pwrite) begin
-          if (switch_pending) response.err = 1;
-          else if (apply)
+          if (pending) begin
+            response.err = 1;
+            cover_now[CovDr11BankWritePending] = 1;
+          end else if (apply) begin
             bank[!active_bank].regs[bank_reg] = merge_bytes(
-                bank[!active_bank].regs[bank_reg], in.pwdata, in.pstrb
-            ) & BankMask[bank_reg];
+                bank[!active_bank].regs[bank_reg], in.pwdata, in.pstrb) & BankMask[bank_reg];
+          end
         end else begin
           response.rdata = bank[!active_bank].regs[bank_reg];
         end
         return response;
       end
 
-      // Read-only status and counters are not predicted
+      // Read-only status and counters: a write is refused, a read is not predicted
       if ((address >= 12'h400 && address < 12'h580) || address == AddrStatus ||
-          address == AddrIrqStatus || (address >= AddrSlotCount && address <= 12'h064)) begin
+          (address >= AddrSlotCount && address <= 12'h064)) begin
         response.check_rdata = 0;
-        response.check_err   = !in.pwrite;
-        if (address == AddrIrqStatus) response.check_err = 1;
+        response.err = in.pwrite;
         return response;
       end
+
+      // Sticky interrupt bits are not predicted
+      if (address == AddrIrqStatus) begin
+        response.check_rdata = 0;
+        return response;
+      end
+
+      if (in.pwrite && (address == AddrLatency || address == AddrLinkEnable ||
+                        address == AddrLinkId || address == AddrChainPos ||
+                        address == AddrRelock || address == AddrTimeout ||
+                        address == AddrSatPolicy || address == AddrCascadeWindow ||
+                        address == AddrDefaultZ0) && !enable && busy())
+        cover_now[CovR23StaticWriteBusy] = 1;
 
       case (address)
         AddrId: begin
           response.rdata = IdValue;
-          response.check_err = !in.pwrite;
+          response.err   = in.pwrite;
         end
         AddrCtrl: begin
-          if (in.pwrite && apply) enable = merge_bytes(32'(enable), in.pwdata, in.pstrb) & 1;
+          if (in.pwrite && apply) begin
+            value = merge_bytes(32'(enable), in.pwdata, in.pstrb);
+            if (enable && !value[0] && running && phase != 0) cover_now[CovDr10DisableMidSlot] = 1;
+            enable = value[0];
+          end
           response.rdata = 32'(enable);
         end
         AddrIrqMask: begin
@@ -1433,15 +1700,23 @@ package ym_model_pkg;
           response.rdata = 32'(irq_mask);
         end
         AddrCounterClear: begin
-          response.check_rdata = 0;
+          // The increments of this cycle were already applied, so they are lost
+          value = merge_bytes(32'(0), in.pwdata, in.pstrb);
+          if (in.pwrite && apply && value[0]) begin
+            sync_errors = 0;
+            cascade_discards = 0;
+          end
         end
         AddrCommit: begin
-          response.check_rdata = 0;
           if (in.pwrite) begin
-            if (switch_pending) response.err = 1;
-            else if (apply) begin
+            if (pending) begin
+              response.err = 1;
+              cover_now[CovDr11BankWritePending] = 1;
+            end else if (apply) begin
               value = merge_bytes(32'(commit_event), in.pwdata, in.pstrb);
               commit_event = value[15:0];
+              commit_cycle = cycle;
+              commit_while_busy = busy();
               switch_pending = 1;
               switch_taken = 0;
             end

@@ -44,7 +44,7 @@ case $simulator in
     ;;
   sim4)
     [[ -n ${SIM4:-} ]] || finish FAIL "SIM4 names no four-state simulator"
-    files=$work_dir/files.f
+    files=$work_dir/$test_name.files.f
     { cat rtl/ym_sim.f; echo dv/tlm/ym_model_pkg.sv; echo dv/top/ym_env_pkg.sv; echo dv/top/tb_top.sv; } >"$files"
     command=${SIM4//\{files\}/$files}
     command=${command//\{top\}/tb_top}

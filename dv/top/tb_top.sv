@@ -105,6 +105,10 @@ module tb_top;
   bit            [ 5:0] link_enable_map;
   bit                   reset_seen;
 
+  // Cover points of the current cycle
+  ym_cover_t            cover_hit;
+  int                   cover_count      [NumCover];
+
   // APB master state
   apb_req_t             apb_queue        [       $];
   int                   apb_state;
@@ -114,9 +118,10 @@ module tb_top;
   bit                   apb_err          [int];
   longint               apb_cycle        [int];
 
-  // Clock
+  // Clock, with its first edge after the reset has fallen
   initial begin
     clk = 0;
+    #2;
     forever #1 clk = ~clk;
   end
 
@@ -170,8 +175,14 @@ module tb_top;
     end else begin
       if (link_tready_o !== '1) board.error("link_tready_o low out of reset");
       if (rec_tvalid_o === 1'bx || cascade_o.valid === 1'bx) board.error("valid is unknown");
-      if (expect_apb.access) begin
-        if (pready_o !== 1'b1) board.error("pready_o low in an access phase");
+      if (expect_apb.wait_state) begin
+        if (pready_o !== 1'b0)
+          board.error("pready_o high in the first access cycle of a transfer begun in reset");
+      end else if (pready_o !== 1'b1) begin
+        board.error(
+            expect_apb.access ? "pready_o low in an access phase" : "pready_o low out of reset");
+      end
+      if (expect_apb.access && !expect_apb.wait_state) begin
         if (expect_apb.check_err && pslverr_o !== expect_apb.err)
           board.error($sformatf(
                       "pslverr_o %b at 0x%03h, expected %b", pslverr_o, paddr_i, expect_apb.err));
@@ -183,6 +194,8 @@ module tb_top;
       board.record_port(rec_tvalid_o === 1'b1, rec_tready_i, rec_tdata_o, rec_tlast_o === 1'b1);
       board.cascade_port(cascade_o);
     end
+    cover_hit <= model.cover_now;
+    for (int point = 0; point < NumCover; point++) if (model.cover_now[point]) cover_count[point]++;
 
     // Slot sync source
     slot_sync_i <= sync_running && (now + 1 == extra_sync ||
@@ -235,6 +248,102 @@ module tb_top;
       $fatal(1, "tb_top: test hung");
     end
   end
+
+  // Cover points, set by the model and the scoreboard one cycle earlier
+
+  // Corner cases of the requirements
+  c_seam_dr2 :
+  cover property (@(posedge clk) cover_hit[CovSeamDr2]);
+  c_seam_quadrant :
+  cover property (@(posedge clk) cover_hit[CovSeamQuadrant]);
+  c_lost_trailer_merge :
+  cover property (@(posedge clk) cover_hit[CovLostTrailerMerge]);
+  c_silent_resume_mid_frame :
+  cover property (@(posedge clk) cover_hit[CovSilentResumeMidFrame]);
+  c_saturated_event :
+  cover property (@(posedge clk) cover_hit[CovSaturatedEvent]);
+  c_saturated_chain_sum :
+  cover property (@(posedge clk) cover_hit[CovSaturatedChainSum]);
+  c_cascade_overlap :
+  cover property (@(posedge clk) cover_hit[CovCascadeOverlap]);
+  c_commit_in_named_slot :
+  cover property (@(posedge clk) cover_hit[CovCommitInNamedSlot]);
+  c_commit_late :
+  cover property (@(posedge clk) cover_hit[CovCommitLate]);
+
+  // Frame faults and drop reasons
+  c_drop_crc :
+  cover property (@(posedge clk) cover_hit[CovDropCrc]);
+  c_drop_short :
+  cover property (@(posedge clk) cover_hit[CovDropShort]);
+  c_drop_long :
+  cover property (@(posedge clk) cover_hit[CovDropLong]);
+  c_drop_timeout :
+  cover property (@(posedge clk) cover_hit[CovDropTimeout]);
+  c_drop_overcap :
+  cover property (@(posedge clk) cover_hit[CovDropOvercap]);
+  c_drop_skipped :
+  cover property (@(posedge clk) cover_hit[CovDropSkipped]);
+  c_drop_stale :
+  cover property (@(posedge clk) cover_hit[CovDropStale]);
+  c_drop_duplicate :
+  cover property (@(posedge clk) cover_hit[CovDropDuplicate]);
+  c_drop_window :
+  cover property (@(posedge clk) cover_hit[CovDropWindow]);
+  c_drop_incomplete :
+  cover property (@(posedge clk) cover_hit[CovDropIncomplete]);
+  c_drop_range :
+  cover property (@(posedge clk) cover_hit[CovDropRange]);
+  c_drop_cut :
+  cover property (@(posedge clk) cover_hit[CovDropCut]);
+  c_drop_saturated :
+  cover property (@(posedge clk) cover_hit[CovDropSaturated]);
+  c_drop_cap :
+  cover property (@(posedge clk) cover_hit[CovDropCap]);
+  c_drop_garbage :
+  cover property (@(posedge clk) cover_hit[CovDropGarbage]);
+  c_drop_silent :
+  cover property (@(posedge clk) cover_hit[CovDropSilent]);
+
+  // Records cut and dropped
+  c_record_cut :
+  cover property (@(posedge clk) cover_hit[CovRecordCut]);
+  c_record_drop :
+  cover property (@(posedge clk) cover_hit[CovRecordDrop]);
+
+  // Design review cases
+  c_dr01_linker_overlap :
+  cover property (@(posedge clk) cover_hit[CovDr01LinkerOverlap]);
+  c_dr02_cand_buf_overlap :
+  cover property (@(posedge clk) cover_hit[CovDr02CandBufOverlap]);
+  c_dr03_zero_pu_sum :
+  cover property (@(posedge clk) cover_hit[CovDr03ZeroPuSum]);
+  c_dr04_claimed_track :
+  cover property (@(posedge clk) cover_hit[CovDr04ClaimedTrack]);
+  c_dr05_sums_after_next_met :
+  cover property (@(posedge clk) cover_hit[CovDr05SumsAfterNextMet]);
+  c_dr08_faulty_partial_in_chain :
+  cover property (@(posedge clk) cover_hit[CovDr08FaultyPartialInChain]);
+  c_dr09_sync_off_phase :
+  cover property (@(posedge clk) cover_hit[CovDr09SyncOffPhase]);
+  c_dr10_disable_mid_slot :
+  cover property (@(posedge clk) cover_hit[CovDr10DisableMidSlot]);
+  c_dr11_bank_write_pending :
+  cover property (@(posedge clk) cover_hit[CovDr11BankWritePending]);
+  c_dr12_overcap_past_readout :
+  cover property (@(posedge clk) cover_hit[CovDr12OvercapPastReadout]);
+  c_dr13_muon_beats :
+  cover property (@(posedge clk) cover_hit[CovDr13MuonBeats]);
+  c_dr14_weight_clamp :
+  cover property (@(posedge clk) cover_hit[CovDr14WeightClamp]);
+  c_r2_1_relock :
+  cover property (@(posedge clk) cover_hit[CovR21Relock]);
+  c_r2_3_static_write_busy :
+  cover property (@(posedge clk) cover_hit[CovR23StaticWriteBusy]);
+  c_r2_4_commit_unread_event :
+  cover property (@(posedge clk) cover_hit[CovR24CommitUnreadEvent]);
+  c_r2_5_late_objects :
+  cover property (@(posedge clk) cover_hit[CovR25LateObjects]);
 
   // Test thread helpers, run on the falling edge
 
@@ -342,6 +451,19 @@ module tb_top;
     apb_write(AddrCascadeWindow, 48, 1);
     apb_write(12'h044, 32'h1234, 1);
     apb_read(12'h044, rdata);
+
+    // Refuse writes to read-only registers, read write-only ones as zero
+    apb_write(AddrId, 32'h0, 1);
+    apb_write(AddrStatus, 32'h1F, 1);
+    apb_write(AddrSlotCount, 32'h5, 1);
+    apb_write(12'h404, 32'h1, 1);
+    apb_read(AddrCommit, rdata);
+    apb_read(AddrCounterClear, rdata);
+    apb_read(12'(AddrId + 2), rdata);
+
+    // Check the range after the byte lanes are merged: 0x101 is below the minimum
+    apb_access(1, AddrLatency, 32'h0000_0001, 4'b0001, 0, rdata, err, done_cycle);
+    if (!err) board.error("LATENCY written with 0x101 after the byte merge");
     apb_write(AddrLatency, latency);
     apb_write(AddrLinkEnable, link_enable_map);
     apb_write(AddrLinkId, link_id_map);
@@ -394,6 +516,7 @@ module tb_top;
     plan.skew  = $urandom_range(31, 0);
     plan.fault = FrameNormal;
     plan.param = 0;
+    plan.gap   = 0;
     if (test_name == "fault_silent" && slot < 3) plan.fault = FrameSilent;
     if (slot < 3 && test_name != "fault_lock_majority") return plan;
     case (test_name)
@@ -457,6 +580,11 @@ module tb_top;
       if (roll < 12) begin
         plan.fault = FrameOvercap;
         plan.param = $urandom_range(3, 1);
+
+        // Some over-cap frames outlast their read-out. They delay the link's next frames
+        // for several slots, so none is sent near the end, where a late object would
+        // reach no record and the counters would not add up.
+        if (roll < 3 && slot < num_events - 16) plan.gap = 6;
       end
       default: ;
     endcase
@@ -506,7 +634,12 @@ module tb_top;
     if ($urandom_range(19, 0) == 0) value[75:51] = 25'h0FF_FFF0;
     if ($urandom_range(19, 0) == 0) value[50:26] = 25'h100_0010;
     if ($urandom_range(19, 0) == 0) value[25:2] = 24'hFF_FFF0;
+    // With W + 3k above 63, let one window merge in its last cycles while the next one
+    // opens on a held partial, so both forward in the same cycle
+    if (test_name == "latency_max" && slot % 8 == 5) mode = 7;
+    if (test_name == "latency_max" && slot % 8 == 6) mode = 1;
     case (mode)
+      7: upstream.push(complete + SlotCycles, value);
       1: upstream.push(complete - $urandom_range(25, 1), value);
       2: upstream.push(close + $urandom_range(8, 1), value);
       3: begin
@@ -542,6 +675,9 @@ module tb_top;
     if (disable_at_end) begin
       wait_cycle(slot_start(first + count - 1) + 10);
       apb_write(AddrCtrl, 0);
+
+      // Refuse a static write until the last record has left
+      apb_write(AddrTimeout, timeout_cycles, 1);
     end
   endtask
 
@@ -588,6 +724,13 @@ module tb_top;
     wait_cycle(slot_start(target) + (latency - PipeDepth) + 6);
     apb_write(AddrCommit, event_of(target));
     $display("tb_top: commit for event %0d written after its read-out", event_of(target));
+
+    // Name an event that is never read out, so the switch completes when the block stops
+    wait_pending_clear();
+    target = current_slot() + 20000;
+    apb_write(AddrCommit, event_of(target));
+    apb_write(12'(AddrWtable + 4), 0, 1);
+    $display("tb_top: commit for event %0d, which is never read out", event_of(target));
   endtask
 
   function automatic int current_slot();
@@ -617,6 +760,13 @@ module tb_top;
     if (rdata[2] || rdata[0])
       board.error($sformatf(
                   "STATUS 0x%0h after the last record, expected not running or busy", rdata));
+    if (rdata[4] || rdata[3] != model.active_bank)
+      board.error($sformatf(
+                  "STATUS 0x%0h after the last record, expected bank %0d active and no switch",
+                  rdata,
+                  model.active_bank
+                  ));
+    check_counter(AddrSlotCount, int'(16'(model.slot)), "SLOT_COUNT");
     check_counter(12'h064, 0, "WATCHDOG_COUNT");
     check_counter(12'h054, model.sync_errors, "SYNC_ERRORS");
     check_counter(12'h05C, board.cuts_since_reset, "RECORD_CUTS");
@@ -685,7 +835,7 @@ module tb_top;
         num_events = 80;
         latency = LatencyMax;
         chain_pos = 7;
-        cascade_window = 40;
+        cascade_window = CascadeWindowMax;
       end
       "seam": num_events = 36;
       "fault_saturated": begin
@@ -739,7 +889,7 @@ module tb_top;
     bit err;
     longint done_cycle;
 
-    rst_ni = 0;
+    rst_ni = 1;
     reset_seen = 0;
     sync_running = 0;
     slot_sync_i = 0;
@@ -784,6 +934,8 @@ module tb_top;
     $display("tb_top: test %s, %0d events, L = %0d, chain position %0d, first event %0d",
              test_name, num_events, latency, chain_pos, first_event);
 
+    // Fall before the first clock edge, since the flops may start from any value
+    #1 rst_ni = 0;
     repeat (5) @(negedge clk);
     rst_ni = 1;
     sync_running = 1;
@@ -799,7 +951,8 @@ module tb_top;
       $display("tb_top: reset in mid-traffic at cycle %0d", model.cycle);
       for (int link = 0; link < NumLinks; link++) tx[link].flush();
       reset_block(3);
-      // The access phase lands in the first cycle after reset ends
+
+      // Put the setup phase in the last cycle of reset, so the transfer gets one wait state
       apb_access(1, AddrIrqMask, 32'h15, 4'hF, model.cycle + 2, rdata, err, done_cycle);
       apb_read(AddrIrqMask, rdata);
       first_event = first_event + 16'd1000;
@@ -813,6 +966,11 @@ module tb_top;
     drain();
     board.final_checks();
     if (board.dump_fd != 0) $fclose(board.dump_fd);
+
+    // Cover points this test reached
+    foreach (cover_count[point])
+    if (cover_count[point] > 0)
+      $display("tb_top: cover %s hit %0d times", CoverNames[point], cover_count[point]);
 
     $display("tb_top: %0d records, %0d cut, %0d dropped, %0d cascade transfers, %0d errors",
              board.records_seen, board.records_cut, board.records_dropped, board.cascade_seen,

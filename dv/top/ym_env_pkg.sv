@@ -35,6 +35,7 @@ package ym_env_pkg;
     int              skew;
     ym_frame_fault_e fault;
     int              param;
+    int              gap;
   } ym_frame_plan_t;
 
   // One link transmitter
@@ -120,7 +121,7 @@ package ym_env_pkg;
 
       if (plan.fault != FrameResumeMid) push(header, 0, 1, start, 0);
       foreach (words[index]) begin
-        int gap = plan.fault == FrameSlow ? plan.param : 0;
+        int gap = plan.fault == FrameSlow ? plan.param : plan.gap;
         if (plan.fault == FrameResumeMid && index < plan.param) continue;
         if (plan.fault == FrameTimeout && index == plan.param) gap = 40;
         if (plan.fault == FrameShort && index == plan.param) begin
@@ -234,6 +235,10 @@ package ym_env_pkg;
     endfunction
   endclass
 
+  // Record storage slots and the stall budget after a release
+  localparam int NumRecordSlots = 3;
+  localparam int StallBudget = 88;
+
   // Record and cascade checks against the model
   class ym_scoreboard;
     ym_model  model;
@@ -258,6 +263,7 @@ package ym_env_pkg;
     bit       have_prev;
     longint   last_done;
     bit       prev_cut;
+    longint   drop_cycles       [       $];
 
     // Since the last reset, for the counter checks
     int       cuts_since_reset;
@@ -288,7 +294,8 @@ package ym_env_pkg;
       have_prev = 0;
       last_done = 0;
       prev_cut = 0;
-      cuts_since_reset = 0;
+      drop_cycles.delete();
+      cuts_since_reset  = 0;
       drops_since_reset = 0;
       foreach (dropped_sum[link]) dropped_sum[link] = 0;
     endfunction
@@ -322,13 +329,23 @@ package ym_env_pkg;
       prev_data  = data;
     endfunction
 
+    // Later active slot that needs the storage of a record
+    function bit storage_needed(ym_record record);
+      longint later = record.slot + NumRecordSlots;
+      return model.slot_active.exists(later) && model.slot_active[later];
+    endfunction
+
     function void finish_record();
       bit [15:0] slot16 = beats[0][31:16];
       int position = -1;
       int beats_sent = beats.size() - 1;
+      int expected_beats = RecordBeats - 1;
+      int dropped_count = 0;
+      bit truncated = 0;
+      bit sync_error = 0;
       ym_record expected;
       ym_beat_t sent[$];
-      longint release_cycle, offer_due;
+      longint release_cycle, offer_due, start, deadline;
 
       for (int index = 0; index < model.records.size() && index < 8; index++) begin
         if (16'(model.records[index].slot) == slot16) begin
@@ -342,21 +359,31 @@ package ym_env_pkg;
         return;
       end
 
-      // Records left out before this one were dropped whole
+      // Records left out before this one were dropped whole at release + 88
       for (int index = 0; index < position; index++) begin
         ym_record dropped = model.records.pop_front();
+        longint   drop_cycle = dropped.release_cycle + StallBudget;
         records_dropped++;
         drops_since_reset++;
         model.record_dropped();
-        if (!have_prev || last_done < dropped.release_cycle + 86)
+        model.cover_now[CovRecordDrop] = 1;
+        if (!storage_needed(dropped))
           error($sformatf(
-                "record of slot %0d dropped while the bus was free at release + 88", dropped.slot));
+                "record of slot %0d dropped although no later slot needed its storage", dropped.slot
+                ));
+        else if (!have_prev || last_done < drop_cycle)
+          error($sformatf(
+                "record of slot %0d dropped although the bus was free at %0d (release + 88)",
+                dropped.slot,
+                drop_cycle
+                ));
+        drop_cycles.push_back(drop_cycle);
       end
       expected = model.records.pop_front();
       release_cycle = expected.release_cycle;
       if (!expected.ready) error($sformatf("model record of slot %0d not complete", slot16));
 
-      // Release time
+      // Release time, and the cycle the record starts
       offer_due = release_cycle;
       if (have_prev && last_done + 1 > offer_due) offer_due = last_done + 1;
       if (first_offer != offer_due)
@@ -367,23 +394,56 @@ package ym_env_pkg;
               offer_due,
               release_cycle
               ));
+      start = have_prev && last_done >= release_cycle ? last_done : first_offer;
 
-      // Cuts
-      if (beats_sent != RecordBeats - 1) begin
+      // Stall check from release + 88 while a later slot needs the storage
+      deadline = release_cycle + StallBudget;
+      if (storage_needed(expected) && trailer_offer > deadline) begin
+        if (start >= deadline) begin
+          error($sformatf(
+                "record of slot %0d started at %0d, when it was due for a drop at %0d",
+                slot16,
+                start,
+                deadline
+                ));
+        end else begin
+          truncated = 1;
+          expected_beats = 1;
+          foreach (accepted[index]) if (accepted[index] < deadline) expected_beats++;
+        end
+      end
+      if (truncated) begin
         records_cut++;
         cuts_since_reset++;
-        if (trailer_offer < release_cycle + 88)
-          error($sformatf(
-                "record of slot %0d cut at %0d, before release + 88", slot16, trailer_offer));
-      end else if (model.slot_active.exists(
-              expected.slot + 3
-          ) && model.slot_active[expected.slot+3] &&
-              accepted[RecordBeats-2] > release_cycle + 98) begin
-        error($sformatf("record of slot %0d not cut although its storage was needed", slot16));
+        model.cover_now[CovRecordCut] = 1;
+      end
+      if (beats_sent != expected_beats)
+        error($sformatf(
+              "record of slot %0d sent %0d beats before its trailer, expected %0d%s",
+              slot16,
+              beats_sent,
+              expected_beats,
+              truncated ? " (cut at release + 88)" : ""
+              ));
+
+      // Fields taken when the record starts; events in that cycle count toward the next
+      while (model.sync_error_cycles.size() > 0 && model.sync_error_cycles[0] < start) begin
+        sync_error = 1;
+        void'(model.sync_error_cycles.pop_front());
+      end
+      while (drop_cycles.size() > 0 && drop_cycles[0] < start) begin
+        dropped_count++;
+        void'(drop_cycles.pop_front());
       end
 
+      // Sums beat sent after the next event's MET
+      if (beats_sent > BeatSums && model.records.size() > 0 &&
+          model.records[0].slot == expected.slot + 1 && model.records[0].locked &&
+          accepted[BeatSums] > model.records[0].met_cycle)
+        model.cover_now[CovDr05SumsAfterNextMet] = 1;
+
       // Bits
-      expected.finish(position, prev_cut, beats_sent, sent);
+      expected.finish(dropped_count, prev_cut, sync_error, expected_beats, truncated, sent);
       if (sent.size() != beats.size()) error("record length differs");
       for (int index = 0; index < beats.size() && index < sent.size(); index++) begin
         if (beats[index] !== sent[index]) begin
@@ -413,7 +473,7 @@ package ym_env_pkg;
             errors,
             model.cycle
         );
-      prev_cut  = beats_sent != RecordBeats - 1;
+      prev_cut  = truncated;
       have_prev = 1;
       last_done = model.cycle;
       next_record();
@@ -435,6 +495,8 @@ package ym_env_pkg;
       px = 0;
       py = 0;
       for (int beat = 1; beat <= CandBeats; beat++) begin
+        if (beat > 40 && beats[beat][1:0] != CandEmpty && beats[beat][129:128] == CandMuon)
+          model.cover_now[CovDr13MuonBeats] = 1;
         for (int half = 0; half < 2; half++) begin
           bit [127:0] cand = beats[beat][128*half+:128];
           if (cand[1:0] != 0 || cand[101]) used[cand[93:91]]++;
