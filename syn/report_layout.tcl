@@ -1,0 +1,75 @@
+# Layout sign-off figures
+
+# Runs after the final report, with the extracted parasitics loaded, and
+# writes one figure a line into 6_layout.rpt for the summary of make pnr.
+set report_dir $::env(REPORTS_DIR)
+set figures_path [file join $report_dir 6_layout.rpt]
+set figures [open $figures_path w]
+
+# Read the slack of the last path in a report
+proc path_slack {path} {
+  set channel [open $path]
+  set text [read $channel]
+  close $channel
+  set slack ""
+  foreach line [split $text \n] {
+    if {[regexp {^\s*(-?[0-9.]+)\s+slack\s} $line -> value]} {
+      set slack $value
+    }
+  }
+  return $slack
+}
+
+# Report the worst setup and hold path at each corner
+foreach corner $::env(CORNERS) {
+  foreach {check delay} {setup max hold min} {
+    set path [file join $report_dir 6_worst_${check}_${corner}.rpt]
+    report_checks -path_delay $delay -corner $corner -digits 2 \
+        -fields {slew cap fanout} > $path
+    set slack [path_slack $path]
+    puts "layout: $corner $check worst slack $slack ps"
+    puts $figures "slack_${check}_${corner} $slack"
+  }
+}
+
+# Count signal nets with and without wires
+set block [ord::get_db_block]
+set signal_nets 0
+set routed_nets 0
+set unrouted {}
+foreach net [$block getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr signal_nets
+  if {[$net getWire] ne "NULL"} {
+    incr routed_nets
+  } else {
+    lappend unrouted [$net getName]
+  }
+}
+puts "layout: $routed_nets of $signal_nets signal nets routed"
+puts $figures "nets_signal $signal_nets"
+puts $figures "nets_routed $routed_nets"
+puts $figures "nets_unrouted [llength $unrouted]"
+foreach name [lrange $unrouted 0 19] {
+  puts "layout: unrouted net $name"
+}
+
+# Check the final wiring against the design rules
+set drc_path [file join $report_dir 6_drc.rpt]
+drt::check_drc -output_file $drc_path
+set drc_count 0
+if {[file exists $drc_path]} {
+  set channel [open $drc_path]
+  set drc_count [llength [regexp -all -inline -line {^\s*violation type} [read $channel]]]
+  close $channel
+}
+puts "layout: $drc_count design rule violations"
+puts $figures "drc_violations $drc_count"
+
+close $figures
