@@ -1,0 +1,818 @@
+#!/usr/bin/env python3
+# Coverage of the RTL
+
+import argparse
+import os
+import re
+import resource
+import shlex
+import subprocess
+import sys
+import threading
+import time
+from collections import defaultdict
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TOP_FILES = "rtl/ym_sim.f"
+TEST_PLAN = Path("doc/verification.rst")
+
+# Flags of the test builds, with coverage added
+VERILATOR_FLAGS = [
+    "--binary",
+    "--timing",
+    "--assert",
+    "-Wno-fatal",
+    "-Wno-lint",
+    "-Wno-style",
+    "--coverage-line",
+    "--coverage-user",
+]
+UNIT_FLAGS = ["-Werror-USERERROR", "-Werror-USERFATAL"]
+
+# Compile the evaluation code at -O1 and the start-up code at -O0. This halves
+# the compile time of the large benches, and the tests run as fast as at -Os.
+COMPILE_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0"]
+
+# Count no lines in the testbenches, the macro models or the simulator's own
+# library, which only makes the builds larger. Cover points there still count.
+UNMEASURED = ["dv/*", "rtl/macros/*", "*/verilated_std.sv"]
+
+BRANCH_NAMES = {
+    "if": "if branch",
+    "elsif": "if branch",
+    "else": "else branch",
+    "case": "case item",
+    "cond_then": "?: true side",
+    "cond_else": "?: false side",
+}
+
+print_lock = threading.Lock()
+
+
+def say(message):
+    with print_lock:
+        print(message, flush=True)
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def read_file_list(path):
+    files = []
+    for line in Path(path).read_text().splitlines():
+        line = line.split("//")[0].strip()
+        if line and not line.startswith(("+", "-")):
+            files.append(os.path.normpath(line))
+    return files
+
+
+# Tests
+
+
+class Job:
+    def __init__(self, name, weight, action, after=None):
+        self.name = name
+        self.weight = weight
+        self.action = action
+        self.after = after
+        self.passed = None
+        self.reason = ""
+        self.seconds = 0.0
+
+
+def run_logged(command, log, timeout=None):
+    with open(log, "a") as handle:
+        handle.write("$ " + shlex.join(command) + "\n")
+        handle.flush()
+        try:
+            return subprocess.run(
+                command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout
+            ).returncode
+        except subprocess.TimeoutExpired:
+            handle.write(f"timed out after {timeout} s\n")
+            return 124
+
+
+def write_config(build):
+    build.mkdir(parents=True, exist_ok=True)
+    config = build / "coverage.vlt"
+    rows = ["`verilator_config"]
+    rows += [f'coverage_off -file "{pattern}"' for pattern in UNMEASURED]
+    config.write_text("\n".join(rows) + "\n")
+    return config
+
+
+def build_action(name, top, sources, obj, jobs, config, extra=()):
+    def action(job):
+        obj.parent.mkdir(parents=True, exist_ok=True)
+        log = obj.parent / "build.log"
+        log.write_text("")
+        start = time.time()
+        say(f"BUILD {name} ({jobs} jobs)")
+        command = ["verilator", *VERILATOR_FLAGS, *COMPILE_FLAGS, *extra]
+        command += ["-j", str(jobs), str(config), "--top-module", top, *sources, "-Mdir", str(obj)]
+        if run_logged(command, log) != 0:
+            say(f"FAIL  build {name:24} {time.time() - start:5.0f}s  (log {log})")
+            return False, f"build failed (log {log})"
+        job.seconds = time.time() - start
+        say(f"BUILT {name:30} {job.seconds:5.0f}s")
+        return True, ""
+
+    return action
+
+
+def run_action(name, command, log, data, timeout, pass_line, before=None, check=None):
+    def action(job):
+        log.write_text("")
+        data.unlink(missing_ok=True)
+        start = time.time()
+        reason = before(log) if before else ""
+        if not reason:
+            status = run_logged(command, log, timeout)
+            text = log.read_text(errors="replace")
+            if status != 0:
+                reason = f"exited with {status}"
+            elif not re.search(pass_line, text, re.MULTILINE):
+                reason = "no PASS line"
+            elif check and run_logged(check, log) != 0:
+                reason = "record check failed"
+            elif not data.exists():
+                reason = "wrote no coverage data"
+        seconds = time.time() - start
+        if reason:
+            say(f"FAIL  {name:30} {seconds:5.0f}s  {reason} (log {log})")
+            data.unlink(missing_ok=True)
+            return False, reason
+        say(f"PASS  {name:30} {seconds:5.0f}s")
+        return True, ""
+
+    return action
+
+
+def unit_jobs(build, unit, jobs, time_limit, config):
+    folder = Path("dv/units") / unit
+    work = build / "units" / unit
+    top = f"tb_{unit}"
+    obj = work / "obj"
+    data = work / "coverage.dat"
+    generator = folder / "gen.py"
+    cases = work / "cases"
+    command = [str(obj / f"V{top}"), "+verilator+seed+1"]
+    if generator.exists():
+        command.append(f"+cases={cases}")
+    command.append(f"+verilator+coverage+file+{data}")
+
+    # Generate the cases as the unit runner does
+    def generate(log):
+        if not generator.exists():
+            return ""
+        subprocess.run(["rm", "-rf", str(cases)], check=True)
+        if run_logged([sys.executable, str(generator), str(cases)], log) != 0:
+            return "gen.py failed"
+        return ""
+
+    sources = ["-f", str(folder / "files.f")]
+    action = build_action(unit, top, sources, obj, jobs, config, UNIT_FLAGS)
+    built = Job(f"build {unit}", jobs, action)
+    pass_line = rf"^PASS {top}\s*$"
+    action = run_action(unit, command, work / "run.log", data, time_limit, pass_line, generate)
+    return built, Job(unit, 1, action, built)
+
+
+def top_settings():
+    fragment = Path("dv/top/tests.mk")
+    if not fragment.exists():
+        raise SystemExit(f"coverage: {fragment} not found, so the top-level tests cannot run")
+    recipe = (
+        "coverage-settings: ; "
+        "$(foreach test,$(TOP_TESTS),$(info test $(test) $(TOP_SEED_$(test))))"
+        "$(info files $(TOP_DV_FILES))@:"
+    )
+    command = ["make", "-s", "--no-print-directory", "-f", str(fragment), "--eval", recipe]
+    result = subprocess.run([*command, "coverage-settings"], capture_output=True, text=True)
+    if result.returncode != 0:
+        raise SystemExit(f"coverage: cannot read {fragment}:\n{result.stderr}")
+    tests, files = [], []
+    for line in result.stdout.splitlines():
+        words = line.split()
+        if words[:1] == ["test"]:
+            if len(words) != 3:
+                raise SystemExit(f"coverage: top-level test {words[1]} has no seed in {fragment}")
+            tests.append((words[1], words[2]))
+        elif words[:1] == ["files"]:
+            files = words[1:]
+    if not tests:
+        raise SystemExit(f"coverage: {fragment} lists no top-level tests")
+    return tests, files
+
+
+def top_jobs(build, tests, dv_files, jobs, time_limit, config):
+    work = build / "top"
+    obj = work / "obj"
+    sources = ["-f", TOP_FILES, *dv_files]
+    built = Job("build tb_top", jobs, build_action("tb_top", "tb_top", sources, obj, jobs, config))
+    runs = []
+    for test, seed in tests:
+        data = work / f"{test}.dat"
+        dump = work / f"{test}.rec"
+        command = [
+            str(obj / "Vtb_top"),
+            f"+verilator+seed+{seed}",
+            f"+test={test}",
+            f"+dump={dump}",
+            f"+verilator+coverage+file+{data}",
+        ]
+        check = [sys.executable, "dv/tests/check_records.py", str(dump)]
+
+        # Remove the dump of an earlier run
+        def clear(log, dump=dump):
+            dump.unlink(missing_ok=True)
+            return ""
+
+        pass_line = rf"^PASS tb_top {test}\s*$"
+        log = work / f"{test}.log"
+        action = run_action(f"top {test}", command, log, data, time_limit, pass_line, clear, check)
+        runs.append(Job(f"top {test}", 1, action, built))
+    return built, runs
+
+
+def schedule(jobs, capacity):
+    waiting = list(jobs)
+    running = {}
+    with ThreadPoolExecutor(max_workers=max(1, len(jobs))) as pool:
+        while waiting or running:
+            free = capacity - sum(job.weight for job in running.values())
+            for job in list(waiting):
+                if job.after and job.after.passed is None:
+                    continue
+                if job.after and not job.after.passed:
+                    waiting.remove(job)
+                    job.passed, job.reason = False, job.after.reason
+                    say(f"FAIL  {job.name:30}        not run: {job.reason}")
+                    continue
+                if job.weight > free and running:
+                    continue
+                waiting.remove(job)
+                running[pool.submit(job.action, job)] = job
+                free -= job.weight
+            if not running:
+                continue
+            done, _ = wait(running, return_when=FIRST_COMPLETED)
+            for future in done:
+                job = running.pop(future)
+                try:
+                    job.passed, job.reason = future.result()
+                except Exception as error:  # report a crash as a failure
+                    job.passed, job.reason = False, f"{type(error).__name__}: {error}"
+                    say(f"FAIL  {job.name:30}        {job.reason}")
+
+
+def data_files(build):
+    return [*build.glob("units/*/coverage.dat"), *build.glob("top/*.dat")]
+
+
+# Line and branch coverage
+
+
+def read_points(path):
+    points = []
+    for line in Path(path).read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        key, count = line[3:].rsplit("' ", 1)
+        fields = dict(item.split("\x02", 1) for item in key.split("\x01") if "\x02" in item)
+        fields["count"] = int(count)
+        points.append(fields)
+    return points
+
+
+def by_location(points):
+    merged = {}
+    for point in points:
+        key = tuple(point.get(field, "") for field in ("f", "l", "n", "t", "o", "S"))
+        if key in merged:
+            merged[key]["count"] += point["count"]
+        else:
+            merged[key] = dict(point)
+    return list(merged.values())
+
+
+def expand_lines(text):
+    lines = set()
+    for part in text.split(","):
+        if "-" in part:
+            first, last = part.split("-")
+            lines.update(range(int(first), int(last) + 1))
+        elif part:
+            lines.add(int(part))
+    return lines
+
+
+class Waiver:
+    def __init__(self, where, file, lines, reason):
+        self.where = where
+        self.file = file
+        self.lines = lines
+        self.reason = reason
+        self.points = 0
+        self.hit = 0
+
+    def span(self):
+        if self.lines is None:
+            return "whole file"
+        if len(self.lines) == 1:
+            return f"line {self.lines.start}"
+        return f"lines {self.lines.start}-{self.lines.stop - 1}"
+
+
+def read_waivers(path):
+    waivers, errors = [], []
+    if not path.exists():
+        return waivers, [f"{path} not found"]
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        if not line.strip() or line.lstrip().startswith("#"):
+            continue
+        where = f"{path}:{number}"
+        try:
+            file, span, anchor, *reason = shlex.split(line)
+        except ValueError as error:
+            errors.append(f"{where}: {error}")
+            continue
+        if not reason:
+            errors.append(f"{where}: no reason given")
+            continue
+        if not Path(file).exists():
+            errors.append(f"{where}: {file} not found")
+            continue
+
+        # Check that the range still starts with the quoted text
+        text = Path(file).read_text().splitlines()
+        if span == "*":
+            lines = None
+            if not any(anchor in row for row in text):
+                errors.append(f"{where}: '{anchor}' not found in {file}")
+                continue
+        else:
+            first, _, last = span.partition("-")
+            lines = range(int(first), int(last or first) + 1)
+            if not (0 < lines.start <= len(text) and anchor in text[lines.start - 1]):
+                errors.append(f"{where}: line {lines.start} of {file} no longer reads '{anchor}'")
+                continue
+        waivers.append(Waiver(where, os.path.normpath(file), lines, " ".join(reason)))
+    return waivers, errors
+
+
+def waiver_for(waivers, file, lines):
+    for waiver in waivers:
+        if waiver.file != file:
+            continue
+        if waiver.lines is None or all(line in waiver.lines for line in lines):
+            return waiver
+    return None
+
+
+# Verilator counts a branch after its last statement, so a branch that ends in
+# return is never counted. Such branches stay in the figures and are marked.
+def ends_in_return(source, lines):
+    last = max(lines)
+    text = source[last - 1].split("//")[0] if last <= len(source) else ""
+    return re.search(r"\breturn\b[^;]*;\s*(end)?\s*$", text) is not None
+
+
+class FileCoverage:
+    def __init__(self, name):
+        self.name = name
+        self.line_hits = {}
+        self.branches = {}
+        self.blind = set()
+        self.blind_lines = set()
+        self.spans = {}
+
+    def lines(self):
+        return sum(self.line_hits.values()), len(self.line_hits)
+
+    def branch_counts(self):
+        return sum(1 for count in self.branches.values() if count), len(self.branches)
+
+
+def measure(points, waivers):
+    files = {}
+    sources = {}
+    for point in by_location(points):
+        name = os.path.normpath(point.get("f", ""))
+        kind = point.get("t")
+        if kind not in ("line", "branch") or not name.startswith("rtl/"):
+            continue
+        if name.startswith("rtl/macros/"):
+            continue
+        if name not in sources:
+            sources[name] = Path(name).read_text().splitlines() if Path(name).exists() else []
+        line = int(point["l"])
+        spanned = expand_lines(point.get("S", ""))
+        count = point["count"]
+
+        # Drop the points of an exclusion
+        waiver = waiver_for(waivers, name, spanned or {line})
+        if waiver:
+            waiver.points += 1
+            waiver.hit += count > 0
+            continue
+
+        # Cover a line when any block that holds it ran
+        coverage = files.setdefault(name, FileCoverage(name))
+        for number in spanned:
+            if not waiver_for(waivers, name, {number}):
+                coverage.line_hits[number] = coverage.line_hits.get(number, False) or count > 0
+
+        # Count each if and else side, case item and ?: side as a branch
+        outcome = point.get("o")
+        if kind == "branch" or outcome in BRANCH_NAMES:
+            key = (line, int(point["n"]), outcome)
+            coverage.branches[key] = coverage.branches.get(key, 0) + count
+            if spanned and outcome in ("if", "elsif", "else", "case"):
+                if ends_in_return(sources[name], spanned):
+                    coverage.blind.add(key)
+                    coverage.spans[key] = spanned
+
+    # Mark the missed branches and lines that Verilator cannot count
+    for coverage in files.values():
+        coverage.blind = {key for key in coverage.blind if not coverage.branches[key]}
+        for key in coverage.blind:
+            for number in coverage.spans[key]:
+                if not coverage.line_hits.get(number, True):
+                    coverage.blind_lines.add(number)
+    return files, sources
+
+
+# Cover points
+
+COVER_PATTERN = re.compile(
+    r"(?:\b(?P<label>\w+)\s*:\s*)?\bcover\s*(?:property|sequence|final|#0|\()"
+)
+GROUP_PATTERN = re.compile(r"\bcovergroup\s+(?P<name>\w+)")
+SCOPE_PATTERN = re.compile(
+    r"^\s*(?:module|interface|program|class)\s+(?:automatic\s+)?(\w+)", re.MULTILINE
+)
+
+
+def strip_comments(text):
+    def blank(match):
+        return re.sub(r"[^\n]", " ", match.group())
+
+    text = re.sub(r"/\*.*?\*/", blank, text, flags=re.S)
+    return re.sub(r"//[^\n]*", "", text)
+
+
+def source_cover_points():
+    found = []
+    for folder in ("rtl", "dv"):
+        for path in sorted(Path(folder).rglob("*.sv")):
+            text = strip_comments(path.read_text(errors="replace"))
+            scopes = [(match.start(), match.group(1)) for match in SCOPE_PATTERN.finditer(text)]
+
+            def scope_at(offset):
+                names = [name for start, name in scopes if start <= offset]
+                return names[-1] if names else path.stem
+
+            for match in COVER_PATTERN.finditer(text):
+                line = text.count("\n", 0, match.end()) + 1
+                scope = scope_at(match.start())
+                found.append(("property", str(path), line, scope, match.group("label")))
+            for match in GROUP_PATTERN.finditer(text):
+                line = text.count("\n", 0, match.start()) + 1
+                scope = scope_at(match.start())
+                found.append(("covergroup", str(path), line, scope, match.group("name")))
+    return found
+
+
+def cover_counts(points):
+    properties = defaultdict(int)
+    bins = defaultdict(int)
+    for point in points:
+        kind = point.get("t")
+        if kind == "user":
+            label = point.get("o", "cover")
+            where = int(point["l"]) if label == "cover" else label
+            properties[(os.path.normpath(point.get("f", "")), where)] += point["count"]
+        elif kind == "covergroup":
+            group = point.get("page", "").split("/", 1)[-1]
+            parts = point.get("h", "").split(".")
+            item = parts[1] if len(parts) > 2 else "?"
+            bins[(group, item, point.get("bin", parts[-1]))] += point["count"]
+    return properties, bins
+
+
+# Take the names at the start of each row or item of the plan's cover sections
+def plan_cover_points():
+    names = []
+    lines = TEST_PLAN.read_text().splitlines()
+    in_cover = False
+    for index, line in enumerate(lines):
+        underline = lines[index + 1].strip() if index + 1 < len(lines) else ""
+        heading = re.fullmatch(r"([=\-~^\"'`#*+])\1+", underline or "x")
+        if line.strip() and heading and len(underline) >= len(line.strip()):
+            in_cover = "cover" in line.lower()
+            continue
+        match = re.match(r"^\s*(?:[*\-|]\s+)*``([A-Za-z_][\w.\[\]]*)``", line)
+        if in_cover and match:
+            names.append(match.group(1))
+    return names
+
+
+# Report
+
+
+def unit_owners():
+    lists = {}
+    for files in sorted(Path("dv/units").glob("*/files.f")):
+        lists[files.parent.name] = read_file_list(files)
+    owners = {}
+    every = set.intersection(*(set(files) for files in lists.values())) if lists else set()
+    for unit, files in lists.items():
+        for file in files:
+            stem = Path(file).stem
+            if file in every and stem not in lists:
+                owners[file] = "shared"
+            elif stem == unit:
+                owners[file] = unit
+
+    # Give any other file to the smallest test that compiles it
+    for unit, files in sorted(lists.items(), key=lambda item: len(item[1])):
+        for file in files:
+            owners.setdefault(file, unit)
+    return owners, lists
+
+
+def line_ranges(numbers):
+    ranges = []
+    for number in sorted(numbers):
+        if ranges and number == ranges[-1][1] + 1:
+            ranges[-1][1] = number
+        else:
+            ranges.append([number, number])
+    return ranges
+
+
+def merge(build):
+    data = sorted(str(path) for path in data_files(build))
+    if not data:
+        raise SystemExit("coverage: no coverage data, every test failed or none ran")
+    say(f"MERGE {len(data)} coverage files")
+    merged = build / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *data], check=True)
+    info = build / "coverage.info"
+    subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
+    annotate = ["--annotate", str(build / "annotated"), "--annotate-min", "1"]
+    subprocess.run(
+        ["verilator_coverage", *annotate, str(merged)], check=True, stdout=subprocess.DEVNULL
+    )
+    return read_points(merged)
+
+
+def coverage_table(files, waivers, compiled, threshold, emit, failures):
+    emit(f"{'File':34} {'Lines':18} {'Branches':18}")
+    lines = [0, 0]
+    branches = [0, 0]
+    below = []
+    for name in sorted(str(path) for path in Path("rtl").glob("*.sv")):
+        if any(waiver.file == name and waiver.lines is None for waiver in waivers):
+            emit(f"{name:34} excluded")
+            continue
+        if name not in files:
+            if name in compiled:
+                emit(f"{name:34} no procedural code")
+            else:
+                emit(f"{name:34} not simulated")
+                failures.append(f"{name} is compiled by no test and has no exclusion")
+            continue
+        line_hit, line_total = files[name].lines()
+        branch_hit, branch_total = files[name].branch_counts()
+        lines = [lines[0] + line_hit, lines[1] + line_total]
+        branches = [branches[0] + branch_hit, branches[1] + branch_total]
+        line_percent = percent(line_hit, line_total)
+        branch_percent = percent(branch_hit, branch_total)
+        line_text = f"{line_percent:5.1f}% {line_hit}/{line_total}"
+        branch_text = f"{branch_percent:5.1f}% {branch_hit}/{branch_total}"
+        mark = ""
+        if min(line_percent, branch_percent) < threshold:
+            below.append(name)
+            mark = "  below"
+        emit(f"{name:34} {line_text:18} {branch_text:18}{mark}")
+    line_text = f"{percent(*lines):5.1f}% {lines[0]}/{lines[1]}"
+    branch_text = f"{percent(*branches):5.1f}% {branches[0]}/{branches[1]}"
+    emit(f"{'Total':34} {line_text:18} {branch_text:18}")
+    return percent(*lines), percent(*branches), below
+
+
+def cover_table(points, emit, failures):
+    properties, bins = cover_counts(points)
+    declared = source_cover_points()
+    names = set()
+    missed = []
+    for kind, file, number, scope, label in declared:
+        where = f"{file}:{number}"
+        if kind == "property":
+            name = f"{scope}.{label or 'cover'}"
+            names.update({label, name})
+            hits = properties.get((file, label or number))
+            emit(f"  {name:40} {where:44} {'no data' if hits is None else hits:>10}")
+            if not hits:
+                missed.append(f"{name} ({where})")
+            continue
+        names.add(label)
+        group_bins = {key: count for key, count in bins.items() if key[0].endswith(label)}
+        if not group_bins:
+            emit(f"  {label:40} {where:44} {'no data':>10}")
+            missed.append(f"{label} ({where})")
+        for (_, item, bin_name), count in sorted(group_bins.items()):
+            names.update({item, f"{label}.{item}"})
+            emit(f"  {label + '.' + item + '.' + bin_name:40} {where:44} {count:>10}")
+            if not count:
+                missed.append(f"{label}.{item}.{bin_name}")
+    if not declared:
+        emit("  none in rtl/ or dv/")
+    if missed:
+        failures.append(f"{len(missed)} cover points or bins never hit: {', '.join(missed)}")
+    return names
+
+
+def uncovered_by_unit(files, sources, owners):
+    details = ["", "Uncovered logic by unit"]
+    by_unit = defaultdict(list)
+    for name in sorted(files):
+        by_unit[owners.get(name, "top level")].append(files[name])
+    for unit in sorted(by_unit):
+        for coverage in by_unit[unit]:
+            source = sources[coverage.name]
+            missed_lines = [number for number, hit in coverage.line_hits.items() if not hit]
+            missed_branches = sorted(key for key, count in coverage.branches.items() if not count)
+            if not missed_lines and not missed_branches:
+                continue
+            details.append(f"{unit}: {coverage.name}")
+
+            # List the missed lines, then the missed branches
+            blind = [number for number in missed_lines if number in coverage.blind_lines]
+            plain = [number for number in missed_lines if number not in coverage.blind_lines]
+            spans = [(first, last, "") for first, last in line_ranges(plain)]
+            spans += [(first, last, "  (ends in return)") for first, last in line_ranges(blind)]
+            for first, last, note in sorted(spans):
+                span = f"{first}" if first == last else f"{first}-{last}"
+                details.append(f"  line {span:9} {source[first - 1].strip()[:70]}{note}")
+            for key in missed_branches:
+                line, _, outcome = key
+                what = BRANCH_NAMES.get(outcome, outcome)
+                if key in coverage.blind:
+                    what += ", ends in return"
+                details.append(f"  branch {line:<7} {what:28} {source[line - 1].strip()[:60]}")
+    return details
+
+
+def report(args, build, problems, start):
+    failures = list(problems)
+    output = []
+    emit = output.append
+    points = merge(build)
+
+    # Apply the exclusions
+    waivers, errors = read_waivers(Path(args.waivers))
+    failures += errors
+    files, sources = measure(points, waivers)
+    for waiver in waivers:
+        if waiver.lines is not None and waiver.points == 0:
+            failures.append(f"{waiver.where}: excludes no coverage point of {waiver.file}")
+
+    # Coverage per file and in total
+    owners, lists = unit_owners()
+    compiled = set(read_file_list(TOP_FILES)).union(*lists.values())
+    line_total, branch_total, below = coverage_table(
+        files, waivers, compiled, args.threshold, emit, failures
+    )
+    blind = sum(len(coverage.blind) for coverage in files.values())
+    if blind:
+        emit(
+            f"{blind} of the missed branches end in return, which Verilator never counts "
+            f"(marked 'ends in return' in {build / 'report.txt'})."
+        )
+    if line_total < args.threshold:
+        failures.append(f"line coverage {line_total:.1f}% is below {args.threshold:g}%")
+    if branch_total < args.threshold:
+        failures.append(f"branch coverage {branch_total:.1f}% is below {args.threshold:g}%")
+
+    # Exclusions
+    emit("")
+    emit("Exclusions")
+    for waiver in waivers:
+        emit(
+            f"  {waiver.file} {waiver.span()}: {waiver.points} points, {waiver.hit} hit. "
+            f"{waiver.reason}"
+        )
+    if not waivers:
+        emit("  none")
+
+    # Cover points, and those of the test plan
+    emit("")
+    emit("Cover points")
+    names = cover_table(points, emit, failures)
+    emit("")
+    if TEST_PLAN.exists():
+        planned = plan_cover_points()
+        missing = [name for name in planned if name not in names]
+        emit(f"Test plan: {len(planned)} cover points named, {len(missing)} found nowhere")
+        output.extend(f"  {name}" for name in missing)
+        if missing:
+            failures.append(f"{len(missing)} cover points of the test plan exist nowhere")
+    else:
+        emit(f"Test plan: {TEST_PLAN} not found")
+        failures.append(f"{TEST_PLAN} not found, so the plan's cover points cannot be checked")
+
+    # Verdict
+    details = uncovered_by_unit(files, sources, owners)
+    verdict = ["", f"Total: lines {line_total:.1f}%, branches {branch_total:.1f}%"]
+    if below:
+        verdict.append(f"Files below {args.threshold:g}%: {' '.join(below)}")
+    verdict += [f"FAIL  {failure}" for failure in failures]
+    outcome = "FAIL" if failures else "PASS"
+    verdict.append(f"coverage: {outcome} in {time.time() - start:.0f}s")
+    (build / "report.txt").write_text("\n".join(output + details + verdict) + "\n")
+    print("\n".join(output + verdict), flush=True)
+    print(f"Uncovered lines and branches by unit: {build / 'report.txt'}", flush=True)
+    return not failures
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Line, branch and cover point coverage of the RTL")
+    parser.add_argument("--build", default="build/coverage", help="build folder")
+    parser.add_argument("--waivers", default="dv/coverage_waivers.txt", help="exclusion file")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="cores")
+    parser.add_argument("--threshold", type=float, default=90.0, help="percent required")
+    parser.add_argument("--report-only", action="store_true", help="report the last run again")
+    args = parser.parse_args()
+    os.chdir(ROOT)
+    build = Path(args.build)
+    start = time.time()
+    results = build / "tests.txt"
+
+    if not args.report_only:
+        # List the tests
+        units = sorted(path.parent.name for path in Path("dv/units").glob("*/files.f"))
+        tests, dv_files = top_settings()
+        time_limit = int(os.environ.get("TEST_TIME_LIMIT", "900"))
+        say(f"coverage: {len(units)} unit and {len(tests)} top-level tests on {args.jobs} cores")
+
+        # Build the large benches first with half the cores, the rest with two each
+        for stale in [results, *data_files(build)]:
+            stale.unlink(missing_ok=True)
+        config = write_config(build)
+        large = max(1, args.jobs // 2)
+        small = 1 if args.jobs < 4 else 2
+        top_build, runs = top_jobs(build, tests, dv_files, large, time_limit, config)
+        builds = [top_build]
+        for unit in units:
+            files = read_file_list(Path("dv/units") / unit / "files.f")
+            jobs = large if "rtl/ym_top.sv" in files else small
+            built, ran = unit_jobs(build, unit, jobs, time_limit, config)
+            builds.append(built)
+            runs.append(ran)
+
+        # Start the slowest builds of the last full run first, and new ones before them
+        timing = build / "timing.txt"
+        last = {}
+        if timing.exists():
+            for row in timing.read_text().splitlines():
+                seconds, name = row.split(maxsplit=1)
+                last[name] = float(seconds)
+        builds.sort(key=lambda job: (-job.weight, -last.get(job.name, float("inf"))))
+
+        # Run each test as soon as its bench is built
+        schedule(runs + builds, args.jobs)
+        rows = [f"{'PASS' if job.passed else 'FAIL'} {job.name}\n" for job in runs]
+        results.write_text("".join(rows))
+        for job in builds:
+            if job.passed and (job.seconds > 5 or job.name not in last):
+                last[job.name] = job.seconds
+        timing.write_text("".join(f"{seconds:.0f} {name}\n" for name, seconds in last.items()))
+        failed = sum(not job.passed for job in runs)
+        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+        cpu_minutes = (usage.ru_utime + usage.ru_stime) / 60
+        say(
+            f"{len(runs) - failed} passed, {failed} failed in {time.time() - start:.0f}s "
+            f"({cpu_minutes:.1f} CPU minutes)"
+        )
+
+    # Read the verdict of the tests, kept for a later report
+    problems = []
+    if not results.exists():
+        problems.append(f"{results} not found, so the tests have not run")
+    else:
+        rows = results.read_text().splitlines()
+        failed = [row[5:] for row in rows if row.startswith("FAIL ")]
+        if failed:
+            problems.append(f"{len(failed)} tests failed and add no coverage: {', '.join(failed)}")
+    sys.exit(0 if report(args, build, problems, start) else 1)
+
+
+if __name__ == "__main__":
+    main()
