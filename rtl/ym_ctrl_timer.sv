@@ -83,8 +83,6 @@ module ym_ctrl_timer
       phase_d = phase + 1'b1;
       slot_d  = (phase == LastPhase) ? slot + 1'b1 : slot;
       hist_d  = hist;
-    end else if (start) begin
-      slot_d = '0;
     end
   end
 
