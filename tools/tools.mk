@@ -4,7 +4,7 @@ GATESYN ?= gatesyn
 LAYPNR ?= laypnr
 POPPY ?= poppy
 EQCHECK ?= eqcheck
-SITE_TOOLS := $(GATESYN) $(POPPY)
+SITE_TOOLS := $(GATESYN) $(LAYPNR) $(POPPY) $(EQCHECK)
 
 # Four-state simulator command for one test, as dv/run_unit.sh expects it
 export SIM4 := $(POPPY) sim -f {files} --top {top}
