@@ -19,10 +19,13 @@ def main():
         sys.exit(f"layout: no figures: {error}")
 
     figures = {}
+    paths = {}
     for line in lines:
         words = line.split()
-        if len(words) == 2 and words[1] not in ("", "NULL"):
+        if len(words) == 2:
             figures[words[0]] = words[1]
+        elif len(words) == 3 and words[0].startswith("path_"):
+            paths[words[0]] = f"{words[1]} to {words[2]}"
 
     # Check that every section was written
     missing = [key for key in KEYS if key not in figures]
@@ -35,6 +38,8 @@ def main():
         setup = float(figures[f"slack_setup_{corner}"])
         hold = float(figures[f"slack_hold_{corner}"])
         print(f"{corner:8}{setup:18.2f}{hold:18.2f}")
+        for check in ("setup", "hold"):
+            print(f"  worst {check}: {paths.get(f'path_{check}_{corner}', 'not reported')}")
         if setup < 0:
             failures.append(f"setup fails at {corner}")
         if hold < 0:

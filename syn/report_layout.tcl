@@ -6,29 +6,36 @@ set report_dir $::env(REPORTS_DIR)
 set figures_path [file join $report_dir 6_layout.rpt]
 set figures [open $figures_path w]
 
-# Read the slack of the last path in a report
-proc path_slack {path} {
+# Return the slack, start and end of the worst path in a report
+proc worst_path {path} {
   set channel [open $path]
   set text [read $channel]
   close $channel
-  set slack ""
+  set worst [list "" "" ""]
+  set start ""
+  set end ""
   foreach line [split $text \n] {
-    if {[regexp {^\s*(-?[0-9.]+)\s+slack\s} $line -> value]} {
-      set slack $value
+    regexp {^Startpoint: (\S+)} $line -> start
+    regexp {^Endpoint: (\S+)} $line -> end
+    if {[regexp {^\s*(-?[0-9.]+)\s+slack\s} $line -> slack]} {
+      if {[lindex $worst 0] eq "" || $slack < [lindex $worst 0]} {
+        set worst [list $slack $start $end]
+      }
     }
   }
-  return $slack
+  return $worst
 }
 
-# Report the worst setup and hold path at each corner
+# Report the worst setup and hold path of each group at each corner
 foreach corner $::env(CORNERS) {
   foreach {check delay} {setup max hold min} {
     set path [file join $report_dir 6_worst_${check}_${corner}.rpt]
     report_checks -path_delay $delay -corner $corner -digits 2 \
         -fields {slew cap fanout} > $path
-    set slack [path_slack $path]
-    puts "layout: $corner $check worst slack $slack ps"
+    lassign [worst_path $path] slack start end
+    puts "layout: $corner $check worst slack $slack ps, $start to $end"
     puts $figures "slack_${check}_${corner} $slack"
+    puts $figures "path_${check}_${corner} $start $end"
   }
 }
 
