@@ -18,6 +18,8 @@ module tb_ym_sum_tree;
   localparam longint SumXyMin = -(longint'(1) << (SumXyW - 1));
   localparam longint SumPtMax = (longint'(1) << SumPtW) - 1;
   localparam int unsigned PxMax = 16383;
+  localparam logic [PxW-1:0] PxLargest = {1'b0, {(PxW - 1) {1'b1}}};
+  localparam logic [PxW-1:0] PxSmallest = {1'b1, {(PxW - 1) {1'b0}}};
   localparam int unsigned RandomW = 288;
 
   typedef enum int unsigned {
@@ -193,8 +195,8 @@ module tb_ym_sum_tree;
               cand_pt[k][s][i] = PtW'(PxMax);
             end
             FillExtreme: begin
-              cand_px[k][s][i] = {1'b0, {(PxW - 1) {1'b1}}};
-              cand_py[k][s][i] = {1'b1, {(PxW - 1) {1'b0}}};
+              cand_px[k][s][i] = (s % 2 == 0) ? PxLargest : PxSmallest;
+              cand_py[k][s][i] = (s % 2 == 0) ? PxSmallest : PxLargest;
               cand_pt[k][s][i] = '1;
             end
             default: begin
