@@ -59,6 +59,7 @@ module ym_pu_accum
 
   logic [SumW:0] sum_wide;
   logic [SumW-1:0] sum_q;
+  logic saturated_q;
 
   // Register the distance
   always_ff @(posedge clk_i) begin
@@ -141,18 +142,30 @@ module ym_pu_accum
     end
   end
 
-  // Accumulate with saturation, restarting at the first track
+  // Accumulate, restarting at the first track. The sum wraps and a sticky flag
+  // saturates the output instead, which keeps the select out of the adder
+  // loop; the terms are never negative, so the result is the same.
   assign sum_wide = {1'b0, sum_q} + (SumW + 1)'(term_e_q);
 
   always_ff @(posedge clk_i) begin
     if (first_e_q) begin
       sum_q <= SumW'(term_e_q);
     end else if (add_e_q) begin
-      sum_q <= sum_wide[SumW] ? '1 : sum_wide[SumW-1:0];
+      sum_q <= sum_wide[SumW-1:0];
     end
   end
 
-  assign sum_o = sum_q;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      saturated_q <= 1'b0;
+    end else if (first_e_q) begin
+      saturated_q <= 1'b0;
+    end else if (add_e_q && sum_wide[SumW]) begin
+      saturated_q <= 1'b1;
+    end
+  end
+
+  assign sum_o = saturated_q ? '1 : sum_q;
 
 `ifndef SYNTHESIS
   // Checks
