@@ -42,6 +42,7 @@ def angle_error(angle, x, y):
 def check(records):
     failures = []
     candidates = 0
+    worst = {"px, py": 0.0, "angle": 0.0, "magnitude": 0.0}
     for slot, beats in records:
         sent = len(beats) - 1
         trailer = beats[-1]
@@ -65,7 +66,9 @@ def check(records):
                 px = field(cand, 59, 16, True)
                 py = field(cand, 75, 16, True)
                 angle = 2 * np.pi * phi / 4096
-                if abs(px - pt * np.cos(angle)) > 2 or abs(py - pt * np.sin(angle)) > 2:
+                error = max(abs(px - pt * np.cos(angle)), abs(py - pt * np.sin(angle)))
+                worst["px, py"] = max(worst["px, py"], error)
+                if error > 2:
                     failures.append(f"slot {slot}: candidate pt {pt} phi {phi} has "
                                     f"({px}, {py})")
 
@@ -78,16 +81,21 @@ def check(records):
         overflow = field(sums, 176, 1)
         hypot = math.hypot(merged_px, merged_py)
         if merged_px or merged_py:
-            if angle_error(angle, -merged_px, -merged_py) > 2:
+            error = angle_error(angle, -merged_px, -merged_py)
+            worst["angle"] = max(worst["angle"], error)
+            if error > 2:
                 failures.append(f"slot {slot}: MET angle {angle} for ({merged_px}, {merged_py})")
         elif angle != 0:
             failures.append(f"slot {slot}: MET angle {angle} for a zero sum")
         if overflow:
             if mag != 65535 or hypot < 65535 / 1.0127 - 1:
                 failures.append(f"slot {slot}: magnitude overflow flag with hypot {hypot:.1f}")
-        elif abs(mag - hypot) > 0.0127 * hypot + 1:
+        else:
+            # Error in units of the bound, 1.0 at the bound itself
+            worst["magnitude"] = max(worst["magnitude"], abs(mag - hypot) / (0.0127 * hypot + 1))
+        if not overflow and abs(mag - hypot) > 0.0127 * hypot + 1:
             failures.append(f"slot {slot}: magnitude {mag} against hypot {hypot:.1f}")
-    return candidates, failures
+    return candidates, failures, worst
 
 
 def main():
@@ -102,12 +110,14 @@ def main():
     if not records:
         print(f"check_records: no records in {args.dump}")
         return 1
-    candidates, failures = check(records)
+    candidates, failures, worst = check(records)
     for failure in failures[:20]:
         print(f"check_records: {failure}")
     status = "FAIL" if failures else "PASS"
     print(f"check_records: {status} {len(records)} records, {candidates} candidates, "
           f"{len(failures)} failures")
+    print(f"check_records: worst px, py error {worst['px, py']:.3f} LSB, MET angle error "
+          f"{worst['angle']:.3f} LSB, MET magnitude error {worst['magnitude']:.3f} of its bound")
     return 1 if failures else 0
 
 
