@@ -29,7 +29,7 @@ FORMAT := verible-verilog-format --flagfile=.verible-format
 	coverage formal mutants throughput FORCE
 
 help:
-	@echo "Targets: lint test elab sim4 UNIT=name mutants coverage formal format format-check check-tools clean"
+	@echo "Targets: lint test elab sim4 UNIT=name formal coverage mutants throughput synth pnr eq gls format format-check check-tools clean"
 
 include tools/tools.mk
 include dv/top/tests.mk

@@ -298,8 +298,9 @@ file.
      - First event 0xFFC0, so the numbers wrap
      - Event numbers and lock across the wrap
    * - ``random_init``
-     - Random first event
-     - Nothing beyond ``clean_random`` yet (see Not tested or not built)
+     - Random first event, and ``ym_top`` starting from random two-state
+       values (in Verilator a second build with random initial values)
+     - Reset brings every register out of an arbitrary state
    * - ``empty``
      - 40 events with no objects, chain position 0
      - Empty events, head instance
@@ -307,8 +308,8 @@ file.
      - ``full`` case file, L = 324, chain position 0
      - Shortest read-out delay
    * - ``latency_max``
-     - ``full`` case file, L = 480, chain position 7, window 40
-     - Longest delay and a late cascade close (W + 3k = 61)
+     - ``full`` case file, L = 480, chain position 7, window 47
+     - Longest delay, W + 3k = 68, and two windows forwarding in one cycle
    * - ``seam``
      - 36 events of the ``seam`` case file
      - Objects across the phi seam and on the rotation quadrant boundaries
@@ -342,8 +343,9 @@ file.
        20 to 39, ``RELOCK`` 3
      - Lock by majority, relock away and back
    * - ``fault_overcap``
-     - ``full`` case file, 12% of frames over the link cap
-     - ``OVERCAP``
+     - ``full`` case file, 12% of frames over the link cap, a quarter of them
+       with a 6-cycle gap before every object
+     - ``OVERCAP``, also for frames that outlast their read-out
    * - ``fault_saturated``
      - 60 events of the ``saturated`` case file (every object saturated in
        even events), ``SAT_POLICY`` 0b010101
@@ -372,9 +374,9 @@ Four-state simulator runs
 which starts all registers at X. A test that passes in Verilator and fails
 there usually reads a register that was never reset or written. Its command is
 kept with the site tools (see Site tools, section Four-state simulation), and
-``make sim4 UNIT=name`` runs one unit. The ``ym_top_regs`` unit test runs the
-whole of ``ym_top`` through reset, so it is the four-state run of the top
-level. The top-level tests run in Verilator only.
+``make sim4 UNIT=name`` runs one unit. Every top-level test also runs in the
+four-state simulator, and ``random_init`` runs there from a random two-state
+start of ``ym_top``.
 
 Cover points
 ============
@@ -577,8 +579,11 @@ Case R2-2 has no cover point because the watchdog is not built.
 Formal proofs
 =============
 
-Three proofs are written for SymbiYosys, each with a harness that constrains
-the inputs the way the rest of the block drives them.
+``make formal`` runs four SymbiYosys proofs, each with a harness that
+constrains the inputs the way the rest of the block drives them. Each is a
+full proof (k-induction or PDR), and each has a cover task that shows its main
+check can be reached. The Formal proofs document gives their properties,
+engines and what they leave out.
 
 .. list-table::
    :header-rows: 1
@@ -587,66 +592,59 @@ the inputs the way the rest of the block drives them.
    * - Folder
      - Property
    * - ``formal/slot_timer``
-     - With L in range and changed only while disabled and idle, every active
-       slot gets one read-out at slot start + D and one release at
-       slot start + L, with the right slot counts, and the block is busy until
-       then. A second task covers reaching a release
-   * - ``formal/sum_tree``
-     - With one token per slot and 48 beats per event, the local sums
-       reported for an event equal the exact sum of its candidates
+     - Every active slot gets exactly one read-out at slot start + D and one
+       release at slot start + L with its slot count, and no other slot gets
+       either
    * - ``formal/out_pack``
-     - With at most one release per slot and a consumer that is always
-       ready, each release sends 52 beats with ``tlast`` on the last, and no
-       record is cut or dropped (the record RAMs are replaced by a stub)
-
-``make formal`` is not built yet, so these proofs are not run by any target
-and no result is recorded here.
+     - With a consumer that is always ready, each release sends 52 beats with
+       one ``tlast`` handshake (the record RAMs are replaced by a stub)
+   * - ``formal/event_align``
+     - One token per read-out; while locked, each token's number is the
+       previous one's plus the slot difference (no event number lost or
+       duplicated); relock exactly at the ``RELOCK``-th read-out; at most one
+       accepted header per link per window
+   * - ``formal/sum_tree``
+     - The local sums equal the exact sum of the event's candidates
 
 Mutants
 =======
 
-``dv/mutants.tsv`` lists 30 planted faults, 15 in control logic and 15 in the
-datapath, drawn by ``scripts/mutants/draw.py`` from a fixed seed over the
-lines of 16 units. ``make mutants`` runs ``scripts/mutants/run.py``, which
-applies each mutant to its own copy of ``rtl`` and ``dv`` under
-``build/mutants`` and runs the unit test named in the table. The unmutated
-tests run first, and a mutant is judged only against a test that passes
-unmutated. A mutant is killed when its test fails with a check, an assertion
-or the cycle watchdog. At most two survivors may be waived, each with a
-written reason in ``dv/mutants_waivers.tsv``. The outcomes go to
-``dv/mutants_results.tsv``, which does not exist yet, so no mutant result is
-recorded here.
+``dv/mutants.tsv`` lists the planted faults, 15 in control logic and 15 in
+the datapath, drawn by ``scripts/mutants/draw.py`` from a fixed seed over the
+lines of the units whose tests passed, with each fault picked from a fixed list
+of operators. Rows whose line was later removed from the RTL left the table,
+and later draws only added rows. ``make mutants`` runs
+``scripts/mutants/run.py``, which applies each mutant to its own copy of the
+design under ``build/mutants`` and runs the unit test named in the table. A
+mutant is killed when its test fails with a check, an assertion or the cycle
+watchdog; a build error or a time-out is no kill. Survivors that are proved
+equivalent to the design, or waived with a reason (two at most), are listed in
+``dv/mutants_survivors.tsv``, and the target fails on any other survivor. The
+outcomes of the last run are in ``dv/mutants_results.tsv``.
 
 Coverage
 ========
 
-The requirement is 90% of the RTL's lines and branches, every exclusion with a
-reason, and the plan's cover points. Verilator measures line and branch
-coverage. ``dv/scripts/coverage.py`` runs the tests with coverage enabled,
-reads the exclusions of ``dv/coverage_waivers.txt``, reports each cover
-property and covergroup with its hits, and fails if a cover point named in
-this plan exists nowhere. The ``make coverage`` target is not built yet and no
-coverage figure is recorded here.
+``make coverage`` builds every unit test and the top-level bench with line,
+branch and cover-point counting in ``build/coverage``, runs each test with the
+seeds and plusargs of ``make test``, merges the data and reports on the files
+of ``rtl/``. Testbenches and macro models are not measured. The target fails
+when lines or branches of the RTL as a whole fall below 90% after exclusions,
+when a test fails, when a cover point is never hit, or when a cover point named
+in this plan exists nowhere. Data of a failing test is not merged.
 
-Status
-======
+A line counts as covered when a statement block that contains it ran. Every
+side of an ``if``, every ``case`` item and both sides of ``?:`` count as
+branches. Verilator 5.052 never counts a branch that ends in ``return``. Such
+branches stay in the figures as missed and are marked "ends in return" in the
+report, which is why ``ym_ctrl.sv`` shows below 90% on its own.
 
-When this plan was last updated, the results of ``make test`` in
-``build/results`` were as follows.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Run
-     - Result
-   * - Unit tests, Verilator
-     - All 17 pass
-   * - Unit tests, four-state simulator
-     - ``ym_crc32``, ``ym_ram_1p``, ``ym_ram_1r1w`` and ``ym_reset_sync``
-       pass, ``ym_pu_weight`` fails, and the other 12 have no result
-   * - Top-level tests
-     - Not run by ``make test`` (see below)
+Exclusions are listed in ``dv/coverage_waivers.txt``, one a line: the file,
+the line range, the quoted text that starts the range, and the reason. Only
+code that cannot run in the design is excluded: functions evaluated at
+elaboration, assertion checkers, unreachable defaults, and files that no test
+compiles. ``python3 dv/scripts/coverage.py --report-only`` reports the last
+run again.
 
 Not tested or not built
 =======================
@@ -654,16 +652,15 @@ Not tested or not built
 * The watchdog of the interface specification, section Watchdog, is not
   built. The top-level tests only check that ``WATCHDOG_COUNT`` stays 0, and
   case R2-2 of the Design review is untested.
-* ``make test`` does not run the top-level tests. ``dv/top/tests.mk`` is not
-  included by the Makefile, whose top-level rule looks for test folders that
-  do not exist. The ``throughput`` target also still reports "not built yet".
-* ``random_init`` does not start the design from a random state. Nothing in
-  ``dv/top/tests.mk`` sets one, so the test differs from ``clean_random`` only
-  in its seed and first event.
 * The top level runs only the full configuration and only one instance. The
-  reduced configuration is tested in the three unit tests that take it, and
-  a chain of instances only in the ``ym_sum_tree`` unit test.
-* The cover points exist only in ``tb_top``. The unit testbenches do not
-  count them, so the unit tests named in the Cover points tables are reached by
-  construction of their stimulus and not by a measured hit.
-* ``make formal``, ``make coverage`` and equivalence checking are not built.
+  reduced configuration is tested in the unit tests that take it, and a chain
+  of instances only in the ``ym_sum_tree`` unit test.
+* The reference model does not predict empty records, ``IRQ_STATUS`` or
+  ``irq_o``; those are checked by the ``ym_out_pack``, ``ym_ctrl`` and
+  ``ym_top_regs`` tests. ``COUNTER_CLEAR`` is exercised only in ``ym_ctrl``,
+  and ``DROPS`` is compared per link, not per reason, at the top level.
+* The cover points exist only in ``tb_top``. The unit tests named in the
+  Cover points tables are reached by construction of their stimulus and not
+  by a measured hit.
+* Mid-run resets are not part of any proof, and the proofs cover each unit on
+  its own.

@@ -63,11 +63,15 @@ through [sw/ym_regs.h](sw/ym_regs.h).
 
 ## Building and testing
 
-The test command, which CI runs through `.ci/run`, is:
+CI runs `.ci/run`, which installs what the checks need and then runs the test
+command:
 
 ```
-make lint elab test
+make lint elab test formal coverage mutants
 ```
+
+`make test` alone runs every unit and top-level test and ends with a line
+`N passed, N failed`.
 
 | Target | What it does |
 |---|---|
@@ -80,14 +84,48 @@ make lint elab test
 | `make throughput` | 10,000 consecutive full-occupancy events |
 | `make synth` | Synthesis of the full design at the slow corner |
 | `make pnr` | Synthesis, placement and routing of the reduced build |
+| `make eq` | Equivalence of the routed reduced netlist and its RTL |
+| `make gls` | A top-level test on the synthesized reduced netlist from unknown values |
 
 The site tools and how they are called are described in
 [tools/README.rst](tools/README.rst).
 
 ## Measured results
 
-To be filled from the runs named in each row.
+Every figure below names the make target that measured it.
+
+| Target | Figure | Result |
+|---|---|---|
+| `make test` | Unit and top-level tests, each in Verilator and in the four-state simulator | 76 passed, 0 failed |
+| `make test` (`throughput`) | 10,000 consecutive full-occupancy events (48 tracks, 40 clusters, 8 muons) with up to 5% random stalls | no slot lost, every record bit-identical to the model |
+| `make test` (every top-level test) | First beat of every record, bus idle, against slot start + L | exactly L for L = 324, 384 and 480, under every fault test |
+| `make test` (`throughput`, record check) | Worst candidate px, py error against floating point | 0.556 LSB (target 2 LSB) |
+| `make test` (`throughput`, record check) | Worst MET angle error against atan2 | 0.518 LSB (target 2 LSB) |
+| `make test` (`throughput`, record check) | Worst MET magnitude error, as a share of the bound 1.27% of hypot + 1 LSB | 0.990 |
+| `make formal` | Proofs: slot timer, record packer, aligner event numbers, sum tree exactness | 4 of 4 proved (unbounded) |
+| `make coverage` | RTL lines and branches after exclusions; test plan cover points | 96.7% lines, 92.3% branches; 43 of 43 cover points hit |
+| `make mutants` | 30 planted one-line faults | 27 killed, 3 proved equivalent |
+| `make synth` | Full design, slow corner, 2604 ps | 471,459 cells, 91,668 registers, 73,589 um2; met by the layout estimate with 23 ps to spare, -246.9 ps before buffering |
+| `make pnr` | Reduced build (`ym_top_pnr`), both corners | 174,512 cells; every net routed, 0 DRC; setup +210.6 ps WC, +853.6 ps BC; hold +36.3 ps WC, +6.1 ps BC |
+| `make eq` | Routed reduced netlist against its RTL | equivalent |
+| `make gls` | Synthesized reduced netlist from X, top-level test `empty` | passes, every control output known after reset |
+
+The layout runs the reduced configuration of `rtl/ym_pkg.sv` (8 tracks, 8
+clusters, 2 muons per event) through `rtl/ym_top_pnr.sv`. It is still
+174,512 cells, above the 40,000 at which the requirements allow a reduced
+build, because the counters, the rotation lanes, the link buffers and the CRCs
+do not shrink with the collection sizes.
 
 ## Known issues
 
-To be filled.
+| Item | Reason |
+|---|---|
+| Watchdog not built | `pipe_clear_o` is tied low, `WATCHDOG_COUNT` stays 0 and `IRQ_STATUS.watchdog` is never set. The rule is in the interface specification, section Watchdog, and review case R2-2 has no test. |
+| Full-design timing margin is thin | `make synth` meets 2604 ps only by the layout estimate (23 ps); before buffering the bitonic sorter stages (three compare layers per stage) miss by 246.9 ps and the rotation gain product by 84.7 ps. The full design has not been laid out. |
+| Reduced layout build is above 40,000 cells | 174,512 cells; see Measured results. It lays out in 6 to 12 minutes. |
+| Reference model gaps | The model does not predict empty records, `IRQ_STATUS` or `irq_o`; unit tests check them. |
+| Top level tested in the full configuration only | The reduced configuration is tested only in the unit tests that take it. |
+| Cascade chain tested at unit level only | The chain of eight instances runs in the `ym_sum_tree` unit test; the top-level tests drive one instance with a modelled upstream neighbour. |
+
+The tool versions and the steps each tool runs are in
+[tools/README.rst](tools/README.rst).
