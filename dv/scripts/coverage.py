@@ -64,7 +64,9 @@ def read_file_list(path):
     files = []
     for line in Path(path).read_text().splitlines():
         line = line.split("//")[0].strip()
-        if line and not line.startswith(("+", "-")):
+        if line.startswith("-f "):
+            files.extend(read_file_list(line[3:].strip()))
+        elif line and not line.startswith(("+", "-")):
             files.append(os.path.normpath(line))
     return files
 
