@@ -105,7 +105,7 @@ Every figure below names the make target that measured it.
 | `make formal` | Proofs: slot timer, record packer, aligner event numbers, sum tree exactness | 4 of 4 proved (unbounded) |
 | `make coverage` | RTL lines and branches after exclusions; test plan cover points | 96.7% lines, 92.3% branches; 43 of 43 cover points hit |
 | `make mutants` | 30 planted one-line faults | 27 killed, 3 proved equivalent |
-| `make synth` | Full design, slow corner, 2604 ps | 471,459 cells, 91,668 registers, 73,589 um2; met by the layout estimate with 23 ps to spare, -246.9 ps before buffering |
+| `make synth` | Full design, slow corner, 2604 ps | 472,707 cells, 91,708 registers, 73,716 um2; met by the layout estimate with 0.2 ps to spare, -449.0 ps before buffering |
 | `make pnr` | Reduced build (`ym_top_pnr`), both corners | 174,512 cells; every net routed, 0 DRC; setup +210.6 ps WC, +853.6 ps BC; hold +36.3 ps WC, +6.1 ps BC |
 | `make eq` | Routed reduced netlist against its RTL | equivalent |
 | `make gls` | Synthesized reduced netlist from X, top-level test `empty` | passes, every control output known after reset |
@@ -121,7 +121,7 @@ do not shrink with the collection sizes.
 | Item | Reason |
 |---|---|
 | Watchdog not built | `pipe_clear_o` is tied low, `WATCHDOG_COUNT` stays 0 and `IRQ_STATUS.watchdog` is never set. The rule is in the interface specification, section Watchdog, and review case R2-2 has no test. |
-| Full-design timing margin is thin | `make synth` meets 2604 ps only by the layout estimate (23 ps); before buffering the bitonic sorter stages (three compare layers per stage) miss by 246.9 ps and the rotation gain product by 84.7 ps. The full design has not been laid out. |
+| Full-design timing margin is thin | `make synth` meets 2604 ps only by the layout estimate (0.2 ps in the last run, 23 ps in an earlier one); before buffering the bitonic sorter stages (three compare layers per stage) miss by up to 449 ps and the rotation gain product by 84.7 ps. Two compare layers per stage, and the gain product split over two stages, are the planned fixes. The full design has not been laid out. |
 | Reduced layout build is above 40,000 cells | 174,512 cells; see Measured results. It lays out in 6 to 12 minutes. |
 | Reference model gaps | The model does not predict empty records, `IRQ_STATUS` or `irq_o`; unit tests check them. |
 | Top level tested in the full configuration only | The reduced configuration is tested only in the unit tests that take it. |
