@@ -103,7 +103,7 @@ Every figure below names the make target that measured it.
 | `make test` (`throughput`, record check) | Worst MET angle error against atan2 | 0.518 LSB (target 2 LSB) |
 | `make test` (`throughput`, record check) | Worst MET magnitude error, as a share of the bound 1.27% of hypot + 1 LSB | 0.990 |
 | `make formal` | Proofs: slot timer, record packer, aligner event numbers, sum tree exactness | 4 of 4 proved (unbounded) |
-| `make coverage` | RTL lines and branches after exclusions; test plan cover points | 96.7% lines, 92.3% branches; 43 of 43 cover points hit |
+| `make coverage` | RTL lines and branches after exclusions; test plan cover points | 96.8% lines, 92.5% branches; 43 of 43 cover points hit |
 | `make mutants` | 30 planted one-line faults | 27 killed, 3 proved equivalent |
 | `make synth` | Full design, slow corner, 2604 ps | 472,707 cells, 91,708 registers, 73,716 um2; met by the layout estimate with 0.2 ps to spare, -449.0 ps before buffering |
 | `make pnr` | Reduced build (`ym_top_pnr`), both corners | 174,512 cells; every net routed, 0 DRC; setup +210.6 ps WC, +853.6 ps BC; hold +36.3 ps WC, +6.1 ps BC |
