@@ -28,7 +28,6 @@ module ym_link_rx
     StateTrailer
   } state_e;
 
-  logic                ready;
   logic                word_valid_q;
   logic                word_last_q;
   logic                word_user_q;
@@ -60,8 +59,7 @@ module ym_link_rx
   logic                gap_expired;
 
   // Take a word every cycle once out of reset
-  assign ready = rst_ni;
-  assign tready_o = ready;
+  assign tready_o = rst_ni;
 
   // Register the port
   always_ff @(posedge clk_i or negedge rst_ni) begin
