@@ -443,7 +443,9 @@ link of every record:
 * every other object word (the objects of a duplicate or out-of-window frame,
   and words that arrive after their slot's read-out started) is attributed to
   the next event whose read-out starts after the word arrives, as received and
-  dropped.
+  dropped;
+* the objects of events lost to a watchdog clear are attributed to the next
+  event read out after the clear, as received and dropped (see Watchdog).
 
 The status counts saturate at 4095.
 
@@ -842,6 +844,9 @@ named are zero.
    * - 180
      - ``head``
      - ``CHAIN_POS`` is 0
+   * - 181
+     - ``sums_lost``
+     - The record was released before a watchdog clear and its sums were lost in it; every other field of the beat is zero
 
 .. list-table:: Status beat (beat 50)
    :header-rows: 1
@@ -1171,8 +1176,10 @@ exceptions: ``GARBAGE`` counts words, and ``SILENT`` counts slots. A counter is
 incremented when the drop is decided: at the frame's end for a frame-level
 fault, at the read-out for ``INCOMPLETE``, ``SKIPPED``, ``STALE`` and
 ``SILENT``, at decode for ``CUT``, ``RANGE`` and ``SATURATED``, and after
-sorting for ``CAP``. Counters saturate at 65535 and clear on
-``COUNTER_CLEAR``. For every link, the sum of the dropped fields of all records
+sorting for ``CAP``, and at a watchdog clear for the ``STALE`` objects of lost
+events. Counters saturate at 65535 and clear on ``COUNTER_CLEAR``. An increment
+in the cycle of ``COUNTER_CLEAR`` is kept: the counter then holds that
+increment. For every link, the sum of the dropped fields of all records
 equals the sum of its counters except ``GARBAGE`` and ``SILENT``, provided
 nothing saturated and no record was dropped.
 
@@ -1202,7 +1209,7 @@ nothing saturated and no record was dropped.
      - Aligner, read-out
    * - 6
      - ``STALE``
-     - Aligner, read-out
+     - Aligner, read-out; watchdog clear
    * - 7
      - ``DUPLICATE``
      - Aligner, header
@@ -1234,13 +1241,101 @@ nothing saturated and no record was dropped.
 Watchdog
 ========
 
-The watchdog checks, every slot, that each unit received its event at its
-scheduled cycle. On a miss it sets ``IRQ_STATUS.watchdog``, increments
-``WATCHDOG_COUNT`` and clears the pipeline's control state at the next phase
-0. The slot timer, the settings and the record on the bus are kept. After the
-clear, events are expected only from read-outs that start after it, so the
-block returns to normal records one pipeline depth later. Slots whose event
-was lost get empty records.
+Every unit passes each event on with a token, one cycle wide, at a fixed
+offset after the event's read-out start R. The watchdog predicts each of these
+tokens from the read-outs that the slot timer starts and compares them, in
+every cycle, with the tokens it sees. A missing token and a token where none is
+predicted are both misses.
+
+.. list-table:: Checked tokens
+   :header-rows: 1
+
+   * - Step
+     - Token
+     - Predicted cycle
+   * - Aligner
+     - event token at the end of the read-out cut
+     - R + 2
+   * - Decode
+     - decoded event token
+     - R + 36
+   * - Collection store
+     - first sorted track
+     - R + 68
+   * - Linker
+     - first track result
+     - R + 76
+   * - Weights
+     - first weighted candidate beat
+     - R + 136
+   * - Momentum rotation
+     - first candidate beat with px and py
+     - R + 160
+   * - Sum tree
+     - merged sums of the event's slot
+     - once, from C + 2 to close + 2 (see Cascade merge)
+   * - MET
+     - magnitude and angle
+     - 22 cycles after the sum tree's token
+   * - Record packer
+     - release of a record that is not empty
+     - R + 256
+
+A sum tree token is a miss when it carries no slot whose window is open, when
+its slot has merged already, or when close + 2 of a window passes without one.
+
+Clear
+-----
+
+A miss takes effect at the first phase 0 after the cycle in which it is seen,
+or in the next cycle if the timer is stopped. That cycle is the clear, T. In
+cycle T:
+
+* ``IRQ_STATUS.watchdog`` is set and ``WATCHDOG_COUNT`` is incremented once,
+  however many misses were seen since the last clear;
+* every event whose read-out started at T - 2 or earlier and whose record has
+  not been released by T is *lost*, together with every token and data word
+  that a unit receives in cycle T;
+* a read-out that started before T - 1 and is still in progress is abandoned,
+  and one that starts at T - 1 or later is processed normally;
+* tokens are not checked, and from T on only the tokens of read-outs started at
+  T - 1 or later are predicted, so a clear never causes the next one.
+
+The slot timer, the aligner's lock and expected number, the frames waiting in
+the link buffers, both settings banks, a pending switch, the static registers,
+the counters and ``IRQ_STATUS`` are kept. A cascade partial held by the sum
+tree stays held and is settled by the hold rule.
+
+The slot of a lost event still gets exactly one record, at its release time,
+and that record is empty. A lost event sends no cascade partial after T, and a
+partial that arrives later for it is held or discarded like any other. Records
+released at or before T are sent whole. If the sums of such a record had not
+reached the packer by T, its sums beat is all zero except ``sums_lost``. The
+event read out at T - 1 or later is processed normally, so normal records
+return one pipeline depth (P = 256 cycles) after the clear at the latest.
+
+A switch whose switching event is lost completes when that event's empty record
+is released, as for any other switching event.
+
+Accounting through a clear
+--------------------------
+
+The objects of a lost event are dropped with reason ``STALE``. In cycle T,
+``DROPS[l][STALE]`` is incremented by the number of objects of link l in lost
+events that had not been dropped for another reason by T. The number of
+objects of link l in lost events (their ``received`` counts) is added to both
+``received`` and ``dropped`` of link l in the status of the next event whose
+read-out starts at T - 1 or later, so the dropped fields of all records still
+add up to the counters. A drop of a lost event's object that is decided after
+its read-out and before T (decode, cut or cap) keeps its own reason and is not
+counted again.
+
+A clear while the block is disabled follows the same rules. Clearing
+``CTRL.enable`` while a clear is pending does not cancel it: the timer runs
+while the block is busy, so the clear comes at the next phase 0, and if the
+timer has stopped, in the next cycle. When no event is read out after the
+clear, the lost objects are added to the next event read out after the block
+is enabled again.
 
 Requests that meet
 ==================
@@ -1266,7 +1361,11 @@ Requests that meet
    * - Static register write while busy
      - Refused with ``pslverr_o``
    * - ``COUNTER_CLEAR`` in the cycle a counter increments
-     - The counter reads zero afterwards; the increment is lost
+     - The counter reads the increment afterwards, so no drop goes uncounted
+   * - A watchdog miss while ``CTRL.enable`` is being cleared
+     - The clear comes at the next phase 0, or in the next cycle if the timer has stopped
+   * - A watchdog miss in the cycle of a clear
+     - Not checked; tokens in cycle T are discarded
    * - ``IRQ_STATUS`` write-one-to-clear in the cycle the same bit is set
      - The bit stays set
    * - Two headers of one link in one window

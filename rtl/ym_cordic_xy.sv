@@ -5,6 +5,7 @@ module ym_cordic_xy
 (
     input  logic          clk_i,
     input  logic          rst_ni,
+    input  logic          pipe_clear_i,
     input  ym_cand_beat_t beat_i,
     input  logic          token_valid_i,
     input  ym_token_t     token_i,
@@ -103,6 +104,9 @@ module ym_cordic_xy
   assign token_o = token_q;
 
   // Checks
+  logic unused_clear;
+  assign unused_clear = pipe_clear_i;
+
 `ifndef SYNTHESIS
   a_token_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(token_valid_i));

@@ -38,7 +38,9 @@ module ym_ctrl
     input  logic                             cascade_discard_i,
     input  ym_merge_t                        merge_i,
     output logic                             sync_error_o,
+    input  ym_watch_t                        watch_i,
     output logic                             pipe_clear_o,
+    output ym_carry_t                        clear_carry_o,
     output logic                             irq_o
 );
 
@@ -593,6 +595,10 @@ module ym_ctrl
 
   // The watchdog is not built, so the pipeline is never cleared
   assign pipe_clear_o     = 1'b0;
+  assign clear_carry_o    = '0;
+
+  logic unused_watch;
+  assign unused_watch = ^watch_i;
 
   logic unused_inputs;
   assign unused_inputs = ^{pprot_i, paddr_i[1:0], merge_i.slot, merge_i.local_sums, merge_i.merged,

@@ -11,6 +11,7 @@ module ym_event_align
     input  ym_static_t                       static_i,
     input  ym_rx_t       [     NumLinks-1:0] rx_i,
     input  logic                             pipe_clear_i,
+    input  ym_carry_t                        clear_carry_i,
     input  logic                             bank_active_i,
     input  logic                             switch_pending_i,
     input  logic         [       EventW-1:0] switch_event_i,
@@ -128,7 +129,10 @@ module ym_event_align
   logic       [ NumLinks-1:0]               lane_used;
 
   // Fields that other units use
-  logic                                     unused_inputs;
+  logic                                     unused_carry;
+  assign unused_carry = ^clear_carry_i;
+
+  logic unused_inputs;
   assign unused_inputs = ^{
           sched_i.emit,
           sched_i.emit_slot,

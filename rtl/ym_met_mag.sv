@@ -5,6 +5,7 @@ module ym_met_mag
 (
     input  logic      clk_i,
     input  logic      rst_ni,
+    input  logic      pipe_clear_i,
     input  ym_merge_t merge_i,
     output ym_met_t   met_o
 );
@@ -199,6 +200,9 @@ module ym_met_mag
   end
 
   // Checks
+  logic unused_clear;
+  assign unused_clear = pipe_clear_i;
+
 `ifndef SYNTHESIS
   a_valid_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(merge_i.valid));

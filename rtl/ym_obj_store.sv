@@ -7,6 +7,7 @@ module ym_obj_store
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             pipe_clear_i,
     input  ym_obj_lane_t [         LinkMu:0] obj_i,
     input  logic                             token_valid_i,
     input  ym_token_t                        token_i,
@@ -490,6 +491,9 @@ module ym_obj_store
       Cfg.mu_cap == 0) begin : g_bad_cap
     $error("ym_obj_store: caps must be nonzero, fit their sorts, and the cluster cap be even");
   end
+
+  logic unused_clear;
+  assign unused_clear = pipe_clear_i;
 
 `ifndef SYNTHESIS
   logic [StepW:0] since_token_q;

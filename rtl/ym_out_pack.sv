@@ -5,6 +5,7 @@ module ym_out_pack
 (
     input  logic                        clk_i,
     input  logic                        rst_ni,
+    input  logic                        pipe_clear_i,
     input  ym_sched_t                   sched_i,
     input  ym_static_t                  static_i,
     input  ym_cand_beat_t               beat_i,
@@ -18,7 +19,8 @@ module ym_out_pack
     output logic                        tlast_o,
     output logic                        busy_o,
     output logic                        record_cut_o,
-    output logic                        record_drop_o
+    output logic                        record_drop_o,
+    output logic                        release_full_o
 );
 
   localparam int unsigned NumEntries = 3;
@@ -631,6 +633,10 @@ module ym_out_pack
   };
 
   // Checks
+  logic unused_clear;
+  assign unused_clear   = pipe_clear_i;
+  assign release_full_o = sched_i.emit && !emit_empty;
+
 `ifndef SYNTHESIS
   a_stream_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

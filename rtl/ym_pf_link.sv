@@ -7,6 +7,7 @@ module ym_pf_link
 ) (
     input logic           clk_i,
     input logic           rst_ni,
+    input logic           pipe_clear_i,
     input ym_bank_t [1:0] bank_i,
 
     // Cluster and muon shadows
@@ -536,6 +537,9 @@ module ym_pf_link
       end
     end
   end
+
+  logic unused_clear;
+  assign unused_clear = pipe_clear_i;
 
 `ifndef SYNTHESIS
   logic [ResultLatency:1][EventW-1:0] tag_q;

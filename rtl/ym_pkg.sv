@@ -164,15 +164,15 @@ package ym_pkg;
 
   // Link receiver to aligner
   typedef struct packed {
-    logic                  hdr;
-    logic [EventW-1:0]     event_num;
-    logic [CountW-1:0]     count;
-    logic                  obj;
-    logic [CountW-1:0]     obj_index;
-    logic [WordW-1:0]      obj_data;
-    logic                  done;
-    ym_fault_t             fault;
-    logic                  garbage;
+    logic              hdr;
+    logic [EventW-1:0] event_num;
+    logic [CountW-1:0] count;
+    logic              obj;
+    logic [CountW-1:0] obj_index;
+    logic [WordW-1:0]  obj_data;
+    logic              done;
+    ym_fault_t         fault;
+    logic              garbage;
   } ym_rx_t;
 
   // Raw word from the aligner's read-out
@@ -296,14 +296,14 @@ package ym_pkg;
   } ym_cascade_t;
 
   typedef struct packed {
-    logic              valid;
-    logic [SlotW-1:0]  slot;
-    ym_sums_t          local_sums;
-    ym_sums_t          merged;
-    logic              merged_partial;
-    logic              incomplete;
-    logic              saturated;
-    logic              head;
+    logic             valid;
+    logic [SlotW-1:0] slot;
+    ym_sums_t         local_sums;
+    ym_sums_t         merged;
+    logic             merged_partial;
+    logic             incomplete;
+    logic             saturated;
+    logic             head;
   } ym_merge_t;
 
   typedef struct packed {
@@ -340,7 +340,8 @@ package ym_pkg;
   } ym_hdr_beat_t;
 
   typedef struct packed {
-    logic [74:0]       reserved;
+    logic [73:0]       reserved;
+    logic              sums_lost;
     logic              head;
     logic              incomplete;
     logic              merged_partial;
@@ -366,6 +367,21 @@ package ym_pkg;
     logic [31:0]  crc;
   } ym_trailer_beat_t;
 
+  // Event tokens seen by the watchdog, one cycle wide each
+  typedef struct packed {
+    logic align;
+    logic unpack;
+    logic store;
+    logic link;
+    logic weight;
+    logic cand;
+    logic met;
+    logic release_full;
+  } ym_watch_t;
+
+  // Objects of lost events, per link, added to the next event read out
+  typedef logic [NumLinks-1:0][CountW-1:0] ym_carry_t;
+
   // Slot schedule from the control unit
   typedef struct packed {
     logic             running;
@@ -381,38 +397,38 @@ package ym_pkg;
 
   // Static settings, written only while disabled
   typedef struct packed {
-    logic [LatencyW-1:0]         latency;
-    logic [NumLinks-1:0]         link_enable;
-    logic [NumLinks-1:0][2:0]    link_id;
-    logic [2:0]                  chain_pos;
-    logic [7:0]                  relock;
-    logic [7:0]                  timeout;
-    logic [NumLinks-1:0]         sat_drop;
-    logic [5:0]                  cascade_window;
-    logic signed [Z0W-1:0]       default_z0;
+    logic [LatencyW-1:0]      latency;
+    logic [NumLinks-1:0]      link_enable;
+    logic [NumLinks-1:0][2:0] link_id;
+    logic [2:0]               chain_pos;
+    logic [7:0]               relock;
+    logic [7:0]               timeout;
+    logic [NumLinks-1:0]      sat_drop;
+    logic [5:0]               cascade_window;
+    logic signed [Z0W-1:0]    default_z0;
   } ym_static_t;
 
   // Banked settings, switched at a named event
   typedef struct packed {
-    logic [PtW-1:0]        pt_min;
-    logic [QualW-1:0]      qual_min;
-    logic [AngleW-2:0]     eta_max;
+    logic [PtW-1:0]    pt_min;
+    logic [QualW-1:0]  qual_min;
+    logic [AngleW-2:0] eta_max;
   } ym_cut_t;
 
   typedef struct packed {
-    ym_cut_t                   trk;
-    ym_cut_t                   clu;
-    ym_cut_t                   mu;
-    logic signed [Z0W-1:0]     z0_min;
-    logic signed [Z0W-1:0]     z0_max;
-    logic [Dr2W-1:0]           link_dr2;
-    logic [PtW-1:0]            energy_margin;
-    logic [Dr2W-1:0]           muon_dr2;
-    logic [Z0W-1:0]            pv_dz;
-    logic [Dr2W-1:0]           cone_dr2;
-    logic [Dr2W-1:0]           min_dr2;
-    logic [2:0][AngleW-2:0]    zone_eta;
-    logic [9:0]                log_offset;
+    ym_cut_t                trk;
+    ym_cut_t                clu;
+    ym_cut_t                mu;
+    logic signed [Z0W-1:0]  z0_min;
+    logic signed [Z0W-1:0]  z0_max;
+    logic [Dr2W-1:0]        link_dr2;
+    logic [PtW-1:0]         energy_margin;
+    logic [Dr2W-1:0]        muon_dr2;
+    logic [Z0W-1:0]         pv_dz;
+    logic [Dr2W-1:0]        cone_dr2;
+    logic [Dr2W-1:0]        min_dr2;
+    logic [2:0][AngleW-2:0] zone_eta;
+    logic [9:0]             log_offset;
   } ym_bank_t;
 
   // Neutral weight table word, one byte per eta zone
@@ -447,7 +463,8 @@ package ym_pkg;
   endfunction
 
   // Event a is at or after event b, modulo 2^16
-  function automatic logic event_at_or_after(input logic [EventW-1:0] a, input logic [EventW-1:0] b);
+  function automatic logic event_at_or_after(input logic [EventW-1:0] a,
+                                             input logic [EventW-1:0] b);
     logic [EventW-1:0] diff;
     diff = a - b;
     return !diff[EventW-1];

@@ -7,6 +7,7 @@ module ym_pu_weight
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic pipe_clear_i,
 
     // Settings
     input ym_bank_t [1:0] bank_i,
@@ -619,6 +620,9 @@ module ym_pu_weight
   // Fields this unit does not use
   logic unused_inputs;
   assign unused_inputs = ^{res_q.linked, res_q.cluster, res_q.muon, res_q.rank, res_q.obj.quality};
+
+  logic unused_clear;
+  assign unused_clear = pipe_clear_i;
 
 `ifndef SYNTHESIS
   // Checks

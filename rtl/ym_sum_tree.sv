@@ -5,6 +5,7 @@ module ym_sum_tree
 (
     input  logic          clk_i,
     input  logic          rst_ni,
+    input  logic          pipe_clear_i,
     // The shared structs carry fields for other units
     /* verilator lint_off UNUSEDSIGNAL */
     input  ym_static_t    static_i,
@@ -450,6 +451,9 @@ module ym_sum_tree
   end
 
   // Checks
+  logic unused_clear;
+  assign unused_clear = pipe_clear_i;
+
 `ifndef SYNTHESIS
   logic [NumContexts-1:0] forwarded_q;
   logic [NumContexts-1:0] forward_now;

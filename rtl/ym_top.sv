@@ -52,6 +52,9 @@ module ym_top
   logic switch_take;
   logic late_commit;
   logic pipe_clear;
+  ym_carry_t clear_carry;
+  ym_watch_t watch;
+  logic release_full;
   logic sync_error;
   logic locked;
 
@@ -108,9 +111,9 @@ module ym_top
 
   // Reset release
   ym_reset_sync u_reset_sync (
-      .clk_i    (clk),
-      .rst_ni (rst_ni),
-      .rst_no (rst_n)
+      .clk_i (clk),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   // Links
@@ -120,9 +123,9 @@ module ym_top
                                       (l >= LinkClu0) ? Cfg.clu_link_cap : Cfg.trk_link_cap;
 
     ym_link_rx #(
-        .LinkCap (LinkCap)
+        .LinkCap(LinkCap)
     ) u_link_rx (
-        .clk_i      (clk),
+        .clk_i    (clk),
         .rst_ni   (rst_n),
         .enable_i (static_cfg.link_enable[l]),
         .link_id_i(static_cfg.link_id[l]),
@@ -137,14 +140,15 @@ module ym_top
   end
 
   ym_event_align #(
-      .Cfg (Cfg)
+      .Cfg(Cfg)
   ) u_event_align (
-      .clk_i             (clk),
+      .clk_i           (clk),
       .rst_ni          (rst_n),
       .sched_i         (sched),
       .static_i        (static_cfg),
       .rx_i            (rx),
       .pipe_clear_i    (pipe_clear),
+      .clear_carry_i   (clear_carry),
       .bank_active_i   (bank_active),
       .switch_pending_i(switch_pending),
       .switch_event_i  (switch_event),
@@ -158,8 +162,9 @@ module ym_top
   );
 
   ym_unpack u_unpack (
-      .clk_i          (clk),
+      .clk_i        (clk),
       .rst_ni       (rst_n),
+      .pipe_clear_i (pipe_clear),
       .static_i     (static_cfg),
       .bank_i       (bank),
       .lane_i       (raw_lane),
@@ -172,10 +177,11 @@ module ym_top
   );
 
   ym_obj_store #(
-      .Cfg (Cfg)
+      .Cfg(Cfg)
   ) u_obj_store (
-      .clk_i          (clk),
+      .clk_i        (clk),
       .rst_ni       (rst_n),
+      .pipe_clear_i (pipe_clear),
       .obj_i        (obj_lane),
       .token_valid_i(unpack_token_valid),
       .token_i      (unpack_token),
@@ -190,10 +196,11 @@ module ym_top
   );
 
   ym_pf_link #(
-      .Cfg (Cfg)
+      .Cfg(Cfg)
   ) u_pf_link (
-      .clk_i            (clk),
+      .clk_i          (clk),
       .rst_ni         (rst_n),
+      .pipe_clear_i   (pipe_clear),
       .bank_i         (bank),
       .load_start_i   (load_start),
       .clu_load_i     (clu_load),
@@ -213,10 +220,11 @@ module ym_top
   );
 
   ym_pu_weight #(
-      .Cfg (Cfg)
+      .Cfg(Cfg)
   ) u_pu_weight (
-      .clk_i            (clk),
+      .clk_i          (clk),
       .rst_ni         (rst_n),
+      .pipe_clear_i   (pipe_clear),
       .bank_i         (bank),
       .wtab_req_i     (wtab_req),
       .wtab_write_i   (wtab_write),
@@ -238,8 +246,9 @@ module ym_top
   );
 
   ym_cordic_xy u_cordic_xy (
-      .clk_i          (clk),
+      .clk_i        (clk),
       .rst_ni       (rst_n),
+      .pipe_clear_i (pipe_clear),
       .beat_i       (weight_beat),
       .token_valid_i(weight_token_valid),
       .token_i      (weight_token),
@@ -249,8 +258,9 @@ module ym_top
   );
 
   ym_sum_tree u_sum_tree (
-      .clk_i          (clk),
+      .clk_i        (clk),
       .rst_ni       (rst_n),
+      .pipe_clear_i (pipe_clear),
       .static_i     (static_cfg),
       .beat_i       (cand_beat),
       .token_valid_i(cand_token_valid),
@@ -262,33 +272,48 @@ module ym_top
   );
 
   ym_met_mag u_met_mag (
-      .clk_i    (clk),
-      .rst_ni (rst_n),
-      .merge_i(merge),
-      .met_o  (met)
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .pipe_clear_i(pipe_clear),
+      .merge_i     (merge),
+      .met_o       (met)
   );
 
   ym_out_pack u_out_pack (
-      .clk_i          (clk),
-      .rst_ni       (rst_n),
-      .sched_i      (sched),
-      .static_i     (static_cfg),
-      .beat_i       (cand_beat),
-      .token_valid_i(cand_token_valid),
-      .token_i      (cand_token),
-      .met_i        (met),
-      .sync_error_i (sync_error),
-      .tdata_o      (rec_tdata_o),
-      .tvalid_o     (rec_tvalid_o),
-      .tready_i     (rec_tready_i),
-      .tlast_o      (rec_tlast_o),
-      .busy_o       (out_busy),
-      .record_cut_o (record_cut),
-      .record_drop_o(record_drop)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .pipe_clear_i  (pipe_clear),
+      .sched_i       (sched),
+      .static_i      (static_cfg),
+      .beat_i        (cand_beat),
+      .token_valid_i (cand_token_valid),
+      .token_i       (cand_token),
+      .met_i         (met),
+      .sync_error_i  (sync_error),
+      .tdata_o       (rec_tdata_o),
+      .tvalid_o      (rec_tvalid_o),
+      .tready_i      (rec_tready_i),
+      .tlast_o       (rec_tlast_o),
+      .busy_o        (out_busy),
+      .record_cut_o  (record_cut),
+      .record_drop_o (record_drop),
+      .release_full_o(release_full)
   );
 
+  // Tokens for the watchdog
+  assign watch = '{
+          align: align_token_valid,
+          unpack: unpack_token_valid,
+          store: store_token_valid,
+          link: link_token_valid,
+          weight: weight_token_valid,
+          cand: cand_token_valid,
+          met: met.valid,
+          release_full: release_full
+      };
+
   ym_ctrl u_ctrl (
-      .clk_i              (clk),
+      .clk_i            (clk),
       .rst_ni           (rst_n),
       .slot_sync_i      (slot_sync_i),
       .paddr_i          (paddr_i),
@@ -323,7 +348,9 @@ module ym_top
       .cascade_discard_i(cascade_discard),
       .merge_i          (merge),
       .sync_error_o     (sync_error),
+      .watch_i          (watch),
       .pipe_clear_o     (pipe_clear),
+      .clear_carry_o    (clear_carry),
       .irq_o            (irq_o)
   );
 

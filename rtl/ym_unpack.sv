@@ -5,6 +5,7 @@ module ym_unpack
 (
     input  logic                              clk_i,
     input  logic                              rst_ni,
+    input  logic                              pipe_clear_i,
     // Only sat_drop and default_z0 are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  ym_static_t                        static_i,
@@ -237,6 +238,9 @@ module ym_unpack
   assign token_o = token_q;
 
   // Checks
+  logic unused_clear;
+  assign unused_clear = pipe_clear_i;
+
 `ifndef SYNTHESIS
   for (genvar l = 0; l < NumLinks; l++) begin : g_lane_check
     a_word_in_window :
