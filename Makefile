@@ -41,7 +41,7 @@ check-tools:
 	@echo "all tools found"
 
 # Lint each shipped build with both front ends
-lint: lint-sim lint-pnr
+lint: lint-sim lint-pnr format-check
 
 lint-sim:
 	status=0; \

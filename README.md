@@ -75,7 +75,7 @@ make lint elab test formal coverage mutants
 
 | Target | What it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the simulation build and the reduced layout build |
+| `make lint` | Verilator `-Wall` and slang on the simulation build and the reduced layout build, and the Verible format check of every SystemVerilog file |
 | `make elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Every unit test in Verilator and in the four-state simulator, then every top-level test |
 | `make coverage` | Line and branch coverage of the RTL from all tests |
