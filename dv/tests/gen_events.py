@@ -3,11 +3,24 @@
 
 import argparse
 import pathlib
+import re
 
 import numpy as np
 
-LINK_CAPS = [32, 32, 32, 32, 16, 1]
+PACKAGE = pathlib.Path(__file__).resolve().parents[2] / "rtl" / "ym_pkg.sv"
 SATURATED = 0x3FFF
+
+
+def link_caps(config):
+    """Objects per frame of links 0 to 5, as the package sets them for a configuration."""
+    text = PACKAGE.read_text()
+    body = re.search(rf"localparam ym_cfg_t {config} = '\{{(.*?)\}};", text, re.S)
+    vertex = re.search(r"localparam int unsigned VtxLinkCap = (\d+);", text)
+    if body is None or vertex is None:
+        raise SystemExit(f"gen_events: no {config} or VtxLinkCap in {PACKAGE}")
+    fields = dict(re.findall(r"(\w+):\s*(\d+)", body.group(1)))
+    track, cluster, muon = (int(fields[f"{name}_link_cap"]) for name in ("trk", "clu", "mu"))
+    return [track, track, cluster, cluster, muon, int(vertex.group(1))]
 
 
 def pack(pt, eta, phi, z0=0, charge=0, quality=0):
@@ -21,8 +34,9 @@ def pack(pt, eta, phi, z0=0, charge=0, quality=0):
 
 
 class Generator:
-    def __init__(self, seed):
+    def __init__(self, seed, caps):
         self.rng = np.random.default_rng(seed)
+        self.caps = caps
 
     def pt(self, mean, size):
         values = self.rng.exponential(mean, size).astype(int) + 1
@@ -83,11 +97,11 @@ class Generator:
         return links
 
     def full(self):
-        return self.event(LINK_CAPS, tight=True)
+        return self.event(self.caps, tight=True)
 
     def random(self):
         counts = []
-        for cap in LINK_CAPS:
+        for cap in self.caps:
             roll = self.rng.random()
             if roll < 0.1:
                 counts.append(0)
@@ -145,11 +159,14 @@ def write(path, mode, seed, events):
                 handle.write("\n")
 
 
+# File name: generator, seed, events and configuration
 MODES = {
-    "full": (11, 40),
-    "random": (12, 80),
-    "saturated": (13, 30),
-    "seam": (14, 36),
+    "full": ("full", 11, 40, "YmCfgFull"),
+    "random": ("random", 12, 80, "YmCfgFull"),
+    "saturated": ("saturated", 13, 30, "YmCfgFull"),
+    "seam": ("seam", 14, 36, "YmCfgFull"),
+    "reduced_full": ("full", 15, 40, "YmCfgReduced"),
+    "reduced_random": ("random", 16, 80, "YmCfgReduced"),
 }
 
 
@@ -159,16 +176,16 @@ def main():
     args = parser.parse_args()
     out = pathlib.Path(args.out)
     out.mkdir(parents=True, exist_ok=True)
-    for mode, (seed, count) in MODES.items():
-        generator = Generator(seed)
+    for name, (mode, seed, count, config) in MODES.items():
+        generator = Generator(seed, link_caps(config))
         if mode == "seam":
             events = [generator.seam(number) for number in range(count)]
         elif mode == "saturated":
             events = [generator.saturated(number) for number in range(count)]
         else:
             events = [getattr(generator, mode)() for _ in range(count)]
-        write(out / f"{mode}.txt", mode, seed, events)
-        print(f"gen_events: {mode}.txt with {count} events (seed {seed})")
+        write(out / f"{name}.txt", name, seed, events)
+        print(f"gen_events: {name}.txt with {count} events (seed {seed}, {config})")
 
 
 if __name__ == "__main__":
