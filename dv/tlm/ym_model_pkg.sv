@@ -617,6 +617,7 @@ package ym_model_pkg;
 
   class ym_model;
     // Configuration
+    ym_cfg_t              cfg;
     bit                   enable;
     bit            [ 8:0] latency;
     bit            [ 5:0] link_enable;
@@ -688,7 +689,8 @@ package ym_model_pkg;
     ym_cover_t            cover_now;
     ym_record             last_readout;
 
-    function new();
+    function new(ym_cfg_t sizes = YmCfgFull);
+      cfg = sizes;
       bank[0] = new();
       bank[1] = new();
       for (int index = 0; index < 256; index++) begin
@@ -758,8 +760,9 @@ package ym_model_pkg;
 
     function int link_cap(int link);
       if (link == LinkVtx) return VtxLinkCap;
-      if (link == LinkMu) return 16;
-      return 32;
+      if (link == LinkMu) return int'(cfg.mu_link_cap);
+      if (link >= LinkClu0) return int'(cfg.clu_link_cap);
+      return int'(cfg.trk_link_cap);
     endfunction
 
     function bit busy();
@@ -1232,10 +1235,11 @@ package ym_model_pkg;
       if (num_objects > 0 && num_saturated == num_objects) cover_now[CovSaturatedEvent] = 1;
 
       // Caps
-      if (tracks.size() > 48 || clusters.size() > 40 || muons.size() > 8) cover_now[CovDropCap] = 1;
-      while (tracks.size() > 48) void'(tracks.pop_back());
-      while (clusters.size() > 40) void'(clusters.pop_back());
-      while (muons.size() > 8) void'(muons.pop_back());
+      if (tracks.size() > cfg.trk_cap || clusters.size() > cfg.clu_cap || muons.size() > cfg.mu_cap)
+        cover_now[CovDropCap] = 1;
+      while (tracks.size() > cfg.trk_cap) void'(tracks.pop_back());
+      while (clusters.size() > cfg.clu_cap) void'(clusters.pop_back());
+      while (muons.size() > cfg.mu_cap) void'(muons.pop_back());
       record.num_tracks   = tracks.size();
       record.num_clusters = clusters.size();
 
