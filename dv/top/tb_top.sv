@@ -1,6 +1,8 @@
 // yurt-met top-level testbench
 
-module tb_top;
+module tb_top #(
+    parameter ym_pkg::ym_cfg_t Cfg = ym_pkg::YmCfgFull
+);
 
   import ym_pkg::*;
   import ym_model_pkg::*;
@@ -44,7 +46,9 @@ module tb_top;
   logic                                  rec_tlast_o;
   logic                                  irq_o;
 
-  ym_top u_dut (
+  ym_top #(
+      .Cfg(Cfg)
+  ) u_dut (
       .clk          (clk),
       .rst_ni       (rst_ni),
       .slot_sync_i  (slot_sync_i),
@@ -583,8 +587,10 @@ module tb_top;
 
         // Some over-cap frames outlast their read-out. They delay the link's next frames
         // for several slots, so none is sent near the end, where a late object would
-        // reach no record and the counters would not add up.
-        if (roll < 3 && slot < num_events - 16) plan.gap = 6;
+        // reach no record and the counters would not add up. The frames of the reduced
+        // build are short, so they take the longest gap that does not time out.
+        if (roll < 3 && slot < num_events - 16)
+          plan.gap = Cfg == YmCfgFull ? 6 : timeout_cycles - 1;
       end
       default: ;
     endcase
@@ -866,14 +872,31 @@ module tb_top;
   endtask
 
   function automatic string case_file();
+    string prefix = Cfg == YmCfgFull ? "/" : "/reduced_";
     case (test_name)
       "clean_full", "latency_min", "latency_max", "fault_overcap", "throughput",
           "fault_skew", "backpressure_cut":
-      return {case_dir, "/full.txt"};
-      "seam": return {case_dir, "/seam.txt"};
-      "fault_saturated": return {case_dir, "/saturated.txt"};
-      default: return {case_dir, "/random.txt"};
+      return {case_dir, prefix, "full.txt"};
+      "seam": return {case_dir, prefix, "seam.txt"};
+      "fault_saturated": return {case_dir, prefix, "saturated.txt"};
+      default: return {case_dir, prefix, "random.txt"};
     endcase
+  endfunction
+
+  // Frames of the case file must fit the link caps of the build
+  function automatic bit cases_fit();
+    bit [63:0] objects[$];
+    for (int event_index = 0; event_index < cases.num_events; event_index++) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        cases.objects(event_index, link, 0, objects);
+        if (objects.size() > model.link_cap(link)) begin
+          $display("tb_top: case file event %0d has %0d objects on link %0d, above its cap %0d",
+                   event_index, objects.size(), link, model.link_cap(link));
+          return 0;
+        end
+      end
+    end
+    return 1;
   endfunction
 
   task automatic start_run();
@@ -913,7 +936,7 @@ module tb_top;
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean_full";
     void'($value$plusargs("debug=%d", debug_cycles));
     set_defaults();
-    model = new();
+    model = new(Cfg);
     model.verbose = $test$plusargs("verbose");
     board = new(model);
     upstream = new();
@@ -924,6 +947,10 @@ module tb_top;
       $display("FAIL tb_top %s: cannot read %s", test_name, case_file());
       $fatal(1, "tb_top: no case file");
     end
+    if (!cases_fit()) begin
+      $display("FAIL tb_top %s: %s does not fit the link caps", test_name, case_file());
+      $fatal(1, "tb_top: case file over the link caps");
+    end
     if ($value$plusargs("dump=%s", dump_path)) begin
       board.dump_fd = $fopen(dump_path, "w");
       if (board.dump_fd == 0) $fatal(1, "tb_top: cannot write %s", dump_path);
@@ -933,6 +960,9 @@ module tb_top;
     cycle_limit = 20000 + CycleLimitPerEvent * num_events;
     $display("tb_top: test %s, %0d events, L = %0d, chain position %0d, first event %0d",
              test_name, num_events, latency, chain_pos, first_event);
+    $display("tb_top: caps of %0d tracks, %0d clusters and %0d muons, link caps %0d, %0d and %0d",
+             Cfg.trk_cap, Cfg.clu_cap, Cfg.mu_cap, Cfg.trk_link_cap, Cfg.clu_link_cap,
+             Cfg.mu_link_cap);
 
     // Fall before the first clock edge, since the flops may start from any value
     #1 rst_ni = 0;
