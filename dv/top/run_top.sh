@@ -12,7 +12,19 @@ simulator=${2:?simulator}
 seed=${3:?seed}
 result=${4:?result file}
 
-work_dir=build/top/$simulator
+# A reduced_ test runs the testbench of the reduced configuration from its own folder
+top=tb_top
+build_dir=build/top
+tb_files=(dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/top/tb_top.sv)
+run_name=$test_name
+if [[ $test_name == reduced_* ]]; then
+  top=tb_top_reduced
+  build_dir=build/top_reduced
+  tb_files+=(dv/top/tb_top_reduced.sv)
+  test_name=${test_name#reduced_}
+fi
+
+work_dir=$build_dir/$simulator
 log=$work_dir/$test_name.log
 dump=$work_dir/$test_name.rec
 time_limit=${TEST_TIME_LIMIT:-900}
@@ -27,9 +39,9 @@ finish() {
   local reason=${2:-}
   echo "$outcome" >"$result"
   if [[ $outcome == PASS ]]; then
-    printf 'PASS  top %-18s %-9s %4ds\n' "$test_name" "$simulator" $((SECONDS - start))
+    printf 'PASS  top %-18s %-9s %4ds\n' "$run_name" "$simulator" $((SECONDS - start))
   else
-    printf 'FAIL  top %-18s %-9s %4ds  %s (log %s)\n' "$test_name" "$simulator" \
+    printf 'FAIL  top %-18s %-9s %4ds  %s (log %s)\n' "$run_name" "$simulator" \
       $((SECONDS - start)) "$reason" "$log"
     tail -n 20 "$log" | sed 's/^/      | /'
   fi
@@ -39,15 +51,15 @@ finish() {
 plusargs=("+test=$test_name" "+dump=$dump")
 case $simulator in
   verilator)
-    timeout "$time_limit" build/top/obj/Vtb_top "+verilator+seed+$seed" "${plusargs[@]}" \
+    timeout "$time_limit" "$build_dir/obj/V$top" "+verilator+seed+$seed" "${plusargs[@]}" \
       >>"$log" 2>&1 || finish FAIL "run exited with $?"
     ;;
   sim4)
     [[ -n ${SIM4:-} ]] || finish FAIL "SIM4 names no four-state simulator"
     files=$work_dir/$test_name.files.f
-    { cat rtl/ym_sim.f; echo dv/tlm/ym_model_pkg.sv; echo dv/top/ym_env_pkg.sv; echo dv/top/tb_top.sv; } >"$files"
+    { cat rtl/ym_sim.f; printf '%s\n' "${tb_files[@]}"; } >"$files"
     command=${SIM4//\{files\}/$files}
-    command=${command//\{top\}/tb_top}
+    command=${command//\{top\}/$top}
     command="$command ${SIM4_SEED//\{seed\}/$seed}"
     if [[ $test_name == random_init ]]; then
       command="$command ${SIM4_RANDOM_INIT//\{seed\}/$seed}"

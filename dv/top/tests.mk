@@ -89,6 +89,41 @@ $(BUILD)/results/top.random_init.verilator: $(TOP_RANDOM_BIN) $(TOP_CASES) FORCE
 $(BUILD)/results/top.%.sim4: $(TOP_CASES) FORCE
 	@dv/top/run_top.sh $* sim4 $(TOP_SEED_$*) $@
 
+# Reduced configuration, built apart from the full one
+TOP_REDUCED_BUILD ?= build/top_reduced
+TOP_REDUCED_OBJ := $(TOP_REDUCED_BUILD)/obj
+TOP_REDUCED_BIN := $(TOP_REDUCED_OBJ)/Vtb_top_reduced
+TOP_REDUCED_DV_FILES := $(TOP_DV_FILES) dv/top/tb_top_reduced.sv
+TOP_REDUCED_TESTS := clean_random clean_full fault_crc fault_overcap backpressure_cut
+
+TOP_SEED_reduced_clean_random := 131
+TOP_SEED_reduced_clean_full := 132
+TOP_SEED_reduced_fault_crc := 133
+TOP_SEED_reduced_fault_overcap := 134
+TOP_SEED_reduced_backpressure_cut := 135
+
+$(TOP_REDUCED_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_REDUCED_DV_FILES)
+	@mkdir -p $(TOP_REDUCED_BUILD)
+	@echo "BUILD tb_top_reduced"
+	@verilator --binary --timing --assert -j $(BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style \
+	  $(TOP_VERILATOR_FLAGS) --top-module tb_top_reduced -f rtl/ym_sim.f $(TOP_REDUCED_DV_FILES) \
+	  -Mdir $(TOP_REDUCED_OBJ) >$(TOP_REDUCED_BUILD)/build.log 2>&1 || \
+	  { tail -n 30 $(TOP_REDUCED_BUILD)/build.log; exit 1; }
+
+TOP_RESULTS += $(foreach sim,$(TOP_SIMULATORS),$(TOP_REDUCED_TESTS:%=$(BUILD)/results/top.reduced_%.$(sim)))
+
+$(BUILD)/results/top.reduced_%.verilator: $(TOP_REDUCED_BIN) $(TOP_CASES) FORCE
+	@dv/top/run_top.sh reduced_$* verilator $(TOP_SEED_reduced_$*) $@
+
+$(BUILD)/results/top.reduced_%.sim4: $(TOP_CASES) FORCE
+	@dv/top/run_top.sh reduced_$* sim4 $(TOP_SEED_reduced_$*) $@
+
+.PHONY: $(addprefix top-reduced_,$(TOP_REDUCED_TESTS))
+
+# Run one reduced test by hand: make top-reduced_clean_random
+$(addprefix top-reduced_,$(TOP_REDUCED_TESTS)): top-%: $(BUILD)/results/top.%.verilator
+	@grep -qx PASS $<
+
 # Run one test by hand: make top-clean_full
 $(addprefix top-,$(TOP_TESTS)): top-%: $(BUILD)/results/top.%.verilator
 	@grep -qx PASS $<
