@@ -50,12 +50,12 @@ EQ_DIR = $(BUILD)/eq
 GLS_DIR = $(BUILD)/gls
 
 # Gate-level simulation: the kit's cell models, the RAM models and a stand-in
-# for ym_top that wraps the reduced netlist. The reference model expects the
-# full sizes, so only a test without objects fits the reduced netlist.
-GLS_TEST ?= empty
+# for ym_top that wraps the reduced netlist, under the testbench of the reduced
+# configuration. The seed is that of the test's reduced RTL run.
+GLS_TEST ?= clean_random
 GLS_CELLS := $(sort $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v)) \
 	$(ASAP7_DIR)/verilog/stdcell/empty.v
-GLS_SIM = $(POPPY) sim -nospecify --seed $(or $(TOP_SEED_$(GLS_TEST)),1)
+GLS_SIM = $(POPPY) sim -nospecify --seed $(or $(TOP_SEED_reduced_$(GLS_TEST)),1)
 
 .PHONY: eq gls
 
@@ -101,9 +101,9 @@ gls: $(PNR_NETLIST)
 	@mkdir -p $(GLS_DIR)
 	@log=$(GLS_DIR)/$(GLS_TEST).log; dump=$(GLS_DIR)/$(GLS_TEST).rec; rm -f $$dump; \
 	{ echo rtl/ym_pkg.sv; printf '%s\n' $(GLS_CELLS) $(MACRO_MODELS) $< tools/netlist_top.sv \
-	  dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/top/tb_top.sv; } >$(GLS_DIR)/files.f; \
+	  $(TOP_REDUCED_DV_FILES); } >$(GLS_DIR)/files.f; \
 	echo "gls: top-level test $(GLS_TEST) on $<"; start=$$SECONDS; status=0; \
-	$(GLS_SIM) -f $(GLS_DIR)/files.f --top tb_top +test=$(GLS_TEST) +dump=$$dump \
+	$(GLS_SIM) -f $(GLS_DIR)/files.f --top tb_top_reduced +test=$(GLS_TEST) +dump=$$dump \
 	  >$$log 2>&1 || status=$$?; \
 	grep -E '^(netlist:|tb_top: [0-9]+ records|PASS|FAIL|Error|ERROR)' $$log | head -n 20; \
 	if [[ $$status -eq 0 ]] && grep -qE '^PASS tb_top $(GLS_TEST)\s*$$' $$log \
