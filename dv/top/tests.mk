@@ -94,13 +94,17 @@ TOP_REDUCED_BUILD ?= build/top_reduced
 TOP_REDUCED_OBJ := $(TOP_REDUCED_BUILD)/obj
 TOP_REDUCED_BIN := $(TOP_REDUCED_OBJ)/Vtb_top_reduced
 TOP_REDUCED_DV_FILES := $(TOP_DV_FILES) dv/top/tb_top_reduced.sv
-TOP_REDUCED_TESTS := clean_random clean_full fault_crc fault_overcap backpressure_cut
+TOP_REDUCED_TESTS := clean_random clean_full latency_min latency_max fault_crc fault_short \
+  fault_overcap backpressure_cut
 
 TOP_SEED_reduced_clean_random := 131
 TOP_SEED_reduced_clean_full := 132
 TOP_SEED_reduced_fault_crc := 133
 TOP_SEED_reduced_fault_overcap := 134
 TOP_SEED_reduced_backpressure_cut := 135
+TOP_SEED_reduced_latency_min := 136
+TOP_SEED_reduced_latency_max := 137
+TOP_SEED_reduced_fault_short := 138
 
 $(TOP_REDUCED_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_REDUCED_DV_FILES)
 	@mkdir -p $(TOP_REDUCED_BUILD)
