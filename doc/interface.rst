@@ -445,7 +445,8 @@ link of every record:
   the next event whose read-out starts after the word arrives, as received and
   dropped;
 * the objects of events lost to a watchdog clear are attributed to the next
-  event read out after the clear, as received and dropped (see Watchdog).
+  event whose read-out starts at T - 1 or later, as received and dropped (see
+  Watchdog).
 
 The status counts saturate at 4095.
 
@@ -1278,41 +1279,53 @@ predicted are both misses.
      - magnitude and angle
      - 22 cycles after the sum tree's token
    * - Record packer
-     - release of a record that is not empty
+     - a record that is not empty at its release time
      - R + 256
 
-A sum tree token is a miss when it carries no slot whose window is open, when
-its slot has merged already, or when close + 2 of a window passes without one.
+The sum tree's token of an event is predicted once in the interval from C + 2
+to close + 2, both included. It comes two cycles after the merge of a partial,
+or at close + 2 when no partial merges. For the head, and for an unlocked
+event, it comes at C + 2. A sum tree token is a miss when no event whose
+interval contains the cycle carries its slot, or when that event has had its
+token already, and close + 2 passing without one is a miss too. The packer's
+token refers to the release time (slot start + L), whether or not the bus is
+free then.
 
 Clear
 -----
 
-A miss takes effect at the first phase 0 after the cycle in which it is seen,
-or in the next cycle if the timer is stopped. That cycle is the clear, T. In
-cycle T:
+A miss takes effect in the first cycle after it in which the phase is 0 or the
+timer is stopped. That cycle is the clear, T. In cycle T:
 
 * ``IRQ_STATUS.watchdog`` is set and ``WATCHDOG_COUNT`` is incremented once,
   however many misses were seen since the last clear;
-* every event whose read-out started at T - 2 or earlier and whose record has
-  not been released by T is *lost*, together with every token and data word
-  that a unit receives in cycle T;
+* every event whose read-out started at T - 2 or earlier, whose record has
+  not been released by T and that was not lost to an earlier clear is *lost*,
+  together with its tokens and data words wherever they are in the pipeline
+  (an event is lost at most once);
+* the sum tree and the MET unit drop every event they hold, including events
+  whose records were released at or before T;
 * a read-out that started before T - 1 and is still in progress is abandoned,
   and one that starts at T - 1 or later is processed normally;
 * tokens are not checked, and from T on only the tokens of read-outs started at
   T - 1 or later are predicted, so a clear never causes the next one.
 
-The slot timer, the aligner's lock and expected number, the frames waiting in
-the link buffers, both settings banks, a pending switch, the static registers,
-the counters and ``IRQ_STATUS`` are kept. A cascade partial held by the sum
-tree stays held and is settled by the hold rule.
+Every other piece of the pipeline's control state (valid flags, token and
+stream pipelines, buffer selects, sequencers) returns to its idle value. The
+slot timer, the aligner's lock and expected number, the frames waiting in the
+link buffers, both settings banks, a pending switch, the static registers, the
+counters and ``IRQ_STATUS`` are kept. Link words and cascade partials that
+arrive in cycle T are taken as in any other cycle. A cascade partial held by
+the sum tree stays held and is settled by the hold rule.
 
 The slot of a lost event still gets exactly one record, at its release time,
 and that record is empty. A lost event sends no cascade partial after T, and a
 partial that arrives later for it is held or discarded like any other. Records
-released at or before T are sent whole. If the sums of such a record had not
-reached the packer by T, its sums beat is all zero except ``sums_lost``. The
-event read out at T - 1 or later is processed normally, so normal records
-return one pipeline depth (P = 256 cycles) after the clear at the latest.
+released at or before T are not emptied by the clear, and the backpressure
+rules (cut and drop) apply to them as before. If the sums of such a record had
+not reached the packer by T, its sums beat is all zero except ``sums_lost``.
+The first event read out at T - 1 or later is processed normally, and its
+record is released P to P + 62 cycles after T.
 
 A switch whose switching event is lost completes when that event's empty record
 is released, as for any other switching event.
@@ -1320,15 +1333,17 @@ is released, as for any other switching event.
 Accounting through a clear
 --------------------------
 
-The objects of a lost event are dropped with reason ``STALE``. In cycle T,
-``DROPS[l][STALE]`` is incremented by the number of objects of link l in lost
-events that had not been dropped for another reason by T. The number of
-objects of link l in lost events (their ``received`` counts) is added to both
-``received`` and ``dropped`` of link l in the status of the next event whose
-read-out starts at T - 1 or later, so the dropped fields of all records still
-add up to the counters. A drop of a lost event's object that is decided after
-its read-out and before T (decode, cut or cap) keeps its own reason and is not
-counted again.
+The objects of a lost event are dropped with reason ``STALE``, except those
+already dropped for another reason: the objects that the event's status
+counted as dropped at its read-out (a frame fault, an incomplete, over-cap,
+skipped, stale or rejected contribution, late objects carried in) and the
+objects dropped at decode or by the cap at or before T keep their own reason
+and are not counted again. In cycle T, ``DROPS[l][STALE]`` is incremented by
+the number of the remaining objects of link l. The number of objects of link l
+in lost events (their ``received`` counts, including objects carried into
+them) is added to both ``received`` and ``dropped`` of link l in the status of
+the next event whose read-out starts at T - 1 or later, so the dropped fields
+of all records still add up to the counters.
 
 A clear while the block is disabled follows the same rules. Clearing
 ``CTRL.enable`` while a clear is pending does not cancel it: the timer runs
@@ -1406,7 +1421,7 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
    * - Cascade window close
      - C, or C + W + 3k for k >= 1
    * - MET complete
-     - close + 24, at most 304
+     - sum tree token + 22, at most close + 24 and at most 304
    * - Record released
      - P = 256
    * - Sums beat offered, earliest
