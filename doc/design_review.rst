@@ -5,7 +5,9 @@ Design review
 The architecture was reviewed before any RTL was written, by reviewers who
 had only the requirements and the plan. They worked concrete cases through
 the plan and reported each fault with its failing case. A second review of the
-same plan added cases R2-1 to R2-5. The table gives each case, its severity,
+same plan added cases R2-1 to R2-5, and a review of the watchdog's clear rules,
+with the requirements and the interface specification only, added R3-1 to
+R3-8. The table gives each case, its severity,
 the fix that the specification now carries, and the test or run that covers
 it. A test is named by its folder under ``dv/units/`` or by its top-level test
 name (``make test`` runs both), and a proof by its folder under ``formal/``
@@ -125,9 +127,9 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - A watchdog clear removes every token in flight, so the next slot
        misses again and the block never recovers.
      - serious
-     - After a clear, events are expected only from read-outs that start
-       after it.
-     - Not built: the watchdog is listed in the known issues
+     - After a clear at T, tokens are predicted only for read-outs that start
+       at T - 1 or later, and tokens in cycle T are not checked.
+     - ``ym_ctrl`` (no retrigger), ``watchdog_repeat``, ``watchdog_lost_token``
    * - R2-3
      - Disabling and re-enabling while records are in flight restarts the
        timer on another phase, and a write of L moves the release of events
@@ -150,3 +152,58 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - Such objects are attributed, as received and dropped, to the next
        event read out after they arrive.
      - ``ym_event_align`` (accounting); every top-level test checks received = used + dropped
+   * - R3-1
+     - A record released at T whose window is still open gets its sums
+       token after T, which is no longer predicted, so the clear causes the
+       next one.
+     - serious
+     - At T the sum tree and the MET unit drop every event they hold, and a
+       record released at or before T without its sums carries
+       ``sums_lost``.
+     - ``ym_sum_tree``, ``ym_out_pack``, ``watchdog_lost_token``
+   * - R3-2
+     - The sum tree token of the head comes at C + 2, after its window has
+       closed, so a rule that asks for an open window clears every slot.
+     - serious
+     - The token is predicted once in C + 2 to close + 2, and at C + 2 for
+       the head and for unlocked events.
+     - ``ym_ctrl`` (merge window), every top-level test (no clear in clean
+       traffic)
+   * - R3-3
+     - The schedule gave the MET at close + 24 while the watchdog predicts it
+       22 cycles after the sum tree token.
+     - serious
+     - One rule: sum tree token + 22, at most close + 24.
+     - ``ym_ctrl`` (MET timing), ``cascade_chain``
+   * - R3-4
+     - If the packer's token meant the first offer on the bus, a legal stall
+       would be a miss.
+     - serious
+     - The token refers to the release time, whatever the bus does.
+     - ``watchdog_backpressure``, ``backpressure_cut``
+   * - R3-5
+     - Dropping every word a unit receives in T would also drop word 0 of the
+       read-out that starts at T, and link words and partials arriving then.
+     - serious
+     - Only the tokens and data of lost events are dropped. Link words and
+       partials in T are taken as usual.
+     - ``ym_event_align`` (clear at the read-out edges), ``watchdog_lost_token``
+   * - R3-6
+     - An event lost at one clear is still in flight at the next, so its
+       objects would be counted and carried twice.
+     - serious
+     - An event is lost at most once. Carried objects move on unchanged.
+     - ``ym_ctrl`` (two clears), ``watchdog_repeat``
+   * - R3-7
+     - The objects of an unfinished over-cap frame would count as ``STALE``
+       at T and as ``OVERCAP`` at the frame's end.
+     - minor
+     - Objects that the status already counts as dropped at the read-out keep
+       their own reason.
+     - ``ym_ctrl`` (accounting)
+   * - R3-8
+     - Normal records do not return within P of the clear when the read-out
+       start is not at phase 0 or 63.
+     - minor
+     - The specification gives P to P + 62 cycles.
+     - ``watchdog_lost_token``
