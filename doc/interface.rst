@@ -193,7 +193,10 @@ slot gets exactly one record. Clearing ``CTRL.enable`` takes effect at the next
 phase 0: that slot and later ones are not active, and the records of active
 slots still leave. ``STATUS.busy`` is set from the start of the first active
 slot until the record of the last active slot has been fully sent (or cut).
-The timer stops when the block is disabled and not busy.
+It reads clear from the second cycle after the cycle in which that record's
+trailer is accepted (or the record is dropped). The timer stops when the block
+is disabled and not busy: it advances normally up to that cycle, so a trailer
+accepted at phase 62 or 63 still moves the slot count to the next slot.
 
 Latency and read-out
 --------------------

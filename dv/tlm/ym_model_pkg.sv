@@ -777,6 +777,7 @@ package ym_model_pkg;
     // Called once per clock edge with the sampled inputs
     function ym_apb_expect_t step(ym_sample_t in);
       ym_apb_expect_t response = '{default: 0};
+      bit was_busy;
       cycle++;
       cover_now = '0;
       reset_history = {reset_history[1:0], in.rst_n};
@@ -788,6 +789,8 @@ package ym_model_pkg;
       end
       in_reset = 0;
 
+      // The block is still busy in the cycle its last trailer is accepted
+      was_busy = busy();
       if (in.rec_done && outstanding > 0) outstanding--;
       step_timer(in.slot_sync);
       step_release();
@@ -814,7 +817,7 @@ package ym_model_pkg;
         setup_in_reset = 0;
         setup_pending  = switch_pending;
       end
-      if (running && !enable && !busy()) running = 0;
+      if (running && !enable && !was_busy) running = 0;
 
       // A switch that no read-out took completes while the block is not busy
       if (!busy() && switch_pending && !switch_taken) begin
