@@ -448,7 +448,7 @@ link of every record:
   the next event whose read-out starts after the word arrives, as received and
   dropped;
 * the objects of events lost to a watchdog clear are attributed to the next
-  event whose read-out starts at T - 1 or later, as received and dropped (see
+  event whose read-out starts at T or later, as received and dropped (see
   Watchdog).
 
 The status counts saturate at 4095.
@@ -1345,8 +1345,10 @@ and are not counted again. In cycle T, ``DROPS[l][STALE]`` is incremented by
 the number of the remaining objects of link l. The number of objects of link l
 in lost events (their ``received`` counts, including objects carried into
 them) is added to both ``received`` and ``dropped`` of link l in the status of
-the next event whose read-out starts at T - 1 or later, so the dropped fields
-of all records still add up to the counters.
+the next event whose read-out starts at T or later, so the dropped fields
+of all records still add up to the counters. An event read out at T - 1 is
+processed normally but does not take these objects, because its status is
+formed in cycle T.
 
 A clear while the block is disabled follows the same rules. Clearing
 ``CTRL.enable`` while a clear is pending does not cancel it: the timer runs
