@@ -5,14 +5,17 @@ module ym_align_link
 #(
     parameter int unsigned Link = 0,
     parameter int unsigned Cap = MaxLinkCap,
+    parameter type rx_t = ym_pkg::ym_rx_t,
+    parameter type raw_lane_t = ym_pkg::ym_raw_lane_t,
+    parameter type drop_t = ym_pkg::ym_drop_t,
     localparam int unsigned RegionW = $clog2(NumRegions),
     localparam int unsigned IndexW = $clog2(MaxLinkCap),
     localparam int unsigned StatusW = 12
 ) (
-    input logic   clk_i,
-    input logic   rst_ni,
-    input logic   enable_i,
-    input ym_rx_t rx_i,
+    input logic clk_i,
+    input logic rst_ni,
+    input logic enable_i,
+    input rx_t  rx_i,
 
     // Slot of the word on rx_i
     input logic               window_i,
@@ -20,24 +23,24 @@ module ym_align_link
     input logic [RegionW-1:0] region_i,
 
     // Read-out: word read, then the cut of the region one cycle later
-    input  logic                       read_i,
-    input  logic         [ IndexW-1:0] read_index_i,
-    input  logic         [RegionW-1:0] read_region_i,
-    output logic                       peek_accepted_o,
-    output logic         [ EventW-1:0] peek_event_o,
-    input  logic                       cut_i,
-    input  logic         [RegionW-1:0] cut_region_i,
-    output logic                       cut_done_o,
-    output ym_fault_t                  cut_fault_o,
-    output logic         [ CountW-1:0] cut_objects_o,
-    output logic         [StatusW-1:0] cut_received_o,
-    output logic         [StatusW-1:0] cut_pending_o,
-    input  logic                       lane_used_i,
-    output ym_raw_lane_t               lane_o,
+    input  logic                    read_i,
+    input  logic      [ IndexW-1:0] read_index_i,
+    input  logic      [RegionW-1:0] read_region_i,
+    output logic                    peek_accepted_o,
+    output logic      [ EventW-1:0] peek_event_o,
+    input  logic                    cut_i,
+    input  logic      [RegionW-1:0] cut_region_i,
+    output logic                    cut_done_o,
+    output ym_fault_t               cut_fault_o,
+    output logic      [ CountW-1:0] cut_objects_o,
+    output logic      [StatusW-1:0] cut_received_o,
+    output logic      [StatusW-1:0] cut_pending_o,
+    input  logic                    lane_used_i,
+    output raw_lane_t               lane_o,
 
     // Drop reports: frame events, then garbage and read-out
-    input  ym_drop_t       report_i,
-    output ym_drop_t [1:0] drop_o
+    input  drop_t       report_i,
+    output drop_t [1:0] drop_o
 );
 
   localparam int unsigned Depth = NumRegions * Cap;
@@ -67,38 +70,38 @@ module ym_align_link
     logic [CountW-1:0]  objects;
   } frame_t;
 
-  region_t      [NumRegions-1:0] region_q;
-  region_t      [NumRegions-1:0] region_d;
-  frame_t                        frame_q;
-  frame_t                        frame_d;
-  logic         [   StatusW-1:0] pending_q;
-  logic         [   StatusW-1:0] pending_d;
-  ym_drop_t                      frame_drop_d;
-  logic                          garbage_held_q;
-  logic                          garbage_held_d;
-  ym_drop_t                      side_drop_d;
-  ym_drop_t     [           1:0] drop_q;
+  region_t   [NumRegions-1:0] region_q;
+  region_t   [NumRegions-1:0] region_d;
+  frame_t                     frame_q;
+  frame_t                     frame_d;
+  logic      [   StatusW-1:0] pending_q;
+  logic      [   StatusW-1:0] pending_d;
+  drop_t                      frame_drop_d;
+  logic                       garbage_held_q;
+  logic                       garbage_held_d;
+  drop_t                      side_drop_d;
+  drop_t     [           1:0] drop_q;
 
-  logic                          in_frame;
-  logic                          own_word;
-  logic                          new_overcap;
-  logic                          cut_own;
-  logic                          cut_inc_frame;
-  logic                          cut_inc_any;
-  logic         [     StatusW:0] received_sum;
+  logic                       in_frame;
+  logic                       own_word;
+  logic                       new_overcap;
+  logic                       cut_own;
+  logic                       cut_inc_frame;
+  logic                       cut_inc_any;
+  logic      [     StatusW:0] received_sum;
 
-  logic                          write;
-  logic         [     AddrW-1:0] write_addr;
-  logic                          read;
-  logic         [     AddrW-1:0] read_addr;
-  logic         [     WordW-1:0] read_data;
-  logic                          forward_q;
-  logic         [     WordW-1:0] forward_data_q;
-  logic                          lane_read_q;
-  logic         [    IndexW-1:0] lane_index_q;
-  logic         [   RegionW-1:0] lane_region_q;
-  logic                          lane_valid;
-  ym_raw_lane_t                  lane_q;
+  logic                       write;
+  logic      [     AddrW-1:0] write_addr;
+  logic                       read;
+  logic      [     AddrW-1:0] read_addr;
+  logic      [     WordW-1:0] read_data;
+  logic                       forward_q;
+  logic      [     WordW-1:0] forward_data_q;
+  logic                       lane_read_q;
+  logic      [    IndexW-1:0] lane_index_q;
+  logic      [   RegionW-1:0] lane_region_q;
+  logic                       lane_valid;
+  raw_lane_t                  lane_q;
 
   // Map an object to its buffer word
   function automatic logic [AddrW-1:0] buffer_addr(input logic [RegionW-1:0] region,

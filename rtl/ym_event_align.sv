@@ -3,25 +3,29 @@
 module ym_event_align
   import ym_pkg::*;
 #(
-    parameter ym_cfg_t Cfg = YmCfgFull
+    parameter ym_cfg_t Cfg = YmCfgFull,
+    parameter type rx_t = ym_pkg::ym_rx_t,
+    parameter type raw_lane_t = ym_pkg::ym_raw_lane_t,
+    parameter type token_t = ym_pkg::ym_token_t,
+    parameter type drop_t = ym_pkg::ym_drop_t
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  ym_sched_t                        sched_i,
-    input  ym_static_t                       static_i,
-    input  ym_rx_t       [     NumLinks-1:0] rx_i,
-    input  logic                             pipe_clear_i,
-    input  ym_carry_t                        clear_carry_i,
-    input  logic                             bank_active_i,
-    input  logic                             switch_pending_i,
-    input  logic         [       EventW-1:0] switch_event_i,
-    output logic                             switch_take_o,
-    output logic                             late_commit_o,
-    output ym_raw_lane_t [     NumLinks-1:0] lane_o,
-    output logic                             token_valid_o,
-    output ym_token_t                        token_o,
-    output logic                             locked_o,
-    output ym_drop_t     [NumAlignDrops-1:0] drop_o
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
+    input  ym_sched_t                      sched_i,
+    input  ym_static_t                     static_i,
+    input  rx_t        [     NumLinks-1:0] rx_i,
+    input  logic                           pipe_clear_i,
+    input  ym_carry_t                      clear_carry_i,
+    input  logic                           bank_active_i,
+    input  logic                           switch_pending_i,
+    input  logic       [       EventW-1:0] switch_event_i,
+    output logic                           switch_take_o,
+    output logic                           late_commit_o,
+    output raw_lane_t  [     NumLinks-1:0] lane_o,
+    output logic                           token_valid_o,
+    output token_t                         token_o,
+    output logic                           locked_o,
+    output drop_t      [NumAlignDrops-1:0] drop_o
 );
 
   localparam int unsigned RegionW = $clog2(NumRegions);
@@ -58,7 +62,7 @@ module ym_event_align
   logic                                     window;
   logic                                     region_clear;
 
-  logic                                     flush;
+  logic                                     abandon;
   logic                                     read_start;
   logic                                     read;
   logic       [   IndexW-1:0]               read_index;
@@ -92,6 +96,7 @@ module ym_event_align
   logic       [ NumLinks-1:0][  CountW-1:0] cut_objects;
   logic       [ NumLinks-1:0][ StatusW-1:0] cut_received;
   logic       [ NumLinks-1:0][ StatusW-1:0] cut_pending;
+  logic       [ NumLinks-1:0][ StatusW-1:0] pending_carry;
 
   logic       [ NumLinks-1:0]               good;
   logic       [ NumLinks-1:0][  AgreeW-1:0] agree;
@@ -108,7 +113,7 @@ module ym_event_align
   logic       [ NumLinks-1:0]               used;
   logic                                     switch_take;
   logic                                     switch_late;
-  ym_token_t                                token_d;
+  token_t                                   token_d;
   report_e    [ NumLinks-1:0]               report_kind_d;
 
   logic                                     locked_q;
@@ -120,18 +125,23 @@ module ym_event_align
   logic                                     taken_q;
   logic       [ NumLinks-1:0]               used_q;
   logic                                     token_valid_q;
-  ym_token_t                                token_q;
+  token_t                                   token_q;
   logic                                     switch_take_q;
   logic                                     late_commit_q;
   report_e    [ NumLinks-1:0]               report_kind_q;
   logic       [ NumLinks-1:0][  CountW-1:0] report_count_q;
-  ym_drop_t   [ NumLinks-1:0]               report;
+  drop_t      [ NumLinks-1:0]               report;
   logic       [ NumLinks-1:0]               lane_used;
 
-  // Fields that other units use
-  logic                                     unused_carry;
-  assign unused_carry = ^clear_carry_i;
+  // Add a count with saturation at the status maximum
+  function automatic logic [StatusW-1:0] add_saturating(input logic [StatusW-1:0] count,
+                                                        input logic [CountW-1:0] increment);
+    logic [StatusW:0] sum;
+    sum = {1'b0, count} + (StatusW + 1)'(increment);
+    return sum[StatusW] ? '1 : sum[StatusW-1:0];
+  endfunction
 
+  // Fields that other units use
   logic unused_inputs;
   assign unused_inputs = ^{
           sched_i.emit,
@@ -167,10 +177,11 @@ module ym_event_align
       port_slot_q[RxLatency-1].phase < 6'(WindowCycles);
   assign region_clear = port_slot_q[RxLatency-1].running && port_slot_q[RxLatency-1].slot_start;
 
-  // Step the buffer read through words 0 to 31
-  assign flush = pipe_clear_i && sched_i.phase == '0;
+  // Step the buffer read through words 0 to 31. A clear abandons a read-out that started two or
+  // more cycles before it. One that started in the cycle before is at its cut and runs on.
+  assign abandon = pipe_clear_i && !read_start && !cut_q;
   assign read_start = sched_i.readout;
-  assign read = read_start || read_run_q;
+  assign read = read_start || (read_run_q && !abandon);
   assign read_index = read_start ? '0 : read_count_q;
   assign read_region = read_start ? sched_i.readout_slot[RegionW-1:0] : read_region_q;
 
@@ -180,7 +191,7 @@ module ym_event_align
       read_count_q  <= '0;
       read_region_q <= '0;
     end else begin
-      read_run_q    <= read && read_index != '1 && !(flush && !read_start);
+      read_run_q    <= read && read_index != '1;
       read_count_q  <= read_index + 1'b1;
       read_region_q <= read_region;
     end
@@ -235,8 +246,11 @@ module ym_event_align
   // Links
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     ym_align_link #(
-        .Link(l),
-        .Cap (link_cap(l))
+        .Link      (l),
+        .Cap       (link_cap(l)),
+        .rx_t      (rx_t),
+        .raw_lane_t(raw_lane_t),
+        .drop_t    (drop_t)
     ) u_link (
         .clk_i          (clk_i),
         .rst_ni         (rst_ni),
@@ -321,7 +335,11 @@ module ym_event_align
       (take_winner ? |(winner & after_q) : expected_after_q);
   assign switch_late = switch_take && !(take_winner ? |(winner & named_q) : expected_named_q);
 
-  // Token and link status
+  // Token and link status, with the objects of events lost to a clear added at every cut
+  for (genvar l = 0; l < NumLinks; l++) begin : g_carry
+    assign pending_carry[l] = add_saturating(cut_pending[l], clear_carry_i[l]);
+  end
+
   always_comb begin
     token_d             = '0;
     token_d.event_num   = locked_d ? expected_new : '0;
@@ -344,9 +362,9 @@ module ym_event_align
           token_d.link[l].fault.rejected = 1'b1;
           report_kind_d[l]               = ReportRejected;
         end
-        token_d.link[l].received = cut_received[l];
-        token_d.link[l].dropped  = used[l] ? cut_pending[l] : cut_received[l];
       end
+      token_d.link[l].received = add_saturating(cut_received[l], clear_carry_i[l]);
+      token_d.link[l].dropped  = used[l] ? pending_carry[l] : token_d.link[l].received;
     end
   end
 
@@ -367,35 +385,33 @@ module ym_event_align
       report_kind_q  <= {NumLinks{ReportNone}};
       report_count_q <= '0;
     end else begin
-      token_valid_q <= cut_q && !flush;
-      switch_take_q <= cut_q && !flush && switch_take;
-      late_commit_q <= cut_q && !flush && switch_late;
-      offset_load_q <= cut_q && !flush && take_winner;
+      token_valid_q <= cut_q;
+      switch_take_q <= cut_q && switch_take;
+      late_commit_q <= cut_q && switch_late;
+      offset_load_q <= cut_q && take_winner;
       if (cut_q) begin
-        used_q         <= flush ? '0 : used;
+        used_q         <= used;
         token_q        <= token_d;
         winner_event_q <= winner_event;
         expected_new_q <= expected_new;
-        report_kind_q  <= flush ? {NumLinks{ReportNone}} : report_kind_d;
+        report_kind_q  <= report_kind_d;
         report_count_q <= cut_objects;
         if (locked_q && relock_hit && !take_winner) begin
           relock_count_q <= (relock_count_q == '1) ? relock_count_q : relock_count_q + 1'b1;
         end else begin
           relock_count_q <= '0;
         end
-        if (!flush) begin
-          locked_q <= locked_d;
-        end
+        locked_q <= locked_d;
       end else begin
         report_kind_q <= {NumLinks{ReportNone}};
-        if (flush) begin
+        if (abandon) begin
           used_q <= '0;
         end
       end
       if (offset_load_q) begin
         offset_q <= winner_event_q - slot_q;
       end
-      if (cut_q && !flush && switch_take) begin
+      if (cut_q && switch_take) begin
         taken_q <= 1'b1;
       end else if (!switch_pending_i) begin
         taken_q <= 1'b0;
@@ -435,7 +451,7 @@ module ym_event_align
   end
 
   // Use the cut decision for word 0 and the registered one after it
-  assign lane_used = cut_q ? used : used_q;
+  assign lane_used = cut_q ? used : abandon ? '0 : used_q;
 
   assign token_valid_o = token_valid_q;
   assign token_o = token_q;
@@ -446,6 +462,7 @@ module ym_event_align
   // Checks
 `ifndef SYNTHESIS
   logic [5:0] since_read_q;
+  logic       abandoned_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -454,6 +471,16 @@ module ym_event_align
       since_read_q <= 6'd1;
     end else if (since_read_q != '1) begin
       since_read_q <= since_read_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      abandoned_q <= 1'b0;
+    end else if (read_start) begin
+      abandoned_q <= 1'b0;
+    end else if (abandon) begin
+      abandoned_q <= 1'b1;
     end
   end
 
@@ -472,13 +499,16 @@ module ym_event_align
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         token_valid_o |-> token_o.link[l].dropped <= token_o.link[l].received);
 
+    a_no_lane_after_abandon :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) abandoned_q |-> !lane_o[l].valid);
+
     a_lane_only_if_used :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         token_valid_o && token_o.link[l].fault != '0 |-> !lane_o[l].valid);
   end
 
   a_read_outs_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) read_start |-> !read_run_q || flush);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) read_start |-> !read_run_q);
 
   a_switch_with_token :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -491,10 +521,8 @@ module ym_event_align
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       token_valid_o && !token_o.locked |-> token_o.event_num == '0);
 
-
   a_token_for_read_out :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sched_i.readout ##1 !flush |=> token_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sched_i.readout |-> ##2 token_valid_o);
 
   a_expected_from_offset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_q |-> expected_q == slot_q + offset_q);

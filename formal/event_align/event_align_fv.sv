@@ -9,6 +9,7 @@ module event_align_fv
     input ym_static_t                static_i,
     input ym_rx_t     [NumLinks-1:0] rx_i,
     input logic                      pipe_clear_i,
+    input ym_carry_t                 clear_carry_i,
     input logic                      bank_active_i,
     input logic                      switch_pending_i,
     input logic       [  EventW-1:0] switch_event_i
@@ -30,7 +31,7 @@ module event_align_fv
   logic         [       SinceW-1:0]                 since_readout_q;
   logic         [              1:0]                 readout_q;
   logic         [              1:0][     SlotW-1:0] readout_slot_q;
-  logic                                             flush_q;
+  logic                                             abandoned_q;
   logic                                             taken_q;
   logic                                             previous_valid_q;
   logic         [       EventW-1:0]                 previous_event_q;
@@ -48,6 +49,7 @@ module event_align_fv
       .static_i        (static_i),
       .rx_i            (rx_i),
       .pipe_clear_i    (pipe_clear_i),
+      .clear_carry_i   (clear_carry_i),
       .bank_active_i   (bank_active_i),
       .switch_pending_i(switch_pending_i),
       .switch_event_i  (switch_event_i),
@@ -70,7 +72,6 @@ module event_align_fv
       since_readout_q <= SinceMax;
       readout_q       <= '0;
       readout_slot_q  <= '0;
-      flush_q         <= 1'b0;
     end else begin
       if (sched_i.readout) begin
         since_readout_q <= SinceW'(1);
@@ -79,7 +80,15 @@ module event_align_fv
       end
       readout_q      <= {readout_q[0], sched_i.readout};
       readout_slot_q <= {readout_slot_q[0], sched_i.readout_slot};
-      flush_q        <= u_event_align.flush;
+    end
+  end
+
+  // Note a clear that came two or more cycles after the last read-out start, until the next one
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || sched_i.readout) begin
+      abandoned_q <= 1'b0;
+    end else if (pipe_clear_i && !readout_q[0]) begin
+      abandoned_q <= 1'b1;
     end
   end
 
@@ -178,9 +187,25 @@ module event_align_fv
   // One token per read-out, two cycles after it
   always_comb begin
     if (rst_ni && !init_q) begin
-      assert (token_valid == (readout_q[1] && !flush_q));
+      assert (token_valid == readout_q[1]);
       if (token_valid) begin
         assert (token.slot == readout_slot_q[1]);
+      end
+    end
+  end
+
+  // No lane after a clear abandons a read-out, until the next read-out
+  always_comb begin
+    if (rst_ni && abandoned_q) begin
+      assert (!u_event_align.read_run_q);
+    end
+  end
+
+  for (genvar l = 0; l < NumLinks; l++) begin : g_abandon
+    always_comb begin
+      if (rst_ni && abandoned_q) begin
+        assert (!lane[l].valid);
+        assert (!u_event_align.g_link[l].u_link.lane_read_q);
       end
     end
   end
@@ -265,8 +290,7 @@ module event_align_fv
 `else
   // Same checks in concurrent form for simulation
   a_token_per_read_out :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      token_valid == (readout_q[1] && !flush_q));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_valid == readout_q[1]);
 
   a_token_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -282,6 +306,11 @@ module event_align_fv
       u_event_align.cut_q && u_event_align.locked_q |->
       u_event_align.take_winner ==
       (u_event_align.relock_hit && hit_run_next >= {1'b0, static_i.relock}));
+
+  for (genvar l = 0; l < NumLinks; l++) begin : g_abandon_check
+    a_no_lane_after_abandon :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) abandoned_q |-> !lane[l].valid);
+  end
 
   for (genvar l = 0; l < NumLinks; l++) begin : g_header_check
     a_one_header_per_window :

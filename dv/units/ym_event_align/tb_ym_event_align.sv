@@ -9,6 +9,7 @@ module tb_ym_event_align;
   localparam int unsigned TimeoutCycles = 16;
   localparam int unsigned StatusMax = 4095;
   localparam longint NoTime = -1;
+  localparam int unsigned NumCases = 27;
 
   typedef enum int {
     OutGood,
@@ -63,6 +64,7 @@ module tb_ym_event_align;
   ym_static_t                          static_cfg;
   ym_rx_t          [     NumLinks-1:0] rx;
   logic                                pipe_clear = 1'b0;
+  ym_carry_t                           clear_carry = '0;
   logic                                bank_active = 1'b0;
   logic                                switch_pending = 1'b0;
   logic            [       EventW-1:0] switch_event = '0;
@@ -90,6 +92,10 @@ module tb_ym_event_align;
   longint unsigned                     count_seen                 [NumLinks] [NumReasons];
   longint unsigned                     token_dropped              [NumLinks];
   longint unsigned                     token_received             [NumLinks];
+  longint unsigned                     carried                    [NumLinks];
+  bit                                  clear_plan                 [longint];
+  ym_carry_t                           carry_plan                 [longint];
+  longint                              read_times                 [       $];
   int unsigned                         tokens_checked = 0;
   int unsigned                         seen                       [string];
 
@@ -111,6 +117,7 @@ module tb_ym_event_align;
       .static_i        (static_cfg),
       .rx_i            (rx),
       .pipe_clear_i    (pipe_clear),
+      .clear_carry_i   (clear_carry),
       .bank_active_i   (bank_active),
       .switch_pending_i(switch_pending),
       .switch_event_i  (switch_event),
@@ -563,13 +570,26 @@ module tb_ym_event_align;
     return best;
   endfunction
 
+  // Objects of lost events handed over at the cut: mostly none, sometimes a few, and now and then
+  // enough to saturate a count
+  function automatic ym_carry_t plan_carry();
+    ym_carry_t   carry = '0;
+    int unsigned pick = $urandom_range(0, 9);
+    if (pick >= 6) begin
+      for (int unsigned l = 0; l < NumLinks; l++) carry[l] = CountW'($urandom_range(0, 40));
+    end
+    if (pick == 9) carry[$urandom_range(0, NumLinks-1)] = CountW'(StatusMax - $urandom_range(0, 8));
+    return carry;
+  endfunction
+
   function automatic void model_read_out(int run, int slot, longint read_at);
     ym_token_t                              expected = '0;
-    Frame                                   frame         [NumLinks];
+    ym_carry_t                              carry = plan_carry();
+    Frame                                   frame                [NumLinks];
     logic        [NumLinks-1:0]             good = '0;
     logic        [NumLinks-1:0][EventW-1:0] number = '0;
-    int unsigned                            pending       [NumLinks];
-    int unsigned                            own           [NumLinks];
+    int unsigned                            pending              [NumLinks];
+    int unsigned                            own                  [NumLinks];
     logic        [NumLinks-1:0]             used = '0;
     bit                                     take = 0;
 
@@ -634,15 +654,22 @@ module tb_ym_event_align;
       expected.late_commit = model_expected != switch_event;
       seen[(model_expected!=switch_event)?"late switch" : "switch"]++;
     end
-    expected.event_num = model_locked ? model_expected : '0;
-    expected.slot      = SlotW'(slot);
-    expected.locked    = model_locked;
-    expected.bank      = take ? !bank_active : bank_active;
+    expected.event_num    = model_locked ? model_expected : '0;
+    expected.slot         = SlotW'(slot);
+    expected.locked       = model_locked;
+    expected.bank         = take ? !bank_active : bank_active;
 
     // Status, lanes and counters
+    carry_plan[read_at+1] = carry;
+    read_times.push_back(read_at);
     for (int unsigned l = 0; l < NumLinks; l++) begin
       ym_link_status_t status = '0;
+      if (carry[l] != '0) seen["carry"]++;
       if (!runs[run].enable[l]) begin
+        status.received = carry[l];
+        status.dropped  = carry[l];
+        carried[l] += carry[l];
+        if (carry[l] != '0) seen["carry on a disabled link"]++;
         expected.link[l] = status;
         continue;
       end
@@ -694,6 +721,13 @@ module tb_ym_event_align;
           end
         end
       end
+      begin
+        int unsigned dropped = status.dropped;
+        status.received = 12'(saturate(int'(status.received) + carry[l]));
+        status.dropped  = 12'(saturate(dropped + carry[l]));
+        carried[l] += status.dropped - dropped;
+        if (dropped + carry[l] > StatusMax) seen["carry saturated"]++;
+      end
       expected.link[l] = status;
       if (status.fault.silent) seen["silent"]++;
       if (status.fault.incomplete) seen["incomplete"]++;
@@ -717,6 +751,28 @@ module tb_ym_event_align;
     end
     token_checks.push_back('{due: read_at + OffAlignOut, token: expected, take: take});
     model_last_read = read_at;
+  endfunction
+
+  // A clear abandons the lanes of a read-out that started two or more cycles before it. A read-out
+  // that starts in the cycle before the clear or with it goes on as usual.
+  function automatic void model_clear(longint clear_at, bit read_now);
+    longint last = NoTime;
+    int unsigned abandoned = 0;
+    foreach (read_times[i]) if (read_times[i] <= clear_at - 2) last = read_times[i];
+    for (longint t = clear_at + 1; last != NoTime && t < last + OffAlignOut + MaxLinkCap; t++) begin
+      for (int unsigned l = 0; l < NumLinks; l++) begin
+        if (lane_expected[l].exists(t)) begin
+          lane_expected[l].delete(t);
+          abandoned++;
+        end
+      end
+    end
+    if (read_now) seen["clear with a read-out start"]++;
+    else if (read_times.size() != 0 && read_times[$] == clear_at - 1) seen["clear at a cut"]++;
+    else if (last == clear_at - 2) seen["clear at a token"]++;
+    if (abandoned != 0) seen["clear abandoning lanes"]++;
+    if (!sched.running) seen["clear while stopped"]++;
+    $display("tb_ym_event_align: cycle %0d, clear, %0d lane words abandoned", clear_at, abandoned);
   endfunction
 
   // Counters of the frames that no read-out decides
@@ -854,6 +910,15 @@ module tb_ym_event_align;
       rx[l] = rx_plan[l].exists(now - RxLatency) ? rx_plan[l][now-RxLatency] : '0;
     end
 
+    // Clear, and the carry, which only the cut may take
+    pipe_clear = clear_plan.exists(now);
+    if (pipe_clear) model_clear(now, next.readout);
+    if (carry_plan.exists(now)) begin
+      clear_carry = carry_plan[now];
+    end else begin
+      for (int unsigned l = 0; l < NumLinks; l++) clear_carry[l] = CountW'($urandom());
+    end
+
     if (next.readout) begin
       int run = -1;
       foreach (runs[r]) if (now >= runs[r].start) run = r;
@@ -880,10 +945,25 @@ module tb_ym_event_align;
                    relock: 2, enable: '1});
     runs.push_back('{start: 100 + 64 * 200, active_slots: 60, total_slots: 65, delay: 224,
                    relock: 1, enable: 6'b110111});
+
+    // Runs for the clear: read-outs two cycles and one cycle before phase 0, and in the middle
+    runs.push_back('{start: 100 + 64 * 270, active_slots: 40, total_slots: 45, delay: 190,
+                   relock: 3, enable: '1});
+    runs.push_back('{start: 100 + 64 * 320, active_slots: 40, total_slots: 45, delay: 191,
+                   relock: 2, enable: 6'b101111});
+    runs.push_back('{start: 100 + 64 * 370, active_slots: 30, total_slots: 35, delay: 170,
+                   relock: 1, enable: '1});
     plan_directed(0);
-    plan_random(1);
-    plan_random(2);
+    for (int run = 1; run < runs.size(); run++) plan_random(run);
     classify();
+
+    // Clears at phase 0 of some slots of every run, and one while the timer is stopped
+    foreach (runs[r]) begin
+      for (int slot = 8; slot < int'(runs[r].active_slots); slot += 9) begin
+        clear_plan[slot_time(r, slot, 0)] = 1'b1;
+      end
+    end
+    clear_plan[runs[1].start-20]     = 1'b1;
 
     // Bank commits: named ahead, inside the named slot before and after its read-out, and past
     commits[slot_time(0, 5, 10)]     = truth(0, 12);
@@ -928,11 +1008,12 @@ module tb_ym_event_align;
         end
         if (r != ReasonGarbage && r != ReasonSilent) counted += count_seen[l][r];
       end
-      $display("tb_ym_event_align: link %0d received %0d, dropped %0d, counters %0d", l,
-               token_received[l], token_dropped[l], counted);
-      if (counted != token_dropped[l]) begin
+      $display("tb_ym_event_align: link %0d received %0d, dropped %0d, carried %0d, counters %0d",
+               l, token_received[l], token_dropped[l], carried[l], counted);
+      if (counted + carried[l] != token_dropped[l]) begin
         errors++;
-        $error("link %0d: records drop %0d objects, counters %0d", l, token_dropped[l], counted);
+        $error("link %0d: records drop %0d objects, counters and carries %0d", l, token_dropped[l],
+               counted + carried[l]);
       end
     end
     if (token_checks.size() != 0) begin
@@ -940,8 +1021,8 @@ module tb_ym_event_align;
       $error("%0d tokens never came", token_checks.size());
     end
     foreach (seen[kind]) $display("tb_ym_event_align: %0d times %s", seen[kind], kind);
-    if (seen.size() != 19) begin
-      $fatal(1, "tb_ym_event_align: only %0d of 19 cases were exercised", seen.size());
+    if (seen.size() != NumCases) begin
+      $fatal(1, "tb_ym_event_align: %0d of %0d cases were exercised", seen.size(), NumCases);
     end
     if (errors != 0) $fatal(1, "tb_ym_event_align: %0d errors", errors);
     $display("tb_ym_event_align: %0d tokens checked", tokens_checked);
