@@ -2,22 +2,27 @@
 
 module ym_unpack
   import ym_pkg::*;
-(
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              pipe_clear_i,
+#(
+    parameter type raw_lane_t = ym_pkg::ym_raw_lane_t,
+    parameter type token_t = ym_pkg::ym_token_t,
+    parameter type obj_lane_t = ym_pkg::ym_obj_lane_t,
+    parameter type drop_t = ym_pkg::ym_drop_t
+) (
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            pipe_clear_i,
     // Only sat_drop and default_z0 are read here
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ym_static_t                        static_i,
+    input  ym_static_t                      static_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ym_bank_t     [               1:0] bank_i,
-    input  ym_raw_lane_t [      NumLinks-1:0] lane_i,
-    input  logic                              token_valid_i,
-    input  ym_token_t                         token_i,
-    output ym_obj_lane_t [          LinkMu:0] obj_o,
-    output logic                              token_valid_o,
-    output ym_token_t                         token_o,
-    output ym_drop_t     [NumUnpackDrops-1:0] drop_o
+    input  ym_bank_t   [               1:0] bank_i,
+    input  raw_lane_t  [      NumLinks-1:0] lane_i,
+    input  logic                            token_valid_i,
+    input  token_t                          token_i,
+    output obj_lane_t  [          LinkMu:0] obj_o,
+    output logic                            token_valid_o,
+    output token_t                          token_o,
+    output drop_t      [NumUnpackDrops-1:0] drop_o
 );
 
   localparam int unsigned NumObjLanes = LinkMu + 1;
@@ -65,6 +70,8 @@ module ym_unpack
     return sum[StatusW] ? StatusMax : sum[StatusW-1:0];
   endfunction
 
+  logic                                          token_take;
+  logic                                          word_due;
   logic                                          busy_q;
   logic        [      StepW-1:0]                 step_q;
 
@@ -81,12 +88,20 @@ module ym_unpack
   ym_obj_t     [NumObjLanes-1:0]                 decoded;
   logic        [NumObjLanes-1:0][DropCountW-1:0] drop_count_q;
 
-  ym_token_t                                     token_q;
+  token_t                                        token_q;
   logic                                          vertex_present;
+
+  // Take a token unless a clear discards it. Words are taken only with their token and in the
+  // 31 cycles after it, so the words of a discarded token are dropped as well.
+  assign token_take = token_valid_i && !pipe_clear_i;
+  assign word_due = !pipe_clear_i && (token_valid_i || (busy_q && step_q < StepW'(WordsPerEvent)));
 
   // Step through the event from its token
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      busy_q <= 1'b0;
+      step_q <= '0;
+    end else if (pipe_clear_i) begin
       busy_q <= 1'b0;
       step_q <= '0;
     end else if (token_valid_i) begin
@@ -105,7 +120,7 @@ module ym_unpack
       z0_min_q   <= '0;
       z0_max_q   <= '0;
       sat_drop_q <= '0;
-    end else if (token_valid_i) begin
+    end else if (token_take) begin
       cut_q[LinkTrk0] <= bank_i[token_i.bank].trk;
       cut_q[LinkTrk1] <= bank_i[token_i.bank].trk;
       cut_q[LinkClu0] <= bank_i[token_i.bank].clu;
@@ -123,14 +138,14 @@ module ym_unpack
       lane_valid_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NumObjLanes; l++) begin
-        lane_valid_q[l] <= lane_i[l].valid;
+        lane_valid_q[l] <= lane_i[l].valid && word_due;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int unsigned l = 0; l < NumObjLanes; l++) begin
-      if (lane_i[l].valid) begin
+      if (lane_i[l].valid && word_due) begin
         lane_index_q[l] <= lane_i[l].index;
         lane_data_q[l]  <= lane_i[l].data;
       end
@@ -179,16 +194,16 @@ module ym_unpack
     end
   end
 
-  // Send kept objects and drop reports
+  // Send kept objects and drop reports. A clear stops the words decoded in its cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       obj_o  <= '0;
       drop_o <= '0;
     end else begin
       for (int unsigned l = 0; l < NumObjLanes; l++) begin
-        obj_o[l].valid   <= lane_valid_q[l] && !drop_word[l];
+        obj_o[l].valid   <= lane_valid_q[l] && !drop_word[l] && !pipe_clear_i;
         obj_o[l].obj     <= lane_valid_q[l] ? decoded[l] : '0;
-        drop_o[l].valid  <= lane_valid_q[l] && drop_word[l];
+        drop_o[l].valid  <= lane_valid_q[l] && drop_word[l] && !pipe_clear_i;
         drop_o[l].link   <= 3'(l);
         drop_o[l].reason <= drop_reason[l];
         drop_o[l].count  <= CountW'(1);
@@ -200,7 +215,7 @@ module ym_unpack
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       drop_count_q <= '0;
-    end else if (token_valid_i) begin
+    end else if (token_valid_i || pipe_clear_i) begin
       drop_count_q <= '0;
     end else begin
       for (int unsigned l = 0; l < NumObjLanes; l++) begin
@@ -216,7 +231,7 @@ module ym_unpack
 
   // Hold the token, then add the decode drops as it leaves
   always_ff @(posedge clk_i) begin
-    if (token_valid_i) begin
+    if (token_take) begin
       token_q <= token_i;
       token_q.vtx_missing <= !vertex_present;
       token_q.vtx_z0 <= vertex_present ? lane_i[LinkVtx].data[Z0Lsb+:Z0W] : static_i.default_z0;
@@ -231,25 +246,54 @@ module ym_unpack
     if (!rst_ni) begin
       token_valid_o <= 1'b0;
     end else begin
-      token_valid_o <= busy_q && step_q == StepW'(TokenStep);
+      token_valid_o <= busy_q && step_q == StepW'(TokenStep) && !pipe_clear_i;
     end
   end
 
   assign token_o = token_q;
 
   // Checks
-  logic unused_clear;
-  assign unused_clear = pipe_clear_i;
-
 `ifndef SYNTHESIS
+  localparam int unsigned AgeW = $clog2(TokenStep + 2);
+
+  logic            orphan_q;
+  logic [AgeW-1:0] clear_age_q;
+  logic [AgeW-1:0] token_age_q;
+
+  // Note the words of a discarded event until the next token, and the cycles since the clear and
+  // since the last token taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orphan_q    <= 1'b0;
+      clear_age_q <= '1;
+      token_age_q <= '1;
+    end else begin
+      if (pipe_clear_i) begin
+        orphan_q <= 1'b1;
+      end else if (token_valid_i) begin
+        orphan_q <= 1'b0;
+      end
+      if (pipe_clear_i) begin
+        clear_age_q <= AgeW'(1);
+      end else if (clear_age_q != '1) begin
+        clear_age_q <= clear_age_q + 1'b1;
+      end
+      if (token_take) begin
+        token_age_q <= AgeW'(1);
+      end else if (token_age_q != '1) begin
+        token_age_q <= token_age_q + 1'b1;
+      end
+    end
+  end
+
   for (genvar l = 0; l < NumLinks; l++) begin : g_lane_check
     a_word_in_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_i[l].valid |-> token_valid_i || (busy_q && step_q < StepW'(WordsPerEvent)));
+        lane_i[l].valid |-> word_due || orphan_q || pipe_clear_i);
 
     a_word_index_on_schedule :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_i[l].valid && !token_valid_i |-> lane_i[l].index == step_q[4:0]);
+        lane_i[l].valid && word_due && !token_valid_i |-> lane_i[l].index == step_q[4:0]);
   end
 
   a_vertex_word_first :
@@ -260,11 +304,23 @@ module ym_unpack
 
   a_token_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      token_valid_i |-> ##(TokenStep + 1) token_valid_o);
+      token_valid_o |-> token_age_q == AgeW'(TokenStep + 1));
+
+  a_token_unless_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      token_age_q == AgeW'(TokenStep + 1) && clear_age_q > AgeW'(TokenStep) |-> token_valid_o);
+
+  a_quiet_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pipe_clear_i |=> !token_valid_o && !busy_q);
 
   for (genvar l = 0; l < NumObjLanes; l++) begin : g_out_check
     a_keep_or_drop :
     assert property (@(posedge clk_i) disable iff (!rst_ni) !(obj_o[l].valid && drop_o[l].valid));
+
+    a_no_object_after_clear :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        pipe_clear_i |=> !obj_o[l].valid && !drop_o[l].valid);
   end
 `endif
 

@@ -10,6 +10,12 @@ module tb_ym_unpack;
   localparam int unsigned NumObjLanes = LinkMu + 1;
   localparam logic [31:0] Seed = 32'h5eed_0d3c;
 
+  // Clears, counted from the token: with the token, early, in the middle, at the last object, at
+  // the token out, between events, and anywhere up to the next event
+  localparam int unsigned ClearEvery = 8;
+  localparam int unsigned NumClearPhases = 8;
+  localparam int unsigned ClearPhase[NumClearPhases-1] = '{0, 1, 2, 16, 33, 34, 50};
+
   // Per-event settings and inputs
   typedef struct packed {
     ym_static_t     static_cfg;
@@ -18,6 +24,7 @@ module tb_ym_unpack;
 
   logic                              clk;
   logic                              rst_n;
+  logic                              pipe_clear;
   ym_static_t                        static_cfg;
   ym_bank_t     [               1:0] bank;
   ym_raw_lane_t [      NumLinks-1:0] lane;
@@ -36,20 +43,25 @@ module tb_ym_unpack;
   settings_t                         event_settings         [];
   ym_obj_lane_t [   NumObjLanes-1:0] exp_obj                [];
   ym_drop_t     [NumUnpackDrops-1:0] exp_drop               [];
+  logic                              stim_clear             [];
   logic                              exp_token_valid        [];
   ym_token_t                         exp_token              [];
 
   logic         [              31:0] rng_state;
   int unsigned                       errors;
   int unsigned                       kept_count;
-  int unsigned                       drop_count             [NumReasons];
+  int unsigned                       drop_count             [NumReasons    ];
   int unsigned                       vertex_missing_count;
   int unsigned                       saturated_kept_count;
   int unsigned                       status_saturated_count;
+  int unsigned                       clear_count            [NumClearPhases];
+  int unsigned                       tight_count;
+  int unsigned                       orphan_words;
 
   ym_unpack u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .pipe_clear_i (pipe_clear),
       .static_i     (static_cfg),
       .bank_i       (bank),
       .lane_i       (lane),
@@ -304,7 +316,45 @@ module tb_ym_unpack;
       exp_token_valid[readout+OffUnpackToken] = 1'b1;
       exp_token[readout+OffUnpackToken] = token;
 
-      readout += SlotCycles + ((below(3) == 0) ? below(MaxGap + 1) : 0);
+      if (e % ClearEvery == ClearEvery - 1) begin
+        plan_clear(e, readout);
+      end else begin
+        readout += SlotCycles + ((below(3) == 0) ? below(MaxGap + 1) : 0);
+      end
+    end
+  endtask
+
+  // Clear the block in some phase of the event just laid out. Nothing of the event may come out
+  // after the clear. The next event follows either at the earliest, a read-out in the cycle before
+  // the clear, or a slot later, with the cleared event's words still arriving without their token.
+  task automatic plan_clear(input int unsigned e, inout int unsigned readout);
+    int unsigned pick;
+    int unsigned offset;
+    int unsigned clear_cycle;
+    bit tight;
+    pick = (e / ClearEvery) % NumClearPhases;
+    offset = (pick < NumClearPhases - 1) ? ClearPhase[pick] : below(SlotCycles - OffAlignOut);
+    clear_cycle = readout + OffAlignOut + offset;
+    tight = (e / ClearEvery / NumClearPhases) % 2 == 0;
+    clear_count[pick]++;
+    stim_clear[clear_cycle] = 1'b1;
+    for (int unsigned c = clear_cycle + 1; c < readout + SlotCycles; c++) begin
+      exp_obj[c] = '0;
+      exp_drop[c] = '0;
+      exp_token_valid[c] = 1'b0;
+      exp_token[c] = '0;
+      for (int unsigned l = 0; l < NumLinks; l++) begin
+        if (stim_lane[c][l].valid) begin
+          if (tight) stim_lane[c][l] = '0;
+          else orphan_words++;
+        end
+      end
+    end
+    if (tight) begin
+      tight_count++;
+      readout = clear_cycle - 1;
+    end else begin
+      readout += SlotCycles;
     end
   endtask
 
@@ -349,6 +399,9 @@ module tb_ym_unpack;
     saturated_kept_count = 0;
     status_saturated_count = 0;
     foreach (drop_count[r]) drop_count[r] = 0;
+    foreach (clear_count[p]) clear_count[p] = 0;
+    tight_count = 0;
+    orphan_words = 0;
 
     stim_lane = new[NumCycles];
     stim_token_valid = new[NumCycles];
@@ -358,6 +411,7 @@ module tb_ym_unpack;
     exp_drop = new[NumCycles];
     exp_token_valid = new[NumCycles];
     exp_token = new[NumCycles];
+    stim_clear = new[NumCycles];
     event_settings = new[NumEvents];
     for (int unsigned c = 0; c < NumCycles; c++) begin
       stim_lane[c] = '0;
@@ -368,11 +422,13 @@ module tb_ym_unpack;
       exp_drop[c] = '0;
       exp_token_valid[c] = 1'b0;
       exp_token[c] = '0;
+      stim_clear[c] = 1'b0;
     end
     build_events();
     $display("tb_ym_unpack: %0d events laid out over %0d cycles", NumEvents, NumCycles);
 
     rst_n = 1'b0;
+    pipe_clear = 1'b0;
     static_cfg = '0;
     bank = '0;
     lane = '0;
@@ -391,6 +447,7 @@ module tb_ym_unpack;
       lane <= stim_lane[cycle];
       token_valid_in <= stim_token_valid[cycle];
       token_in <= stim_token[cycle];
+      pipe_clear <= stim_clear[cycle];
       @(posedge clk);
       check_cycle(cycle);
       if (exp_token_valid[cycle] && (e + 1) % 100 == 0) begin
@@ -404,6 +461,21 @@ module tb_ym_unpack;
              drop_count[ReasonSaturated], drop_count[ReasonCut], drop_count[ReasonRange],
              vertex_missing_count);
     $display("tb_ym_unpack: %0d dropped counts saturated at 4095", status_saturated_count);
+    for (int unsigned p = 0; p < NumClearPhases; p++) begin
+      if (p < NumClearPhases - 1) begin
+        $display("tb_ym_unpack: %0d clears %0d cycles after the token", clear_count[p],
+                 ClearPhase[p]);
+      end else begin
+        $display("tb_ym_unpack: %0d clears at a random cycle", clear_count[p]);
+      end
+      if (clear_count[p] == 0) $fatal(1, "tb_ym_unpack: a clear phase was never exercised");
+    end
+    $display(
+        "tb_ym_unpack: %0d clears followed at once by the next event, %0d words without a token",
+        tight_count, orphan_words);
+    if (tight_count == 0 || orphan_words == 0) begin
+      $fatal(1, "tb_ym_unpack: a case after a clear was never exercised");
+    end
     if (status_saturated_count == 0 || drop_count[ReasonSaturated] == 0 ||
         saturated_kept_count == 0 || drop_count[ReasonCut] == 0 ||
         drop_count[ReasonRange] == 0 || vertex_missing_count == 0) begin
