@@ -3,7 +3,12 @@
 module ym_pf_link
   import ym_pkg::*;
 #(
-    parameter ym_cfg_t Cfg = YmCfgFull
+    parameter ym_cfg_t Cfg = YmCfgFull,
+    parameter type obj_lane_t = ym_pkg::ym_obj_lane_t,
+    parameter type token_t = ym_pkg::ym_token_t,
+    parameter type trk_res_t = ym_pkg::ym_trk_res_t,
+    parameter type neutral_t = ym_pkg::ym_neutral_t,
+    parameter type muon_t = ym_pkg::ym_muon_t
 ) (
     input logic           clk_i,
     input logic           rst_ni,
@@ -11,28 +16,28 @@ module ym_pf_link
     input ym_bank_t [1:0] bank_i,
 
     // Cluster and muon shadows
-    input logic               load_start_i,
-    input ym_obj_lane_t [1:0] clu_load_i,
-    input ym_obj_lane_t       mu_load_i,
+    input logic            load_start_i,
+    input obj_lane_t [1:0] clu_load_i,
+    input obj_lane_t       mu_load_i,
 
     // Track stream
-    input ym_obj_lane_t trk_i,
-    input logic         trk_first_i,
-    input logic         token_valid_i,
-    input ym_token_t    token_i,
+    input obj_lane_t trk_i,
+    input logic      trk_first_i,
+    input logic      token_valid_i,
+    input token_t    token_i,
 
     // Track results
-    output ym_trk_res_t                             res_o,
-    output logic        [Cfg.clu_cap-1:0][Dr2W-1:0] dr2_o,
-    output logic                                    res_first_o,
+    output trk_res_t                             res_o,
+    output logic     [Cfg.clu_cap-1:0][Dr2W-1:0] dr2_o,
+    output logic                                 res_first_o,
 
     // Neutrals and muons at the end of the event
-    output logic                          neutral_valid_o,
-    output ym_neutral_t [Cfg.clu_cap-1:0] neutral_o,
-    output ym_muon_t    [ Cfg.mu_cap-1:0] muon_o,
+    output logic                       neutral_valid_o,
+    output neutral_t [Cfg.clu_cap-1:0] neutral_o,
+    output muon_t    [ Cfg.mu_cap-1:0] muon_o,
 
-    output logic      token_valid_o,
-    output ym_token_t token_o
+    output logic   token_valid_o,
+    output token_t token_o
 );
 
   localparam int unsigned NumClusters = Cfg.clu_cap;
@@ -79,6 +84,10 @@ module ym_pf_link
     logic [RankW-1:0] rank;
   } trk_data_t;
 
+  // Inputs taken, all discarded in the cycle of a clear
+  logic                                                      first_take;
+  logic                                                      trk_due;
+
   // Shadow and working units
   logic                                                      load_active_q;
   logic        [  LoadCountW-1:0]                            load_count_q;
@@ -95,7 +104,7 @@ module ym_pf_link
   logic        [        Dr2W-1:0]                            link_dr2_q;
   logic        [        Dr2W-1:0]                            muon_dr2_q;
   logic        [         PtW-1:0]                            energy_margin_q;
-  ym_token_t                                                 token_q;
+  token_t                                                    token_q;
 
   // Only the linking thresholds of the event's bank are read here
   // verilator lint_off UNUSEDSIGNAL
@@ -171,12 +180,21 @@ module ym_pf_link
     $error("ym_pf_link: the shadows take longer to load than the schedule allows");
   end
 
+  // Take the first track unless a clear discards it. Tracks are taken only with the first one and
+  // in the stream after it.
+  assign first_take = trk_first_i && !pipe_clear_i;
+  assign trk_due = !pipe_clear_i &&
+      (trk_first_i || (stream_active_q && stream_count_q < StreamCountW'(Cfg.trk_cap)));
+
   // Count the load cycles from load_start
   assign load_write = load_start_i || load_active_q;
-  assign load_slot  = load_start_i ? '0 : load_count_q;
+  assign load_slot = load_start_i ? '0 : load_count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      load_active_q <= 1'b0;
+      load_count_q  <= '0;
+    end else if (pipe_clear_i) begin
       load_active_q <= 1'b0;
       load_count_q  <= '0;
     end else if (load_start_i) begin
@@ -193,6 +211,9 @@ module ym_pf_link
   // Load the shadows while the previous event streams
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      clu_shadow_valid_q <= '0;
+      mu_shadow_valid_q  <= '0;
+    end else if (pipe_clear_i) begin
       clu_shadow_valid_q <= '0;
       mu_shadow_valid_q  <= '0;
     end else if (load_write) begin
@@ -231,6 +252,9 @@ module ym_pf_link
     if (!rst_ni) begin
       clu_work_valid_q <= '0;
       mu_work_valid_q  <= '0;
+    end else if (pipe_clear_i) begin
+      clu_work_valid_q <= '0;
+      mu_work_valid_q  <= '0;
     end else if (trk_first_i) begin
       clu_work_valid_q <= clu_shadow_valid_q;
       mu_work_valid_q  <= mu_shadow_valid_q;
@@ -238,7 +262,7 @@ module ym_pf_link
   end
 
   always_ff @(posedge clk_i) begin
-    if (trk_first_i) begin
+    if (first_take) begin
       clu_work_q      <= clu_shadow_q;
       mu_work_q       <= mu_shadow_q;
       link_dr2_q      <= bank_event.link_dr2;
@@ -253,6 +277,9 @@ module ym_pf_link
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      stream_active_q <= 1'b0;
+      stream_count_q  <= '0;
+    end else if (pipe_clear_i) begin
       stream_active_q <= 1'b0;
       stream_count_q  <= '0;
     end else if (trk_first_i) begin
@@ -270,8 +297,14 @@ module ym_pf_link
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trk_ctrl_q <= '0;
+    end else if (pipe_clear_i) begin
+      trk_ctrl_q <= '0;
     end else begin
-      trk_ctrl_q[1] <= '{first: trk_first_i, token: token_valid_i, valid: trk_i.valid};
+      trk_ctrl_q[1] <= '{
+          first: trk_first_i,
+          token: token_valid_i,
+          valid: trk_i.valid && trk_due
+      };
       for (int unsigned s = 2; s <= ResultLatency; s++) begin
         trk_ctrl_q[s] <= trk_ctrl_q[s-1];
       end
@@ -479,6 +512,10 @@ module ym_pf_link
       res_valid_q   <= 1'b0;
       res_linked_q  <= 1'b0;
       res_claimed_q <= 1'b0;
+    end else if (pipe_clear_i) begin
+      res_valid_q   <= 1'b0;
+      res_linked_q  <= 1'b0;
+      res_claimed_q <= 1'b0;
     end else begin
       res_valid_q   <= update_valid;
       res_linked_q  <= update_linked;
@@ -512,7 +549,7 @@ module ym_pf_link
     if (!rst_ni) begin
       neutral_valid_o <= 1'b0;
     end else begin
-      neutral_valid_o <= capture;
+      neutral_valid_o <= capture && !pipe_clear_i;
     end
   end
 
@@ -538,12 +575,14 @@ module ym_pf_link
     end
   end
 
-  logic unused_clear;
-  assign unused_clear = pipe_clear_i;
-
 `ifndef SYNTHESIS
+  localparam int unsigned AgeW = $clog2(NeutralDelay + 2);
+
   logic [ResultLatency:1][EventW-1:0] tag_q;
   logic [EventW-1:0] tag_current_q;
+  logic orphan_q;
+  logic [AgeW-1:0] clear_age_q;
+  logic [AgeW-1:0] first_age_q;
 
   localparam int unsigned WorkW = $bits(clu_work_q) + $bits(mu_work_q) + NumClusters + NumMuons;
 
@@ -559,12 +598,38 @@ module ym_pf_link
 
   // Tag every track with the event of its stream
   always_ff @(posedge clk_i) begin
-    if (trk_first_i) begin
+    if (first_take) begin
       tag_current_q <= token_i.event_num;
     end
-    tag_q[1] <= trk_first_i ? token_i.event_num : tag_current_q;
+    tag_q[1] <= first_take ? token_i.event_num : tag_current_q;
     for (int unsigned s = 2; s <= ResultLatency; s++) begin
       tag_q[s] <= tag_q[s-1];
+    end
+  end
+
+  // Note the tracks of a discarded event until the next first track, and the cycles since the clear
+  // and since the last first track taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orphan_q    <= 1'b0;
+      clear_age_q <= '1;
+      first_age_q <= '1;
+    end else begin
+      if (pipe_clear_i) begin
+        orphan_q <= 1'b1;
+      end else if (trk_first_i) begin
+        orphan_q <= 1'b0;
+      end
+      if (pipe_clear_i) begin
+        clear_age_q <= AgeW'(1);
+      end else if (clear_age_q != '1) begin
+        clear_age_q <= clear_age_q + 1'b1;
+      end
+      if (first_take) begin
+        first_age_q <= AgeW'(1);
+      end else if (first_age_q != '1) begin
+        first_age_q <= first_age_q + 1'b1;
+      end
     end
   end
 
@@ -572,7 +637,8 @@ module ym_pf_link
   assert property (@(posedge clk_i) disable iff (!rst_ni) trk_first_i == token_valid_i);
 
   a_swap_at_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !trk_first_i |=> work_now === work_last_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !trk_first_i && !pipe_clear_i |=> work_now === work_last_q);
 
   a_no_load_at_swap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trk_first_i |-> !load_write);
@@ -586,7 +652,7 @@ module ym_pf_link
 
   a_track_in_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trk_i.valid |-> trk_first_i || (stream_active_q && stream_count_q < StreamCountW'(Cfg.trk_cap)));
+    trk_i.valid |-> trk_due || orphan_q || pipe_clear_i);
 
   a_sums_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -610,7 +676,16 @@ module ym_pf_link
 
   a_neutral_schedule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trk_first_i |-> ##NeutralDelay neutral_valid_o);
+    neutral_valid_o |-> first_age_q == AgeW'(NeutralDelay));
+
+  a_neutral_unless_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    first_age_q == AgeW'(NeutralDelay) && clear_age_q >= AgeW'(NeutralDelay) |-> neutral_valid_o);
+
+  a_quiet_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pipe_clear_i |=> !res_o.valid && !res_first_o && !token_valid_o && !neutral_valid_o &&
+      !load_active_q && !stream_active_q);
 `endif
 
 endmodule

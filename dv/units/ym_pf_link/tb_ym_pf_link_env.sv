@@ -17,7 +17,7 @@ module tb_ym_pf_link_env
   localparam int unsigned NumClu = Cfg.clu_cap;
   localparam int unsigned NumMu = Cfg.mu_cap;
   localparam int unsigned CluLoadCycles = (NumClu + 1) / 2;
-  localparam int unsigned MaxEvents = 100;
+  localparam int unsigned MaxEvents = 128;
   localparam int unsigned FirstReadout = 16;
   localparam int unsigned MaxReports = 30;
   localparam int DistFar = 131071;
@@ -25,7 +25,14 @@ module tb_ym_pf_link_env
   // Settings window before the first track, junk elsewhere
   localparam int unsigned BankFrom = 20;
 
+  // Clears, counted from the read-out of the last event before them: at its load start, while it
+  // loads and the event before streams, at its first track, early in its stream, in the middle,
+  // at its last result and at its neutrals
+  localparam int unsigned NumClearPhases = 8;
+  localparam int unsigned ClearPhase[NumClearPhases-1] = '{48, 50, 68, 70, 100, 123, 124};
+
   // DUT ports
+  logic                                pipe_clear;
   ym_bank_t     [       1:0]           bank;
   logic                                load_start;
   ym_obj_lane_t [       1:0]           clu_load;
@@ -53,6 +60,12 @@ module tb_ym_pf_link_env
   bit                                  ev_tagged       [MaxEvents];
   logic signed  [   Z0W-1:0]           ev_tag          [MaxEvents];
   string                               ev_phase        [MaxEvents];
+  int                                  ev_readout      [MaxEvents];
+  int                                  ev_cut          [MaxEvents];
+  bit                                  ev_orphan       [MaxEvents];
+  bit                                  clear_at        [int];
+  int                                  next_readout;
+  int unsigned                         num_clears;
   ym_trk_res_t                         exp_res         [MaxEvents] [NumTrk];
   int                                  exp_dr2         [MaxEvents] [NumTrk] [NumClu];
   ym_neutral_t                         exp_neutral     [MaxEvents] [NumClu];
@@ -69,6 +82,7 @@ module tb_ym_pf_link_env
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .pipe_clear_i   (pipe_clear),
       .bank_i         (bank),
       .load_start_i   (load_start),
       .clu_load_i     (clu_load),
@@ -297,7 +311,42 @@ module tb_ym_pf_link_env
     ev_tagged[e] = 0;
     ev_tag[e] = '0;
     ev_phase[e] = phase;
+    ev_readout[e] = next_readout;
+    ev_cut[e] = -1;
+    ev_orphan[e] = 0;
+    next_readout += SlotCycles;
     return e;
+  endfunction
+
+  // Clear the block at an offset from the read-out of the last event. Every event read out two or
+  // more cycles before the clear is lost, and nothing of it may come out after the clear. Its inputs
+  // after the clear are left out, or kept as words without their load start and first track. The
+  // next event follows a slot later, or at the earliest, a read-out in the cycle before the clear.
+  function automatic void plan_clear(input int unsigned offset, input bit tight, input bit orphan);
+    int clear_cycle;
+    clear_cycle = ev_readout[num_events-1] + int'(offset);
+    clear_at[clear_cycle] = 1;
+    num_clears++;
+    for (int unsigned e = 0; e < num_events; e++) begin
+      if (ev_cut[e] < 0 && ev_readout[e] <= clear_cycle - 2) begin
+        ev_cut[e] = clear_cycle;
+        ev_orphan[e] = orphan;
+      end
+    end
+    if (tight || next_readout < clear_cycle - 1) next_readout = clear_cycle - 1;
+  endfunction
+
+  function automatic void clear_events();
+    for (int unsigned i = 0; i < 2 * NumClearPhases; i++) begin
+      int unsigned pick;
+      int unsigned offset;
+      pick   = i % NumClearPhases;
+      offset = (pick < NumClearPhases - 1) ? ClearPhase[pick] : random_range(48, 130);
+      dense_event("clears", 1, 1);
+      dense_event("clears", 1, 1);
+      plan_clear(offset, i % 2 == 0, i >= NumClearPhases);
+    end
+    dense_event("after the clears", 1, 1);
   endfunction
 
   // Leave a slot without an event
@@ -504,6 +553,7 @@ module tb_ym_pf_link_env
 
   // Drive the inputs of cycle t
   function automatic void drive(input int unsigned t);
+    pipe_clear = clear_at.exists(int'(t));
     load_start = 0;
     clu_load[0] = absent();
     clu_load[1] = absent();
@@ -515,13 +565,15 @@ module tb_ym_pf_link_env
     bank[0] = ym_bank_t'({8{$urandom()}});
     bank[1] = ym_bank_t'({8{$urandom()}});
     for (int unsigned e = 0; e < num_events; e++) begin
-      int k = int'(t) - int'(FirstReadout + SlotCycles * e);
-      if (!ev_present[e] || k < 0 || k >= 2 * SlotCycles) continue;
-      if (k >= int'(BankFrom) && k <= int'(OffTrackStream)) begin
+      int k = int'(t) - ev_readout[e];
+      bit lost;
+      lost = ev_cut[e] >= 0 && int'(t) > ev_cut[e];
+      if (!ev_present[e] || k < 0 || k >= 2 * SlotCycles || (lost && !ev_orphan[e])) continue;
+      if (k >= int'(BankFrom) && k <= int'(OffTrackStream) && !lost) begin
         bank[0] = ev_bank[e][0];
         bank[1] = ev_bank[e][1];
       end
-      if (k == int'(OffClusterLoad)) load_start = 1;
+      if (k == int'(OffClusterLoad) && !lost) load_start = 1;
       if (k >= int'(OffClusterLoad) && k < int'(OffClusterLoad + CluLoadCycles)) begin
         int i = k - int'(OffClusterLoad);
         clu_load[0] = ev_clu[e][2*i];
@@ -530,7 +582,7 @@ module tb_ym_pf_link_env
       if (k >= int'(OffClusterLoad) && k < int'(OffClusterLoad + NumMu)) begin
         mu_load = ev_mu[e][k-int'(OffClusterLoad)];
       end
-      if (k == int'(OffTrackStream)) begin
+      if (k == int'(OffTrackStream) && !lost) begin
         trk_first = 1;
         token_valid = 1;
         token = ev_token[e];
@@ -553,8 +605,9 @@ module tb_ym_pf_link_env
     bit result_due = 0;
     bit neutral_due = 0;
     for (int unsigned e = 0; e < num_events; e++) begin
-      int k = int'(t) - int'(FirstReadout + SlotCycles * e);
+      int k = int'(t) - ev_readout[e];
       if (!ev_present[e] || k < 0 || k >= 2 * SlotCycles + int'(OffTrackStream)) continue;
+      if (ev_cut[e] >= 0 && int'(t) > ev_cut[e]) continue;
       if (k >= int'(OffTrackResult) && k < int'(OffTrackResult + NumTrk)) begin
         int j = k - int'(OffTrackResult);
         result_due = 1;
@@ -657,14 +710,15 @@ module tb_ym_pf_link_env
   task automatic run();
     int unsigned last_cycle;
     int unsigned reported;
-    last_cycle = FirstReadout + SlotCycles * num_events + 2 * SlotCycles + OffTrackStream;
+    last_cycle = ev_readout[num_events-1] + 2 * SlotCycles + OffTrackStream;
     reported   = 0;
     for (int unsigned t = 0; t <= last_cycle; t++) begin
       @(negedge clk_i);
       check(t);
       drive(t);
+      if (pipe_clear) $display("tb_ym_pf_link %s: clear at cycle %0d", Name, t);
       // An event is complete once its neutrals were checked
-      while (reported < num_events && t >= FirstReadout + SlotCycles * reported + OffNeutral) begin
+      while (reported < num_events && t >= ev_readout[reported] + OffNeutral) begin
         if (reported + 1 == num_events || ev_phase[reported+1] != ev_phase[reported]) begin
           $display("tb_ym_pf_link %s: phase %s done at event %0d, %0d checks, %0d errors", Name,
                    ev_phase[reported], reported, checks, errors);
@@ -682,6 +736,8 @@ module tb_ym_pf_link_env
     num_linked = 0;
     num_claimed = 0;
     num_absorbed = 0;
+    num_clears = 0;
+    next_readout = FirstReadout;
     void'($urandom(Seed));
     drive(0);
 
@@ -697,11 +753,13 @@ module tb_ym_pf_link_env
     for (int i = 0; i < 12; i++) dense_event("back to back, full", 1, 1);
     skip_slot();
     for (int i = 0; i < 50; i++) dense_event("random", 0, 0);
+    clear_events();
     for (int unsigned e = 0; e < num_events; e++) begin
       if (ev_present[e]) model_event(e);
     end
-    $display("tb_ym_pf_link %s: %0d events planned with %0d links, %0d claims, %0d absorbed", Name,
-             num_events, num_linked, num_claimed, num_absorbed);
+    $display(
+        "tb_ym_pf_link %s: %0d events planned with %0d links, %0d claims, %0d absorbed, %0d clears",
+        Name, num_events, num_linked, num_claimed, num_absorbed, num_clears);
 
     @(posedge rst_ni);
     run();
