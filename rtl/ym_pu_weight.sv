@@ -3,7 +3,12 @@
 module ym_pu_weight
   import ym_pkg::*;
 #(
-    parameter ym_cfg_t Cfg = YmCfgFull
+    parameter ym_cfg_t Cfg = YmCfgFull,
+    parameter type trk_res_t = ym_pkg::ym_trk_res_t,
+    parameter type neutral_t = ym_pkg::ym_neutral_t,
+    parameter type muon_t = ym_pkg::ym_muon_t,
+    parameter type token_t = ym_pkg::ym_token_t,
+    parameter type cand_beat_t = ym_pkg::ym_cand_beat_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -21,19 +26,19 @@ module ym_pu_weight
     output ym_wtab_word_t       wtab_rdata_o,
 
     // Linker results
-    input ym_trk_res_t                             res_i,
-    input logic        [Cfg.clu_cap-1:0][Dr2W-1:0] dr2_i,
-    input logic                                    res_first_i,
-    input logic                                    neutral_valid_i,
-    input ym_neutral_t [Cfg.clu_cap-1:0]           neutral_i,
-    input ym_muon_t    [ Cfg.mu_cap-1:0]           muon_i,
-    input logic                                    token_valid_i,
-    input ym_token_t                               token_i,
+    input trk_res_t                             res_i,
+    input logic     [Cfg.clu_cap-1:0][Dr2W-1:0] dr2_i,
+    input logic                                 res_first_i,
+    input logic                                 neutral_valid_i,
+    input neutral_t [Cfg.clu_cap-1:0]           neutral_i,
+    input muon_t    [ Cfg.mu_cap-1:0]           muon_i,
+    input logic                                 token_valid_i,
+    input token_t                               token_i,
 
     // Candidates
-    output ym_cand_beat_t beat_o,
-    output logic          token_valid_o,
-    output ym_token_t     token_o
+    output cand_beat_t beat_o,
+    output logic       token_valid_o,
+    output token_t     token_o
 );
 
   localparam int unsigned TrkCap = Cfg.trk_cap;
@@ -102,7 +107,7 @@ module ym_pu_weight
     logic                     sat;
     logic [LinkW-1:0]         link;
     logic [ObjIndexW-1:0]     index;
-  } neutral_t;
+  } neutral_slot_t;
 
   typedef struct packed {
     logic                     valid;
@@ -115,7 +120,7 @@ module ym_pu_weight
     logic                     sat;
     logic [LinkW-1:0]         link;
     logic [ObjIndexW-1:0]     index;
-  } muon_t;
+  } muon_slot_t;
 
   // Half of a beat before the weighted pT
   typedef struct packed {
@@ -134,13 +139,14 @@ module ym_pu_weight
   } slot_t;
 
   // Event control
+  logic first_take;
   logic running_q;
   logic [PhaseW-1:0] phase_q;
   logic sum_done;
   logic emit_load;
   logic write_half_q;
   logic [EventW-1:0] half_tag_q[Banks];
-  ym_token_t token_q;
+  token_t token_q;
 
   // Event settings
   logic [Z0W-1:0] pv_dz_q;
@@ -150,7 +156,7 @@ module ym_pu_weight
   logic [LogOffsetW-1:0] log_offset_q;
 
   // Track stream
-  ym_trk_res_t res_q;
+  trk_res_t res_q;
   logic slot_a_q;
   logic first_a_q;
   logic [TrkAddrW-1:0] track_a_q;
@@ -170,14 +176,15 @@ module ym_pu_weight
   logic [CluCap-1:0][TableAddrW-1:0] table_index;
 
   // Neutral and muon capture
-  neutral_t [CluCap-1:0] neutral_wdata;
-  muon_t [MuCap-1:0] muon_wdata;
+  neutral_slot_t [CluCap-1:0] neutral_wdata;
+  muon_slot_t [MuCap-1:0] muon_wdata;
+  logic capture;
 
   // Emission
   logic emitting_q;
   logic [BeatW-1:0] beat_q;
   logic read_half_q;
-  ym_token_t emit_token_q;
+  token_t emit_token_q;
   logic table_read;
   logic [TableAddrW-1:0] table_addr;
   logic [Banks-1:0] pipe_hit;
@@ -185,8 +192,8 @@ module ym_pu_weight
   ym_wtab_word_t [Banks-1:0] table_rdata;
   logic port_bank_q;
   charged_t charged_e1;
-  neutral_t neutral_e1;
-  muon_t muon_e1;
+  neutral_slot_t neutral_e1;
+  muon_slot_t muon_e1;
   ym_wtab_word_t table_word;
   logic [WeightW-1:0] table_weight;
   slot_t lower_e1;
@@ -206,7 +213,7 @@ module ym_pu_weight
   logic valid_e3_q;
   logic first_e3_q;
   logic [BeatW-1:0] beat_e3_q;
-  ym_cand_beat_t beat_d;
+  cand_beat_t beat_d;
   logic token_valid_q;
 
   // Zone of a neutral from its |eta|
@@ -243,12 +250,18 @@ module ym_pu_weight
     return cand;
   endfunction
 
+  // Take the first track result unless a clear discards it
+  assign first_take = res_first_i && !pipe_clear_i;
+
   // Count the cycles of an event from its first track result
-  assign sum_done  = running_q && (phase_q == PhaseW'(SumPhase));
-  assign emit_load = running_q && (phase_q == PhaseW'(EmitPhase - 1));
+  assign sum_done   = running_q && (phase_q == PhaseW'(SumPhase));
+  assign emit_load  = running_q && (phase_q == PhaseW'(EmitPhase - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      running_q <= 1'b0;
+      phase_q   <= '0;
+    end else if (pipe_clear_i) begin
       running_q <= 1'b0;
       phase_q   <= '0;
     end else if (res_first_i) begin
@@ -264,19 +277,21 @@ module ym_pu_weight
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       write_half_q <= 1'b0;
+    end else if (pipe_clear_i) begin
+      write_half_q <= 1'b0;
     end else if (res_first_i) begin
       write_half_q <= !write_half_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (res_first_i) begin
+    if (first_take) begin
       half_tag_q[!write_half_q] <= token_i.event_num;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (token_valid_i) begin
+    if (token_valid_i && !pipe_clear_i) begin
       token_q <= token_i;
       pv_dz_q <= bank_i[token_i.bank].pv_dz;
       cone_dr2_q <= bank_i[token_i.bank].cone_dr2;
@@ -293,6 +308,10 @@ module ym_pu_weight
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      slot_a_q  <= 1'b0;
+      first_a_q <= 1'b0;
+      track_a_q <= '0;
+    end else if (pipe_clear_i) begin
       slot_a_q  <= 1'b0;
       first_a_q <= 1'b0;
       track_a_q <= '0;
@@ -335,6 +354,9 @@ module ym_pu_weight
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      vertex_b_q <= 1'b0;
+      first_b_q  <= 1'b0;
+    end else if (pipe_clear_i) begin
       vertex_b_q <= 1'b0;
       first_b_q  <= 1'b0;
     end else begin
@@ -424,12 +446,15 @@ module ym_pu_weight
     end
   end
 
+  // Capture the neutrals only at their phase of an event that was taken
+  assign capture = neutral_valid_i && running_q && phase_q == PhaseW'(NeutralPhase) && !pipe_clear_i;
+
   // Hold the slots of two events
   ym_pu_cand_buf #(
       .Cfg      (Cfg),
       .charged_t(charged_t),
-      .neutral_t(neutral_t),
-      .muon_t   (muon_t),
+      .neutral_t(neutral_slot_t),
+      .muon_t   (muon_slot_t),
       .MuonBeat0(MuonBeat0)
   ) u_cand_buf (
       .clk_i         (clk_i),
@@ -438,7 +463,7 @@ module ym_pu_weight
       .charged_half_i(write_half_q),
       .charged_addr_i(track_a_q),
       .charged_i     (charged_wdata),
-      .capture_i     (neutral_valid_i),
+      .capture_i     (capture),
       .capture_half_i(write_half_q),
       .neutral_i     (neutral_wdata),
       .muon_i        (muon_wdata),
@@ -453,6 +478,10 @@ module ym_pu_weight
   // Step through the beats of an event
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      emitting_q  <= 1'b0;
+      beat_q      <= '0;
+      read_half_q <= 1'b0;
+    end else if (pipe_clear_i) begin
       emitting_q  <= 1'b0;
       beat_q      <= '0;
       read_half_q <= 1'b0;
@@ -599,6 +628,18 @@ module ym_pu_weight
       beat_e3_q     <= '0;
       beat_o        <= '0;
       token_valid_q <= 1'b0;
+    end else if (pipe_clear_i) begin
+      valid_e1_q    <= 1'b0;
+      first_e1_q    <= 1'b0;
+      beat_e1_q     <= '0;
+      valid_e2_q    <= 1'b0;
+      first_e2_q    <= 1'b0;
+      beat_e2_q     <= '0;
+      valid_e3_q    <= 1'b0;
+      first_e3_q    <= 1'b0;
+      beat_e3_q     <= '0;
+      beat_o        <= '0;
+      token_valid_q <= 1'b0;
     end else begin
       valid_e1_q    <= emitting_q;
       first_e1_q    <= emitting_q && (beat_q == '0);
@@ -621,9 +662,6 @@ module ym_pu_weight
   logic unused_inputs;
   assign unused_inputs = ^{res_q.linked, res_q.cluster, res_q.muon, res_q.rank, res_q.obj.quality};
 
-  logic unused_clear;
-  assign unused_clear = pipe_clear_i;
-
 `ifndef SYNTHESIS
   // Checks
   if (SumPhase + IndexDepth > EmitPhase) begin : g_bad_schedule
@@ -634,9 +672,41 @@ module ym_pu_weight
     $error("ym_pu_weight: the neutrals arrive after the first table read");
   end
 
+  localparam int unsigned AgeW = $clog2(NeutralPhase + 2);
+
+  logic orphan_q;
+  logic [AgeW-1:0] clear_age_q;
+  logic [AgeW-1:0] first_age_q;
+
+  // Note the inputs of a discarded event until the next first result, and the cycles since the
+  // clear and since the last first result taken
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      orphan_q    <= 1'b0;
+      clear_age_q <= '1;
+      first_age_q <= '1;
+    end else begin
+      if (pipe_clear_i) begin
+        orphan_q <= 1'b1;
+      end else if (res_first_i) begin
+        orphan_q <= 1'b0;
+      end
+      if (pipe_clear_i) begin
+        clear_age_q <= AgeW'(1);
+      end else if (clear_age_q != '1) begin
+        clear_age_q <= clear_age_q + 1'b1;
+      end
+      if (first_take) begin
+        first_age_q <= AgeW'(1);
+      end else if (first_age_q != '1) begin
+        first_age_q <= first_age_q + 1'b1;
+      end
+    end
+  end
+
   a_controls_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {res_first_i, token_valid_i, neutral_valid_i, wtab_req_i}
+      {res_first_i, token_valid_i, neutral_valid_i, wtab_req_i, pipe_clear_i}
   ));
 
   a_token_with_first :
@@ -644,18 +714,19 @@ module ym_pu_weight
 
   a_neutral_after_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    res_first_i |-> ##NeutralPhase neutral_valid_i);
+    first_age_q == AgeW'(NeutralPhase) && clear_age_q >= AgeW'(NeutralPhase) |-> neutral_valid_i);
 
   a_neutral_only_after_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    neutral_valid_i |-> running_q && phase_q == PhaseW'(NeutralPhase));
+    neutral_valid_i |-> (running_q && phase_q == PhaseW'(NeutralPhase)) || orphan_q || pipe_clear_i);
 
   a_event_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_first_i |-> !running_q);
 
   a_result_in_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    res_i.valid |-> res_first_i || (slot_a_q && track_a_q != TrkAddrW'(TrkCap - 1)));
+    res_i.valid |-> res_first_i || (slot_a_q && track_a_q != TrkAddrW'(TrkCap - 1)) || orphan_q ||
+      pipe_clear_i);
 
   a_result_rank :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -677,9 +748,13 @@ module ym_pu_weight
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     token_valid_o == (beat_o.valid && beat_o.first));
 
+  a_quiet_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pipe_clear_i |=> !beat_o.valid && !token_valid_o && !running_q && !emitting_q && !slot_a_q);
+
   a_beats_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    beat_o.valid && beat_o.beat != BeatW'(CandBeats - 1) |=>
+    beat_o.valid && beat_o.beat != BeatW'(CandBeats - 1) && !pipe_clear_i |=>
       beat_o.valid && beat_o.beat == $past(
       beat_o.beat
   ) + 1'b1);

@@ -27,11 +27,32 @@ module tb_ym_pu_weight_bench
   localparam int unsigned CandFields = 13;
   localparam int unsigned RandomW = 2048;
 
+  // Clears, counted from an event's first track result: with it, early, among the tracks, with
+  // the neutrals, at the table read, at the first beat, with the next event's first result, among
+  // the beats, at the last beat, and anywhere up to the last beat
+  localparam int unsigned ClearFirstEvent = 12;
+  localparam int unsigned ClearEvery = 9;
+  localparam int unsigned NumClearPhases = 11;
+  localparam int unsigned ClearPhase[NumClearPhases-1] = '{
+      0,
+      1,
+      2,
+      24,
+      NeutralPhase,
+      TablePhase,
+      BeatPhase,
+      SlotCycles,
+      80,
+      BeatPhase + CandBeats - 1
+  };
+  localparam int unsigned NoCut = '1;
+
   typedef logic [Cfg.clu_cap-1:0][Dr2W-1:0] dr2_row_t;
   typedef ym_neutral_t [Cfg.clu_cap-1:0] neutral_row_t;
   typedef ym_muon_t [Cfg.mu_cap-1:0] muon_row_t;
 
   // Unit under test
+  logic pipe_clear;
   ym_bank_t [1:0] bank;
   logic wtab_req;
   logic wtab_write;
@@ -56,6 +77,7 @@ module tb_ym_pu_weight_bench
   ) u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
+      .pipe_clear_i   (pipe_clear),
       .bank_i         (bank),
       .wtab_req_i     (wtab_req),
       .wtab_write_i   (wtab_write),
@@ -85,6 +107,11 @@ module tb_ym_pu_weight_bench
   neutral_row_t event_neutral[$];
   muon_row_t event_muon[$];
   ym_cand_beat_t event_beat[$];
+  int unsigned event_cut[$];
+  bit event_orphan[$];
+  bit clear_at[int unsigned];
+  int unsigned clear_count[NumClearPhases];
+  int unsigned tight_count = 0;
 
   int unsigned cycle = 0;
   int unsigned errors = 0;
@@ -220,6 +247,8 @@ module tb_ym_pu_weight_bench
 
       read_tag(fd, "E");
       event_start.push_back(read_int(fd, "start"));
+      event_cut.push_back(NoCut);
+      event_orphan.push_back(0);
       tok.event_num   = EventW'(read_int(fd, "event"));
       tok.slot        = SlotW'(read_int(fd, "slot"));
       tok.locked      = 1'(read_int(fd, "locked"));
@@ -333,27 +362,85 @@ module tb_ym_pu_weight_bench
     $display("tb_ym_pu_weight %s: both weight tables written and read back", Name);
   endtask
 
+  // Clear the block in some phase of an event. Every event whose first result came at or before
+  // the clear is lost, and nothing of it may come out after the clear. Its inputs after the clear
+  // are left out, or kept without their first result. The later events move so that the next one
+  // comes a slot after its own, or at the earliest, a read-out in the cycle before the clear.
+  task automatic plan_clears();
+    int unsigned events;
+    int unsigned n;
+    events = event_start.size();
+    n = 0;
+    for (int unsigned e = ClearFirstEvent; e + 2 < events; e += ClearEvery) begin
+      int unsigned pick;
+      int unsigned offset;
+      int unsigned clear_cycle;
+      int unsigned next;
+      int shift;
+      bit tight;
+      pick = n % NumClearPhases;
+      offset = (pick < NumClearPhases - 1) ? ClearPhase[pick] :
+          $urandom_range(BeatPhase + CandBeats - 1, 0);
+      tight = (n / NumClearPhases) % 2 == 0;
+      clear_cycle = event_start[e] + offset;
+      clear_at[clear_cycle] = 1'b1;
+      clear_count[pick]++;
+      next = e + 1;
+      for (int unsigned f = 0; f < events; f++) begin
+        if (event_cut[f] == NoCut && event_start[f] <= clear_cycle) begin
+          event_cut[f] = clear_cycle;
+          event_orphan[f] = n % 3 == 1;
+          if (f + 1 > next) next = f + 1;
+        end
+      end
+      if (next < events) begin
+        int unsigned earliest;
+        earliest = clear_cycle - 1 + OffTrackResult;
+        shift = tight ? int'(earliest) - int'(event_start[next]) :
+            (event_start[next] < earliest) ? int'(earliest) - int'(event_start[next]) : 0;
+        if (tight) tight_count++;
+        for (int unsigned f = next; f < events; f++) event_start[f] = int'(event_start[f]) + shift;
+      end
+      n++;
+    end
+    $display("tb_ym_pu_weight %s: %0d clears planned, %0d followed at once by the next event",
+             Name, n, tight_count);
+  endtask
+
   // Drive the events, check every beat, and keep the table port busy
   task automatic run_events();
     int unsigned base;
     int unsigned events;
-    int unsigned drive_event = 0;
-    int unsigned check_event = 0;
-    int unsigned idle = 0;
+    int unsigned last_cycle;
+    int unsigned checked = 0;
     int unsigned pipe_bank[int unsigned];
+    int unsigned beat_event[int unsigned];
+    int unsigned beat_index[int unsigned];
+    int unsigned input_event[int unsigned];
     bit port_read = 0;
     logic port_bank;
     logic [7:0] port_addr;
 
+    // Lay out the inputs and expected beats by cycle
     events = event_start.size();
-    base   = cycle + 8;
+    base = cycle + 8;
+    last_cycle = 0;
     for (int unsigned e = 0; e < events; e++) begin
-      for (int unsigned k = 0; k < CluCap; k++) begin
-        pipe_bank[base+event_start[e]+TablePhase+k] = event_token[e].bank;
+      int unsigned start;
+      start = base + event_start[e];
+      for (int unsigned k = 0; k < CluCap; k++) pipe_bank[start+TablePhase+k] = event_token[e].bank;
+      for (int unsigned k = 0; k < DrivePhases; k++) input_event[start+k] = e;
+      for (int unsigned k = 0; k < CandBeats; k++) begin
+        if (event_cut[e] == NoCut || event_start[e] + BeatPhase + k <= event_cut[e]) begin
+          beat_event[start+BeatPhase+k] = e;
+          beat_index[start+BeatPhase+k] = k;
+        end
       end
+      if (start + BeatPhase + CandBeats > last_cycle) last_cycle = start + BeatPhase + CandBeats;
     end
+    last_cycle += IdleTail;
 
-    while (check_event < events || idle < IdleTail) begin
+    while (cycle < last_cycle) begin
       int unsigned now;
       @(negedge clk_i);
       now = cycle;
@@ -370,15 +457,17 @@ module tb_ym_pu_weight_bench
       end
 
       // Check the output
-      if (check_event < events && now >= base + event_start[check_event] + BeatPhase) begin
+      if (beat_event.exists(now)) begin
+        int unsigned   e;
         int unsigned   k;
         ym_cand_beat_t expected;
-        k = now - (base + event_start[check_event] + BeatPhase);
-        expected = event_beat[check_event*CandBeats+k];
+        e = beat_event[now];
+        k = beat_index[now];
+        expected = event_beat[e*CandBeats+k];
         if (beat !== expected) begin
           fail($sformatf(
                "event %0d beat %0d differs\n  lower %s\n  want  %s\n  upper %s\n  want  %s",
-               check_event,
+               e,
                k,
                cand_text(
                    beat.lower
@@ -399,42 +488,47 @@ module tb_ym_pu_weight_bench
         end
         if (token_valid_out !== (k == 0))
           fail($sformatf("token valid %b on beat %0d", token_valid_out, k));
-        if (k == 0 && token_out !== event_token[check_event]) begin
-          fail($sformatf("event %0d token differs", check_event));
+        if (k == 0 && token_out !== event_token[e]) begin
+          fail($sformatf("event %0d token differs", e));
         end
         if (k == CandBeats - 1) begin
-          check_event++;
-          if (check_event % 50 == 0) begin
-            $display("tb_ym_pu_weight %s: %0d of %0d events checked", Name, check_event, events);
+          checked++;
+          if (checked % 50 == 0) begin
+            $display("tb_ym_pu_weight %s: %0d of %0d events checked", Name, checked, events);
           end
         end
-      end else begin
-        if (beat.valid !== 1'b0 || token_valid_out !== 1'b0) begin
-          fail($sformatf("output valid between events at cycle %0d", now));
-        end
-        if (check_event == events) idle++;
+      end else if (beat.valid !== 1'b0 || token_valid_out !== 1'b0) begin
+        fail($sformatf("output valid between events at cycle %0d", now));
       end
 
-      // Drive the inputs
+      // Drive the inputs, leaving out those of a lost event after its clear unless they are kept
+      // as inputs without their first result
       drive_idle();
-      if (drive_event < events && now >= base + event_start[drive_event]) begin
+      pipe_clear = clear_at.exists(now - base);
+      if (pipe_clear) $display("tb_ym_pu_weight %s: clear at cycle %0d", Name, now - base);
+      if (input_event.exists(now)) begin
+        int unsigned e;
         int unsigned phase;
-        phase = now - (base + event_start[drive_event]);
-        if (phase < TrkCap) begin
-          res = event_res[drive_event*TrkCap+phase];
-          dr2 = event_dr2[drive_event*TrkCap+phase];
+        bit lost;
+        e = input_event[now];
+        phase = now - (base + event_start[e]);
+        lost = event_cut[e] != NoCut && now - base > event_cut[e];
+        if (!lost || event_orphan[e]) begin
+          if (phase < TrkCap) begin
+            res = event_res[e*TrkCap+phase];
+            dr2 = event_dr2[e*TrkCap+phase];
+          end
+          if (phase == 0 && !lost) begin
+            res_first   = 1'b1;
+            token_valid = 1'b1;
+            token       = event_token[e];
+          end
+          if (phase == NeutralPhase) begin
+            neutral_valid = 1'b1;
+            neutral       = event_neutral[e];
+            muon          = event_muon[e];
+          end
         end
-        if (phase == 0) begin
-          res_first   = 1'b1;
-          token_valid = 1'b1;
-          token       = event_token[drive_event];
-        end
-        if (phase == NeutralPhase) begin
-          neutral_valid = 1'b1;
-          neutral       = event_neutral[drive_event];
-          muon          = event_muon[drive_event];
-        end
-        if (phase == DrivePhases - 1) drive_event++;
       end
 
       // Read or rewrite a word of a bank the pipeline is not reading
@@ -453,13 +547,26 @@ module tb_ym_pu_weight_bench
         port_read  = !wtab_write;
       end
     end
-    $display("tb_ym_pu_weight %s: %0d events checked, port traffic throughout", Name, events);
+    for (int unsigned p = 0; p < NumClearPhases; p++) begin
+      if (p < NumClearPhases - 1) begin
+        $display("tb_ym_pu_weight %s: %0d clears %0d cycles after the first result", Name,
+                 clear_count[p], ClearPhase[p]);
+      end else begin
+        $display("tb_ym_pu_weight %s: %0d clears at a random cycle", Name, clear_count[p]);
+      end
+      if (clear_count[p] == 0) fail("a clear phase was never exercised");
+    end
+    if (tight_count == 0) fail("no event followed a clear at once");
+    $display("tb_ym_pu_weight %s: %0d events checked whole, port traffic throughout", Name,
+             checked);
   endtask
 
   initial begin
     string dir;
 
     done_o     = 1'b0;
+    pipe_clear = 1'b0;
+    foreach (clear_count[p]) clear_count[p] = 0;
     wtab_req   = 1'b0;
     wtab_write = 1'b0;
     wtab_bank  = 1'b0;
@@ -470,6 +577,7 @@ module tb_ym_pu_weight_bench
 
     if (!$value$plusargs("cases=%s", dir)) $fatal(1, "tb_ym_pu_weight: +cases=DIR is missing");
     load_cases(dir);
+    plan_clears();
 
     wait (rst_ni === 1'b1);
     repeat (4) @(negedge clk_i);
