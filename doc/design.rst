@@ -297,14 +297,22 @@ status. Each link has two drop report ports. The first carries frame faults
 and per-word drops. The second carries read-out reports and garbage words, and
 holds a garbage word back for one cycle when both meet.
 
-``pipe_clear_i`` would flush the read-out for the watchdog. The watchdog is
-not built and the input is tied low (see ym_ctrl).
+A watchdog clear (``pipe_clear_i``) in cycle T abandons a read-out that
+started at T - 2 or earlier. Its reads stop and no lane follows T, but its
+token and read-out reports, which were decided at its cut before T, still
+leave. A read-out that started at T - 1 has its cut in T and runs on, as does
+one that starts at T. The lock, the expected number, the buffers and the
+frames not yet read out are kept. The control unit drives ``clear_carry_i``
+with the objects of the lost events, and the aligner adds it to ``received``
+and ``dropped`` of every link, enabled or not, in the token formed at each
+cut, saturating at 4095. Both sums are formed before the used contribution
+selects ``dropped``, which keeps them off the vote path.
 
 The assertions check the token's timing against the read-out, that lanes are
-valid only inside the read window and only for used contributions, that
-dropped is at most received, that one header is accepted per region and
-window, that no buffer write hits the region being read, and that a switch or
-late commit comes only with a locked token.
+valid only inside the read window, only for used contributions and never
+after an abandoned read-out, that dropped is at most received, that one
+header is accepted per region and window, that no buffer write hits the region
+being read, and that a switch or late commit comes only with a locked token.
 
 ym_unpack
 ---------
@@ -333,9 +341,19 @@ the event.
 The vertex is taken from word 0 of link 5, which arrives with the token, so
 the token leaves with ``vtx_z0`` and ``vtx_missing`` already set. There is no
 storage beyond the pipeline registers and the per-link drop counts of the
-event. The assertions check that words arrive on schedule with the right
-index, that tokens are a slot apart and leave 34 cycles after they arrive, and
-that no object is both kept and dropped.
+event.
+
+A clear discards the token and words that arrive in its cycle, stops the step
+count and holds back the objects, drop reports and token that would leave in
+the next cycle. Words are taken only with their token and in the 31 cycles
+after it, so the words of a discarded token are ignored. The last decode drop
+report of a lost event is therefore seen in the cycle of the clear at the
+latest.
+
+The assertions check that words arrive on schedule with the right index, that
+tokens are a slot apart and leave 34 cycles after they arrive unless a clear
+came in between, that nothing leaves in the cycle after a clear, and that no
+object is both kept and dropped.
 
 ym_obj_store and ym_bitonic_sorter
 ----------------------------------
@@ -445,10 +463,21 @@ copy frees the linked sums for the next event, whose first track clears them.
 The storage is flops: 2 x 40 cluster units and 2 x 8 muon units of
 ``ym_obj_t``, the linked sums (20 bits each) and the claimed tracks.
 
-The assertions check that the units change only at the first track, that
-shadows do not load during the swap, that each result carries the event number
-of its stream, that at most one muon is claimed per track and only an
-unclaimed one, and that the neutrals come 56 cycles after the first track.
+A clear discards the load start, the first track and the tracks of its cycle,
+stops the shadow load and the stream count, drops the valid bits of the shadow
+and working units and empties the track pipeline, so no result, token or
+neutral capture of an earlier event leaves after it. Tracks are taken only
+with the first track and in the stream after it. The distance units, the
+argmin tree, the linked sums and the claimed set take no clear. They carry
+only tracks that the cleared valid bits already stop, and the next first track
+restarts the sums and claims.
+
+The assertions check that the units change only at the first track or a
+clear, that shadows do not load during the swap, that each result carries the
+event number of its stream, that at most one muon is claimed per track and
+only an unclaimed one, that the neutrals come 56 cycles after the first track
+unless a clear came in between, and that nothing leaves in the cycle after a
+clear.
 Elaboration fails if the search does not fit the eight-stage latency or the
 shadows cannot load within 20 cycles.
 
@@ -506,11 +535,20 @@ table and the pipeline wins. The control unit keeps them apart. APB reaches
 only the staging bank, and while a switch is pending (when an event in flight
 may still read the old bank) APB accesses to the tables are refused.
 
+A clear discards the first result and the results of its cycle, stops the
+event count, the charged writes and the emission, returns buffer ownership to
+its reset state and empties the beat pipeline, so no beat or token of an
+earlier event leaves after it. The neutrals are captured only at their phase
+of an event that was taken. The accumulators, the index units and the buffer
+take no clear. The next first result restarts every sum, and every event
+writes all the slots of its half before it reads them.
+
 The assertions check the event spacing, that neutrals come 48 cycles after the
-first track result, that each emitted half carries the event it was filled
-with, that the port does not reach the bank being read, that no half of the
-buffer is written and read at once, and that beats leave in order with the
-token on beat 0. Elaboration fails if the index is not ready before the first
+first track result unless a clear came in between, that each emitted half
+carries the event it was filled with, that the port does not reach the bank
+being read, that no half of the buffer is written and read at once, that beats
+leave in order with the token on beat 0, and that nothing leaves in the cycle
+after a clear. Elaboration fails if the index is not ready before the first
 beat.
 
 ym_cordic_xy

@@ -124,9 +124,10 @@ Event aligner
 
 The proof shows that:
 
-* a token leaves two cycles after every read-out and at no other time,
-  except that a pipeline clear at phase 0 drops it, and it carries the
-  read-out's slot;
+* a token leaves two cycles after every read-out and at no other time, a
+  pipeline clear included, and it carries the read-out's slot;
+* after a clear that comes two or more cycles after the last read-out start,
+  no lane is valid until the next read-out;
 * a locked token has the number of the token before it plus the difference
   of their slot counts, modulo 2^16, unless its number was taken from the
   links at its own read-out, as at a first lock or a relock, so consecutive
@@ -144,8 +145,8 @@ window.
 Read-outs are constrained to come only while the timer runs and at least 64
 cycles apart, which the slot timer proof shows. The static settings are held
 constant and ``RELOCK`` is at least 1. The receiver words of all six links,
-the other schedule fields, the pipeline clear and the bank switch inputs are
-free. The link buffers are replaced by a stand-in whose read data is free.
+the other schedule fields, the pipeline clear, its carry and the bank switch
+inputs are free. The link buffers are replaced by a stand-in whose read data is free.
 The cover task lets only link 0 carry headers, which shortens its search.
 
 Sum tree

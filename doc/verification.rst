@@ -58,17 +58,25 @@ reduced configuration side by side.
        lock, header phase sweep, completion one cycle before and at the
        read-out, a link that resumes mid-frame, duplicates, out-of-window
        headers, every frame fault, frames that outlast the read-out), then
-       random runs at D = 68 and D = 224, with bank commits before, in and
-       after the named slot
+       random runs at D = 68, 170, 190, 191 and 224, with bank commits before,
+       in and after the named slot. Pipeline clears at phase 0 of every ninth
+       slot, so that read-outs start with the clear, one cycle and two cycles
+       before it and in the middle of their lanes, and one clear while the
+       timer is stopped. A clear carry at every cut, some near 4095
      - Token fields, raw lanes, drop reports, the switch and
-       late commit, and that the counters balance the records per link
+       late commit, and that the counters and carries balance the records per
+       link
      - A model of the Alignment section in the testbench
    * - ``ym_unpack``
      - ``ym_unpack``
      - 400 events with random settings in both banks, fields near every cut
-       edge, junk in the unused bits, dropped counts near 4095
+       edge, junk in the unused bits, dropped counts near 4095. A clear in
+       every eighth event: with the token, 1, 2, 16, 33, 34 and 50 cycles
+       after it or at random, followed by the next event at once or a slot
+       later with the cleared event's words still arriving
      - Object lanes, drop reports, the outgoing token with its vertex and
-       dropped counts
+       dropped counts, and that nothing of a cleared event leaves after the
+       clear
      - A model of the Object decode section in the testbench
    * - ``ym_bitonic_sorter``
      - ``ym_bitonic_sorter``, N = 64, 16 and 4
@@ -85,8 +93,12 @@ reduced configuration side by side.
      - ``ym_pf_link``, both configurations
      - Phases: phi seam, clamp edges, distance ties, energy test, residuals,
        muon claims, sparse events, gaps, back-to-back full events, 50 random
-       events
-     - Track results and their distances, neutrals and muons, token
+       events, 16 clears at the load start, during the load, at the first
+       track, early and in the middle of the stream, at the last result, at
+       the neutrals and at random, followed by the next event at once or a
+       slot later, with or without the cleared events' words
+     - Track results and their distances, neutrals and muons, token, and that
+       nothing of a cleared event leaves after the clear
      - A model of the Linking section, itself checked against distances
        worked by hand
    * - ``ym_pu_weight``
@@ -95,8 +107,13 @@ reduced configuration side by side.
      - 170 events each: vertex and cone edges in both banks, zones, sums
        aimed at index 0 and 255, clamped table bytes, claimed and standalone
        muons, an unlocked event, back-to-back events, APB traffic to the other
-       bank throughout
-     - Every candidate beat bit for bit, token, weight table read-back
+       bank throughout. 18 clears: with the first result, early, among the
+       tracks, with the neutrals, at the table read, at the first beat, with
+       the next event's first result, among the beats, at the last beat and
+       at random, followed by the next event at once or later, with or
+       without the cleared events' inputs
+     - Every candidate beat bit for bit, token, weight table read-back, and
+       that nothing of a cleared event leaves after the clear
      - ``gen.py``, the Weights section in Python integers
    * - ``ym_cordic_xy``
      - ``ym_cordic_xy``
