@@ -8,6 +8,7 @@ module ym_pf_argmin #(
 ) (
     input  logic                            clk_i,
     input  logic                            rst_ni,
+    input  logic                            clear_i,
     input  logic [NumEntries-1:0][KeyW-1:0] key_i,
     output logic [      KeyW-1:0]           key_o,
     output logic [    IndexW-1:0]           index_o
@@ -50,9 +51,11 @@ module ym_pf_argmin #(
       logic [  KeyW-2:0] key_q;
       logic [IndexW-1:0] index_q;
 
-      // Reset the top key bit, which marks an entry that cannot win
+      // Reset the top key bit, which marks an entry that cannot win, and set it on a clear
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
+          none_q <= 1'b1;
+        end else if (clear_i) begin
           none_q <= 1'b1;
         end else begin
           none_q <= pick.key[KeyW-1];
@@ -76,6 +79,17 @@ module ym_pf_argmin #(
 `ifndef SYNTHESIS
   localparam int unsigned Latency = (Levels + LevelsPerStage - 1) / LevelsPerStage;
 
+  logic [Latency:1] clear_q;
+
+  // Note the clears of the last Latency cycles, which empty the stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= '0;
+    end else begin
+      clear_q <= Latency'({clear_q, clear_i});
+    end
+  end
+
   if (NumEntries < Width) begin : g_spare_check
     a_index_in_range :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -95,9 +109,9 @@ module ym_pf_argmin #(
   endfunction
 
   a_smallest :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |-> ##Latency(node[0] === $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_q == '0 |-> node[0] === $past(
       smallest(key_i), Latency
-  )));
+  ));
 `endif
 
 endmodule

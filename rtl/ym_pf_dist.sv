@@ -5,6 +5,7 @@ module ym_pf_dist
 (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic                     clear_i,
     input  logic                     trk_valid_i,
     input  logic signed [AngleW-1:0] trk_eta_i,
     input  logic        [AngleW-1:0] trk_phi_i,
@@ -65,6 +66,9 @@ module ym_pf_dist
     if (!rst_ni) begin
       valid_q <= 1'b0;
       near_q  <= 1'b0;
+    end else if (clear_i) begin
+      valid_q <= 1'b0;
+      near_q  <= 1'b0;
     end else begin
       valid_q <= trk_valid_i && obj_valid_i;
       near_q  <= near;
@@ -79,6 +83,9 @@ module ym_pf_dist
   // Square each magnitude
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_square_q <= 1'b0;
+      near_square_q  <= 1'b0;
+    end else if (clear_i) begin
       valid_square_q <= 1'b0;
       near_square_q  <= 1'b0;
     end else begin
@@ -98,6 +105,8 @@ module ym_pf_dist
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      inside_o <= 1'b0;
+    end else if (clear_i) begin
       inside_o <= 1'b0;
     end else begin
       inside_o <= valid_square_q && (dr2 <= limit_i);
@@ -119,6 +128,10 @@ module ym_pf_dist
 
   a_inside_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni) inside_o |-> dr2_o <= $past(limit_i));
+
+  a_idle_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_i |=> !valid_q && !near_q && !valid_square_q && !near_square_q && !inside_o);
 `endif
 
 endmodule

@@ -330,6 +330,7 @@ module ym_pf_link
     ym_pf_dist u_dist (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .clear_i    (pipe_clear_i),
         .trk_valid_i(trk_ctrl_q[1].valid),
         .trk_eta_i  (trk_data_q[1].obj.eta),
         .trk_phi_i  (trk_data_q[1].obj.phi),
@@ -355,6 +356,7 @@ module ym_pf_link
   ) u_argmin (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
+      .clear_i(pipe_clear_i),
       .key_i  (clu_key),
       .key_o  (tree_key),
       .index_o(tree_index)
@@ -367,6 +369,8 @@ module ym_pf_link
   for (genvar p = 1; p <= TreePad; p++) begin : g_tree_pad
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        link_none_pad[p] <= 1'b1;
+      end else if (pipe_clear_i) begin
         link_none_pad[p] <= 1'b1;
       end else begin
         link_none_pad[p] <= link_none_pad[p-1];
@@ -394,6 +398,7 @@ module ym_pf_link
     ym_pf_dist u_dist (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
+        .clear_i    (pipe_clear_i),
         .trk_valid_i(trk_ctrl_q[1].valid),
         .trk_eta_i  (trk_data_q[1].obj.eta),
         .trk_phi_i  (trk_data_q[1].obj.phi),
@@ -409,6 +414,8 @@ module ym_pf_link
   // Order every muon pair ahead of the claim loop
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      mu_inside_q <= '0;
+    end else if (pipe_clear_i) begin
       mu_inside_q <= '0;
     end else begin
       mu_inside_q <= mu_inside;
@@ -452,6 +459,10 @@ module ym_pf_link
       claimed_q    <= '0;
       claim_q      <= 1'b0;
       claim_late_q <= 1'b0;
+    end else if (pipe_clear_i) begin
+      claimed_q    <= '0;
+      claim_q      <= 1'b0;
+      claim_late_q <= 1'b0;
     end else begin
       if (trk_first_i) begin
         claimed_q <= '0;
@@ -483,7 +494,7 @@ module ym_pf_link
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       linked_any_q <= '0;
-    end else if (trk_first_i) begin
+    end else if (trk_first_i || pipe_clear_i) begin
       linked_any_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumClusters; c++) begin
@@ -682,10 +693,13 @@ module ym_pf_link
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     first_age_q == AgeW'(NeutralDelay) && clear_age_q >= AgeW'(NeutralDelay) |-> neutral_valid_o);
 
-  a_quiet_after_clear :
+  a_idle_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pipe_clear_i |=> !res_o.valid && !res_first_o && !token_valid_o && !neutral_valid_o &&
-      !load_active_q && !stream_active_q);
+    pipe_clear_i |=> !res_o.valid && !res_o.linked && !res_o.claimed && !res_first_o &&
+      !token_valid_o && !neutral_valid_o && !load_active_q && load_count_q == '0 &&
+      clu_shadow_valid_q == '0 && mu_shadow_valid_q == '0 && clu_work_valid_q == '0 &&
+      mu_work_valid_q == '0 && !stream_active_q && stream_count_q == '0 && trk_ctrl_q == '0 &&
+      mu_inside_q == '0 && claimed_q == '0 && !claim_q && !claim_late_q && linked_any_q == '0);
 `endif
 
 endmodule
