@@ -10,6 +10,7 @@ module ym_pu_accum
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic clear_i,
 
     // Event settings
     input logic [Dr2W-1:0] min_dr2_i,
@@ -102,6 +103,9 @@ module ym_pu_accum
     if (!rst_ni) begin
       vertex_c_q <= 1'b0;
       first_c_q  <= 1'b0;
+    end else if (clear_i) begin
+      vertex_c_q <= 1'b0;
+      first_c_q  <= 1'b0;
     end else begin
       vertex_c_q <= vertex_i;
       first_c_q  <= first_i;
@@ -119,6 +123,9 @@ module ym_pu_accum
     if (!rst_ni) begin
       add_d_q   <= 1'b0;
       first_d_q <= 1'b0;
+    end else if (clear_i) begin
+      add_d_q   <= 1'b0;
+      first_d_q <= 1'b0;
     end else begin
       add_d_q   <= vertex_c_q && in_cone_c_q;
       first_d_q <= first_c_q;
@@ -134,6 +141,9 @@ module ym_pu_accum
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      add_e_q   <= 1'b0;
+      first_e_q <= 1'b0;
+    end else if (clear_i) begin
       add_e_q   <= 1'b0;
       first_e_q <= 1'b0;
     end else begin
@@ -158,7 +168,7 @@ module ym_pu_accum
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       saturated_q <= 1'b0;
-    end else if (first_e_q) begin
+    end else if (clear_i || first_e_q) begin
       saturated_q <= 1'b0;
     end else if (add_e_q && sum_wide[SumW]) begin
       saturated_q <= 1'b1;
@@ -174,7 +184,14 @@ module ym_pu_accum
   end
 
   a_controls_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({vertex_i, first_i}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {clear_i, vertex_i, first_i}
+  ));
+
+  a_idle_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_i |=> !vertex_c_q && !first_c_q && !add_d_q && !first_d_q && !add_e_q && !first_e_q &&
+      !saturated_q);
 `endif
 
 endmodule

@@ -13,6 +13,7 @@ module ym_pu_cand_buf
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic clear_i,
 
     // Charged slots, one per cycle
     input logic                    charged_we_i,
@@ -75,6 +76,9 @@ module ym_pu_cand_buf
     if (!rst_ni) begin
       charged_read_q <= 1'b0;
       read_half_q    <= 1'b0;
+    end else if (clear_i) begin
+      charged_read_q <= 1'b0;
+      read_half_q    <= 1'b0;
     end else begin
       charged_read_q <= charged_read;
       read_half_q    <= read_half_i;
@@ -125,7 +129,7 @@ module ym_pu_cand_buf
 
   a_controls_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {charged_we_i, capture_i, read_i}
+      {clear_i, charged_we_i, capture_i, read_i}
   ));
 
   a_write_not_read_half :
@@ -138,6 +142,10 @@ module ym_pu_cand_buf
 
   a_beat_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni) read_i |-> read_beat_i < BeatW'(CandBeats));
+
+  a_idle_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_i |=> !charged_read_q && !read_half_q);
 `endif
 
 endmodule

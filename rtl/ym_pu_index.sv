@@ -7,6 +7,7 @@ module ym_pu_index #(
 ) (
     input logic clk_i,
     input logic rst_ni,
+    input logic clear_i,
 
     input logic               start_i,
     input logic [   SumW-1:0] sum_i,
@@ -98,6 +99,9 @@ module ym_pu_index #(
     if (!rst_ni) begin
       coarse_q <= 1'b0;
       fine_q   <= 1'b0;
+    end else if (clear_i) begin
+      coarse_q <= 1'b0;
+      fine_q   <= 1'b0;
     end else begin
       coarse_q <= start_i;
       fine_q   <= coarse_q;
@@ -111,10 +115,13 @@ module ym_pu_index #(
   end
 
   a_start_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(start_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({clear_i, start_i}));
 
   a_sum_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !$isunknown(sum_i));
+
+  a_idle_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> !coarse_q && !fine_q);
 `endif
 
 endmodule

@@ -384,6 +384,7 @@ module ym_pu_weight
     ) u_accum (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
+        .clear_i   (pipe_clear_i),
         .min_dr2_i (min_dr2_q),
         .cone_dr2_i(cone_dr2_q),
         .dr2_i     (dr2_i[c]),
@@ -400,6 +401,7 @@ module ym_pu_weight
     ) u_index (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
+        .clear_i     (pipe_clear_i),
         .start_i     (sum_done),
         .sum_i       (pu_sum[c]),
         .log_offset_i(log_offset_q),
@@ -459,6 +461,7 @@ module ym_pu_weight
   ) u_cand_buf (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
+      .clear_i       (pipe_clear_i),
       .charged_we_i  (slot_a_q),
       .charged_half_i(write_half_q),
       .charged_addr_i(track_a_q),
@@ -748,9 +751,12 @@ module ym_pu_weight
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     token_valid_o == (beat_o.valid && beat_o.first));
 
-  a_quiet_after_clear :
+  a_idle_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pipe_clear_i |=> !beat_o.valid && !token_valid_o && !running_q && !emitting_q && !slot_a_q);
+    pipe_clear_i |=> beat_o == '0 && !token_valid_o && !running_q && phase_q == '0 &&
+      !write_half_q && !slot_a_q && !first_a_q && track_a_q == '0 && !vertex_b_q && !first_b_q &&
+      !emitting_q && beat_q == '0 && !read_half_q && !valid_e1_q && !valid_e2_q && !valid_e3_q &&
+      !first_e1_q && !first_e2_q && !first_e3_q);
 
   a_beats_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
