@@ -310,9 +310,10 @@ module ym_unpack
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       token_age_q == AgeW'(TokenStep + 1) && clear_age_q > AgeW'(TokenStep) |-> token_valid_o);
 
-  a_quiet_after_clear :
+  a_idle_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pipe_clear_i |=> !token_valid_o && !busy_q);
+      pipe_clear_i |=> !token_valid_o && !busy_q && step_q == '0 && lane_valid_q == '0 &&
+      drop_count_q == '0);
 
   for (genvar l = 0; l < NumObjLanes; l++) begin : g_out_check
     a_keep_or_drop :
