@@ -343,17 +343,18 @@ the token leaves with ``vtx_z0`` and ``vtx_missing`` already set. There is no
 storage beyond the pipeline registers and the per-link drop counts of the
 event.
 
-A clear discards the token and words that arrive in its cycle, stops the step
-count and holds back the objects, drop reports and token that would leave in
-the next cycle. Words are taken only with their token and in the 31 cycles
+A clear discards the token and words that arrive in its cycle, returns the
+step count, the word valid bits and the drop counts to their reset values, and
+holds back the objects, drop reports and token that would leave in the next
+cycle. Words are taken only with their token and in the 31 cycles
 after it, so the words of a discarded token are ignored. The last decode drop
 report of a lost event is therefore seen in the cycle of the clear at the
 latest.
 
 The assertions check that words arrive on schedule with the right index, that
 tokens are a slot apart and leave 34 cycles after they arrive unless a clear
-came in between, that nothing leaves in the cycle after a clear, and that no
-object is both kept and dropped.
+came in between, that the unit is idle in the cycle after a clear, and that
+no object is both kept and dropped.
 
 ym_obj_store and ym_bitonic_sorter
 ----------------------------------
@@ -464,22 +465,21 @@ The storage is flops: 2 x 40 cluster units and 2 x 8 muon units of
 ``ym_obj_t``, the linked sums (20 bits each) and the claimed tracks.
 
 A clear discards the load start, the first track and the tracks of its cycle,
-stops the shadow load and the stream count, drops the valid bits of the shadow
-and working units and empties the track pipeline, so no result, token or
-neutral capture of an earlier event leaves after it. Tracks are taken only
-with the first track and in the stream after it. The distance units, the
-argmin tree, the linked sums and the claimed set take no clear. They carry
-only tracks that the cleared valid bits already stop, and the next first track
-restarts the sums and claims.
+and returns every flag of the unit to its reset value: the shadow load and
+stream counts, the valid bits of the shadow and working units, the track
+pipeline, the valid and inside flags of the distance units, the stage flags of
+the argmin tree, the muon tests, the claims and the linked flags. No result,
+token or neutral capture of an earlier event leaves after it. Tracks are taken
+only with the first track and in the stream after it. The linked sums are data
+and are restarted by the next first track.
 
 The assertions check that the units change only at the first track or a
 clear, that shadows do not load during the swap, that each result carries the
 event number of its stream, that at most one muon is claimed per track and
 only an unclaimed one, that the neutrals come 56 cycles after the first track
-unless a clear came in between, and that nothing leaves in the cycle after a
-clear.
-Elaboration fails if the search does not fit the eight-stage latency or the
-shadows cannot load within 20 cycles.
+unless a clear came in between, and that the unit and its distance units are
+idle in the cycle after a clear. Elaboration fails if the search does not fit
+the eight-stage latency or the shadows cannot load within 20 cycles.
 
 ym_pu_weight
 ------------
@@ -535,21 +535,23 @@ table and the pipeline wins. The control unit keeps them apart. APB reaches
 only the staging bank, and while a switch is pending (when an event in flight
 may still read the old bank) APB accesses to the tables are refused.
 
-A clear discards the first result and the results of its cycle, stops the
-event count, the charged writes and the emission, returns buffer ownership to
-its reset state and empties the beat pipeline, so no beat or token of an
-earlier event leaves after it. The neutrals are captured only at their phase
-of an event that was taken. The accumulators, the index units and the buffer
-take no clear. The next first result restarts every sum, and every event
-writes all the slots of its half before it reads them.
+A clear discards the first result and the results of its cycle, and returns
+every flag of the unit to its reset value: the event count, the charged write
+and emission sequencers, the buffer halves, the beat pipeline, the add and
+first flags of the accumulators, the stage flags of the index units and the
+read flags of the buffer. No beat or token of an earlier event leaves after
+it. The neutrals are captured only at their phase of an event that was taken.
+The sums and the buffer contents are data. The next first result restarts
+every sum, and every event writes all the slots of its half before it reads
+them.
 
 The assertions check the event spacing, that neutrals come 48 cycles after the
 first track result unless a clear came in between, that each emitted half
 carries the event it was filled with, that the port does not reach the bank
 being read, that no half of the buffer is written and read at once, that beats
-leave in order with the token on beat 0, and that nothing leaves in the cycle
-after a clear. Elaboration fails if the index is not ready before the first
-beat.
+leave in order with the token on beat 0, and that the unit, its accumulators,
+index units and buffer are idle in the cycle after a clear. Elaboration fails
+if the index is not ready before the first beat.
 
 ym_cordic_xy
 ------------
