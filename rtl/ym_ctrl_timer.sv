@@ -12,7 +12,8 @@ module ym_ctrl_timer
     output ym_sched_t                sched_o,
     output logic      [   SlotW-1:0] slot_count_o,
     output logic                     busy_o,
-    output logic                     sync_error_o
+    output logic                     sync_error_o,
+    output logic                     next_boundary_o
 );
 
   localparam int unsigned PhaseW = $clog2(SlotCycles);
@@ -152,6 +153,9 @@ module ym_ctrl_timer
   assign busy_o = busy_q;
   assign sync_error_o = sync_error_q;
 
+  // The next cycle is phase 0, or the timer is stopped in it
+  assign next_boundary_o = !running_d || (phase_d == '0);
+
   // Checks
 `ifndef SYNTHESIS
   a_latency_range :
@@ -186,6 +190,14 @@ module ym_ctrl_timer
   a_emit_from_history :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       emit_q == (running_q && phase_q == offset_phase && hist[emit_slots]));
+
+  a_next_boundary_reached :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      next_boundary_o |=> !sched_o.running || sched_o.slot_start);
+
+  a_next_boundary_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !next_boundary_o |=> sched_o.running && !sched_o.slot_start);
 
   a_stopped_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

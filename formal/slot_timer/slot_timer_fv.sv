@@ -21,6 +21,9 @@ module slot_timer_fv
   logic      [    SlotW-1:0] slot_count;
   logic                      busy;
   logic                      sync_error;
+  logic                      next_boundary;
+  logic                      next_boundary_q;
+  logic                      out_of_reset_q;
 
   logic                      init_q = 1'b1;
   logic      [ LatencyW-1:0] latency_q;
@@ -57,17 +60,20 @@ module slot_timer_fv
       .out_busy_i  (out_busy_i),
       .sched_o     (sched),
       .slot_count_o(slot_count),
-      .busy_o      (busy),
-      .sync_error_o(sync_error)
+      .busy_o         (busy),
+      .sync_error_o   (sync_error),
+      .next_boundary_o(next_boundary)
   );
 
   // A slot is active when enable is set at its phase 0
   assign active_start = sched.slot_start && enable_i;
 
   always_ff @(posedge clk_i) begin
-    init_q    <= 1'b0;
-    latency_q <= latency_i;
-    sched_q   <= sched;
+    init_q          <= 1'b0;
+    latency_q       <= latency_i;
+    sched_q         <= sched;
+    next_boundary_q <= next_boundary;
+    out_of_reset_q  <= rst_ni;
   end
 
   // Track latency writes and the age of the timer run
@@ -224,6 +230,13 @@ module slot_timer_fv
     end
   end
 
+  // The cycle after a boundary is phase 0 or stopped, and no other is
+  always_comb begin
+    if (rst_ni && out_of_reset_q && !init_q) begin
+      assert (next_boundary_q == (!sched.running || sched.slot_start));
+    end
+  end
+
   // Reach the read-out of a watched active slot, and one after a latency change
   always_comb begin
     if (rst_ni && watching_q && active_q && age_q == readout_delay) begin
@@ -345,6 +358,10 @@ module slot_timer_fv
   a_emit_once_per_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sched.emit |-> sched.running && since_emit_q >= AgeW'(SlotCycles));
+
+  a_next_boundary :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_of_reset_q |-> next_boundary_q == (!sched.running || sched.slot_start));
 `endif
 
 endmodule
