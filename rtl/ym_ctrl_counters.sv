@@ -61,8 +61,9 @@ module ym_ctrl_counters
   logic [NumDropPorts-1:0][NumReasons-1:0] reason_hit_q;
   logic [NumDropPorts-1:0][    CountW-1:0] count_q;
 
-  // Register the reports with their link and reason decoded, dropping those
-  // that meet a clear
+  // Register the reports with their link and reason decoded. A report that
+  // meets a clear is kept and counted after it, and every report before the
+  // clear is dropped further down the pipeline.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_hit_q   <= '0;
@@ -71,7 +72,7 @@ module ym_ctrl_counters
     end else begin
       for (int unsigned p = 0; p < NumDropPorts; p++) begin
         for (int unsigned l = 0; l < NumLinks; l++) begin
-          link_hit_q[p][l] <= drop_i[p].valid && !clear_i && (drop_i[p].link == 3'(l));
+          link_hit_q[p][l] <= drop_i[p].valid && (drop_i[p].link == 3'(l));
         end
         for (int unsigned r = 0; r < NumReasons; r++) begin
           reason_hit_q[p][r] <= drop_i[p].reason == ym_reason_e'(r);
@@ -138,35 +139,38 @@ module ym_ctrl_counters
     end
   end
 
-  // Single-event counters
-  logic [CounterW-1:0] sync_errors_q;
-  logic [CounterW-1:0] record_drops_q;
-  logic [CounterW-1:0] record_cuts_q;
-  logic [CounterW-1:0] cascade_discards_q;
+  // Single-event counters, which start again from the event of a clear cycle
+  localparam int unsigned NumEvents = 4;
+  localparam int unsigned EventSyncError = 0;
+  localparam int unsigned EventRecordDrop = 1;
+  localparam int unsigned EventRecordCut = 2;
+  localparam int unsigned EventCascadeDiscard = 3;
+
+  logic [NumEvents-1:0]               event_hit;
+  logic [NumEvents-1:0][CounterW-1:0] event_count_q;
+
+  always_comb begin
+    event_hit                      = '0;
+    event_hit[EventSyncError]      = sync_error_i;
+    event_hit[EventRecordDrop]     = record_drop_i;
+    event_hit[EventRecordCut]      = record_cut_i;
+    event_hit[EventCascadeDiscard] = cascade_discard_i;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sync_errors_q      <= '0;
-      record_drops_q     <= '0;
-      record_cuts_q      <= '0;
-      cascade_discards_q <= '0;
-    end else if (clear_i) begin
-      sync_errors_q      <= '0;
-      record_drops_q     <= '0;
-      record_cuts_q      <= '0;
-      cascade_discards_q <= '0;
+      event_count_q <= '0;
     end else begin
-      sync_errors_q      <= saturating_add(sync_errors_q, SumW'(sync_error_i));
-      record_drops_q     <= saturating_add(record_drops_q, SumW'(record_drop_i));
-      record_cuts_q      <= saturating_add(record_cuts_q, SumW'(record_cut_i));
-      cascade_discards_q <= saturating_add(cascade_discards_q, SumW'(cascade_discard_i));
+      for (int unsigned e = 0; e < NumEvents; e++) begin
+        event_count_q[e] <= saturating_add(clear_i ? '0 : event_count_q[e], SumW'(event_hit[e]));
+      end
     end
   end
 
-  assign sync_errors_o      = sync_errors_q;
-  assign record_drops_o     = record_drops_q;
-  assign record_cuts_o      = record_cuts_q;
-  assign cascade_discards_o = cascade_discards_q;
+  assign sync_errors_o      = event_count_q[EventSyncError];
+  assign record_drops_o     = event_count_q[EventRecordDrop];
+  assign record_cuts_o      = event_count_q[EventRecordCut];
+  assign cascade_discards_o = event_count_q[EventCascadeDiscard];
 
   // Checks
 `ifndef SYNTHESIS

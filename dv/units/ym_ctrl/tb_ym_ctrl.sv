@@ -829,17 +829,27 @@ module tb_ym_ctrl;
       $error("pipe_clear_o set");
     end
 
-    // A clear in the cycle of an increment leaves zero
+    // An increment in the cycle of a clear is kept, and one just before it is not
+    @(posedge clk);
+    #1 record_drop = 1'b1;
+    @(posedge clk);
+    #1 record_drop = 1'b0;
     access_drop_report = 1'b1;
+    access_cut = 1'b1;
     write_reg(AddrCounterClear, 1);
     wait_cycles(6);
     for (int l = 0; l < NumLinks; l++) begin
-      for (int r = 0; r < NumReasons; r++) expect_reg(drops_addr(l, r), 0, "DROPS after clear");
+      for (int r = 0; r < NumReasons; r++) begin
+        expect_reg(drops_addr(l, r), (l == 1 && r == ReasonCrc) ? 9 : 0, "DROPS after clear");
+      end
     end
     expect_reg(AddrRecordDrops, 0, "RECORD_DROPS after clear");
-    expect_reg(AddrRecordCuts, 0, "RECORD_CUTS after clear");
+    expect_reg(AddrRecordCuts, 1, "RECORD_CUTS with a cut in the clear cycle");
     expect_reg(AddrCascadeDiscards, 0, "CASCADE_DISCARDS after clear");
     expect_reg(AddrSyncErrors, 0, "SYNC_ERRORS after clear");
+    write_reg(AddrCounterClear, 1);
+    expect_reg(drops_addr(1, ReasonCrc), 0, "DROPS[1][CRC] after a second clear");
+    expect_reg(AddrRecordCuts, 0, "RECORD_CUTS after a second clear");
     $display("tb_ym_ctrl: counters, saturation and clear checked");
   endtask
 
