@@ -2,7 +2,10 @@
 
 module ym_ctrl
   import ym_pkg::*;
-(
+#(
+    parameter type merge_t = ym_pkg::ym_merge_t,
+    parameter type token_t = ym_pkg::ym_token_t
+) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
     input  logic                             slot_sync_i,
@@ -36,9 +39,10 @@ module ym_ctrl
     input  logic                             record_cut_i,
     input  logic                             record_drop_i,
     input  logic                             cascade_discard_i,
-    input  ym_merge_t                        merge_i,
+    input  merge_t                           merge_i,
     output logic                             sync_error_o,
     input  ym_watch_t                        watch_i,
+    input  token_t                           align_token_i,
     output logic                             pipe_clear_o,
     output ym_carry_t                        clear_carry_o,
     output logic                             irq_o
@@ -59,6 +63,8 @@ module ym_ctrl
   localparam int unsigned IrqRecordCut = 2;
   localparam int unsigned IrqRecordDrop = 3;
   localparam int unsigned IrqCascadeIncomplete = 4;
+  localparam int unsigned IrqWatchdog = 5;
+  localparam int unsigned StaleW = CountW + 2;
 
   typedef enum logic [5:0] {
     RegNone,
@@ -334,6 +340,10 @@ module ym_ctrl
   logic       [CounterW-1:0]                               record_drops;
   logic       [CounterW-1:0]                               record_cuts;
   logic       [CounterW-1:0]                               cascade_discards;
+  logic       [CounterW-1:0]                               watchdog_count;
+  logic                                                    next_boundary;
+  logic                                                    pipe_clear;
+  logic       [NumLinks-1:0][    StaleW-1:0]               stale;
 
   logic                                                    setup;
   logic                                                    access;
@@ -359,16 +369,17 @@ module ym_ctrl
 
   // Timer and schedule
   ym_ctrl_timer u_timer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .slot_sync_i (slot_sync_i),
-      .enable_i    (enable_q),
-      .latency_i   (static_q.latency),
-      .out_busy_i  (out_busy_i),
-      .sched_o     (sched),
-      .slot_count_o(slot_count),
-      .busy_o      (busy),
-      .sync_error_o(sync_error)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .slot_sync_i    (slot_sync_i),
+      .enable_i       (enable_q),
+      .latency_i      (static_q.latency),
+      .out_busy_i     (out_busy_i),
+      .sched_o        (sched),
+      .slot_count_o   (slot_count),
+      .busy_o         (busy),
+      .sync_error_o   (sync_error),
+      .next_boundary_o(next_boundary)
   );
 
   // Counters
@@ -381,11 +392,34 @@ module ym_ctrl
       .record_drop_i     (record_drop_i),
       .record_cut_i      (record_cut_i),
       .cascade_discard_i (cascade_discard_i),
+      .watchdog_i        (pipe_clear),
+      .stale_i           (stale),
       .drops_o           (drops),
       .sync_errors_o     (sync_errors),
       .record_drops_o    (record_drops),
       .record_cuts_o     (record_cuts),
-      .cascade_discards_o(cascade_discards)
+      .cascade_discards_o(cascade_discards),
+      .watchdog_count_o  (watchdog_count)
+  );
+
+  // Watchdog
+  ym_ctrl_watchdog #(
+      .merge_t(merge_t),
+      .token_t(token_t)
+  ) u_watchdog (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .sched_i        (sched),
+      .static_i       (static_q),
+      .merge_i        (merge_i),
+      .token_i        (align_token_i),
+      .drop_i         (drop_i),
+      .next_boundary_i(next_boundary),
+      .watch_i        (watch_i),
+      .counter_clear_i(counter_clear),
+      .clear_o        (pipe_clear),
+      .stale_o        (stale),
+      .carry_o        (clear_carry_o)
   );
 
   // Select a drop counter without reading past the last link
@@ -420,6 +454,7 @@ module ym_ctrl
       RegRecordDrops: register_read = DataW'(record_drops);
       RegRecordCuts: register_read = DataW'(record_cuts);
       RegCascadeDiscards: register_read = DataW'(cascade_discards);
+      RegWatchdogCount: register_read = DataW'(watchdog_count);
       RegDrops: register_read = DataW'(drop_count(drops, paddr_i[9:6], paddr_i[5:2]));
       RegCommit: register_read = DataW'(switch_event_q);
       default: begin
@@ -571,6 +606,7 @@ module ym_ctrl
     irq_set[IrqRecordCut]         = record_cut_i;
     irq_set[IrqRecordDrop]        = record_drop_i;
     irq_set[IrqCascadeIncomplete] = merge_i.valid && merge_i.incomplete;
+    irq_set[IrqWatchdog]          = pipe_clear;
   end
   assign irq_clear = (write_ok && setup_register_q == RegIrqStatus) ?
       pwdata_i[IrqW-1:0] & {IrqW{pstrb_i[0]}} : '0;
@@ -592,17 +628,10 @@ module ym_ctrl
   assign switch_pending_o = pending_q;
   assign switch_event_o   = switch_event_q;
   assign sync_error_o     = sync_error;
-
-  // The watchdog is not built, so the pipeline is never cleared
-  assign pipe_clear_o     = 1'b0;
-  assign clear_carry_o    = '0;
-
-  logic unused_watch;
-  assign unused_watch = ^watch_i;
+  assign pipe_clear_o     = pipe_clear;
 
   logic unused_inputs;
-  assign unused_inputs = ^{pprot_i, paddr_i[1:0], merge_i.slot, merge_i.local_sums, merge_i.merged,
-                           merge_i.merged_partial, merge_i.saturated, merge_i.head};
+  assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
 
   // Checks
 `ifndef SYNTHESIS
@@ -634,6 +663,19 @@ module ym_ctrl
   a_pending_refuses_bank_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_q && write && bank_register |-> pslverr_o);
+
+  a_clear_sets_watchdog_irq :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_clear |=> irq_status_q[IrqWatchdog]);
+
+  a_clear_counted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pipe_clear && !counter_clear && watchdog_count != '1 |=> watchdog_count == $past(
+      watchdog_count
+  ) + 1'b1);
+
+  a_clear_at_slot_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pipe_clear |-> sched.slot_start || !sched.running);
 
 `endif
 

@@ -3,7 +3,8 @@
 module ym_ctrl_counters
   import ym_pkg::*;
 #(
-    localparam int unsigned CounterW = 16
+    localparam int unsigned CounterW = 16,
+    localparam int unsigned StaleW   = CountW + 2
 ) (
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,
@@ -13,11 +14,14 @@ module ym_ctrl_counters
     input  logic                                                      record_drop_i,
     input  logic                                                      record_cut_i,
     input  logic                                                      cascade_discard_i,
+    input  logic                                                      watchdog_i,
+    input  logic     [    NumLinks-1:0][    StaleW-1:0]               stale_i,
     output logic     [    NumLinks-1:0][NumReasons-1:0][CounterW-1:0] drops_o,
     output logic     [    CounterW-1:0]                               sync_errors_o,
     output logic     [    CounterW-1:0]                               record_drops_o,
     output logic     [    CounterW-1:0]                               record_cuts_o,
-    output logic     [    CounterW-1:0]                               cascade_discards_o
+    output logic     [    CounterW-1:0]                               cascade_discards_o,
+    output logic     [    CounterW-1:0]                               watchdog_count_o
 );
 
   localparam int unsigned PartTerms = 4;
@@ -60,6 +64,7 @@ module ym_ctrl_counters
   logic [NumDropPorts-1:0][  NumLinks-1:0] link_hit_q;
   logic [NumDropPorts-1:0][NumReasons-1:0] reason_hit_q;
   logic [NumDropPorts-1:0][    CountW-1:0] count_q;
+  logic [    NumLinks-1:0][    StaleW-1:0] stale_q;
 
   // Register the reports with their link and reason decoded. A report that
   // meets a clear is kept and counted after it, and every report before the
@@ -69,7 +74,9 @@ module ym_ctrl_counters
       link_hit_q   <= '0;
       reason_hit_q <= '0;
       count_q      <= '0;
+      stale_q      <= '0;
     end else begin
+      stale_q <= stale_i;
       for (int unsigned p = 0; p < NumDropPorts; p++) begin
         for (int unsigned l = 0; l < NumLinks; l++) begin
           link_hit_q[p][l] <= drop_i[p].valid && (drop_i[p].link == 3'(l));
@@ -90,6 +97,8 @@ module ym_ctrl_counters
 
       logic [NumParts-1:0][PartW-1:0] part_d;
       logic [NumParts-1:0][PartW-1:0] part_q;
+      logic [  StaleW-1:0]            lost_d;
+      logic [  StaleW-1:0]            lost_q;
       logic                           hit;
       logic                           part_valid_q;
       logic [    SumW-1:0]            increment;
@@ -107,19 +116,28 @@ module ym_ctrl_counters
         end
       end
 
+      // Objects of events lost in a watchdog clear count as stale
+      if (r == ReasonStale) begin : g_lost
+        assign lost_d = stale_q[l];
+      end else begin : g_no_lost
+        assign lost_d = '0;
+      end
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           part_q       <= '0;
+          lost_q       <= '0;
           part_valid_q <= 1'b0;
         end else begin
           part_q       <= part_d;
-          part_valid_q <= hit && !clear_i;
+          lost_q       <= lost_d;
+          part_valid_q <= (hit || lost_d != '0) && !clear_i;
         end
       end
 
       // Add the groups into the counter
       always_comb begin
-        increment = '0;
+        increment = SumW'(lost_q);
         for (int unsigned g = 0; g < NumParts; g++) begin
           increment = increment + SumW'(part_q[g]);
         end
@@ -140,11 +158,12 @@ module ym_ctrl_counters
   end
 
   // Single-event counters, which start again from the event of a clear cycle
-  localparam int unsigned NumEvents = 4;
+  localparam int unsigned NumEvents = 5;
   localparam int unsigned EventSyncError = 0;
   localparam int unsigned EventRecordDrop = 1;
   localparam int unsigned EventRecordCut = 2;
   localparam int unsigned EventCascadeDiscard = 3;
+  localparam int unsigned EventWatchdog = 4;
 
   logic [NumEvents-1:0]               event_hit;
   logic [NumEvents-1:0][CounterW-1:0] event_count_q;
@@ -155,6 +174,7 @@ module ym_ctrl_counters
     event_hit[EventRecordDrop]     = record_drop_i;
     event_hit[EventRecordCut]      = record_cut_i;
     event_hit[EventCascadeDiscard] = cascade_discard_i;
+    event_hit[EventWatchdog]       = watchdog_i;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -171,6 +191,7 @@ module ym_ctrl_counters
   assign record_drops_o     = event_count_q[EventRecordDrop];
   assign record_cuts_o      = event_count_q[EventRecordCut];
   assign cascade_discards_o = event_count_q[EventCascadeDiscard];
+  assign watchdog_count_o   = event_count_q[EventWatchdog];
 
   // Checks
 `ifndef SYNTHESIS
@@ -187,6 +208,21 @@ module ym_ctrl_counters
 
     a_reason_from_its_unit :
     assert property (@(posedge clk_i) disable iff (!rst_ni) drop_i[p].valid |-> from_its_unit);
+  end
+
+  for (genvar e = 0; e < NumEvents; e++) begin : g_event_check
+    a_event_kept_through_clear :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        clear_i |=> event_count_q[e] == CounterW'($past(
+        event_hit[e]
+    )));
+  end
+
+  for (genvar l = 0; l < NumLinks; l++) begin : g_stale_check
+    a_stale_counted :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        stale_i[l] != '0 ##1 !clear_i ##1 !clear_i |=>
+        drops_o[l][ReasonStale] != '0);
   end
 `endif
 

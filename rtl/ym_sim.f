@@ -28,5 +28,6 @@ rtl/ym_met_mag.sv
 rtl/ym_out_pack.sv
 rtl/ym_ctrl_timer.sv
 rtl/ym_ctrl_counters.sv
+rtl/ym_ctrl_watchdog.sv
 rtl/ym_ctrl.sv
 rtl/ym_top.sv

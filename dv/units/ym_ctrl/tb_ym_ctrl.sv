@@ -3,12 +3,13 @@
 module tb_ym_ctrl;
   import ym_pkg::*;
 
-  localparam int MaxCycles = 400000;
+  localparam int MaxCycles = 900000;
   localparam int RecordCycles = 52;
   localparam int EventBase = 100;
   localparam int SyncOffset = 17;
   localparam int CounterMax = 65535;
   localparam int WtableWords = 256;
+  localparam int ClearDelays[3] = '{1, 3, 4};
 
   // Register map
   localparam logic [11:0] AddrId = 12'h000;
@@ -21,6 +22,7 @@ module tb_ym_ctrl;
   localparam logic [11:0] AddrLinkId = 12'h028;
   localparam logic [11:0] AddrRelock = 12'h030;
   localparam logic [11:0] AddrTimeout = 12'h034;
+  localparam logic [11:0] AddrChainPos = 12'h02C;
   localparam logic [11:0] AddrCascadeWindow = 12'h03C;
   localparam logic [11:0] AddrSlotCount = 12'h050;
   localparam logic [11:0] AddrSyncErrors = 12'h054;
@@ -44,6 +46,7 @@ module tb_ym_ctrl;
   localparam int IrqRecordCut = 2;
   localparam int IrqRecordDrop = 3;
   localparam int IrqCascadeIncomplete = 4;
+  localparam int IrqWatchdog = 5;
 
   typedef enum {
     KindRo,
@@ -99,7 +102,19 @@ module tb_ym_ctrl;
   ym_merge_t                        merge = '0;
   logic                             sync_error;
   logic                             pipe_clear;
+  ym_carry_t                        clear_carry;
   logic                             irq;
+
+  // Inputs from the pipeline stand-in, merged with those the tasks drive
+  ym_watch_t                        pipe_watch = '0;
+  ym_merge_t                        pipe_merge = '0;
+  ym_token_t                        align_token = '0;
+  ym_drop_t      [NumDropPorts-1:0] pipe_drop = '0;
+  ym_merge_t                        merge_in;
+  ym_drop_t      [NumDropPorts-1:0] drop_in;
+
+  assign merge_in = merge | pipe_merge;
+  assign drop_in  = drop | pipe_drop;
 
   ym_ctrl u_dut (
       .clk_i            (clk),
@@ -129,15 +144,18 @@ module tb_ym_ctrl;
       .wtab_addr_o      (wtab_addr),
       .wtab_wdata_o     (wtab_wdata),
       .wtab_rdata_i     (wtab_rdata),
-      .drop_i           (drop),
+      .drop_i           (drop_in),
       .locked_i         (locked),
       .out_busy_i       (out_busy),
       .record_cut_i     (record_cut),
       .record_drop_i    (record_drop),
       .cascade_discard_i(cascade_discard),
-      .merge_i          (merge),
+      .merge_i          (merge_in),
       .sync_error_o     (sync_error),
+      .watch_i          (pipe_watch),
+      .align_token_i    (align_token),
       .pipe_clear_o     (pipe_clear),
+      .clear_carry_o    (clear_carry),
       .irq_o            (irq)
   );
 
@@ -253,6 +271,443 @@ module tb_ym_ctrl;
         end
       end
     end
+  end
+
+  // Pipeline stand-in. Each read-out R sends the tokens of the interface
+  // specification, section Watchdog: the aligner's at R + 2, decode R + 36,
+  // collection store R + 68, linker R + 76, weights R + 136, rotation R + 160,
+  // the sum tree's once in its window from R + 214 and the MET 22 cycles after
+  // it, and the release at R + 256. A clear at T loses the events read out at
+  // T - 2 or earlier, whose later tokens and reports are never sent.
+  typedef enum int {
+    TokenAlign,
+    TokenUnpack,
+    TokenStore,
+    TokenLink,
+    TokenWeight,
+    TokenCand,
+    TokenRelease,
+    TokenMerge,
+    TokenMet
+  } token_kind_e;
+
+  localparam int NumFixedKinds = 7;
+  localparam int TokenOffset[NumFixedKinds] = '{2, 36, 68, 76, 136, 160, 256};
+  localparam int WindowOpen = 214;
+  localparam int MetDelay = 22;
+  localparam int CarryMax = 4095;
+  localparam int LinkObjects = 32;
+  localparam int FirstUnpackPort = 12;
+  localparam int FirstStorePort = 17;
+  localparam int NumReportPorts = 10;
+  localparam int CapReportOffset = 47;
+
+  typedef enum int {
+    FaultNone,
+    FaultMissing,
+    FaultShift,
+    FaultWrongSlot,
+    FaultTwice
+  } fault_e;
+
+  typedef struct {
+    int          at;
+    token_kind_e kind;
+    int          slot;
+    int          readout;
+  } pipe_token_t;
+
+  typedef struct {
+    int at;
+    int port;
+    int link;
+    int count;
+    int readout;
+  } pipe_report_t;
+
+  pipe_token_t  pipe_tokens             [       $];
+  pipe_report_t pipe_reports            [       $];
+  fault_e       fault_mode = FaultNone;
+  token_kind_e  fault_kind = TokenAlign;
+  int           fault_delta = 0;
+  int           fault_readout = -1;
+  int           fault_slot = -1;
+  int           merge_offset_next = -1;
+  int           wd_span = 0;
+  bit           pipe_storm = 1'b0;
+  bit           cut_next = 1'b0;
+  int           cut_carry               [NumLinks];
+
+  function automatic void push_token(input int at, input token_kind_e kind, input int slot,
+                                     input int readout);
+    pipe_tokens.push_back('{at: at, kind: kind, slot: slot, readout: readout});
+  endfunction
+
+  // The sum tree's token, followed by the MET
+  function automatic void push_merge(input int at, input int slot, input int readout,
+                                     input int met_shift = 0);
+    push_token(at, TokenMerge, slot, readout);
+    push_token(at + MetDelay + met_shift, TokenMet, slot, readout);
+  endfunction
+
+  // Schedule an event's tokens at its read-out, with the fault asked for
+  function automatic void pipe_readout(input int r, input int slot);
+    int merge_at;
+    int met_shift = 0;
+    int merge_slot = slot;
+    bit faulty = fault_mode != FaultNone;
+    merge_at = r + WindowOpen +
+        (merge_offset_next >= 0 ? merge_offset_next : $urandom_range(wd_span, 0));
+    for (int k = 0; k < NumFixedKinds; k++) begin
+      int at = r + TokenOffset[k];
+      if (faulty && fault_kind == token_kind_e'(k)) begin
+        if (fault_mode == FaultMissing) continue;
+        if (fault_mode == FaultShift) at += fault_delta;
+      end
+      push_token(at, token_kind_e'(k), slot, r);
+    end
+    if (faulty && fault_kind == TokenMet && fault_mode == FaultShift) met_shift = fault_delta;
+    if (faulty && fault_kind == TokenMerge && fault_mode == FaultShift) merge_at += fault_delta;
+    if (faulty && fault_mode == FaultWrongSlot) merge_slot = (slot + fault_delta) % 65536;
+    if (!(faulty && fault_kind == TokenMerge && fault_mode == FaultMissing)) begin
+      if (faulty && fault_kind == TokenMet && fault_mode == FaultMissing) begin
+        push_token(merge_at, TokenMerge, merge_slot, r);
+      end else begin
+        push_merge(merge_at, merge_slot, r, met_shift);
+      end
+    end
+    if (faulty && fault_mode == FaultTwice) push_merge(merge_at + fault_delta, merge_slot, r);
+    if (faulty) begin
+      fault_readout = r;
+      fault_slot    = slot;
+    end
+    fault_mode        = FaultNone;
+    merge_offset_next = -1;
+  endfunction
+
+  // A token that no read-out predicts. A sum tree token in a clear cycle is
+  // lost there, so it is sent without its MET.
+  function automatic void pipe_inject(input int at, input token_kind_e kind, input int slot = 0,
+                                      input bit with_met = 1'b1);
+    if (kind == TokenMerge && with_met) push_merge(at, slot, -1);
+    else push_token(at, kind, slot, -1);
+  endfunction
+
+  // The aligner's counts: its own objects plus the carry taken in its cut
+  function automatic ym_token_t align_data(input pipe_token_t token, input int now);
+    ym_token_t data = '0;
+    data.slot = SlotW'(token.slot);
+    if (token.readout < 0) return data;
+    for (int l = 0; l < NumLinks; l++) begin
+      int own = $urandom_range(LinkObjects, 0);
+      int dropped = $urandom_range(own, 0);
+      data.link[l].received = 12'(own + cut_carry[l]);
+      data.link[l].dropped  = 12'(dropped + cut_carry[l]);
+      // Decode drops on the lane of the link and cap drops after sorting
+      if (l < FirstStorePort - FirstUnpackPort) begin
+        for (int at = now + 2; at < now + 34; at++) begin
+          if ($urandom_range(7, 0) == 0) begin
+            pipe_reports.push_back('{at: at, port: FirstUnpackPort + l, link: l, count: 1,
+                                   readout: token.readout});
+          end
+        end
+        pipe_reports.push_back('{at: token.readout + CapReportOffset, port: FirstStorePort + l,
+                               link: l, count: $urandom_range(6, 0), readout: token.readout});
+      end
+    end
+    return data;
+  endfunction
+
+  task automatic pipe_step();
+    int t = cycle;
+    ym_watch_t watch_now = '0;
+    ym_merge_t merge_now = '0;
+    ym_token_t token_now = '0;
+    ym_drop_t [NumDropPorts-1:0] drop_now = '0;
+
+    // Lose what a clear takes: tokens of cycle T still leave, later ones do not
+    if (pipe_clear === 1'b1) begin
+      for (int i = pipe_tokens.size() - 1; i >= 0; i--) begin
+        if (pipe_tokens[i].readout >= 0 && pipe_tokens[i].readout <= t - 2 &&
+            pipe_tokens[i].at > t) begin
+          pipe_tokens.delete(i);
+        end
+      end
+      for (int i = pipe_reports.size() - 1; i >= 0; i--) begin
+        if (pipe_reports[i].readout >= 0 && pipe_reports[i].readout <= t - 2 &&
+            pipe_reports[i].at > t) begin
+          pipe_reports.delete(i);
+        end
+      end
+    end
+
+    // The aligner adds the carry to the token it forms in its cut
+    if (cut_next) begin
+      for (int l = 0; l < NumLinks; l++) cut_carry[l] = int'(clear_carry[l]);
+    end
+    cut_next = sched.readout;
+    if (sched.readout) pipe_readout(t, int'(sched.readout_slot));
+    if (pipe_storm && (t % 2 == 0)) push_token(t, TokenCand, 0, -1);
+
+    for (int i = pipe_tokens.size() - 1; i >= 0; i--) begin
+      if (pipe_tokens[i].at == t) begin
+        case (pipe_tokens[i].kind)
+          TokenAlign: begin
+            watch_now.align = 1'b1;
+            token_now = align_data(pipe_tokens[i], t);
+          end
+          TokenUnpack: watch_now.unpack = 1'b1;
+          TokenStore: watch_now.store = 1'b1;
+          TokenLink: watch_now.link = 1'b1;
+          TokenWeight: watch_now.weight = 1'b1;
+          TokenCand: watch_now.cand = 1'b1;
+          TokenRelease: watch_now.release_full = 1'b1;
+          TokenMerge: begin
+            merge_now.valid = 1'b1;
+            merge_now.slot  = SlotW'(pipe_tokens[i].slot);
+          end
+          TokenMet: watch_now.met = 1'b1;
+          default: ;
+        endcase
+      end
+      if (pipe_tokens[i].at <= t) pipe_tokens.delete(i);
+    end
+
+    for (int i = pipe_reports.size() - 1; i >= 0; i--) begin
+      if (pipe_reports[i].at == t && pipe_reports[i].count != 0) begin
+        drop_now[pipe_reports[i].port] = '{
+            valid: 1'b1,
+            link: 3'(pipe_reports[i].link),
+            reason: pipe_reports[i].port < FirstStorePort ? ReasonCut : ReasonCap,
+            count: 12'(pipe_reports[i].count)
+        };
+      end
+      if (pipe_reports[i].at <= t) pipe_reports.delete(i);
+    end
+
+    pipe_watch  = watch_now;
+    pipe_merge  = merge_now;
+    align_token = token_now;
+    pipe_drop   = drop_now;
+  endtask
+
+  initial begin
+    for (int l = 0; l < NumLinks; l++) cut_carry[l] = 0;
+  end
+
+  always @(posedge clk) begin
+    #1;
+    if (rst_n) pipe_step();
+  end
+
+  // Watchdog model, written from the interface specification and compared
+  // with the unit in every cycle
+  typedef struct {
+    int r;
+    int slot;
+    bit merged;
+  } model_readout_t;
+
+  typedef struct {
+    bit valid;
+    int received[NumLinks];
+    int counted[NumLinks];
+  } model_event_t;
+
+  model_readout_t model_readouts              [       $];
+  int             model_met_due               [       $];
+  bit             model_pending = 1'b0;
+  int             model_clears = 0;
+  int             model_last_clear = -1;
+  int             model_first_miss = -1;
+  string          model_miss_note = "";
+  model_event_t   model_events                [       4];
+  bit             model_newest_valid = 1'b0;
+  int             model_newest = 0;
+  int             model_carry                 [NumLinks];
+  bit             model_cut_next = 1'b0;
+  int             model_stale                 [NumLinks];
+  int             model_last_stale            [NumLinks];
+  int             model_last_lost             [NumLinks];
+  int             model_watchdog_count = 0;
+  bit             model_irq_watchdog = 1'b0;
+  int             model_counter_clear_at = -1;
+  int             model_errors = 0;
+
+  initial begin
+    for (int l = 0; l < NumLinks; l++) begin
+      model_carry[l] = 0;
+      model_stale[l] = 0;
+      model_last_stale[l] = 0;
+      model_last_lost[l] = 0;
+    end
+    foreach (model_events[e]) model_events[e].valid = 1'b0;
+  end
+
+  function automatic void model_error(input string message);
+    errors++;
+    model_errors++;
+    if (model_errors <= 20) $error("watchdog model, cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic void model_miss(input string what);
+    model_pending = 1'b1;
+    if (model_first_miss < 0) begin
+      model_first_miss = cycle;
+      model_miss_note  = what;
+    end
+  endfunction
+
+  function automatic bit apb_write_now(input logic [11:0] addr, input int bit_index);
+    return psel && penable && pwrite && paddr == addr && pstrb[0] && pwdata[bit_index] && !pslverr;
+  endfunction
+
+  function automatic void model_step();
+    int t = cycle;
+    bit clear_now;
+    bit fixed_seen[NumFixedKinds];
+    int stale_add[NumLinks];
+    int carry_add[NumLinks];
+    int span = wd_span;
+
+    fixed_seen[0] = pipe_watch.align;
+    fixed_seen[1] = pipe_watch.unpack;
+    fixed_seen[2] = pipe_watch.store;
+    fixed_seen[3] = pipe_watch.link;
+    fixed_seen[4] = pipe_watch.weight;
+    fixed_seen[5] = pipe_watch.cand;
+    fixed_seen[6] = pipe_watch.release_full;
+
+    // A miss clears at the first phase 0 after it, or at once when stopped
+    clear_now = model_pending && (sched.slot_start || !sched.running);
+    if (pipe_clear !== clear_now)
+      model_error($sformatf("pipe_clear_o %b, expected %b", pipe_clear, clear_now));
+    if (clear_now) begin
+      model_pending = 1'b0;
+      model_clears++;
+      model_last_clear = t;
+      for (int i = model_readouts.size() - 1; i >= 0; i--) begin
+        if (model_readouts[i].r <= t - 2) model_readouts.delete(i);
+      end
+      model_met_due.delete();
+    end else begin
+      for (int k = 0; k < NumFixedKinds; k++) begin
+        bit expected = 1'b0;
+        foreach (model_readouts[i]) begin
+          if (model_readouts[i].r + TokenOffset[k] == t) expected = 1'b1;
+        end
+        if (fixed_seen[k] != expected) begin
+          token_kind_e kind = token_kind_e'(k);
+          model_miss($sformatf("%s token %s", kind.name(), expected ? "missing" : "spurious"));
+        end
+      end
+      if (merge_in.valid) begin
+        bit found = 1'b0;
+        foreach (model_readouts[i]) begin
+          if (!found && model_readouts[i].slot == int'(merge_in.slot) &&
+              !model_readouts[i].merged && t >= model_readouts[i].r + WindowOpen &&
+              t <= model_readouts[i].r + WindowOpen + span) begin
+            model_readouts[i].merged = 1'b1;
+            found = 1'b1;
+          end
+        end
+        if (!found) model_miss("merge outside an open window");
+        model_met_due.push_back(t + MetDelay);
+      end
+      foreach (model_readouts[i]) begin
+        if (!model_readouts[i].merged && t == model_readouts[i].r + WindowOpen + span) begin
+          model_miss("window closed without a merge");
+        end
+      end
+      begin
+        bit due = 1'b0;
+        for (int i = model_met_due.size() - 1; i >= 0; i--) begin
+          if (model_met_due[i] == t) begin
+            due = 1'b1;
+            model_met_due.delete(i);
+          end
+        end
+        if (pipe_watch.met != due) model_miss(due ? "MET missing" : "MET spurious");
+      end
+    end
+    if (sched.readout)
+      model_readouts.push_back('{r: t, slot: int'(sched.readout_slot), merged: 0});
+    for (int i = model_readouts.size() - 1; i >= 0; i--) begin
+      if (model_readouts[i].r + 400 < t) model_readouts.delete(i);
+    end
+
+    // Events in flight from the aligner's token to the release of their slot
+    if (pipe_watch.align) begin
+      int e = int'(align_token.slot) % 4;
+      model_events[e].valid = 1'b1;
+      for (int l = 0; l < NumLinks; l++) begin
+        model_events[e].received[l] = int'(align_token.link[l].received);
+        model_events[e].counted[l]  = int'(align_token.link[l].dropped);
+      end
+      model_newest_valid = 1'b1;
+      model_newest = e;
+    end
+    for (int p = FirstUnpackPort; p < FirstUnpackPort + NumReportPorts; p++) begin
+      if (drop_in[p].valid && model_newest_valid) begin
+        model_events[model_newest].counted[drop_in[p].link] += int'(drop_in[p].count);
+      end
+    end
+    if (sched.emit) begin
+      int e = int'(sched.emit_slot) % 4;
+      model_events[e].valid = 1'b0;
+      if (model_newest == e) model_newest_valid = 1'b0;
+    end
+    for (int l = 0; l < NumLinks; l++) begin
+      stale_add[l] = 0;
+      carry_add[l] = 0;
+    end
+    if (clear_now) begin
+      foreach (model_events[e]) begin
+        if (model_events[e].valid) begin
+          for (int l = 0; l < NumLinks; l++) begin
+            int left = model_events[e].received[l] - model_events[e].counted[l];
+            stale_add[l] += left > 0 ? left : 0;
+            carry_add[l] += model_events[e].received[l];
+          end
+        end
+        model_events[e].valid = 1'b0;
+      end
+      model_newest_valid = 1'b0;
+      for (int l = 0; l < NumLinks; l++) begin
+        model_last_stale[l] = stale_add[l];
+        model_last_lost[l]  = carry_add[l];
+      end
+    end
+
+    // Counters keep an increment made in the cycle of COUNTER_CLEAR
+    if (apb_write_now(AddrCounterClear, 0)) begin
+      model_counter_clear_at = t;
+      model_watchdog_count   = 0;
+      for (int l = 0; l < NumLinks; l++) model_stale[l] = 0;
+    end
+    for (int l = 0; l < NumLinks; l++) begin
+      model_stale[l] = model_stale[l] + stale_add[l] > CounterMax ? CounterMax :
+          model_stale[l] + stale_add[l];
+    end
+    if (clear_now && model_watchdog_count < CounterMax) model_watchdog_count++;
+    if (apb_write_now(AddrIrqStatus, IrqWatchdog)) model_irq_watchdog = 1'b0;
+    if (clear_now) model_irq_watchdog = 1'b1;
+
+    // The carry is taken in every cycle after a read-out start
+    for (int l = 0; l < NumLinks; l++) begin
+      int next;
+      if (clear_carry[l] !== 12'(model_carry[l])) begin
+        model_error($sformatf(
+                    "clear_carry_o[%0d] %0d, expected %0d", l, clear_carry[l], model_carry[l]));
+      end
+      next = (model_cut_next ? 0 : model_carry[l]) + carry_add[l];
+      model_carry[l] = next > CarryMax ? CarryMax : next;
+    end
+    model_cut_next = sched.readout;
+  endfunction
+
+  always @(negedge clk) begin
+    if (rst_n) model_step();
   end
 
   // Side events driven in the access phase of the next transfer
@@ -857,13 +1312,14 @@ module tb_ym_ctrl;
   task automatic check_irq();
     logic [31:0] expected;
     expected = (32'(1) << IrqSyncError) | (32'(1) << IrqRecordCut) | (32'(1) << IrqRecordDrop);
+    // A merge while the timer is stopped is also a watchdog miss
     @(posedge clk);
     #1;
     merge.valid      = 1'b1;
     merge.incomplete = 1'b1;
     @(posedge clk);
     #1 merge = '0;
-    expected |= 32'(1) << IrqCascadeIncomplete;
+    expected |= (32'(1) << IrqCascadeIncomplete) | (32'(1) << IrqWatchdog);
     expect_reg(AddrIrqStatus, expected, "IRQ_STATUS sticky bits");
     if (irq !== 1'b0) begin
       errors++;
@@ -893,6 +1349,454 @@ module tb_ym_ctrl;
     expect_reg(AddrIrqStatus, 0, "IRQ_STATUS after clearing all");
     write_reg(AddrIrqMask, 0);
     $display("tb_ym_ctrl: interrupt status, mask and W1C checked");
+  endtask
+
+  // Watchdog scenarios
+
+  // First phase 0 of the sync grid after a cycle
+  function automatic int next_phase0(input int after);
+    int at = after + 1;
+    while ((at % SlotCycles) != SyncOffset) at++;
+    return at;
+  endfunction
+
+  task automatic wait_until(input int at);
+    while (cycle < at) @(negedge clk);
+  endtask
+
+  // Place the access phase of a write in the given cycle
+  task automatic write_at(input int access_cycle, input logic [11:0] addr, input logic [31:0] data);
+    wait_until(access_cycle - 2);
+    write_reg(addr, data);
+  endtask
+
+  // Restart the timer with the given settings and let the pipeline fill
+  task automatic wd_start(input int latency, input int chain_pos, input int window);
+    write_reg(AddrCtrl, 0);
+    wait_idle();
+    write_reg(AddrLatency, latency);
+    write_reg(AddrChainPos, chain_pos);
+    write_reg(AddrCascadeWindow, window);
+    wd_span = (chain_pos == 0) ? 0 : window + 3 * chain_pos;
+    sync_on = 1'b1;
+    write_reg(AddrCtrl, 1);
+    wait_cycles(6 * SlotCycles);
+  endtask
+
+  function automatic int wd_arm();
+    model_first_miss = -1;
+    return model_clears;
+  endfunction
+
+  // Exactly one clear, at the cycle the specification gives, and none after it
+  task automatic expect_clear(input int clears_before, input int miss_at, input int clear_at,
+                              input string what);
+    wait_until(clear_at + 6 * SlotCycles);
+    if (model_clears != clears_before + 1 || model_last_clear != clear_at) begin
+      errors++;
+      $error("%s: %0d clears, the last at %0d; expected one at %0d", what,
+             model_clears - clears_before, model_last_clear, clear_at);
+    end
+    if (model_first_miss != miss_at) begin
+      errors++;
+      $error("%s: first miss at %0d (%s), expected at %0d", what, model_first_miss,
+             model_miss_note, miss_at);
+    end
+  endtask
+
+  task automatic expect_no_clear(input int clears_before, input string what);
+    if (model_clears != clears_before || model_first_miss >= 0) begin
+      errors++;
+      $error("%s: %0d clears, first miss at %0d (%s)", what, model_clears - clears_before,
+             model_first_miss, model_miss_note);
+    end
+  endtask
+
+  // Read the watchdog registers back against the model
+  task automatic expect_wd_registers(input string what);
+    logic [31:0] data;
+    wait_cycles(12);
+    expect_reg(AddrWatchdogCount, model_watchdog_count, {what, ": WATCHDOG_COUNT"});
+    read_reg(AddrIrqStatus, data);
+    if (data[IrqWatchdog] !== model_irq_watchdog) begin
+      errors++;
+      $error("%s: IRQ_STATUS.watchdog %b, expected %b", what, data[IrqWatchdog],
+             model_irq_watchdog);
+    end
+    for (int l = 0; l < NumLinks; l++) begin
+      expect_reg(drops_addr(l, ReasonStale), model_stale[l], {what, ": DROPS[STALE]"});
+    end
+  endtask
+
+  // Wait for the read-out that takes the fault
+  task automatic fault_next_event(input fault_e mode, input token_kind_e kind, input int delta,
+                                  output int r, output int slot);
+    fault_readout = -1;
+    fault_mode    = mode;
+    fault_kind    = kind;
+    fault_delta   = delta;
+    while (fault_readout < 0) @(negedge clk);
+    r    = fault_readout;
+    slot = fault_slot;
+  endtask
+
+  // A missing fixed token is a miss in the cycle it was due
+  task automatic wd_missing_fixed(input token_kind_e kind);
+    int clears_seen = wd_arm();
+    int r;
+    int slot;
+    int miss_at;
+    fault_next_event(FaultMissing, kind, 0, r, slot);
+    miss_at = r + TokenOffset[kind];
+    expect_clear(clears_seen, miss_at, next_phase0(miss_at), {kind.name(), " missing"});
+  endtask
+
+  // A token where none is predicted
+  task automatic wd_spurious(input token_kind_e kind, input int phase);
+    int clears_seen = wd_arm();
+    int miss_at = next_phase0(cycle + 2) + phase;
+    pipe_inject(miss_at, kind, 16'h7777);
+    expect_clear(clears_seen, miss_at, next_phase0(miss_at), {kind.name(), " spurious"});
+  endtask
+
+  // A fault on the sum tree's or the MET token of the next event
+  task automatic wd_merge_fault(input fault_e mode, input token_kind_e kind, input int delta,
+                                input int merge_offset, input int miss_offset, input string what);
+    int clears_seen = wd_arm();
+    int r;
+    int slot;
+    merge_offset_next = merge_offset;
+    fault_next_event(mode, kind, delta, r, slot);
+    expect_clear(clears_seen, r + miss_offset, next_phase0(r + miss_offset), what);
+  endtask
+
+  // Tokens for every kind, missing and spurious, and every merge and MET fault
+  task automatic check_watchdog_misses();
+    int clears_seen;
+    int miss_at;
+    int clear_at;
+    wd_start(LatencyDefault, 0, 32);
+    clears_seen = wd_arm();
+    wait_cycles(6 * SlotCycles);
+    expect_no_clear(clears_seen, "clean traffic at the head");
+    expect_wd_registers("clean traffic");
+
+    for (int k = 0; k < NumFixedKinds; k++) begin
+      wd_missing_fixed(token_kind_e'(k));
+      wd_spurious(token_kind_e'(k), 20);
+    end
+    expect_wd_registers("after the fixed token misses");
+    $display("tb_ym_ctrl: missing and spurious fixed tokens cleared at the next phase 0");
+
+    // Head: the window is C + 2 alone
+    wd_merge_fault(FaultMissing, TokenMerge, 0, 0, WindowOpen, "head merge missing");
+    wd_merge_fault(FaultShift, TokenMerge, -1, 0, WindowOpen - 1, "head merge early");
+    wd_merge_fault(FaultShift, TokenMerge, 1, 0, WindowOpen, "head merge late");
+    wd_merge_fault(FaultWrongSlot, TokenMerge, 5, 0, WindowOpen, "head merge of another slot");
+    wd_merge_fault(FaultTwice, TokenMerge, 1, 0, WindowOpen + 1, "head merge twice");
+    wd_spurious(TokenMerge, 20);
+    wd_merge_fault(FaultMissing, TokenMet, 0, 0, WindowOpen + MetDelay, "MET missing");
+    wd_merge_fault(FaultShift, TokenMet, 1, 0, WindowOpen + MetDelay, "MET late");
+    wd_merge_fault(FaultShift, TokenMet, -1, 0, WindowOpen + MetDelay - 1, "MET early");
+    wd_spurious(TokenMet, 20);
+    expect_wd_registers("after the head merge and MET misses");
+    $display("tb_ym_ctrl: head merge and MET misses checked");
+
+    // A miss at phase 63 clears in the next cycle, one at phase 0 a slot later
+    clears_seen = wd_arm();
+    miss_at = next_phase0(cycle + 2) + SlotCycles - 1;
+    pipe_inject(miss_at, TokenUnpack);
+    expect_clear(clears_seen, miss_at, miss_at + 1, "miss at phase 63");
+    clears_seen = wd_arm();
+    miss_at = next_phase0(cycle + 2);
+    pipe_inject(miss_at, TokenUnpack);
+    expect_clear(clears_seen, miss_at, miss_at + SlotCycles, "miss at phase 0");
+
+    // Several misses clear once, and tokens in the clear cycle are not checked
+    clears_seen = wd_arm();
+    miss_at = next_phase0(cycle + 2) + 20;
+    clear_at = next_phase0(miss_at);
+    pipe_inject(miss_at, TokenStore);
+    pipe_inject(miss_at + 5, TokenLink);
+    pipe_inject(clear_at, TokenUnpack);
+    pipe_inject(clear_at, TokenMerge, 16'h1234, 1'b0);
+    expect_clear(clears_seen, miss_at, clear_at, "misses in one slot and in the clear cycle");
+    expect_wd_registers("after the timing cases");
+    $display("tb_ym_ctrl: clear at phase 0, one clear for several misses, cycle T unchecked");
+  endtask
+
+  // Windows of chained instances, overlapping for W + 3k = 68
+  task automatic check_watchdog_windows();
+    int clears_seen;
+    wd_start(LatencyDefault, 3, 32);
+    clears_seen = wd_arm();
+    wait_cycles(8 * SlotCycles);
+    expect_no_clear(clears_seen, "merges anywhere in a window of 41");
+    wd_merge_fault(FaultMissing, TokenMerge, 0, 0, WindowOpen + 41, "window of 41 timed out");
+    wd_merge_fault(FaultShift, TokenMerge, -1, 0, WindowOpen - 1, "merge before the window");
+    wd_merge_fault(FaultShift, TokenMerge, 1, 41, WindowOpen + 41, "merge after the window");
+    wd_merge_fault(FaultTwice, TokenMerge, 7, 10, WindowOpen + 17, "second merge in a window");
+    wd_merge_fault(FaultWrongSlot, TokenMerge, 1, 3, WindowOpen + 3, "merge of a later slot");
+
+    wd_start(LatencyDefault, 7, 47);
+    clears_seen = wd_arm();
+    for (int i = 0; i < 6; i++) begin
+      // The newer event merges at its open, clears_seen the older one at its close
+      merge_offset_next = (i % 2 == 0) ? 68 : 0;
+      wait_cycles(SlotCycles);
+    end
+    wait_cycles(6 * SlotCycles);
+    expect_no_clear(clears_seen, "overlapping windows of 68");
+    wd_merge_fault(FaultMissing, TokenMerge, 0, 0, WindowOpen + 68, "window of 68 timed out");
+    expect_wd_registers("after the chained windows");
+    $display("tb_ym_ctrl: merge windows for k = 3 and k = 7 checked");
+  endtask
+
+  // Stale counts and carries, the carry taken in the clear cycle, and counter clears
+  task automatic check_watchdog_accounting();
+    int clears_seen;
+    int miss_at;
+    int clear_at;
+    int second_at;
+    int first_lost  [NumLinks];
+    int stale_total;
+
+    // L = 383 reads out at phase 63, so every clear falls on a cut
+    wd_start(383, 0, 32);
+    clears_seen = wd_arm();
+    miss_at = next_phase0(cycle + 2) + 20;
+    clear_at = next_phase0(miss_at);
+    second_at = clear_at + SlotCycles;
+    pipe_inject(miss_at, TokenCand);
+    pipe_inject(clear_at + 20, TokenCand);
+    wait_until(clear_at + 1);
+    for (int l = 0; l < NumLinks; l++) first_lost[l] = model_last_lost[l];
+    wait_until(second_at);
+    for (int l = 0; l < NumLinks; l++) begin
+      if (int'(clear_carry[l]) != first_lost[l] || first_lost[l] == 0) begin
+        errors++;
+        $error("carry in the cut at the second clear: link %0d %0d, expected %0d", l,
+               clear_carry[l], first_lost[l]);
+      end
+    end
+    wait_until(second_at + 1);
+    for (int l = 0; l < NumLinks; l++) begin
+      if (int'(clear_carry[l]) != model_last_lost[l] || model_last_lost[l] == 0) begin
+        errors++;
+        $error("carry after the second clear: link %0d %0d, expected %0d", l, clear_carry[l],
+               model_last_lost[l]);
+      end
+    end
+    wait_until(second_at + SlotCycles + 1);
+    if (clear_carry != '0) begin
+      errors++;
+      $error("carry not taken by the next cut");
+    end
+    wait_until(second_at + 6 * SlotCycles);
+    if (model_clears != clears_seen + 2) begin
+      errors++;
+      $error("%0d clears for two misses a slot apart", model_clears - clears_seen);
+    end
+    expect_wd_registers("after clears on a cut");
+
+    // L = 382 reads out at phase 62: that event is lost, its aligner token
+    // comes in T itself, and the event read out at phase 63 of L = 383 is kept
+    wd_start(382, 0, 32);
+    clears_seen = wd_arm();
+    miss_at = next_phase0(cycle + 2) + 20;
+    clear_at = next_phase0(miss_at);
+    pipe_inject(miss_at, TokenWeight);
+    expect_clear(clears_seen, miss_at, clear_at, "clear two cycles after a read-out");
+    expect_wd_registers("after a clear two cycles after a read-out");
+
+    // COUNTER_CLEAR in the clear cycle keeps the increments of T, with a decode
+    // drop of the newest event reported in T itself
+    wd_start(LatencyDefault, 0, 32);
+    clears_seen = wd_arm();
+    miss_at = next_phase0(cycle + 2) + 20;
+    clear_at = next_phase0(miss_at);
+    pipe_inject(miss_at, TokenCand);
+    pipe_reports.push_back('{at: clear_at, port: FirstUnpackPort, link: 0, count: 1,
+                           readout: -1});
+    write_at(clear_at, AddrCounterClear, 1);
+    if (model_counter_clear_at != clear_at) begin
+      errors++;
+      $error("COUNTER_CLEAR landed at %0d, not at the clear %0d", model_counter_clear_at, clear_at);
+    end
+    wait_cycles(12);
+    stale_total = 0;
+    for (int l = 0; l < NumLinks; l++) begin
+      stale_total += model_last_stale[l];
+      expect_reg(drops_addr(l, ReasonStale), model_last_stale[l],
+                 "STALE kept through a clear at T");
+    end
+    if (stale_total == 0) begin
+      errors++;
+      $error("no stale objects in the events lost at T");
+    end
+    expect_reg(AddrWatchdogCount, 1, "WATCHDOG_COUNT after COUNTER_CLEAR at T");
+    expect_clear(clears_seen, miss_at, clear_at, "clear with COUNTER_CLEAR at T");
+
+    // COUNTER_CLEAR after T removes its increments
+    foreach (ClearDelays[i]) begin
+      clears_seen = wd_arm();
+      miss_at = next_phase0(cycle + 2) + 20;
+      clear_at = next_phase0(miss_at);
+      pipe_inject(miss_at, TokenCand);
+      write_at(clear_at + ClearDelays[i], AddrCounterClear, 1);
+      wait_cycles(12);
+      for (int l = 0; l < NumLinks; l++) begin
+        expect_reg(drops_addr(l, ReasonStale), 0, $sformatf(
+                   "STALE after COUNTER_CLEAR at T + %0d", ClearDelays[i]));
+      end
+      expect_reg(AddrWatchdogCount, 0, "WATCHDOG_COUNT after COUNTER_CLEAR after T");
+      expect_clear(clears_seen, miss_at, clear_at, "clear with COUNTER_CLEAR after T");
+    end
+    expect_wd_registers("after the counter clears");
+    $display("tb_ym_ctrl: stale counts, carries and counter clears around T checked");
+  endtask
+
+  // Clears while disabled, with the timer running and stopped
+  task automatic check_watchdog_disabled();
+    int clears_seen;
+    int miss_at;
+    int clear_at;
+    int last_readout;
+    int r;
+    logic [31:0] status;
+
+    // A disable while a clear is pending does not cancel it
+    wd_start(LatencyDefault, 0, 32);
+    clears_seen = wd_arm();
+    miss_at = next_phase0(cycle + 2) + 10;
+    pipe_inject(miss_at, TokenWeight);
+    wait_until(miss_at + 1);
+    write_reg(AddrCtrl, 0);
+    expect_clear(clears_seen, miss_at, next_phase0(miss_at), "disable while pending");
+    wait_idle();
+
+    // A clear after the last read-out leaves the carry for the next enable
+    write_reg(AddrCtrl, 1);
+    wait_cycles(6 * SlotCycles);
+    write_reg(AddrCtrl, 0);
+    last_readout = cycle;
+    while (cycle < last_readout + 2 * SlotCycles) begin
+      @(negedge clk);
+      if (sched.readout) last_readout = cycle;
+    end
+    clears_seen = wd_arm();
+    miss_at = cycle + 3;
+    pipe_inject(miss_at, TokenLink);
+    wait_idle();
+    if (model_clears != clears_seen + 1 || clear_carry == '0) begin
+      errors++;
+      $error("clear after the last read-out: %0d clears, carry %0h", model_clears - clears_seen,
+             clear_carry);
+    end
+    expect_wd_registers("after a clear past the last read-out");
+
+    // With the timer stopped, a miss clears in the next cycle
+    clears_seen = wd_arm();
+    miss_at = cycle + 4;
+    pipe_inject(miss_at, TokenAlign, 16'h0005);
+    expect_clear(clears_seen, miss_at, miss_at + 1, "miss while stopped");
+    read_reg(AddrStatus, status);
+    if (status[StatusRunning]) begin
+      errors++;
+      $error("timer ran after a clear while stopped");
+    end
+
+    // The carry goes to the first event read out after the enable
+    write_reg(AddrCtrl, 1);
+    while (!sched.readout) @(negedge clk);
+    r = cycle;
+    wait_until(r + 2);
+    if (clear_carry != '0) begin
+      errors++;
+      $error("carry still held after the first cut");
+    end
+    wait_cycles(6 * SlotCycles);
+    expect_wd_registers("after the enable following a carry");
+    $display("tb_ym_ctrl: clears while disabled and while stopped checked");
+  endtask
+
+  // The switching event lost in a clear still completes the switch at its release
+  task automatic check_watchdog_switch();
+    int clears_seen;
+    int miss_at;
+    int clear_at;
+    int event_slot;
+    int old_active;
+    aligner_on = 1'b1;
+    wd_start(LatencyDefault, 0, 32);
+    do @(posedge clk); while (switch_pending);
+    old_active = bank_active;
+    write_reg(AddrCommit, EventBase + int'(sched.slot) + 1);
+    do @(negedge clk); while (!switch_take);
+    event_slot = take_slot;
+    clears_seen = wd_arm();
+    miss_at = cycle + 3;
+    pipe_inject(miss_at, TokenCand);
+    clear_at = next_phase0(miss_at);
+    wait_until(clear_at + 1);
+    if (!switch_pending || bank_active == old_active) begin
+      errors++;
+      $error("switch changed by the clear that lost its event");
+    end
+    do @(negedge clk); while (!(sched.emit && int'(sched.emit_slot) == event_slot));
+    if (!switch_pending || pipe_watch.release_full) begin
+      errors++;
+      $error("lost switching event: pending %b, full release %b", switch_pending,
+             pipe_watch.release_full);
+    end
+    @(negedge clk);
+    if (switch_pending || bank_active == old_active) begin
+      errors++;
+      $error("switch not completed at the empty release of its event");
+    end
+    expect_clear(clears_seen, miss_at, clear_at, "clear losing the switching event");
+    aligner_on = 1'b0;
+    $display("tb_ym_ctrl: a switch whose event is lost completes at its release");
+  endtask
+
+  // IRQ_STATUS.watchdog, irq_o and WATCHDOG_COUNT up to saturation
+  task automatic check_watchdog_irq();
+    logic [31:0] data;
+    write_reg(AddrCtrl, 0);
+    wait_idle();
+    write_reg(AddrIrqStatus, 32'h3F);
+    write_reg(AddrIrqMask, 32'(1) << IrqWatchdog);
+    @(negedge clk);
+    if (irq !== 1'b0) begin
+      errors++;
+      $error("irq_o set with IRQ_STATUS.watchdog clear");
+    end
+    pipe_inject(cycle + 3, TokenRelease);
+    wait_cycles(6);
+    if (irq !== 1'b1) begin
+      errors++;
+      $error("irq_o clear after a watchdog clear");
+    end
+    expect_wd_registers("after a clear with the mask set");
+    write_reg(AddrIrqStatus, 32'(1) << IrqWatchdog);
+    @(negedge clk);
+    if (irq !== 1'b0) begin
+      errors++;
+      $error("irq_o set after IRQ_STATUS.watchdog was cleared");
+    end
+    write_reg(AddrIrqMask, 0);
+
+    // A token every other cycle clears in every other cycle
+    write_reg(AddrCounterClear, 1);
+    pipe_storm = 1'b1;
+    wait_cycles(2 * CounterMax + 20);
+    pipe_storm = 1'b0;
+    wait_cycles(4);
+    expect_reg(AddrWatchdogCount, CounterMax, "WATCHDOG_COUNT saturated");
+    expect_wd_registers("after saturation");
+    write_reg(AddrCounterClear, 1);
+    expect_reg(AddrWatchdogCount, 0, "WATCHDOG_COUNT after COUNTER_CLEAR");
+    $display("tb_ym_ctrl: watchdog interrupt and count saturation checked");
   endtask
 
   initial begin
@@ -954,6 +1858,13 @@ module tb_ym_ctrl;
     record_drop = 1'b0;
     record_cut  = 1'b0;
     check_irq();
+
+    check_watchdog_misses();
+    check_watchdog_windows();
+    check_watchdog_accounting();
+    check_watchdog_disabled();
+    check_watchdog_switch();
+    check_watchdog_irq();
 
     if (errors != 0) $fatal(1, "tb_ym_ctrl: %0d errors", errors);
     $display("PASS tb_ym_ctrl");
