@@ -49,6 +49,8 @@ module tb_ym_top_regs;
 
   // IRQ_STATUS bits
   localparam int IrqSyncError = 0;
+  localparam int IrqWatchdog = 5;
+  localparam logic [11:0] AddrWatchdogCount = 12'h064;
 
   // Header beat fields
   localparam int HdrSlotLsb = 16;
@@ -831,6 +833,36 @@ module tb_ym_top_regs;
     note($sformatf("%0d records left, STATUS.busy cleared", next_record_slot));
   endtask
 
+  // Place COUNTER_CLEAR in the cycle of the read-out's SILENT reports, which
+  // the counters must keep. The report cycle is taken from the control unit's
+  // drop port and repeats one slot later.
+  task automatic clear_with_silent_reports();
+    int report_cycle;
+    int deadline;
+    report_cycle = -1;
+    deadline = cycle + 2 * Slot;
+    while (report_cycle < 0 && cycle < deadline) begin
+      @(negedge clk);
+      for (int port = 0; port < NumAlignDrops; port++) begin
+        if (u_top.u_ctrl.drop_i[port].valid === 1'b1 &&
+            u_top.u_ctrl.drop_i[port].reason == ReasonSilent) begin
+          report_cycle = cycle;
+        end
+      end
+    end
+    if (report_cycle < 0) begin
+      fail("no SILENT report seen in two slots");
+      return;
+    end
+    write_at(report_cycle + Slot, AddrCounterClear, 32'h1, ExpectOk, "COUNTER_CLEAR at a read-out");
+    // Read once the report has passed the counter pipeline, before the next one
+    repeat (4) @(negedge clk);
+    for (int link = 0; link < NumLinks; link++) begin
+      expect_reg(drops_addr(link, ReasonSilent), 32'h1,
+                 "SILENT reported in the cycle of the clear");
+    end
+  endtask
+
   initial begin
     logic [31:0] data;
     logic        error;
@@ -1110,6 +1142,8 @@ module tb_ym_top_regs;
     expect_wtable(2, "WTABLE read-back in run B");
     write_reg(AddrCommit, 32'h0042, 4'hF, ExpectOk, "COMMIT");
     expect_reg(AddrStatus, 32'h1D, "STATUS after COMMIT in run B");
+    note("run B: COUNTER_CLEAR in the cycle of the SILENT reports keeps them");
+    clear_with_silent_reports();
     stop_run(1'b1, 32'h0);
     note("run B: first bank back in staging, refused writes left it unchanged");
     expect_banked(1, "staging bank after the second switch");
@@ -1126,6 +1160,15 @@ module tb_ym_top_regs;
     start_run(480, 1'b1, 32'h5);
     check_slot_count(2);
     stop_run(1'b1, 32'h0);
+
+    // No slot of runs A to D may trip the watchdog
+    note("no watchdog clear in runs A to D");
+    expect_reg(AddrWatchdogCount, 32'h0, "WATCHDOG_COUNT after runs A to D");
+    read_reg(AddrIrqStatus, data, error, sample_cycle);
+    checks++;
+    if (error !== 1'b0 || data[IrqWatchdog] !== 1'b0) begin
+      fail($sformatf("IRQ_STATUS 0x%08h after runs A to D, watchdog bit set", data));
+    end
 
     // Run E: reset while records are being sent
     note("run E: every register away from its reset value");
