@@ -2,21 +2,26 @@
 
 module ym_sum_tree
   import ym_pkg::*;
-(
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          pipe_clear_i,
+#(
+    parameter type cand_beat_t = ym_pkg::ym_cand_beat_t,
+    parameter type token_t     = ym_pkg::ym_token_t,
+    parameter type cascade_t   = ym_pkg::ym_cascade_t,
+    parameter type merge_t     = ym_pkg::ym_merge_t
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       pipe_clear_i,
     // The shared structs carry fields for other units
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ym_static_t    static_i,
-    input  ym_cand_beat_t beat_i,
-    input  logic          token_valid_i,
-    input  ym_token_t     token_i,
+    input  ym_static_t static_i,
+    input  cand_beat_t beat_i,
+    input  logic       token_valid_i,
+    input  token_t     token_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ym_cascade_t   cascade_i,
-    output ym_cascade_t   cascade_o,
-    output ym_merge_t     merge_o,
-    output logic          discard_o
+    input  cascade_t   cascade_i,
+    output cascade_t   cascade_o,
+    output merge_t     merge_o,
+    output logic       discard_o
 );
 
   // The context is loaded in the cycle before C, counted from the first beat
@@ -87,68 +92,70 @@ module ym_sum_tree
   endfunction
 
   // Settings
-  logic                          head_q;
-  age_t                          close_q;
+  logic                        head_q;
+  age_t                        close_q;
 
   // Accumulation
-  logic                          pair_valid_q;
-  logic                          pair_start_q;
-  pair_t                         pair_q;
-  ym_sums_t                      acc_next;
-  ym_sums_t                      pair_sums;
-  ym_sums_t                      acc_q;
-  logic                          pending_q;
-  logic        [ LoadCountW-1:0] count_q;
-  event_t                        pending_event_q;
-  logic                          load;
-  logic                          load_sel_q;
+  logic                        token_take;
+  logic                        beat_take;
+  logic                        pair_valid_q;
+  logic                        pair_start_q;
+  pair_t                       pair_q;
+  ym_sums_t                    acc_next;
+  ym_sums_t                    pair_sums;
+  ym_sums_t                    acc_q;
+  logic                        pending_q;
+  logic      [ LoadCountW-1:0] count_q;
+  event_t                      pending_event_q;
+  logic                        load;
+  logic                        load_sel_q;
 
   // Contexts
-  logic        [NumContexts-1:0] ctx_valid_q;
-  age_t        [NumContexts-1:0] ctx_age_q;
-  event_t      [NumContexts-1:0] ctx_event_q;
-  ym_sums_t    [NumContexts-1:0] ctx_local_q;
-  logic        [NumContexts-1:0] ctx_merged_q;
-  ym_sums_t    [NumContexts-1:0] ctx_sums_q;
-  logic        [NumContexts-1:0] ctx_incomplete_q;
-  logic        [NumContexts-1:0] ctx_saturated_q;
+  logic      [NumContexts-1:0] ctx_valid_q;
+  age_t      [NumContexts-1:0] ctx_age_q;
+  event_t    [NumContexts-1:0] ctx_event_q;
+  ym_sums_t  [NumContexts-1:0] ctx_local_q;
+  logic      [NumContexts-1:0] ctx_merged_q;
+  ym_sums_t  [NumContexts-1:0] ctx_sums_q;
+  logic      [NumContexts-1:0] ctx_incomplete_q;
+  logic      [NumContexts-1:0] ctx_saturated_q;
 
   // Partial input
-  logic                          arrive;
-  logic                          in_valid_q;
-  partial_t                      in_q;
-  logic        [NumContexts-1:0] in_window_q;
+  logic                        arrive;
+  logic                        in_valid_q;
+  partial_t                    in_q;
+  logic      [NumContexts-1:0] in_window_q;
 
   // Hold register
-  logic                          held_valid_q;
-  partial_t                      held_q;
-  logic        [NumContexts-1:0] opening;
-  logic                          resolve;
-  logic        [NumContexts-1:0] held_hit;
-  logic                          held_discard;
-  logic                          hold_free;
-  logic                          stray;
-  logic                          hold_load;
-  logic                          stray_discard;
+  logic                        held_valid_q;
+  partial_t                    held_q;
+  logic      [NumContexts-1:0] opening;
+  logic                        resolve;
+  logic      [NumContexts-1:0] held_hit;
+  logic                        held_discard;
+  logic                        hold_free;
+  logic                        stray;
+  logic                        hold_load;
+  logic                        stray_discard;
 
   // Merge
-  logic                          older;
-  logic        [NumContexts-1:0] can_take;
-  logic        [NumContexts-1:0] take_in;
-  logic        [NumContexts-1:0] take;
-  partial_t    [NumContexts-1:0] source;
-  sat_sums_t   [NumContexts-1:0] merged;
-  logic        [NumContexts-1:0] closing;
-  logic        [NumContexts-1:0] close_forward;
-  logic                          closing_any;
-  logic                          closing_ctx;
+  logic                        older;
+  logic      [NumContexts-1:0] can_take;
+  logic      [NumContexts-1:0] take_in;
+  logic      [NumContexts-1:0] take;
+  partial_t  [NumContexts-1:0] source;
+  sat_sums_t [NumContexts-1:0] merged;
+  logic      [NumContexts-1:0] closing;
+  logic      [NumContexts-1:0] close_forward;
+  logic                        closing_any;
+  logic                        closing_ctx;
 
   // Outputs
-  ym_cascade_t [NumContexts-1:0] forward;
-  logic                          first_ctx;
-  logic                          skid_valid_q;
-  ym_cascade_t                   skid_q;
-  ym_merge_t                     merge_d;
+  cascade_t  [NumContexts-1:0] forward;
+  logic                        first_ctx;
+  logic                        skid_valid_q;
+  cascade_t                    skid_q;
+  merge_t                      merge_d;
 
   // Register the chain position and window close
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -162,19 +169,23 @@ module ym_sum_tree
     end
   end
 
+  // Take beats only from a token to the load, and nothing in the clear cycle
+  assign token_take = token_valid_i && !pipe_clear_i;
+  assign beat_take  = beat_i.valid && !pipe_clear_i && (token_valid_i || pending_q);
+
   // Add the two candidates of a beat
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pair_valid_q <= 1'b0;
       pair_start_q <= 1'b0;
     end else begin
-      pair_valid_q <= beat_i.valid;
-      pair_start_q <= token_valid_i;
+      pair_valid_q <= beat_take;
+      pair_start_q <= token_take;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_i.valid) begin
+    if (beat_take) begin
       pair_q.px <= (PxW + 1)'(beat_i.upper.px) + (PxW + 1)'(beat_i.lower.px);
       pair_q.py <= (PxW + 1)'(beat_i.upper.py) + (PxW + 1)'(beat_i.lower.py);
       pair_q.pt <= (PtW + 1)'(beat_i.upper.pt) + (PtW + 1)'(beat_i.lower.pt);
@@ -212,6 +223,9 @@ module ym_sum_tree
     if (!rst_ni) begin
       pending_q <= 1'b0;
       count_q   <= '0;
+    end else if (pipe_clear_i) begin
+      pending_q <= 1'b0;
+      count_q   <= '0;
     end else if (token_valid_i) begin
       pending_q <= 1'b1;
       count_q   <= LoadCountW'(1);
@@ -224,7 +238,7 @@ module ym_sum_tree
   end
 
   always_ff @(posedge clk_i) begin
-    if (token_valid_i) begin
+    if (token_take) begin
       pending_event_q <= '{
           locked: token_i.locked,
           event_num: token_i.event_num,
@@ -233,7 +247,7 @@ module ym_sum_tree
     end
   end
 
-  assign load   = pending_q && count_q == LoadCountW'(LoadCount);
+  assign load   = pending_q && count_q == LoadCountW'(LoadCount) && !pipe_clear_i;
 
   // Register the partial and the windows it can meet
   assign arrive = cascade_i.valid && !head_q;
@@ -245,7 +259,7 @@ module ym_sum_tree
     end else begin
       in_valid_q <= arrive;
       for (int unsigned c = 0; c < NumContexts; c++) begin
-        in_window_q[c] <= ctx_valid_q[c] && ctx_age_q[c] <= close_q;
+        in_window_q[c] <= ctx_valid_q[c] && ctx_age_q[c] <= close_q && !pipe_clear_i;
       end
     end
   end
@@ -330,7 +344,10 @@ module ym_sum_tree
     closing_ctx = closing[1];
   end
 
-  // Load, merge and retire contexts
+  // Load, merge and retire contexts. A clear drops every context. The partial
+  // registered in the clear cycle arrived before it, so it still meets the
+  // windows as they were, and only what it would send after the clear is
+  // suppressed at the outputs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_sel_q   <= 1'b0;
@@ -356,6 +373,9 @@ module ym_sum_tree
           if (take[c]) begin
             ctx_merged_q[c] <= 1'b1;
           end
+        end
+        if (pipe_clear_i) begin
+          ctx_valid_q[c] <= 1'b0;
         end
       end
     end
@@ -402,9 +422,11 @@ module ym_sum_tree
       skid_valid_q <= 1'b0;
       skid_q       <= '0;
     end else begin
-      skid_valid_q <= forward[0].valid && forward[1].valid;
+      skid_valid_q <= forward[0].valid && forward[1].valid && !pipe_clear_i;
       skid_q       <= forward[!first_ctx];
-      if (skid_valid_q) begin
+      if (pipe_clear_i) begin
+        cascade_o <= '0;
+      end else if (skid_valid_q) begin
         cascade_o <= skid_q;
       end else begin
         cascade_o <= forward[first_ctx];
@@ -442,8 +464,8 @@ module ym_sum_tree
       merge_o   <= '0;
       discard_o <= 1'b0;
     end else begin
-      merge_o.valid <= merge_d.valid;
-      if (merge_d.valid) begin
+      merge_o.valid <= merge_d.valid && !pipe_clear_i;
+      if (merge_d.valid && !pipe_clear_i) begin
         merge_o <= merge_d;
       end
       discard_o <= held_discard || stray_discard;
@@ -451,8 +473,6 @@ module ym_sum_tree
   end
 
   // Checks
-  logic unused_clear;
-  assign unused_clear = pipe_clear_i;
 
 `ifndef SYNTHESIS
   logic [NumContexts-1:0] forwarded_q;
@@ -485,7 +505,7 @@ module ym_sum_tree
 
   a_token_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {token_valid_i, beat_i.valid, cascade_i.valid}
+      {pipe_clear_i, token_valid_i, beat_i.valid, cascade_i.valid}
   ));
 
   a_token_with_first_beat :
@@ -535,6 +555,14 @@ module ym_sum_tree
   a_skid_alone :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       skid_valid_q |-> !forward[0].valid && !forward[1].valid);
+
+  a_clear_drops_events :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pipe_clear_i |=> ctx_valid_q == '0 && !pending_q && !pair_valid_q && !skid_valid_q);
+
+  a_nothing_sent_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pipe_clear_i |=> !cascade_o.valid && !merge_o.valid);
 
   a_merge_one_cycle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) merge_o.valid |=> !merge_o.valid);

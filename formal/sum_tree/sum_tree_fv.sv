@@ -5,6 +5,7 @@ module sum_tree_fv
 (
     input logic          clk_i,
     input logic          rst_ni,
+    input logic          pipe_clear_i,
     input ym_static_t    static_i,
     input ym_cand_beat_t beat_i,
     input logic          token_valid_i,
@@ -31,6 +32,8 @@ module sum_tree_fv
 
   logic                    init_q = 1'b1;
   logic                    settled_q = 1'b0;
+  logic                    token_take;
+  logic                    quiet_q;
   logic        [ AgeW-1:0] since_token_q;
   logic                    watched_q;
   logic                    watching_q;
@@ -48,6 +51,7 @@ module sum_tree_fv
   ym_sum_tree u_sum_tree (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
+      .pipe_clear_i (pipe_clear_i),
       .static_i     (static_i),
       .beat_i       (beat_i),
       .token_valid_i(token_valid_i),
@@ -74,9 +78,14 @@ module sum_tree_fv
   assign close_age = (static_i.chain_pos == '0) ? '0 :
       AgeW'(static_i.cascade_window) + AgeW'(HopLatency + 1) * AgeW'(static_i.chain_pos);
 
-  // Count cycles since the last token
+  // Count cycles since the last token taken. A clear loses the event, and
+  // a token in the clear cycle is discarded.
+  assign token_take = token_valid_i && !pipe_clear_i;
+
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
+      since_token_q <= AgeMax;
+    end else if (pipe_clear_i) begin
       since_token_q <= AgeMax;
     end else if (token_valid_i) begin
       since_token_q <= AgeW'(1);
@@ -85,8 +94,17 @@ module sum_tree_fv
     end
   end
 
-  // Follow one event from its token to its report
-  assign watch_start = token_valid_i && watch_i && !watched_q;
+  // Note the cycles from a clear to the next token taken
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      quiet_q <= 1'b0;
+    end else begin
+      quiet_q <= pipe_clear_i || (quiet_q && !token_take);
+    end
+  end
+
+  // Follow one event from its token to its report, or to a clear that loses it
+  assign watch_start = token_take && watch_i && !watched_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -108,6 +126,11 @@ module sum_tree_fv
       closing_q  <= 1'b0;
       reported_q <= 1'b0;
       expect_q   <= beat_sums;
+    end else if (watching_q && pipe_clear_i) begin
+      watching_q <= 1'b0;
+      loaded_q   <= 1'b0;
+      closing_q  <= 1'b0;
+      reported_q <= 1'b0;
     end else if (watching_q) begin
       age_q <= (age_q == AgeMax) ? age_q : age_q + 1'b1;
       if (age_q <= LastBeatAge) begin
@@ -136,11 +159,15 @@ module sum_tree_fv
     end
   end
 
-  // Settings are static, and each event is 48 beats from its token, one token per slot
+  // Settings are static, and each event is 48 beats from its token, one token
+  // per slot. After a clear, beats of the lost event may still come.
   always_comb begin
     assume (static_i.cascade_window <= 6'(CascadeWindowMax));
-    assume (beat_i.valid == (token_valid_i || (since_token_q <= LastBeatAge)));
+    if (!quiet_q) begin
+      assume (beat_i.valid == (token_valid_i || (since_token_q <= LastBeatAge)));
+    end
     if (token_valid_i) begin
+      assume (beat_i.valid);
       assume (beat_i.first && beat_i.beat == '0);
       assume (since_token_q >= AgeW'(SlotCycles));
     end
@@ -149,6 +176,17 @@ module sum_tree_fv
   always_ff @(posedge clk_i) begin
     if (!init_q) begin
       assume (static_i == $past(static_i));
+    end
+  end
+
+  // Send nothing from a clear until a new event is taken
+  always_comb begin
+    if (rst_ni && quiet_q) begin
+      assert (!merge.valid);
+      assert (!cascade.valid);
+      assert (u_sum_tree.ctx_valid_q == '0);
+      assert (!u_sum_tree.pending_q);
+      assert (!u_sum_tree.skid_valid_q);
     end
   end
 
@@ -164,10 +202,13 @@ module sum_tree_fv
     end
   end
 
-  // Reach a report of non-zero sums
+  // Reach a report of non-zero sums, and a clear that loses a loaded event
   always_comb begin
     if (rst_ni && closing_q) begin
       cover (merge.local_sums.px != '0 && merge.local_sums.py != '0 && merge.local_sums.sum != '0);
+    end
+    if (rst_ni) begin
+      cover (watching_q && loaded_q && !reported_q && pipe_clear_i);
     end
   end
 
@@ -235,6 +276,9 @@ module sum_tree_fv
   a_local_sums_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       closing_q |-> merge.valid && merge.slot == slot_q && merge.local_sums == expect_q);
+
+  a_quiet_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_q |-> !merge.valid && !cascade.valid);
 
   a_local_sums_reported :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -47,6 +47,7 @@ module tb_ym_sum_tree;
 
   logic                        clk = 1'b0;
   logic                        rst_ni = 1'b0;
+  logic                        pipe_clear                 [  NumInst];
   ym_static_t                  static_cfg;
   ym_static_t                  static_in                  [  NumInst];
   ym_cand_beat_t               beat                       [  NumInst];
@@ -72,6 +73,8 @@ module tb_ym_sum_tree;
   logic           [   PtW-1:0] cand_pt                    [  NumInst] [MaxEvents] [NumCands];
   ym_sums_t                    local_sums                 [  NumInst] [MaxEvents];
   injection_t                  injections                 [        $];
+  int                          clear_at                   [  NumInst];
+  bit                          flush;
   int unsigned                 phase_first;
   int unsigned                 phase_last;
 
@@ -96,6 +99,7 @@ module tb_ym_sum_tree;
     ym_sum_tree u_tree (
         .clk_i        (clk),
         .rst_ni       (rst_ni),
+        .pipe_clear_i (pipe_clear[k]),
         .static_i     (static_in[k]),
         .beat_i       (beat[k]),
         .token_valid_i(token_valid[k]),
@@ -163,6 +167,21 @@ module tb_ym_sum_tree;
     return t >= complete_of(s) && t <= close_of(k, s);
   endfunction
 
+  // An event whose token came at or before its instance's clear is lost there.
+  // Its window is gone from the clear on, and nothing of it leaves after it.
+  function automatic bit lost(input int unsigned k, input int unsigned s);
+    return clear_at[k] >= 0 && int'(first_beat[s]) <= clear_at[k];
+  endfunction
+
+  function automatic bit gone(input int unsigned k, input int unsigned s, input int unsigned t);
+    return lost(k, s) && int'(t) >= clear_at[k];
+  endfunction
+
+  function automatic bit suppressed(input int unsigned k, input int unsigned s,
+                                    input int unsigned t);
+    return lost(k, s) && int'(t) > clear_at[k];
+  endfunction
+
   // Place of an event number in the phase, modulo 2^16
   function automatic int unsigned event_index(input logic [EventW-1:0] number);
     logic [EventW-1:0] offset;
@@ -179,6 +198,8 @@ module tb_ym_sum_tree;
     phase_first = cycle + Lead;
     phase_last = phase_first + events * SlotCycles + BeatToClose + Tail;
     injections.delete();
+    flush = 1'b1;
+    for (int unsigned k = 0; k < NumInst; k++) clear_at[k] = -1;
     for (int unsigned s = 0; s < events; s++) begin
       first_beat[s] = phase_first + s * SlotCycles;
       event_num[s] = EventW'(EventBase + s + 7 * cycle);
@@ -328,7 +349,9 @@ module tb_ym_sum_tree;
           forwards.push_back('{close + HopLatency,
                              '{1'b1, event_num[s], local_sums[0][s], 1'b0, 1'b0}, s});
         end
-        want_merge[0].push_back('{close + MergeLatency, merge_report(0, s, 0, '0, 0, 0)});
+        if (!suppressed(0, s, close + MergeLatency)) begin
+          want_merge[0].push_back('{close + MergeLatency, merge_report(0, s, 0, '0, 0, 0)});
+        end
       end
     end else begin
       arrivals_of(k, arrivals);
@@ -346,7 +369,7 @@ module tb_ym_sum_tree;
 
         // The held partial goes first at the C of a locked event
         for (int unsigned s = 0; s < num_events; s++) begin
-          if (t == complete_of(s) && locked[k][s]) opening = s;
+          if (t == complete_of(s) && locked[k][s] && !gone(k, s, t)) opening = s;
         end
         if (opening >= 0 && held[k]) begin
           held[k] = 0;
@@ -362,9 +385,9 @@ module tb_ym_sum_tree;
         if (have_partial) begin
           bit taken = 0;
           for (int unsigned s = 0; s < num_events; s++) begin
-            if (!taken && window_open(
-                    k, s, t
-                ) && locked[k][s] && !merged[s] && partial.event_num == event_num[s]) begin
+            bit can_merge;
+            can_merge = window_open(k, s, t) && !gone(k, s, t) && locked[k][s] && !merged[s];
+            if (!taken && can_merge && partial.event_num == event_num[s]) begin
               taken = 1;
               merge_partial(k, s, t, partial, merged, merged_sums, merged_incomplete,
                             merged_saturated, forwards);
@@ -380,11 +403,12 @@ module tb_ym_sum_tree;
 
         // Close windows
         for (int unsigned s = 0; s < num_events; s++) begin
-          if (t == close_of(k, s)) begin
+          if (t == close_of(k, s) && !gone(k, s, t)) begin
             if (locked[k][s] && !merged[s]) begin
               forwards.push_back('{t + HopLatency,
                                  '{1'b1, event_num[s], local_sums[k][s], 1'b1, 1'b0}, s});
             end
+            if (suppressed(k, s, t + MergeLatency)) continue;
             want_merge[k].push_back('{t + MergeLatency,
                                     merge_report
                                     (
@@ -405,6 +429,9 @@ module tb_ym_sum_tree;
     forwards.sort() with (item.t * MaxEvents + item.order);
     for (int unsigned i = 1; i < forwards.size(); i++) begin
       if (forwards[i].t <= forwards[i-1].t) forwards[i].t = forwards[i-1].t + 1;
+    end
+    for (int i = forwards.size() - 1; i >= 0; i--) begin
+      if (suppressed(k, forwards[i].order, forwards[i].t)) forwards.delete(i);
     end
     want_forward[k] = forwards;
   endtask
@@ -437,10 +464,13 @@ module tb_ym_sum_tree;
       t = bits[$bits(ym_token_t)-1:0];
       b.valid = 1'b0;
       token_valid[k] = 1'b0;
+      pipe_clear[k] = int'(c) == clear_at[k];
       if (c >= phase_first && c < phase_first + num_events * SlotCycles) begin
         int unsigned s = (c - phase_first) / SlotCycles;
         int unsigned j = (c - phase_first) % SlotCycles;
-        if (j < CandBeats) begin
+        // The units upstream stop the beats of a lost event at the clear,
+        // unless the phase keeps them going to check that they are ignored
+        if (j < CandBeats && !(flush && suppressed(k, s, c))) begin
           b.valid = 1'b1;
           b.first = j == 0;
           b.beat = 6'(j);
@@ -641,6 +671,15 @@ module tb_ym_sum_tree;
     return n;
   endfunction
 
+  function automatic int unsigned count_forwards(input int unsigned k,
+                                                 input logic [EventW-1:0] number);
+    int unsigned n = 0;
+    for (int i = 0; i < seen_forward[k].size(); i++) begin
+      n += seen_forward[k][i].partial.event_num == number;
+    end
+    return n;
+  endfunction
+
   // Require one forward or discard at a given cycle, to pin a scenario down
   task automatic expect_forward(input int unsigned k, input int unsigned t,
                                 input logic [EventW-1:0] number, input ym_sums_t sums);
@@ -837,6 +876,112 @@ module tb_ym_sum_tree;
     expect_count("merged events at position 3", count_merged(3), 3);
     expect_count("merged events at position 4", count_merged(4), 3);
     expect_count("merged events at position 5", count_merged(5), 4);
+
+    // Clear each instance while event 1 accumulates, at instances 1 and 3 in
+    // the cycle of its token. Event 1 is lost, event 0 has been reported.
+    for (int pass = 0; pass < 2; pass++) begin
+      new_phase(pass == 0 ? "clear during accumulation" : "beats after a clear", 4, 0, FillRandom);
+      flush = pass == 0;
+      for (int unsigned k = 0; k < NumInst; k++) begin
+        unique case (k)
+          1, 3: clear_at[k] = int'(first_beat[1]);
+          5, 7: clear_at[k] = int'(first_beat[1]) + 12;
+          default: clear_at[k] = int'(first_beat[1]) + 20;
+        endcase
+      end
+      run_phase();
+      for (int unsigned k = 0; k < NumInst; k++) begin
+        expect_count("merge reports", seen_merge[k].size(), 3);
+        expect_count("forwards of event 1", count_forwards(k, event_num[1]), 0);
+      end
+      for (int unsigned k = 1; k < NumInst; k++) expect_count("merged events", count_merged(k), 3);
+    end
+
+    // Clear position 7 inside the open window of event 1, before its partial
+    // arrives; the partial is then held and discarded at the next C. Clear
+    // position 3 after its merge has been forwarded but before its report.
+    new_phase("clear inside a window", 4, CascadeWindowDefault, FillRandom);
+    clear_at[7] = int'(complete_of(1)) + 10;
+    clear_at[3] = int'(complete_of(1)) + 10;
+    run_phase();
+    expect_count("merge reports at position 7", seen_merge[7].size(), 3);
+    expect_count("merged events at position 7", count_merged(7), 3);
+    expect_count("forwards of event 1 at position 7", count_forwards(7, event_num[1]), 0);
+    expect_discard(7, complete_of(2) + HopLatency);
+    expect_count("discards at position 7", seen_discard[7].size(), 1);
+    expect_count("merge reports at position 3", seen_merge[3].size(), 3);
+    expect_count("forwards of event 1 at position 3", count_forwards(3, event_num[1]), 1);
+    expect_count("merged events at position 4", count_merged(4), 4);
+
+    // A partial held across a clear merges at the C of its event, which came
+    // after the clear. A partial held for a lost event is discarded at the
+    // next C.
+    new_phase("clear with a partial held", 4, CascadeWindowDefault, FillRandom);
+    suppress[5][3] = 1'b1;
+    early_sums = random_sums();
+    inject(5, complete_of(2) + 2, event_num[3], early_sums, 1'b0, 1'b0);
+    clear_at[5] = int'(first_beat[3]) - 5;
+    suppress[6][2] = 1'b1;
+    inject(6, first_beat[2] + 10, event_num[2], random_sums(), 1'b0, 1'b0);
+    clear_at[6] = int'(first_beat[2]) + 45;
+    run_phase();
+    expect_forward(5, complete_of(3) + HopLatency, event_num[3], plus(local_sums[5][3], early_sums
+                   ));
+    expect_count("merge reports at position 5", seen_merge[5].size(), 3);
+    expect_count("merged events at position 5", count_merged(5), 3);
+    expect_discard(5, first_beat[3]);
+    expect_discard(6, complete_of(3) + HopLatency);
+    expect_count("discards at position 6", seen_discard[6].size(), 1);
+    expect_count("merge reports at position 6", seen_merge[6].size(), 3);
+
+    // Clear position 2 in the cycle it takes the partial of event 1, so the
+    // forward due a cycle later never leaves. Clear position 7 while the
+    // second of two forwards of one cycle waits in the skid register.
+    new_phase("clear with a forward pending", 6, CascadeWindowMax, FillRandom);
+    clear_at[2] = int'(complete_of(1)) + 2 * HopLatency + 1;
+    for (int unsigned s = 1; s <= 2; s++) suppress[7][s] = 1'b1;
+    early_sums = random_sums();
+    late_sums  = random_sums();
+    inject(7, complete_of(2), event_num[1], late_sums, 1'b0, 1'b0);
+    inject(7, complete_of(2) - 3, event_num[2], early_sums, 1'b0, 1'b0);
+    clear_at[7] = int'(complete_of(2)) + HopLatency;
+    run_phase();
+    expect_count("forwards of event 1 at position 2", count_forwards(2, event_num[1]), 0);
+    expect_count("merge reports at position 2", seen_merge[2].size(), 5);
+    expect_count("incomplete events at position 3", count_flag(3, 0), 1);
+    expect_forward(7, complete_of(2) + HopLatency, event_num[1], plus(local_sums[7][1], late_sums));
+    expect_count("forwards of event 2 at position 7", count_forwards(7, event_num[2]), 0);
+    expect_count("merge reports at position 7", seen_merge[7].size(), 4);
+
+    // Clear at the close of event 1 at position 1, one cycle after it at
+    // position 2 and two cycles after it at position 3, where the forward
+    // and the report leave in the clear cycle itself
+    new_phase("clear at the close", 3, 0, FillRandom);
+    suppress[1][1] = 1'b1;
+    clear_at[1] = int'(close_of(1, 1));
+    clear_at[2] = int'(close_of(2, 1)) + 1;
+    clear_at[3] = int'(close_of(3, 1)) + 2;
+    run_phase();
+    expect_count("merge reports at position 1", seen_merge[1].size(), 2);
+    expect_count("merge reports at position 2", seen_merge[2].size(), 2);
+    expect_count("merge reports at position 3", seen_merge[3].size(), 3);
+    expect_count("incomplete events at position 3", count_flag(3, 0), 1);
+    expect_forward(3, close_of(3, 1) + HopLatency, event_num[1], local_sums[3][1]);
+    for (int unsigned k = 4; k < NumInst; k++) begin
+      expect_count("merged events", count_merged(k), 3);
+      expect_count("incomplete events", count_flag(k, 0), 1);
+    end
+
+    // Random clears at every instance, with and without the lost beats
+    for (int pass = 0; pass < 4; pass++) begin
+      new_phase("random clears", 8, (pass % 2 == 0) ? CascadeWindowDefault : CascadeWindowMax,
+                FillRandom);
+      flush = pass < 2;
+      for (int unsigned k = 0; k < NumInst; k++) begin
+        clear_at[k] = int'(phase_first + next_random() % (phase_last - phase_first));
+      end
+      run_phase();
+    end
 
     if (merges_checked == 0 || forwards_checked == 0 || discards_checked == 0) begin
       $fatal(1, "tb_ym_sum_tree: nothing checked");
