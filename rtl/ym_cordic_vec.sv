@@ -8,6 +8,7 @@ module ym_cordic_vec
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,
+    input  logic              clear_i,
     input  logic              valid_i,
     input  logic [   InW-1:0] major_i,
     input  logic [   InW-1:0] minor_i,
@@ -58,9 +59,11 @@ module ym_cordic_vec
   turn_t                 turn_q;
   turn_t                 angle_q [UnfoldStage:Latency-1];
 
-  // Track valid vectors
+  // Track valid vectors, dropping them at a clear
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (clear_i) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[Latency-2:0], valid_i};
@@ -162,7 +165,7 @@ module ym_cordic_vec
 
 `ifndef SYNTHESIS
   a_valid_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(valid_i));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({clear_i, valid_i}));
 
   a_input_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> !$isunknown(
@@ -181,7 +184,11 @@ module ym_cordic_vec
   assert property (@(posedge clk_i) disable iff (!rst_ni) valid_o |-> !$isunknown(angle_o));
 
   a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && !clear_i ##1 !clear_i [* Latency - 1] |=> valid_o);
+
+  a_clear_drops_vectors :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> valid_q == '0);
 `endif
 
 endmodule

@@ -2,12 +2,15 @@
 
 module ym_met_mag
   import ym_pkg::*;
-(
-    input  logic      clk_i,
-    input  logic      rst_ni,
-    input  logic      pipe_clear_i,
-    input  ym_merge_t merge_i,
-    output ym_met_t   met_o
+#(
+    parameter type merge_t = ym_pkg::ym_merge_t,
+    parameter type met_t   = ym_pkg::ym_met_t
+) (
+    input  logic   clk_i,
+    input  logic   rst_ni,
+    input  logic   pipe_clear_i,
+    input  merge_t merge_i,
+    output met_t   met_o
 );
 
   localparam int unsigned Latency = MetMagLatency;
@@ -40,7 +43,7 @@ module ym_met_mag
   endfunction
 
   logic      [Latency-1:0] valid_q;
-  ym_merge_t               merge_q;
+  merge_t                  merge_q;
 
   abs_t                    abs_x_q;
   abs_t                    abs_y_q;
@@ -70,9 +73,11 @@ module ym_met_mag
   logic                    angle_valid;
   logic      [ AngleW-1:0] angle;
 
-  // Track the merge through the pipeline
+  // Track the merge through the pipeline, dropping it at a clear
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (pipe_clear_i) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[Latency-2:0], merge_i.valid};
@@ -173,6 +178,7 @@ module ym_met_mag
   ) u_angle (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
+      .clear_i     (pipe_clear_i),
       .valid_i     (valid_q[OctantStage]),
       .major_i     (major_q),
       .minor_i     (minor_q),
@@ -200,12 +206,11 @@ module ym_met_mag
   end
 
   // Checks
-  logic unused_clear;
-  assign unused_clear = pipe_clear_i;
-
 `ifndef SYNTHESIS
   a_valid_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(merge_i.valid));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {pipe_clear_i, merge_i.valid}
+  ));
 
   a_merged_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) merge_i.valid |-> !$isunknown(
@@ -214,13 +219,17 @@ module ym_met_mag
 
   a_one_merge_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_i.valid |-> valid_q[Latency-2:0] == '0);
+      merge_i.valid && !pipe_clear_i |-> valid_q[Latency-2:0] == '0);
 
   a_paths_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) angle_valid == met_o.valid);
 
   a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_i.valid |-> ##Latency met_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_i.valid && !pipe_clear_i ##1 !pipe_clear_i [* Latency - 1] |=> met_o.valid);
+
+  a_clear_drops_results :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_clear_i |=> valid_q == '0);
 
   a_fields_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

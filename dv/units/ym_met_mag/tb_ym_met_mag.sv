@@ -9,10 +9,20 @@ module tb_ym_met_mag;
   localparam int unsigned WatchdogCycles = 1 << 20;
   localparam int unsigned MergeW = $bits(ym_merge_t);
 
+  typedef struct {
+    logic [SumXyW-1:0] px;
+    logic [SumXyW-1:0] py;
+    logic [MetW-1:0]   mag;
+    logic [AngleW-1:0] angle;
+    logic              mag_ovf;
+  } vector_t;
+
   logic               clk = 1'b0;
   logic               rst_ni = 1'b0;
+  logic               pipe_clear = 1'b0;
   ym_merge_t          merge;
   ym_met_t            met;
+  vector_t            vectors                    [$];
 
   ym_met_t            expected                   [$];
   int unsigned        due                        [$];
@@ -23,10 +33,11 @@ module tb_ym_met_mag;
   logic        [31:0] rand_state = 32'h0bad_cafe;
 
   ym_met_mag dut (
-      .clk_i  (clk),
-      .rst_ni (rst_ni),
-      .merge_i(merge),
-      .met_o  (met)
+      .clk_i       (clk),
+      .rst_ni      (rst_ni),
+      .pipe_clear_i(pipe_clear),
+      .merge_i     (merge),
+      .met_o       (met)
   );
 
   always #1 clk = ~clk;
@@ -81,10 +92,10 @@ module tb_ym_met_mag;
     check();
   endtask
 
-  // Send one merge and queue its result
+  // Send one merge and queue its result unless a clear will drop it
   task automatic send(input logic [SumXyW-1:0] px, input logic [SumXyW-1:0] py,
                       input logic [MetW-1:0] mag, input logic [AngleW-1:0] angle,
-                      input logic mag_ovf);
+                      input logic mag_ovf, input bit dropped = 1'b0);
     ym_met_t want;
     merge = random_merge();
     merge.valid = 1'b1;
@@ -103,18 +114,45 @@ module tb_ym_met_mag;
         angle: angle,
         mag_ovf: mag_ovf
     };
-    expected.push_back(want);
-    due.push_back(cycle + Latency);
-    if (mag_ovf) saturated++;
+    if (!dropped) begin
+      expected.push_back(want);
+      due.push_back(cycle + Latency);
+      if (mag_ovf) saturated++;
+    end
     tick();
     merge = random_merge();
     merge.valid = 1'b0;
+  endtask
+
+  // Send a merge and clear the pipeline a given number of cycles later. The
+  // result is dropped when it would leave after the clear. A merge sent
+  // right after the clear goes through.
+  task automatic send_and_clear(input vector_t dropped_or_kept, input vector_t after,
+                                input int unsigned offset, output int unsigned results);
+    bit dropped;
+    dropped = offset < Latency;
+    results = dropped ? 1 : 2;
+    if (offset == 0) pipe_clear = 1'b1;
+    send(dropped_or_kept.px, dropped_or_kept.py, dropped_or_kept.mag, dropped_or_kept.angle,
+         dropped_or_kept.mag_ovf, dropped);
+    pipe_clear = 1'b0;
+    if (offset > 0) begin
+      repeat (offset - 1) tick();
+      pipe_clear = 1'b1;
+      tick();
+      pipe_clear = 1'b0;
+    end
+    send(after.px, after.py, after.mag, after.angle, after.mag_ovf);
+    repeat (Latency + 2) tick();
   endtask
 
   initial begin
     string cases;
     int fd;
     static int unsigned sent = 0;
+    int unsigned cleared_results = 0;
+    int unsigned results;
+    vector_t vector;
     logic [SumXyW-1:0] px;
     logic [SumXyW-1:0] py;
     logic [MetW-1:0] mag;
@@ -133,6 +171,8 @@ module tb_ym_met_mag;
     while ($fscanf(
         fd, "%h %h %h %h %d", px, py, mag, angle, mag_ovf
     ) == 5) begin
+      vector = '{px, py, mag, angle, mag_ovf};
+      vectors.push_back(vector);
       send(px, py, mag, angle, mag_ovf);
       sent++;
       repeat (Latency - 1 + next_random() % (MaxGap - Latency + 1)) tick();
@@ -144,6 +184,19 @@ module tb_ym_met_mag;
     if (checked != sent) begin
       errors++;
       $error("%0d results for %0d merges", checked, sent);
+    end
+
+    // Clear in the merge cycle, in every cycle of the pipeline and just after
+    for (int unsigned offset = 0; offset <= Latency + 1; offset++) begin
+      send_and_clear(vectors[(2*offset)%vectors.size()], vectors[(2*offset+1)%vectors.size()],
+                     offset, results);
+      cleared_results += results;
+    end
+    $display("tb_ym_met_mag: clear at %0d offsets, %0d results expected, %0d checked in all",
+             Latency + 2, cleared_results, checked);
+    if (checked != sent + cleared_results) begin
+      errors++;
+      $error("%0d results for %0d expected", checked, sent + cleared_results);
     end
     $display("tb_ym_met_mag: %0d vectors checked, %0d of them saturated", checked, saturated);
     if (errors != 0) $fatal(1, "tb_ym_met_mag: %0d mismatches", errors);
