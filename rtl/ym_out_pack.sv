@@ -2,25 +2,29 @@
 
 module ym_out_pack
   import ym_pkg::*;
-(
-    input  logic                        clk_i,
-    input  logic                        rst_ni,
-    input  logic                        pipe_clear_i,
-    input  ym_sched_t                   sched_i,
-    input  ym_static_t                  static_i,
-    input  ym_cand_beat_t               beat_i,
-    input  logic                        token_valid_i,
-    input  ym_token_t                   token_i,
-    input  ym_met_t                     met_i,
-    input  logic                        sync_error_i,
-    output logic          [RecordW-1:0] tdata_o,
-    output logic                        tvalid_o,
-    input  logic                        tready_i,
-    output logic                        tlast_o,
-    output logic                        busy_o,
-    output logic                        record_cut_o,
-    output logic                        record_drop_o,
-    output logic                        release_full_o
+#(
+    parameter type cand_beat_t = ym_pkg::ym_cand_beat_t,
+    parameter type token_t     = ym_pkg::ym_token_t,
+    parameter type met_t       = ym_pkg::ym_met_t
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  logic                     pipe_clear_i,
+    input  ym_sched_t                sched_i,
+    input  ym_static_t               static_i,
+    input  cand_beat_t               beat_i,
+    input  logic                     token_valid_i,
+    input  token_t                   token_i,
+    input  met_t                     met_i,
+    input  logic                     sync_error_i,
+    output logic       [RecordW-1:0] tdata_o,
+    output logic                     tvalid_o,
+    input  logic                     tready_i,
+    output logic                     tlast_o,
+    output logic                     busy_o,
+    output logic                     record_cut_o,
+    output logic                     record_drop_o,
+    output logic                     release_full_o
 );
 
   localparam int unsigned NumEntries = 3;
@@ -103,10 +107,14 @@ module ym_out_pack
 
   entry_t        [NumEntries-1:0]            entry_q;
   logic          [NumEntries-1:0]            live_q;
+  logic          [NumEntries-1:0]            unreleased_q;
+  logic          [NumEntries-1:0]            sums_open_q;
+  logic          [NumEntries-1:0]            sums_valid_q;
   ym_sums_beat_t [NumEntries-1:0]            sums_q;
   ym_sums_beat_t                             sums_in;
   logic          [NumEntries-1:0][ AgeW-1:0] age_q;
   label_t                                    write_label_q;
+  logic                                      writing_q;
   logic                                      prefetch_q;
   label_t                                    prefetch_label_q;
 
@@ -125,6 +133,11 @@ module ym_out_pack
   logic          [  DroppedW-1:0]            dropped_q;
   logic                                      prev_cut_q;
 
+  logic                                      token_take;
+  logic                                      beat_take;
+  logic                                      met_open;
+  logic          [     SlotW-1:0]            met_owner_slot;
+  logic                                      met_store;
   label_t                                    token_label;
   label_t                                    met_label;
   label_t                                    emit_label;
@@ -242,10 +255,19 @@ module ym_out_pack
   assign token_label = label_of(ref_slot_q, ref_label_q, token_i.slot[DiffW-1:0]);
   assign met_label = label_of(ref_slot_q, ref_label_q, met_i.slot[DiffW-1:0]);
   assign emit_label = label_of(ref_slot_q, ref_label_q, sched_i.emit_slot[DiffW-1:0]);
-  assign write_label = token_valid_i ? token_label : write_label_q;
   assign emit_live = flag_of(live_q, emit_label);
   assign emit_stored_slot = entry_of(entry_q, emit_label).slot;
   assign emit_empty = !(emit_live && (emit_stored_slot == sched_i.emit_slot));
+
+  // Take nothing in the clear cycle, and beats only from their own token on
+  assign token_take = token_valid_i && !pipe_clear_i;
+  assign beat_take = beat_i.valid && !pipe_clear_i && (token_valid_i || writing_q);
+  assign write_label = token_take ? token_label : write_label_q;
+
+  // Keep sums only for the event that owns the storage, and only until a clear
+  assign met_open = flag_of(sums_open_q, met_label);
+  assign met_owner_slot = entry_of(entry_q, met_label).slot;
+  assign met_store = met_i.valid && !pipe_clear_i && met_open && (met_owner_slot == met_i.slot);
 
   // Sums beat as the MET unit delivers it
   always_comb begin
@@ -264,7 +286,7 @@ module ym_out_pack
   // Store the event fields, and the sums when they arrive
   for (genvar e = 0; e < NumEntries; e++) begin : g_entry
     always_ff @(posedge clk_i) begin
-      if (token_valid_i && token_label == label_t'(e)) begin
+      if (token_take && token_label == label_t'(e)) begin
         entry_q[e] <= '{
             slot: token_i.slot,
             event_num: token_i.locked ? token_i.event_num : '0,
@@ -276,9 +298,50 @@ module ym_out_pack
             link: token_i.link
         };
       end
-      if (met_i.valid && met_label == label_t'(e)) begin
+      if (met_store && met_label == label_t'(e)) begin
         sums_q[e] <= sums_in;
       end
+    end
+  end
+
+  // Note per storage slot whether its record is still to be released and
+  // whether its sums have arrived
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unreleased_q <= '0;
+      sums_open_q  <= '0;
+      sums_valid_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (sched_i.emit && emit_label == label_t'(e)) begin
+          unreleased_q[e] <= 1'b0;
+        end
+        if (met_store && met_label == label_t'(e)) begin
+          sums_valid_q[e] <= 1'b1;
+        end
+        if (pipe_clear_i) begin
+          unreleased_q[e] <= 1'b0;
+          sums_open_q[e]  <= 1'b0;
+        end
+        if (token_take && token_label == label_t'(e)) begin
+          unreleased_q[e] <= 1'b1;
+          sums_open_q[e]  <= 1'b1;
+          sums_valid_q[e] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Follow the beat stream of the token's event
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writing_q <= 1'b0;
+    end else if (pipe_clear_i) begin
+      writing_q <= 1'b0;
+    end else if (token_valid_i) begin
+      writing_q <= 1'b1;
+    end else if (beat_take && beat_i.beat == BeatW'(CandBeats - 1)) begin
+      writing_q <= 1'b0;
     end
   end
 
@@ -288,10 +351,10 @@ module ym_out_pack
       prefetch_q       <= 1'b0;
       prefetch_label_q <= '0;
     end else begin
-      if (token_valid_i) begin
+      if (token_take) begin
         write_label_q <= token_label;
       end
-      prefetch_q       <= beat_i.valid && (beat_i.beat == BeatW'(CandBeats - 1));
+      prefetch_q       <= beat_take && (beat_i.beat == BeatW'(CandBeats - 1));
       prefetch_label_q <= write_label;
     end
   end
@@ -443,8 +506,16 @@ module ym_out_pack
     send_addr  = RamAddrW'(index + 1'b1);
     read_label = label;
 
+    // A record whose sums never came, because a clear or a fault removed
+    // them, sends a sums beat with only sums_lost set
     if (!empty) begin
-      sums               = (met_i.valid && met_i.slot == slot) ? sums_in : sums_of(sums_q, label);
+      if (met_store && met_i.slot == slot) begin
+        sums = sums_in;
+      end else if (flag_of(sums_valid_q, label)) begin
+        sums = sums_of(sums_q, label);
+      end else begin
+        sums.sums_lost = 1'b1;
+      end
       status.link        = entry_of(entry_q, label).link;
       status.vtx_missing = entry_of(entry_q, label).vtx_missing;
     end
@@ -589,7 +660,10 @@ module ym_out_pack
         if (drop_now && drop_label == label_t'(e) && !drop_empty) begin
           live_q[e] <= 1'b0;
         end
-        if (token_valid_i && token_label == label_t'(e)) begin
+        if (pipe_clear_i && unreleased_q[e] && !(sched_i.emit && emit_label == label_t'(e))) begin
+          live_q[e] <= 1'b0;
+        end
+        if (token_take && token_label == label_t'(e)) begin
           live_q[e] <= 1'b1;
         end
       end
@@ -604,7 +678,7 @@ module ym_out_pack
 
     assign send_here     = send_read && (read_label == label_t'(e));
     assign prefetch_here = prefetch_q && (prefetch_label_q == label_t'(e));
-    assign ram_write[e]  = beat_i.valid && (write_label == label_t'(e));
+    assign ram_write[e]  = beat_take && (write_label == label_t'(e));
     assign ram_read[e]   = send_here || prefetch_here;
     assign addr          = ram_write[e] ? beat_i.beat : (send_here ? send_addr : '0);
 
@@ -632,10 +706,10 @@ module ym_out_pack
     beat_i.first
   };
 
-  // Checks
-  logic unused_clear;
-  assign unused_clear   = pipe_clear_i;
+  // Watchdog token
   assign release_full_o = sched_i.emit && !emit_empty;
+
+  // Checks
 
 `ifndef SYNTHESIS
   a_stream_stable :
@@ -651,7 +725,7 @@ module ym_out_pack
   assign token_live = flag_of(live_q, token_label);
 
   a_writer_finds_free_storage :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) token_valid_i |-> !token_live);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) token_take |-> !token_live);
 
   a_beat_follows_token :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -662,7 +736,7 @@ module ym_out_pack
 
   a_beats_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      beat_i.valid && (beat_i.beat < BeatW'(CandBeats - 1)) |=>
+      beat_i.valid && (beat_i.beat < BeatW'(CandBeats - 1)) && !pipe_clear_i |=>
       beat_i.valid && (beat_i.beat == $past(
       following_beat
   )));
@@ -697,21 +771,9 @@ module ym_out_pack
   a_ram_single_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ram_write & ram_read) == '0);
 
-  logic [SlotW-1:0] sums_slot_q[NumEntries];
-
-  for (genvar e = 0; e < NumEntries; e++) begin : g_sums_slot
-    always_ff @(posedge clk_i) begin
-      if (met_i.valid && met_label == label_t'(e)) begin
-        sums_slot_q[e] <= met_i.slot;
-      end
-    end
-  end
-
-  a_sums_arrived :
+  a_clear_frees_unreleased :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      out_valid_q && accept && !send_empty_q && (beat_q == LastCandBeat) && !cut_q && !cut_now |->
-      (met_i.valid && met_label == send_label_q && met_i.slot == send_slot_q) ||
-      (sums_slot_q[send_label_q] == send_slot_q));
+      pipe_clear_i |=> unreleased_q == '0 && sums_open_q == '0 && !writing_q);
 
   logic [SlotW-1:0] started_slot_q;
   logic             started_q;

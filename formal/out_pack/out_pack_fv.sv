@@ -5,6 +5,7 @@ module out_pack_fv
 (
     input logic          clk_i,
     input logic          rst_ni,
+    input logic          pipe_clear_i,
     input ym_sched_t     sched_i,
     input ym_static_t    static_i,
     input ym_cand_beat_t beat_i,
@@ -25,6 +26,7 @@ module out_pack_fv
   logic                       busy;
   logic                       record_cut;
   logic                       record_drop;
+  logic                       release_full;
 
   logic                       init_q = 1'b1;
   logic         [ SinceW-1:0] since_emit_q;
@@ -35,22 +37,24 @@ module out_pack_fv
   ym_hdr_beat_t               header;
 
   ym_out_pack u_out_pack (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .sched_i      (sched_i),
-      .static_i     (static_i),
-      .beat_i       (beat_i),
-      .token_valid_i(token_valid_i),
-      .token_i      (token_i),
-      .met_i        (met_i),
-      .sync_error_i (sync_error_i),
-      .tdata_o      (tdata),
-      .tvalid_o     (tvalid),
-      .tready_i     (tready_i),
-      .tlast_o      (tlast),
-      .busy_o       (busy),
-      .record_cut_o (record_cut),
-      .record_drop_o(record_drop)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .pipe_clear_i  (pipe_clear_i),
+      .sched_i       (sched_i),
+      .static_i      (static_i),
+      .beat_i        (beat_i),
+      .token_valid_i (token_valid_i),
+      .token_i       (token_i),
+      .met_i         (met_i),
+      .sync_error_i  (sync_error_i),
+      .tdata_o       (tdata),
+      .tvalid_o      (tvalid),
+      .tready_i      (tready_i),
+      .tlast_o       (tlast),
+      .busy_o        (busy),
+      .record_cut_o  (record_cut),
+      .record_drop_o (record_drop),
+      .release_full_o(release_full)
   );
 
   always_ff @(posedge clk_i) begin
@@ -110,6 +114,10 @@ module out_pack_fv
     end
     if (rst_ni && always_ready && sched_i.emit) begin
       assert (header.slot == sched_i.emit_slot);
+      assert (release_full == !header.empty);
+    end
+    if (rst_ni && !sched_i.emit) begin
+      assert (!release_full);
     end
   end
 
@@ -135,6 +143,13 @@ module out_pack_fv
   a_header_at_release :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       always_ready && sched_i.emit |-> header.slot == sched_i.emit_slot);
+
+  a_release_full_at_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      always_ready && sched_i.emit |-> release_full == !header.empty);
+
+  a_release_full_only_at_release :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sched_i.emit |-> !release_full);
 `endif
 
 endmodule

@@ -10,6 +10,7 @@ module tb_ym_out_pack;
   localparam int unsigned MaxCycles = 100000;
   localparam int unsigned GapCycles = 20;
   localparam logic [CrcW-1:0] CrcPoly = 32'hEDB8_8320;
+  localparam int unsigned SumsLostBit = 181;
 
   typedef logic [RecordW-1:0] beat_t;
 
@@ -17,18 +18,23 @@ module tb_ym_out_pack;
   class Record;
     int        slot;
     bit        present;
+    bit        beats_only;
+    bit        met_removed;
+    bit        lost;
+    bit        sums_lost;
     ym_token_t token;
     ym_met_t   met;
     int        met_offset;
     int        met_cycle;
     beat_t     header;
-    beat_t     cand       [CandBeats];
+    beat_t     cand        [CandBeats];
     beat_t     sums;
     beat_t     status;
   endclass
 
   logic          clk = 1'b0;
   logic          rst_n = 1'b0;
+  logic          pipe_clear;
   ym_sched_t     sched;
   ym_static_t    static_cfg;
   ym_cand_beat_t beat;
@@ -43,24 +49,27 @@ module tb_ym_out_pack;
   logic          busy;
   logic          record_cut;
   logic          record_drop;
+  logic          release_full;
 
   ym_out_pack u_dut (
-      .clk_i        (clk),
-      .rst_ni       (rst_n),
-      .sched_i      (sched),
-      .static_i     (static_cfg),
-      .beat_i       (beat),
-      .token_valid_i(token_valid),
-      .token_i      (token),
-      .met_i        (met),
-      .sync_error_i (sync_error),
-      .tdata_o      (tdata),
-      .tvalid_o     (tvalid),
-      .tready_i     (tready),
-      .tlast_o      (tlast),
-      .busy_o       (busy),
-      .record_cut_o (record_cut),
-      .record_drop_o(record_drop)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .pipe_clear_i  (pipe_clear),
+      .sched_i       (sched),
+      .static_i      (static_cfg),
+      .beat_i        (beat),
+      .token_valid_i (token_valid),
+      .token_i       (token),
+      .met_i         (met),
+      .sync_error_i  (sync_error),
+      .tdata_o       (tdata),
+      .tvalid_o      (tvalid),
+      .tready_i      (tready),
+      .tlast_o       (tlast),
+      .busy_o        (busy),
+      .record_cut_o  (record_cut),
+      .record_drop_o (record_drop),
+      .release_full_o(release_full)
   );
 
   always #5 clk = !clk;
@@ -76,6 +85,13 @@ module tb_ym_out_pack;
   int           stall_length;
   int           start_cycle;
   int           slot_base = 0;
+  int           beats_only        [$];
+  int           no_met            [$];
+  int           met_at            [int];
+  int           clear_slot = -1;
+  int           clear_offset;
+  bit           flush_lost = 1'b1;
+  int           clear_cycle = -1;
 
   // Reference model state
   Record        recs              [int];
@@ -106,6 +122,8 @@ module tb_ym_out_pack;
   int           dropped_reported;
   int           prev_cut_reported;
   int           late_sums;
+  int           sums_lost_sent;
+  int           full_releases;
 
   function automatic logic [CrcW-1:0] crc_step(input logic [CrcW-1:0] state, input beat_t data);
     for (int i = 0; i < RecordW; i++) begin
@@ -157,16 +175,17 @@ module tb_ym_out_pack;
   endfunction
 
   // Build one event and its expected beats from the record format
-  function automatic Record make_record(input int slot, input bit present);
+  function automatic Record make_record(input int slot, input bit present, input bit beats_only);
     Record r = new();
-    r.slot    = slot;
-    r.present = present;
-    r.token   = '0;
-    r.met     = '0;
-    r.header  = '0;
-    r.sums    = '0;
-    r.status  = '0;
-    if (!present) return r;
+    r.slot       = slot;
+    r.present    = present;
+    r.beats_only = beats_only;
+    r.token      = '0;
+    r.met        = '0;
+    r.header     = '0;
+    r.sums       = '0;
+    r.status     = '0;
+    if (!present && !beats_only) return r;
 
     r.token.event_num   = 16'(random32());
     r.token.slot        = 16'(slot_base + slot);
@@ -226,6 +245,39 @@ module tb_ym_out_pack;
     return r;
   endfunction
 
+  // Cycles of an event at the packer
+  function automatic int token_cycle(input int slot);
+    return start_cycle + SlotCycles * slot + latency - PipeDepth + OffCandOut;
+  endfunction
+
+  function automatic int emit_cycle(input int slot);
+    return start_cycle + SlotCycles * slot + latency;
+  endfunction
+
+  function automatic int met_cycle_of(input int slot);
+    return start_cycle + SlotCycles * slot + latency - PipeDepth + recs[slot].met_offset;
+  endfunction
+
+  // An event whose token came at or before the clear and whose release comes
+  // after it is lost. A record released at or before the clear whose sums had
+  // not arrived before it loses its sums.
+  task automatic apply_clear();
+    foreach (recs[s]) begin
+      bit sums_missing;
+      if (!recs[s].present) continue;
+      sums_missing = recs[s].met_removed ||
+          (clear_cycle >= 0 && met_cycle_of(s) >= clear_cycle && token_cycle(s) <= clear_cycle);
+      recs[s].lost = clear_cycle >= 0 && token_cycle(s) <= clear_cycle &&
+          emit_cycle(s) > clear_cycle;
+      recs[s].sums_lost = !recs[s].lost && sums_missing;
+    end
+  endtask
+
+  // After the clear the units upstream send nothing more of the events it lost
+  function automatic bit flushed(input int slot, input int now);
+    return flush_lost && clear_cycle >= 0 && now > clear_cycle && token_cycle(slot) <= clear_cycle;
+  endfunction
+
   // Index within the phase of a slot count on the bus
   function automatic int slot_index(input logic [SlotW-1:0] slot);
     logic [SlotW-1:0] index;
@@ -257,7 +309,8 @@ module tb_ym_out_pack;
   function automatic beat_t expected_beat();
     case (cur_beat)
       BeatHeader: return cur_header;
-      BeatSums: return cur_empty ? '0 : recs[cur].sums;
+      BeatSums:
+      return cur_empty ? '0 : recs[cur].sums_lost ? beat_t'(1) << SumsLostBit : recs[cur].sums;
       BeatStatus: return (cur_empty ? '0 : recs[cur].status) | (beat_t'(cur_prev_cut) << 193);
       BeatTrailer: return cur_trailer;
       default: return cur_empty ? '0 : recs[cur].cand[cur_beat-1];
@@ -274,7 +327,7 @@ module tb_ym_out_pack;
     cur               = slot;
     cur_beat          = 0;
     cur_cut           = 1'b0;
-    cur_empty         = !recs[slot].present;
+    cur_empty         = !recs[slot].present || recs[slot].lost;
     cur_prev_cut      = prev_cut;
     crc               = '1;
     cur_header        = '0;
@@ -302,13 +355,22 @@ module tb_ym_out_pack;
     bit    drop_event = 1'b0;
     bit    exp_valid;
     bit    exp_last;
+    bit    exp_full;
     beat_t exp_data;
 
     start_now     = 1'b0;
     start_present = 1'b0;
+    exp_full      = 1'b0;
     if (sched.emit) begin
-      waiting.push_back(slot_index(sched.emit_slot));
-      release_cycle[slot_index(sched.emit_slot)] = now;
+      int slot = slot_index(sched.emit_slot);
+      waiting.push_back(slot);
+      release_cycle[slot] = now;
+      exp_full = recs[slot].present && !recs[slot].lost;
+      full_releases += exp_full;
+    end
+    if (release_full !== exp_full) begin
+      errors++;
+      $error("%s cycle %0d: release_full %b, expected %b", phase_name, now, release_full, exp_full);
     end
 
     if (cur >= 0 && !cur_cut && cur_beat != BeatTrailer && overdue(cur, now)) begin
@@ -347,6 +409,7 @@ module tb_ym_out_pack;
         cur = -1;
         try_start(now);
       end else begin
+        if (cur_beat == BeatSums && !cur_empty && recs[cur].sums_lost) sums_lost_sent++;
         if (cur_beat == BeatSums && !cur_empty && recs.exists(
                 cur + 1
             ) && recs[cur+1].present && recs[cur+1].met_cycle < now) begin
@@ -382,6 +445,7 @@ module tb_ym_out_pack;
     token_valid = 1'b0;
     token       = '0;
     met         = '0;
+    pipe_clear  = running && (now == clear_cycle);
     sync_error  = running && ($urandom_range(999) < sync_permille);
     tready      = ($urandom_range(999) >= stall_permille);
     if (now >= stall_start && now < stall_start + stall_length) tready = 1'b0;
@@ -404,18 +468,19 @@ module tb_ym_out_pack;
         sched.emit      = 1'b1;
         sched.emit_slot = 16'(slot_base + s);
       end
-      if (!recs[s].present) continue;
+      if (!recs[s].present && !recs[s].beats_only) continue;
+      if (flushed(s, now)) continue;
       if (k >= 0 && k < CandBeats) begin
         beat.valid = 1'b1;
         beat.first = (k == 0);
         beat.beat = 6'(k);
         {beat.upper, beat.lower} = recs[s].cand[k];
-        if (k == 0) begin
+        if (k == 0 && recs[s].present) begin
           token_valid = 1'b1;
           token       = recs[s].token;
         end
       end
-      if (rel == readout + recs[s].met_offset) begin
+      if (rel == readout + recs[s].met_offset && !recs[s].met_removed) begin
         met = recs[s].met;
         recs[s].met_cycle = now;
       end
@@ -441,9 +506,20 @@ module tb_ym_out_pack;
     waiting.delete();
     for (int s = 0; s < num_active; s++) begin
       bit present = 1'b1;
+      bit only_beats = 1'b0;
       foreach (missing[i]) if (missing[i] == s) present = 1'b0;
-      recs[s] = make_record(s, present);
+      foreach (beats_only[i]) begin
+        if (beats_only[i] == s) begin
+          present = 1'b0;
+          only_beats = 1'b1;
+        end
+      end
+      recs[s] = make_record(s, present, only_beats);
+      foreach (no_met[i]) if (no_met[i] == s) recs[s].met_removed = 1'b1;
+      if (met_at.exists(s)) recs[s].met_offset = met_at[s];
     end
+    clear_cycle = (clear_slot >= 0) ? emit_cycle(clear_slot) + clear_offset : -1;
+    apply_clear();
     cur               = -1;
     whole             = 0;
     cut_records       = 0;
@@ -453,6 +529,8 @@ module tb_ym_out_pack;
     dropped_reported  = 0;
     prev_cut_reported = 0;
     late_sums         = 0;
+    sums_lost_sent    = 0;
+    full_releases     = 0;
     last_emit         = start_cycle + SlotCycles * (num_active - 1) + latency;
 
     while (cycle <= last_emit || cur >= 0 || waiting.size() != 0) begin
@@ -477,9 +555,9 @@ module tb_ym_out_pack;
       $error("%s: busy still set after the last record", name);
     end
     $display(
-        "tb_ym_out_pack: %s: L %0d, %0d slots, %0d whole, %0d cut, %0d dropped, %0d empty, %0d started at release, %0d sums beats after the next MET",
+        "tb_ym_out_pack: %s: L %0d, %0d slots, %0d whole, %0d cut, %0d dropped, %0d empty, %0d started at release, %0d sums beats after the next MET, %0d with sums lost",
         name, latency, num_active, whole, cut_records, drop_records, empties, starts_at_emit,
-        late_sums);
+        late_sums, sums_lost_sent);
   endtask
 
   function automatic void expect_count(input string what, input int actual, input int low,
@@ -546,6 +624,84 @@ module tb_ym_out_pack;
     expect_count("whole records", whole, 8, 8);
     expect_count("dropped records", drop_records, 0, 0);
     expect_count("empty records", empties, 0, 0);
+
+    // A clear while record 4 is on the bus. Its sums came the cycle before
+    // and are kept, record 5 is lost whole, and record 9 never gets its MET.
+    clear_slot   = 4;
+    clear_offset = 30;
+    met_at[4]    = PipeDepth + clear_offset - 1;
+    no_met       = '{9};
+    run_phase("clear with a record on the bus", LatencyDefault, 12, 0, 0, 0, 0);
+    expect_count("whole records", whole, 12, 12);
+    expect_count("empty records", empties, 1, 1);
+    expect_count("records with sums lost", sums_lost_sent, 1, 1);
+    expect_count("releases of full records", full_releases, 11, 11);
+    met_at.delete();
+    no_met.delete();
+
+    // A clear while record 5 is on the bus and records 6 and 7 wait behind a
+    // stall. All three are sent whole; the MET of record 7 comes after the
+    // clear, so its sums are lost.
+    clear_slot   = 7;
+    clear_offset = 5;
+    met_at[7]    = PipeDepth + 24;
+    run_phase("clear with two records waiting", LatencyDefault, 8, 0, 5, 10, 150);
+    expect_count("whole records", whole, 8, 8);
+    expect_count("cuts and drops", cut_records + drop_records, 0, 0);
+    expect_count("empty records", empties, 0, 0);
+    expect_count("records with sums lost", sums_lost_sent, 1, 1);
+    met_at.delete();
+
+    // A clear while the beats of event 4 are written, and event 3 waits for
+    // its release. Both are lost; the rest of the beats of event 4 still come
+    // and must be ignored.
+    clear_slot   = 4;
+    clear_offset = OffCandOut + 20 - PipeDepth;
+    flush_lost   = 1'b0;
+    run_phase("clear while a record is assembled", LatencyDefault, 10, 0, 0, 0, 0);
+    expect_count("whole records", whole, 10, 10);
+    expect_count("empty records", empties, 2, 2);
+    expect_count("records with sums lost", sums_lost_sent, 0, 0);
+    expect_count("releases of full records", full_releases, 8, 8);
+    flush_lost = 1'b1;
+
+    // A clear in the release cycle of record 4, with its MET in the same
+    // cycle. Record 4 is sent whole without its sums, and record 5 is lost.
+    clear_slot   = 4;
+    clear_offset = 0;
+    met_at[4]    = PipeDepth;
+    run_phase("clear in the release cycle", LatencyDefault, 10, 0, 0, 0, 0);
+    expect_count("whole records", whole, 10, 10);
+    expect_count("empty records", empties, 1, 1);
+    expect_count("records with sums lost", sums_lost_sent, 1, 1);
+    expect_count("releases of full records", full_releases, 9, 9);
+    met_at.delete();
+    clear_slot = -1;
+
+    // Beats of event 5 without their token, and a MET for them, while record
+    // 4 is sent; record 7 never gets its MET
+    beats_only = '{5};
+    no_met     = '{7};
+    run_phase("beats without a token", LatencyDefault, 10, 0, 0, 0, 0);
+    expect_count("whole records", whole, 10, 10);
+    expect_count("empty records", empties, 1, 1);
+    expect_count("records with sums lost", sums_lost_sent, 1, 1);
+    beats_only.delete();
+    no_met.delete();
+
+    // Clears at random points, under random stalls and at each latency
+    for (int pass = 0; pass < 6; pass++) begin
+      int phase_latency;
+      phase_latency = (pass % 3 == 0) ? LatencyMin : (pass % 3 == 1) ? LatencyDefault : LatencyMax;
+      clear_slot    = 2 + $urandom_range(12);
+      clear_offset  = $urandom_range(2 * SlotCycles + SlotCycles / 2) - 2 * SlotCycles;
+      flush_lost    = pass < 3;
+      run_phase("random clear", phase_latency, 20, 100, 0, 0, 0);
+      expect_count("whole records", whole, 20, 20);
+      expect_count("empty records", empties, 1, 2);
+    end
+    clear_slot = -1;
+    flush_lost = 1'b1;
 
     if (errors != 0) $fatal(1, "tb_ym_out_pack: %0d errors", errors);
     $display("PASS tb_ym_out_pack");
