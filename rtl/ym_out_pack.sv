@@ -507,9 +507,11 @@ module ym_out_pack
     read_label = label;
 
     // A record whose sums never came, because a clear or a fault removed
-    // them, sends a sums beat with only sums_lost set
+    // them, sends a sums beat with only sums_lost set. The bypass compares
+    // the record's own slot rather than going through the label of the MET,
+    // which keeps the label decode out of this path.
     if (!empty) begin
-      if (met_store && met_i.slot == slot) begin
+      if (met_i.valid && !pipe_clear_i && met_i.slot == slot && flag_of(sums_open_q, label)) begin
         sums = sums_in;
       end else if (flag_of(sums_valid_q, label)) begin
         sums = sums_of(sums_q, label);
