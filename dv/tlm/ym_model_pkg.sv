@@ -617,6 +617,7 @@ package ym_model_pkg;
 
   class ym_model;
     // Configuration
+    ym_cfg_t              cfg;
     bit                   enable;
     bit            [ 8:0] latency;
     bit            [ 5:0] link_enable;
@@ -688,7 +689,8 @@ package ym_model_pkg;
     ym_cover_t            cover_now;
     ym_record             last_readout;
 
-    function new();
+    function new(ym_cfg_t sizes = YmCfgFull);
+      cfg = sizes;
       bank[0] = new();
       bank[1] = new();
       for (int index = 0; index < 256; index++) begin
@@ -758,8 +760,9 @@ package ym_model_pkg;
 
     function int link_cap(int link);
       if (link == LinkVtx) return VtxLinkCap;
-      if (link == LinkMu) return 16;
-      return 32;
+      if (link == LinkMu) return int'(cfg.mu_link_cap);
+      if (link >= LinkClu0) return int'(cfg.clu_link_cap);
+      return int'(cfg.trk_link_cap);
     endfunction
 
     function bit busy();
@@ -774,6 +777,7 @@ package ym_model_pkg;
     // Called once per clock edge with the sampled inputs
     function ym_apb_expect_t step(ym_sample_t in);
       ym_apb_expect_t response = '{default: 0};
+      bit was_busy;
       cycle++;
       cover_now = '0;
       reset_history = {reset_history[1:0], in.rst_n};
@@ -785,6 +789,8 @@ package ym_model_pkg;
       end
       in_reset = 0;
 
+      // The block is still busy in the cycle its last trailer is accepted
+      was_busy = busy();
       if (in.rec_done && outstanding > 0) outstanding--;
       step_timer(in.slot_sync);
       step_release();
@@ -811,7 +817,7 @@ package ym_model_pkg;
         setup_in_reset = 0;
         setup_pending  = switch_pending;
       end
-      if (running && !enable && !busy()) running = 0;
+      if (running && !enable && !was_busy) running = 0;
 
       // A switch that no read-out took completes while the block is not busy
       if (!busy() && switch_pending && !switch_taken) begin
@@ -1232,10 +1238,11 @@ package ym_model_pkg;
       if (num_objects > 0 && num_saturated == num_objects) cover_now[CovSaturatedEvent] = 1;
 
       // Caps
-      if (tracks.size() > 48 || clusters.size() > 40 || muons.size() > 8) cover_now[CovDropCap] = 1;
-      while (tracks.size() > 48) void'(tracks.pop_back());
-      while (clusters.size() > 40) void'(clusters.pop_back());
-      while (muons.size() > 8) void'(muons.pop_back());
+      if (tracks.size() > cfg.trk_cap || clusters.size() > cfg.clu_cap || muons.size() > cfg.mu_cap)
+        cover_now[CovDropCap] = 1;
+      while (tracks.size() > cfg.trk_cap) void'(tracks.pop_back());
+      while (clusters.size() > cfg.clu_cap) void'(clusters.pop_back());
+      while (muons.size() > cfg.mu_cap) void'(muons.pop_back());
       record.num_tracks   = tracks.size();
       record.num_clusters = clusters.size();
 
