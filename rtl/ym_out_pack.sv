@@ -115,6 +115,7 @@ module ym_out_pack
   logic          [NumEntries-1:0][ AgeW-1:0] age_q;
   label_t                                    write_label_q;
   logic                                      writing_q;
+  logic          [NumEntries-1:0]            clear_free;
   logic                                      prefetch_q;
   label_t                                    prefetch_label_q;
 
@@ -264,10 +265,11 @@ module ym_out_pack
   assign beat_take = beat_i.valid && !pipe_clear_i && (token_valid_i || writing_q);
   assign write_label = token_take ? token_label : write_label_q;
 
-  // Keep sums only for the event that owns the storage, and only until a clear
+  // Keep sums only for the event that owns the storage, up to and including
+  // the clear cycle
   assign met_open = flag_of(sums_open_q, met_label);
   assign met_owner_slot = entry_of(entry_q, met_label).slot;
-  assign met_store = met_i.valid && !pipe_clear_i && met_open && (met_owner_slot == met_i.slot);
+  assign met_store = met_i.valid && met_open && (met_owner_slot == met_i.slot);
 
   // Sums beat as the MET unit delivers it
   always_comb begin
@@ -304,6 +306,13 @@ module ym_out_pack
     end
   end
 
+  // A clear frees the storage of every event not yet released, so its release
+  // sends an empty record. A record released in the clear cycle keeps it.
+  for (genvar e = 0; e < NumEntries; e++) begin : g_clear_free
+    assign clear_free[e] = pipe_clear_i && unreleased_q[e] &&
+        !(sched_i.emit && emit_label == label_t'(e));
+  end
+
   // Note per storage slot whether its record is still to be released and
   // whether its sums have arrived
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -322,6 +331,9 @@ module ym_out_pack
         if (pipe_clear_i) begin
           unreleased_q[e] <= 1'b0;
           sums_open_q[e]  <= 1'b0;
+        end
+        if (clear_free[e]) begin
+          sums_valid_q[e] <= 1'b0;
         end
         if (token_take && token_label == label_t'(e)) begin
           unreleased_q[e] <= 1'b1;
@@ -347,6 +359,10 @@ module ym_out_pack
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      write_label_q    <= '0;
+      prefetch_q       <= 1'b0;
+      prefetch_label_q <= '0;
+    end else if (pipe_clear_i) begin
       write_label_q    <= '0;
       prefetch_q       <= 1'b0;
       prefetch_label_q <= '0;
@@ -511,7 +527,7 @@ module ym_out_pack
     // the record's own slot rather than going through the label of the MET,
     // which keeps the label decode out of this path.
     if (!empty) begin
-      if (met_i.valid && !pipe_clear_i && met_i.slot == slot && flag_of(sums_open_q, label)) begin
+      if (met_i.valid && met_i.slot == slot && flag_of(sums_open_q, label)) begin
         sums = sums_in;
       end else if (flag_of(sums_valid_q, label)) begin
         sums = sums_of(sums_q, label);
@@ -644,8 +660,9 @@ module ym_out_pack
     end
   end
 
-  // Storage is in use from the token until the status beat is accepted, or
-  // until the record is cut or dropped. A cut record frees its storage at the
+  // Storage is in use from the token until the status beat is accepted, until
+  // the record is cut or dropped, or until a clear before its release. A cut
+  // record frees its storage at the
   // cut and must not free it again when its last beats are accepted, because
   // the next event of the label can own the storage by then.
   assign send_free = out_valid_q && !send_empty_q &&
@@ -662,7 +679,7 @@ module ym_out_pack
         if (drop_now && drop_label == label_t'(e) && !drop_empty) begin
           live_q[e] <= 1'b0;
         end
-        if (pipe_clear_i && unreleased_q[e] && !(sched_i.emit && emit_label == label_t'(e))) begin
+        if (clear_free[e]) begin
           live_q[e] <= 1'b0;
         end
         if (token_take && token_label == label_t'(e)) begin

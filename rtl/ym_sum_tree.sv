@@ -344,12 +344,17 @@ module ym_sum_tree
     closing_ctx = closing[1];
   end
 
-  // Load, merge and retire contexts. A clear drops every context. The partial
-  // registered in the clear cycle arrived before it, so it still meets the
-  // windows as they were, and only what it would send after the clear is
-  // suppressed at the outputs.
+  // Load, merge and retire contexts. A clear returns them to idle. The
+  // partial registered in the clear cycle arrived before it, so it still
+  // meets the windows as they were, and only what it would send after the
+  // clear is suppressed at the outputs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      load_sel_q   <= 1'b0;
+      ctx_valid_q  <= '0;
+      ctx_age_q    <= '0;
+      ctx_merged_q <= '0;
+    end else if (pipe_clear_i) begin
       load_sel_q   <= 1'b0;
       ctx_valid_q  <= '0;
       ctx_age_q    <= '0;
@@ -373,9 +378,6 @@ module ym_sum_tree
           if (take[c]) begin
             ctx_merged_q[c] <= 1'b1;
           end
-        end
-        if (pipe_clear_i) begin
-          ctx_valid_q[c] <= 1'b0;
         end
       end
     end
@@ -558,7 +560,8 @@ module ym_sum_tree
 
   a_clear_drops_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pipe_clear_i |=> ctx_valid_q == '0 && !pending_q && !pair_valid_q && !skid_valid_q);
+      pipe_clear_i |=> ctx_valid_q == '0 && !load_sel_q && !pending_q && !pair_valid_q &&
+      !skid_valid_q);
 
   a_nothing_sent_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -260,13 +260,13 @@ module tb_ym_out_pack;
 
   // An event whose token came at or before the clear and whose release comes
   // after it is lost. A record released at or before the clear whose sums had
-  // not arrived before it loses its sums.
+  // not arrived by the clear cycle loses its sums.
   task automatic apply_clear();
     foreach (recs[s]) begin
       bit sums_missing;
       if (!recs[s].present) continue;
       sums_missing = recs[s].met_removed ||
-          (clear_cycle >= 0 && met_cycle_of(s) >= clear_cycle && token_cycle(s) <= clear_cycle);
+          (clear_cycle >= 0 && met_cycle_of(s) > clear_cycle && token_cycle(s) <= clear_cycle);
       recs[s].lost = clear_cycle >= 0 && token_cycle(s) <= clear_cycle &&
           emit_cycle(s) > clear_cycle;
       recs[s].sums_lost = !recs[s].lost && sums_missing;
@@ -625,11 +625,11 @@ module tb_ym_out_pack;
     expect_count("dropped records", drop_records, 0, 0);
     expect_count("empty records", empties, 0, 0);
 
-    // A clear while record 4 is on the bus. Its sums came the cycle before
+    // A clear while record 4 is on the bus. Its sums come in the clear cycle
     // and are kept, record 5 is lost whole, and record 9 never gets its MET.
     clear_slot   = 4;
     clear_offset = 30;
-    met_at[4]    = PipeDepth + clear_offset - 1;
+    met_at[4]    = PipeDepth + clear_offset;
     no_met       = '{9};
     run_phase("clear with a record on the bus", LatencyDefault, 12, 0, 0, 0, 0);
     expect_count("whole records", whole, 12, 12);
@@ -665,11 +665,11 @@ module tb_ym_out_pack;
     expect_count("releases of full records", full_releases, 8, 8);
     flush_lost = 1'b1;
 
-    // A clear in the release cycle of record 4, with its MET in the same
-    // cycle. Record 4 is sent whole without its sums, and record 5 is lost.
+    // A clear in the release cycle of record 4, with its MET in the cycle
+    // after. Record 4 is sent whole without its sums, and record 5 is lost.
     clear_slot   = 4;
     clear_offset = 0;
-    met_at[4]    = PipeDepth;
+    met_at[4]    = PipeDepth + 1;
     run_phase("clear in the release cycle", LatencyDefault, 10, 0, 0, 0, 0);
     expect_count("whole records", whole, 10, 10);
     expect_count("empty records", empties, 1, 1);
