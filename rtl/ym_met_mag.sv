@@ -15,6 +15,10 @@ module ym_met_mag
 
   localparam int unsigned Latency = MetMagLatency;
 
+  // A late merge of one event and the report of the next at its C can be a
+  // cycle apart, so the fields of two reports are held
+  localparam int unsigned NumHeld = 2;
+
   // Registers: magnitudes, octant, then the two paths side by side
   localparam int unsigned AbsStage = 0;
   localparam int unsigned OctantStage = 1;
@@ -43,7 +47,10 @@ module ym_met_mag
   endfunction
 
   logic      [Latency-1:0] valid_q;
-  merge_t                  merge_q;
+  merge_t    [NumHeld-1:0] held_q;
+  logic                    write_sel_q;
+  logic                    read_sel_q;
+  merge_t                  fields;
 
   abs_t                    abs_x_q;
   abs_t                    abs_y_q;
@@ -84,12 +91,31 @@ module ym_met_mag
     end
   end
 
-  // Hold the merge fields; merges are a slot apart, longer than the pipeline
-  always_ff @(posedge clk_i) begin
-    if (merge_i.valid) begin
-      merge_q <= merge_i;
+  // Hold the merge fields until the result leaves
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_sel_q <= 1'b0;
+      read_sel_q  <= 1'b0;
+    end else if (pipe_clear_i) begin
+      write_sel_q <= 1'b0;
+      read_sel_q  <= 1'b0;
+    end else begin
+      if (merge_i.valid) begin
+        write_sel_q <= !write_sel_q;
+      end
+      if (valid_q[Latency-1]) begin
+        read_sel_q <= !read_sel_q;
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (merge_i.valid) begin
+      held_q[write_sel_q] <= merge_i;
+    end
+  end
+
+  assign fields = held_q[read_sel_q];
 
   // Take the magnitudes of X = -px and Y = -py
   always_ff @(posedge clk_i) begin
@@ -193,13 +219,13 @@ module ym_met_mag
   always_comb begin
     met_o                = '0;
     met_o.valid          = valid_q[Latency-1];
-    met_o.slot           = merge_q.slot;
-    met_o.local_sums     = merge_q.local_sums;
-    met_o.merged         = merge_q.merged;
-    met_o.merged_partial = merge_q.merged_partial;
-    met_o.incomplete     = merge_q.incomplete;
-    met_o.saturated      = merge_q.saturated;
-    met_o.head           = merge_q.head;
+    met_o.slot           = fields.slot;
+    met_o.local_sums     = fields.local_sums;
+    met_o.merged         = fields.merged;
+    met_o.merged_partial = fields.merged_partial;
+    met_o.incomplete     = fields.incomplete;
+    met_o.saturated      = fields.saturated;
+    met_o.head           = fields.head;
     met_o.mag            = mag_q[Latency-1];
     met_o.angle          = angle;
     met_o.mag_ovf        = mag_ovf_q[Latency-1];
@@ -217,9 +243,14 @@ module ym_met_mag
       merge_i.merged
   ));
 
-  a_one_merge_in_flight :
+  int unsigned in_flight;
+  int unsigned held;
+  assign in_flight = $countones(valid_q[Latency-2:0]);
+  assign held = $countones(valid_q);
+
+  a_two_merges_in_flight :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      merge_i.valid && !pipe_clear_i |-> valid_q[Latency-2:0] == '0);
+      merge_i.valid && !pipe_clear_i |-> in_flight <= 1);
 
   a_paths_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) angle_valid == met_o.valid);
@@ -231,11 +262,9 @@ module ym_met_mag
   a_clear_drops_results :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_clear_i |=> valid_q == '0);
 
-  a_fields_stable :
+  a_fields_follow_results :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      valid_q != '0 && !merge_i.valid |=> $stable(
-      merge_q
-  ));
+      (write_sel_q != read_sel_q) == (held == 1) && (!met_o.valid || fields.valid));
 
   a_result_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) met_o.valid |-> !$isunknown(

@@ -151,6 +151,7 @@ module tb_ym_met_mag;
     int fd;
     static int unsigned sent = 0;
     int unsigned cleared_results = 0;
+    int unsigned paired_results = 0;
     int unsigned results;
     vector_t vector;
     logic [SumXyW-1:0] px;
@@ -194,9 +195,42 @@ module tb_ym_met_mag;
     end
     $display("tb_ym_met_mag: clear at %0d offsets, %0d results expected, %0d checked in all",
              Latency + 2, cleared_results, checked);
-    if (checked != sent + cleared_results) begin
+
+    // Two merges in flight at every gap below the latency, as when a late
+    // merge of one event meets the C of the next
+    for (int unsigned gap = 1; gap < Latency; gap++) begin
+      vector_t first;
+      vector_t second;
+      first  = vectors[(3*gap)%vectors.size()];
+      second = vectors[(3*gap+1)%vectors.size()];
+      send(first.px, first.py, first.mag, first.angle, first.mag_ovf);
+      repeat (gap - 1) tick();
+      send(second.px, second.py, second.mag, second.angle, second.mag_ovf);
+      repeat (Latency + 2) tick();
+      paired_results += 2;
+    end
+
+    // A clear as the first of two results leaves keeps it and drops the other
+    for (int unsigned gap = 1; gap < Latency; gap += 10) begin
+      vector_t first;
+      vector_t second;
+      first  = vectors[(5*gap)%vectors.size()];
+      second = vectors[(5*gap+1)%vectors.size()];
+      send(first.px, first.py, first.mag, first.angle, first.mag_ovf);
+      repeat (gap - 1) tick();
+      send(second.px, second.py, second.mag, second.angle, second.mag_ovf, 1'b1);
+      repeat (Latency - gap - 1) tick();
+      pipe_clear = 1'b1;
+      tick();
+      pipe_clear = 1'b0;
+      repeat (Latency + 2) tick();
+      paired_results += 1;
+    end
+    $display("tb_ym_met_mag: two merges in flight, %0d results expected", paired_results);
+
+    if (checked != sent + cleared_results + paired_results) begin
       errors++;
-      $error("%0d results for %0d expected", checked, sent + cleared_results);
+      $error("%0d results for %0d expected", checked, sent + cleared_results + paired_results);
     end
     $display("tb_ym_met_mag: %0d vectors checked, %0d of them saturated", checked, saturated);
     if (errors != 0) $fatal(1, "tb_ym_met_mag: %0d mismatches", errors);
