@@ -116,9 +116,6 @@ module ym_sum_tree
   event_t    [NumContexts-1:0] ctx_event_q;
   ym_sums_t  [NumContexts-1:0] ctx_local_q;
   logic      [NumContexts-1:0] ctx_merged_q;
-  ym_sums_t  [NumContexts-1:0] ctx_sums_q;
-  logic      [NumContexts-1:0] ctx_incomplete_q;
-  logic      [NumContexts-1:0] ctx_saturated_q;
 
   // Partial input
   logic                        arrive;
@@ -145,17 +142,19 @@ module ym_sum_tree
   logic      [NumContexts-1:0] take;
   partial_t  [NumContexts-1:0] source;
   sat_sums_t [NumContexts-1:0] merged;
+  age_t      [NumContexts-1:0] close_age;
   logic      [NumContexts-1:0] closing;
   logic      [NumContexts-1:0] close_forward;
-  logic                        closing_any;
-  logic                        closing_ctx;
 
   // Outputs
   cascade_t  [NumContexts-1:0] forward;
   logic                        first_ctx;
   logic                        skid_valid_q;
   cascade_t                    skid_q;
-  merge_t                      merge_d;
+  merge_t    [NumContexts-1:0] report;
+  logic                        first_report;
+  logic                        report_skid_valid_q;
+  merge_t                      report_skid_q;
 
   // Register the chain position and window close
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -334,14 +333,14 @@ module ym_sum_tree
     end
   end
 
-  // Find the context whose window closed in the cycle before
+  // Find the contexts whose window closed in the cycle before. An unlocked
+  // event has no window and closes at once.
   always_comb begin
     for (int unsigned c = 0; c < NumContexts; c++) begin
-      closing[c] = ctx_valid_q[c] && ctx_age_q[c] == close_q + 1'b1;
+      close_age[c] = ctx_event_q[c].locked ? close_q : '0;
+      closing[c] = ctx_valid_q[c] && ctx_age_q[c] == close_age[c] + 1'b1;
       close_forward[c] = closing[c] && ctx_event_q[c].locked && !ctx_merged_q[c] && !take[c];
     end
-    closing_any = |closing;
-    closing_ctx = closing[1];
   end
 
   // Load, merge and retire contexts. A clear returns them to idle. The
@@ -389,11 +388,6 @@ module ym_sum_tree
         ctx_event_q[c] <= pending_event_q;
         ctx_local_q[c] <= acc_q;
       end
-      if (take[c]) begin
-        ctx_sums_q[c] <= merged[c].sums;
-        ctx_incomplete_q[c] <= source[c].incomplete;
-        ctx_saturated_q[c] <= source[c].saturated || merged[c].overflow;
-      end
     end
   end
 
@@ -436,39 +430,47 @@ module ym_sum_tree
     end
   end
 
-  // Report the event's sums two cycles after its close
+  // Report each event once, h cycles after its merge or else after its close
   always_comb begin
-    merge_d                = '0;
-    merge_d.valid          = closing_any;
-    merge_d.slot           = ctx_event_q[closing_ctx].slot;
-    merge_d.local_sums     = ctx_local_q[closing_ctx];
-    merge_d.merged         = ctx_local_q[closing_ctx];
-    merge_d.merged_partial = 1'b0;
-    merge_d.incomplete     = ctx_event_q[closing_ctx].locked && !head_q;
-    merge_d.saturated      = 1'b0;
-    merge_d.head           = head_q;
-    if (take[closing_ctx]) begin
-      merge_d.merged         = merged[closing_ctx].sums;
-      merge_d.merged_partial = 1'b1;
-      merge_d.incomplete     = source[closing_ctx].incomplete;
-      merge_d.saturated      = source[closing_ctx].saturated || merged[closing_ctx].overflow;
-    end else if (ctx_merged_q[closing_ctx]) begin
-      merge_d.merged         = ctx_sums_q[closing_ctx];
-      merge_d.merged_partial = 1'b1;
-      merge_d.incomplete     = ctx_incomplete_q[closing_ctx];
-      merge_d.saturated      = ctx_saturated_q[closing_ctx];
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      report[c]            = '0;
+      report[c].valid      = take[c] || (closing[c] && !ctx_merged_q[c]);
+      report[c].slot       = ctx_event_q[c].slot;
+      report[c].local_sums = ctx_local_q[c];
+      report[c].merged     = ctx_local_q[c];
+      report[c].incomplete = ctx_event_q[c].locked && !head_q;
+      report[c].head       = head_q;
+      if (take[c]) begin
+        report[c].merged         = merged[c].sums;
+        report[c].merged_partial = 1'b1;
+        report[c].incomplete     = source[c].incomplete;
+        report[c].saturated      = source[c].saturated || merged[c].overflow;
+      end
     end
+    first_report = report[older].valid ? older : !older;
   end
 
-  // Keep the outputs free of unknowns for the units that read them
+  // The reports of two events in one cycle leave in the same order as their
+  // forwards. The fields hold between reports to keep the MET unit's inputs
+  // free of unknowns.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_o   <= '0;
-      discard_o <= 1'b0;
+      merge_o             <= '0;
+      report_skid_valid_q <= 1'b0;
+      report_skid_q       <= '0;
+      discard_o           <= 1'b0;
     end else begin
-      merge_o.valid <= merge_d.valid && !pipe_clear_i;
-      if (merge_d.valid && !pipe_clear_i) begin
-        merge_o <= merge_d;
+      report_skid_valid_q <= report[0].valid && report[1].valid && !pipe_clear_i;
+      report_skid_q       <= report[!first_report];
+      if (pipe_clear_i) begin
+        merge_o.valid <= 1'b0;
+      end else if (report_skid_valid_q) begin
+        merge_o <= report_skid_q;
+      end else begin
+        merge_o.valid <= report[first_report].valid;
+        if (report[first_report].valid) begin
+          merge_o <= report[first_report];
+        end
       end
       discard_o <= held_discard || stray_discard;
     end
@@ -480,6 +482,7 @@ module ym_sum_tree
   logic [NumContexts-1:0] forwarded_q;
   logic [NumContexts-1:0] forward_now;
   ym_sums_t [NumContexts-1:0] expect_sums;
+  logic [NumContexts-1:0] reported_q;
 
   // Note which contexts have sent their partial on
   always_comb begin
@@ -494,12 +497,19 @@ module ym_sum_tree
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       forwarded_q <= '0;
+      reported_q  <= '0;
     end else begin
       for (int unsigned c = 0; c < NumContexts; c++) begin
         if (load && load_sel_q == c[0]) begin
           forwarded_q[c] <= 1'b0;
-        end else if (forward_now[c]) begin
-          forwarded_q[c] <= 1'b1;
+          reported_q[c]  <= 1'b0;
+        end else begin
+          if (forward_now[c]) begin
+            forwarded_q[c] <= 1'b1;
+          end
+          if (report[c].valid) begin
+            reported_q[c] <= 1'b1;
+          end
         end
       end
     end
@@ -530,9 +540,6 @@ module ym_sum_tree
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       load |=> !ctx_merged_q[!load_sel_q] && ctx_age_q[!load_sel_q] == '0);
 
-  a_one_close :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(closing));
-
   a_one_discard :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(held_discard && stray_discard));
 
@@ -561,19 +568,27 @@ module ym_sum_tree
   a_clear_drops_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pipe_clear_i |=> ctx_valid_q == '0 && !load_sel_q && !pending_q && !pair_valid_q &&
-      !skid_valid_q);
+      !skid_valid_q && !report_skid_valid_q);
 
   a_nothing_sent_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pipe_clear_i |=> !cascade_o.valid && !merge_o.valid);
 
-  a_merge_one_cycle :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_o.valid |=> !merge_o.valid);
+  a_report_skid_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      report_skid_valid_q |-> !report[0].valid && !report[1].valid);
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_context_checks
     a_one_forward_per_locked_event :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         closing[c] && ctx_event_q[c].locked |-> forwarded_q[c] || forward_now[c]);
+
+    a_one_report_per_event :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) report[c].valid |-> !reported_q[c]);
+
+    a_reported_by_close :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        closing[c] |-> reported_q[c] || report[c].valid);
 
     a_no_second_forward :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -581,13 +596,11 @@ module ym_sum_tree
 
     a_merged_is_local_plus_partial :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        take[c] && !merged[c].overflow |=> ctx_sums_q[c] == $past(
-        expect_sums[c]
-    ));
+        take[c] && !merged[c].overflow |-> report[c].merged == expect_sums[c]);
 
     a_overflow_saturates :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        take[c] && merged[c].overflow |=> ctx_saturated_q[c]);
+        take[c] && merged[c].overflow |-> report[c].saturated);
   end
 `endif
 

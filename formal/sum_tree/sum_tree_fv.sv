@@ -21,7 +21,7 @@ module sum_tree_fv
   localparam logic [AgeW-1:0] ContextAge = LoadAge + 1'b1;
   localparam int unsigned MaxChainPos = 7;
   localparam int unsigned CloseMax = CascadeWindowMax + (HopLatency + 1) * MaxChainPos;
-  localparam logic [AgeW-1:0] ReportAgeMax = ContextAge + AgeW'(CloseMax + 2);
+  localparam logic [AgeW-1:0] ReportAgeMax = ContextAge + AgeW'(CloseMax + 3);
 
   typedef logic signed [SumXyW-1:0] sum_xy_t;
   typedef logic [SumPtW-1:0] sum_pt_t;
@@ -41,7 +41,10 @@ module sum_tree_fv
   logic        [SlotW-1:0] slot_q;
   logic                    loaded_q;
   logic                    context_q;
-  logic                    closing_q;
+  logic                    report_q;
+  logic                    delayed_q;
+  logic                    report_now;
+  logic                    report_first;
   logic                    reported_q;
   ym_sums_t                beat_sums;
   ym_sums_t                expect_q;
@@ -103,8 +106,13 @@ module sum_tree_fv
     end
   end
 
-  // Follow one event from its token to its report, or to a clear that loses it
+  // Follow one event from its token to its report, or to a clear that loses it.
+  // The report leaves in the next cycle, or a cycle later when the other
+  // context reports first.
   assign watch_start = token_take && watch_i && !watched_q;
+  assign report_now = loaded_q && !report_q && !delayed_q && !reported_q &&
+      u_sum_tree.report[context_q].valid;
+  assign report_first = u_sum_tree.first_report == context_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -114,7 +122,8 @@ module sum_tree_fv
       slot_q     <= '0;
       loaded_q   <= 1'b0;
       context_q  <= 1'b0;
-      closing_q  <= 1'b0;
+      report_q   <= 1'b0;
+      delayed_q  <= 1'b0;
       reported_q <= 1'b0;
       expect_q   <= '0;
     end else if (watch_start) begin
@@ -123,13 +132,15 @@ module sum_tree_fv
       age_q      <= AgeW'(1);
       slot_q     <= token_i.slot;
       loaded_q   <= 1'b0;
-      closing_q  <= 1'b0;
+      report_q   <= 1'b0;
+      delayed_q  <= 1'b0;
       reported_q <= 1'b0;
       expect_q   <= beat_sums;
     end else if (watching_q && pipe_clear_i) begin
       watching_q <= 1'b0;
       loaded_q   <= 1'b0;
-      closing_q  <= 1'b0;
+      report_q   <= 1'b0;
+      delayed_q  <= 1'b0;
       reported_q <= 1'b0;
     end else if (watching_q) begin
       age_q <= (age_q == AgeMax) ? age_q : age_q + 1'b1;
@@ -142,8 +153,9 @@ module sum_tree_fv
         loaded_q  <= 1'b1;
         context_q <= u_sum_tree.load_sel_q;
       end
-      closing_q <= loaded_q && !closing_q && !reported_q && u_sum_tree.closing[context_q];
-      if (closing_q) begin
+      report_q  <= (report_now && report_first) || delayed_q;
+      delayed_q <= report_now && !report_first;
+      if (report_q) begin
         reported_q <= 1'b1;
       end
     end
@@ -187,12 +199,13 @@ module sum_tree_fv
       assert (u_sum_tree.ctx_valid_q == '0);
       assert (!u_sum_tree.pending_q);
       assert (!u_sum_tree.skid_valid_q);
+      assert (!u_sum_tree.report_skid_valid_q);
     end
   end
 
   // Check the local sums of the watched event when it is reported
   always_comb begin
-    if (rst_ni && closing_q) begin
+    if (rst_ni && report_q) begin
       assert (merge.valid);
       assert (merge.slot == slot_q);
       assert (merge.local_sums == expect_q);
@@ -204,7 +217,7 @@ module sum_tree_fv
 
   // Reach a report of non-zero sums, and a clear that loses a loaded event
   always_comb begin
-    if (rst_ni && closing_q) begin
+    if (rst_ni && report_q) begin
       cover (merge.local_sums.px != '0 && merge.local_sums.py != '0 && merge.local_sums.sum != '0);
     end
     if (rst_ni) begin
@@ -227,7 +240,7 @@ module sum_tree_fv
     if (rst_ni && settled_q) begin
       for (int c = 0; c < 2; c++) begin
         if (u_sum_tree.ctx_valid_q[c]) begin
-          assert (u_sum_tree.ctx_age_q[c] <= u_sum_tree.close_q + 1'b1);
+          assert (u_sum_tree.ctx_age_q[c] <= u_sum_tree.close_age[c] + 1'b1);
         end
       end
       if (u_sum_tree.pending_q) begin
@@ -244,10 +257,16 @@ module sum_tree_fv
       end
     end
     if (rst_ni && !watching_q) begin
-      assert (!loaded_q && !closing_q && !reported_q);
+      assert (!loaded_q && !report_q && !delayed_q && !reported_q);
     end
-    if (rst_ni && closing_q) begin
+    if (rst_ni && (report_q || delayed_q)) begin
       assert (loaded_q && !reported_q);
+      assert (!(report_q && delayed_q));
+    end
+    if (rst_ni && delayed_q) begin
+      assert (u_sum_tree.report_skid_valid_q);
+      assert (u_sum_tree.report_skid_q.slot == slot_q);
+      assert (u_sum_tree.report_skid_q.local_sums == expect_q);
     end
     if (rst_ni && watching_q && !reported_q) begin
       assert (watched_q);
@@ -261,13 +280,16 @@ module sum_tree_fv
         assert (u_sum_tree.acc_q == expect_q);
       end
       assert (loaded_q == (age_q > LoadAge));
-      if (loaded_q) begin
-        assert (u_sum_tree.ctx_valid_q[context_q] || closing_q);
+      if (loaded_q && !report_q && !delayed_q) begin
+        assert (u_sum_tree.ctx_valid_q[context_q]);
+        assert (!u_sum_tree.ctx_merged_q[context_q]);
         assert (u_sum_tree.ctx_local_q[context_q] == expect_q);
         assert (u_sum_tree.ctx_event_q[context_q].slot == slot_q);
         assert (u_sum_tree.ctx_age_q[context_q] == 7'(age_q - ContextAge));
-        assert (age_q <= ContextAge + close_age + AgeW'(2));
-        assert (closing_q == (age_q == ContextAge + close_age + AgeW'(2)));
+        assert (age_q <= ContextAge + close_age + AgeW'(1));
+      end
+      if (report_q || delayed_q) begin
+        assert (age_q <= ContextAge + close_age + AgeW'(3));
       end
     end
   end
@@ -275,7 +297,7 @@ module sum_tree_fv
   // Same checks in concurrent form for simulation
   a_local_sums_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      closing_q |-> merge.valid && merge.slot == slot_q && merge.local_sums == expect_q);
+      report_q |-> merge.valid && merge.slot == slot_q && merge.local_sums == expect_q);
 
   a_quiet_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_q |-> !merge.valid && !cascade.valid);

@@ -37,6 +37,7 @@ module tb_ym_sum_tree;
   typedef struct {
     int unsigned t;
     ym_merge_t   merge;
+    int unsigned order;
   } timed_merge_t;
 
   typedef struct {
@@ -336,6 +337,7 @@ module tb_ym_sum_tree;
   task automatic model_instance(input int unsigned k);
     timed_partial_t arrivals[$];
     timed_partial_t forwards[$];
+    timed_merge_t reports[$];
     bit merged[MaxEvents];
     ym_sums_t merged_sums[MaxEvents];
     bit merged_incomplete[MaxEvents];
@@ -349,9 +351,7 @@ module tb_ym_sum_tree;
           forwards.push_back('{close + HopLatency,
                              '{1'b1, event_num[s], local_sums[0][s], 1'b0, 1'b0}, s});
         end
-        if (!suppressed(0, s, close + MergeLatency)) begin
-          want_merge[0].push_back('{close + MergeLatency, merge_report(0, s, 0, '0, 0, 0)});
-        end
+        reports.push_back('{close + MergeLatency, merge_report(0, s, 0, '0, 0, 0), s});
       end
     end else begin
       arrivals_of(k, arrivals);
@@ -367,15 +367,19 @@ module tb_ym_sum_tree;
           next++;
         end
 
-        // The held partial goes first at the C of a locked event
+        // The held partial goes first at the C of a locked event. An unlocked
+        // event has no window and reports at its C.
         for (int unsigned s = 0; s < num_events; s++) begin
           if (t == complete_of(s) && locked[k][s] && !gone(k, s, t)) opening = s;
+          if (t == complete_of(s) && !locked[k][s] && !gone(k, s, t)) begin
+            reports.push_back('{t + MergeLatency, merge_report(k, s, 0, '0, 0, 0), s});
+          end
         end
         if (opening >= 0 && held[k]) begin
           held[k] = 0;
           if (held_partial[k].event_num == event_num[opening]) begin
             merge_partial(k, opening, t, held_partial[k], merged, merged_sums, merged_incomplete,
-                          merged_saturated, forwards);
+                          merged_saturated, forwards, reports);
           end else begin
             want_discard[k].push_back(t + HopLatency);
           end
@@ -390,7 +394,7 @@ module tb_ym_sum_tree;
             if (!taken && can_merge && partial.event_num == event_num[s]) begin
               taken = 1;
               merge_partial(k, s, t, partial, merged, merged_sums, merged_incomplete,
-                            merged_saturated, forwards);
+                            merged_saturated, forwards, reports);
             end
           end
           if (!taken && !held[k]) begin
@@ -401,25 +405,12 @@ module tb_ym_sum_tree;
           end
         end
 
-        // Close windows
+        // Close windows that merged nothing
         for (int unsigned s = 0; s < num_events; s++) begin
-          if (t == close_of(k, s) && !gone(k, s, t)) begin
-            if (locked[k][s] && !merged[s]) begin
-              forwards.push_back('{t + HopLatency,
-                                 '{1'b1, event_num[s], local_sums[k][s], 1'b1, 1'b0}, s});
-            end
-            if (suppressed(k, s, t + MergeLatency)) continue;
-            want_merge[k].push_back('{t + MergeLatency,
-                                    merge_report
-                                    (
-                                        k,
-                                        s,
-                                        merged[s],
-                                        merged_sums[s],
-                                        merged_incomplete[s],
-                                        merged_saturated[s]
-                                    )
-                                    });
+          if (t == close_of(k, s) && !gone(k, s, t) && locked[k][s] && !merged[s]) begin
+            forwards.push_back('{t + HopLatency,
+                               '{1'b1, event_num[s], local_sums[k][s], 1'b1, 1'b0}, s});
+            reports.push_back('{t + MergeLatency, merge_report(k, s, 0, '0, 0, 0), s});
           end
         end
       end
@@ -434,13 +425,23 @@ module tb_ym_sum_tree;
       if (suppressed(k, forwards[i].order, forwards[i].t)) forwards.delete(i);
     end
     want_forward[k] = forwards;
+
+    // Reports in the same order
+    reports.sort() with (item.t * MaxEvents + item.order);
+    for (int unsigned i = 1; i < reports.size(); i++) begin
+      if (reports[i].t <= reports[i-1].t) reports[i].t = reports[i-1].t + 1;
+    end
+    for (int i = reports.size() - 1; i >= 0; i--) begin
+      if (suppressed(k, reports[i].order, reports[i].t)) reports.delete(i);
+    end
+    want_merge[k] = reports;
   endtask
 
   task automatic merge_partial(
       input int unsigned k, input int unsigned s, input int unsigned t, input ym_cascade_t partial,
       ref bit merged[MaxEvents], ref ym_sums_t merged_sums[MaxEvents],
       ref bit merged_incomplete[MaxEvents], ref bit merged_saturated[MaxEvents],
-      ref timed_partial_t forwards[$]);
+      ref timed_partial_t forwards[$], ref timed_merge_t reports[$]);
     bit overflow;
     merged[s] = 1;
     merged_sums[s] = add_sums(local_sums[k][s], partial.sums, overflow);
@@ -449,6 +450,9 @@ module tb_ym_sum_tree;
     forwards.push_back(
         '{t + HopLatency,
         '{1'b1, event_num[s], merged_sums[s], merged_incomplete[s], merged_saturated[s]}, s});
+    reports.push_back(
+        '{t + MergeLatency,
+        merge_report(k, s, 1, merged_sums[s], merged_incomplete[s], merged_saturated[s]), s});
   endtask
 
   // Drive one cycle of the chain's inputs
@@ -522,7 +526,7 @@ module tb_ym_sum_tree;
         $error("cycle %0d instance %0d: unknown output valid", c, k);
       end
       if (cascade_out[k].valid) seen_forward[k].push_back('{c, cascade_out[k], 0});
-      if (merge[k].valid) seen_merge[k].push_back('{c, merge[k]});
+      if (merge[k].valid) seen_merge[k].push_back('{c, merge[k], 0});
       if (discard[k]) seen_discard[k].push_back(c);
     end
   endtask
@@ -696,6 +700,18 @@ module tb_ym_sum_tree;
     end
   endtask
 
+  task automatic expect_report(input int unsigned k, input int unsigned t,
+                               input logic [SlotW-1:0] report_slot);
+    bit found = 0;
+    for (int i = 0; i < seen_merge[k].size(); i++) begin
+      found |= seen_merge[k][i].t == t && seen_merge[k][i].merge.slot == report_slot;
+    end
+    if (!found) begin
+      errors++;
+      $error("%s instance %0d: no report of slot %h at cycle %0d", phase_name, k, report_slot, t);
+    end
+  endtask
+
   task automatic expect_discard(input int unsigned k, input int unsigned t);
     bit found = 0;
     for (int i = 0; i < seen_discard[k].size(); i++) found |= seen_discard[k][i] == t;
@@ -859,7 +875,20 @@ module tb_ym_sum_tree;
     expect_forward(7, complete_of(2) + HopLatency + 1, event_num[2], plus(
                    local_sums[7][2], early_sums));
     expect_forward(7, close_of(7, 3) + HopLatency, event_num[3], local_sums[7][3]);
+    expect_report(7, complete_of(2) + MergeLatency, slot[1]);
+    expect_report(7, complete_of(2) + MergeLatency + 1, slot[2]);
+    expect_report(7, close_of(7, 3) + MergeLatency, slot[3]);
     expect_count("merged events at position 7", count_merged(7), 5);
+
+    // At W + 3k = 64 the close of event 1, which merged nothing, meets the C
+    // of event 2, which is unlocked and reports at once; event 1 goes first
+    new_phase("unlocked report meets a close", 3, 64 - PosStep * (NumInst - 1), FillRandom);
+    suppress[7][1] = 1'b1;
+    unlock(7, 2);
+    run_phase();
+    expect_report(7, close_of(7, 1) + MergeLatency, slot[1]);
+    expect_report(7, complete_of(2) + MergeLatency + 1, slot[2]);
+    expect_count("incomplete events at position 7", count_flag(7, 0), 1);
 
     // Merged sums beyond their width
     new_phase("saturation", 3, CascadeWindowDefault, FillExtreme);
@@ -873,6 +902,7 @@ module tb_ym_sum_tree;
     unlock(3, 1);
     for (int unsigned k = 0; k < NumInst; k++) unlock(k, 3);
     run_phase();
+    expect_report(3, complete_of(1) + MergeLatency, slot[1]);
     expect_count("merged events at position 3", count_merged(3), 3);
     expect_count("merged events at position 4", count_merged(4), 3);
     expect_count("merged events at position 5", count_merged(5), 4);
@@ -899,7 +929,8 @@ module tb_ym_sum_tree;
 
     // Clear position 7 inside the open window of event 1, before its partial
     // arrives; the partial is then held and discarded at the next C. Clear
-    // position 3 after its merge has been forwarded but before its report.
+    // position 3 inside the window after its merge has been forwarded and
+    // reported, which leaves nothing to lose.
     new_phase("clear inside a window", 4, CascadeWindowDefault, FillRandom);
     clear_at[7] = int'(complete_of(1)) + 10;
     clear_at[3] = int'(complete_of(1)) + 10;
@@ -909,7 +940,7 @@ module tb_ym_sum_tree;
     expect_count("forwards of event 1 at position 7", count_forwards(7, event_num[1]), 0);
     expect_discard(7, complete_of(2) + HopLatency);
     expect_count("discards at position 7", seen_discard[7].size(), 1);
-    expect_count("merge reports at position 3", seen_merge[3].size(), 3);
+    expect_count("merge reports at position 3", seen_merge[3].size(), 4);
     expect_count("forwards of event 1 at position 3", count_forwards(3, event_num[1]), 1);
     expect_count("merged events at position 4", count_merged(4), 4);
 
@@ -935,8 +966,9 @@ module tb_ym_sum_tree;
     expect_count("merge reports at position 6", seen_merge[6].size(), 3);
 
     // Clear position 2 in the cycle it takes the partial of event 1, so the
-    // forward due a cycle later never leaves. Clear position 7 while the
-    // second of two forwards of one cycle waits in the skid register.
+    // forward and report due a cycle later never leave. Clear position 7
+    // while the second of two forwards and reports of one cycle waits in the
+    // skid registers.
     new_phase("clear with a forward pending", 6, CascadeWindowMax, FillRandom);
     clear_at[2] = int'(complete_of(1)) + 2 * HopLatency + 1;
     for (int unsigned s = 1; s <= 2; s++) suppress[7][s] = 1'b1;
@@ -951,7 +983,7 @@ module tb_ym_sum_tree;
     expect_count("incomplete events at position 3", count_flag(3, 0), 1);
     expect_forward(7, complete_of(2) + HopLatency, event_num[1], plus(local_sums[7][1], late_sums));
     expect_count("forwards of event 2 at position 7", count_forwards(7, event_num[2]), 0);
-    expect_count("merge reports at position 7", seen_merge[7].size(), 4);
+    expect_count("merge reports at position 7", seen_merge[7].size(), 5);
 
     // Clear at the close of event 1 at position 1, one cycle after it at
     // position 2 and two cycles after it at position 3, where the forward
