@@ -3,7 +3,7 @@
 module ym_bitonic_sorter #(
     parameter type entry_t = logic [15:0],
     parameter int unsigned N = 64,
-    parameter int unsigned LayersPerStage = 3,
+    parameter int unsigned LayersPerStage = 2,
     // The key is the top KeyW bits of an entry, compared unsigned, larger first
     parameter int unsigned KeyW = $bits(entry_t),
     localparam int unsigned Phases = $clog2(N),
@@ -12,6 +12,7 @@ module ym_bitonic_sorter #(
 ) (
     input  logic           clk_i,
     input  logic           rst_ni,
+    input  logic           clear_i,
     input  logic           in_valid_i,
     input  entry_t [N-1:0] in_i,
     output logic           out_valid_o,
@@ -50,11 +51,13 @@ module ym_bitonic_sorter #(
     return 1;
   endfunction
 
-  // Compare layers, a register after every LayersPerStage of them
+  // Compare layers, a register after every LayersPerStage of them. The
+  // registers are counted back from the last layer, so a short stage comes
+  // first, where the caller's own input logic sits.
   for (genvar layer = 0; layer < Layers; layer++) begin : g_layer
     localparam int unsigned Phase = layer_phase(layer);
     localparam int unsigned Distance = layer_distance(layer);
-    localparam bit Registered = ((layer + 1) % int'(LayersPerStage) == 0) || (layer == Layers - 1);
+    localparam bit Registered = (Layers - 1 - layer) % LayersPerStage == 0;
 
     logic           layer_valid;
     entry_t [N-1:0] layer_in;
@@ -96,7 +99,7 @@ module ym_bitonic_sorter #(
         if (!rst_ni) begin
           valid_q <= 1'b0;
         end else begin
-          valid_q <= layer_valid;
+          valid_q <= layer_valid && !clear_i;
         end
       end
 
@@ -139,13 +142,24 @@ module ym_bitonic_sorter #(
     return 1'b1;
   endfunction
 
+  // Sets in flight, of which a clear drops all
+  logic [Latency-1:0] sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else if (clear_i) begin
+      sent_q <= '0;
+    end else begin
+      sent_q <= Latency'({sent_q, in_valid_i});
+    end
+  end
+
   a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_q[Latency-1] |-> out_valid_o);
 
   a_no_spurious_output :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
-      in_valid_i, Latency
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> sent_q[Latency-1]);
 
   a_sorted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> is_sorted(out_o));

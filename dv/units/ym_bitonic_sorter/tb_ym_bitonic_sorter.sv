@@ -2,7 +2,7 @@
 
 module tb_ym_bitonic_sorter;
 
-  localparam int unsigned NumCases = 5;
+  localparam int unsigned NumCases = 6;
   localparam int unsigned TimeoutCycles = 20000;
 
   logic                       clk;
@@ -10,14 +10,15 @@ module tb_ym_bitonic_sorter;
   logic        [NumCases-1:0] done;
   int unsigned                errors[NumCases];
 
-  // Full size track sort, with the store's key
+  // Full size track sort as the store builds it, with clears
   tb_ym_bitonic_sorter_case #(
       .N              (64),
-      .LayersPerStage (3),
+      .LayersPerStage (2),
       .PtBits         (4),
       .FullKey        (1),
       .Sets           (400),
-      .ExpectedLatency(7),
+      .ClearEvery     (40),
+      .ExpectedLatency(11),
       .Seed           (32'h1234_5678)
   ) u_case_64 (
       .clk   (clk),
@@ -29,11 +30,11 @@ module tb_ym_bitonic_sorter;
   // Full size sort keyed on a few bits only, so most keys tie
   tb_ym_bitonic_sorter_case #(
       .N              (64),
-      .LayersPerStage (3),
+      .LayersPerStage (2),
       .PtBits         (3),
       .FullKey        (0),
       .Sets           (400),
-      .ExpectedLatency(7),
+      .ExpectedLatency(11),
       .Seed           (32'h0bad_cafe)
   ) u_case_64_ties (
       .clk   (clk),
@@ -42,14 +43,15 @@ module tb_ym_bitonic_sorter;
       .errors(errors[1])
   );
 
-  // Muon sort
+  // Muon sort, with clears
   tb_ym_bitonic_sorter_case #(
       .N              (16),
-      .LayersPerStage (3),
+      .LayersPerStage (2),
       .PtBits         (2),
       .FullKey        (1),
       .Sets           (400),
-      .ExpectedLatency(4),
+      .ClearEvery     (12),
+      .ExpectedLatency(5),
       .Seed           (32'h0001_0016)
   ) u_case_16 (
       .clk   (clk),
@@ -58,13 +60,14 @@ module tb_ym_bitonic_sorter;
       .errors(errors[2])
   );
 
-  // Other stage splits
+  // Other stage splits, the second with a short first stage
   tb_ym_bitonic_sorter_case #(
       .N              (16),
       .LayersPerStage (1),
       .PtBits         (2),
       .FullKey        (0),
       .Sets           (300),
+      .ClearEvery     (9),
       .ExpectedLatency(10),
       .Seed           (32'h0002_0016)
   ) u_case_16_layers (
@@ -75,18 +78,34 @@ module tb_ym_bitonic_sorter;
   );
 
   tb_ym_bitonic_sorter_case #(
+      .N              (16),
+      .LayersPerStage (3),
+      .PtBits         (2),
+      .FullKey        (1),
+      .Sets           (300),
+      .ExpectedLatency(4),
+      .Seed           (32'h0004_0016)
+  ) u_case_16_short_first (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .done  (done[4]),
+      .errors(errors[4])
+  );
+
+  tb_ym_bitonic_sorter_case #(
       .N              (4),
       .LayersPerStage (3),
       .PtBits         (2),
       .FullKey        (1),
       .Sets           (300),
+      .ClearEvery     (7),
       .ExpectedLatency(1),
       .Seed           (32'h0003_0004)
   ) u_case_4 (
       .clk   (clk),
       .rst_n (rst_n),
-      .done  (done[4]),
-      .errors(errors[4])
+      .done  (done[5]),
+      .errors(errors[5])
   );
 
   initial begin
@@ -99,7 +118,7 @@ module tb_ym_bitonic_sorter;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
-    $display("tb_ym_bitonic_sorter: sorting random sets at sizes 64, 16 and 4");
+    $display("tb_ym_bitonic_sorter: sorting random sets at sizes 64, 16 and 4, some cut by clears");
 
     for (int unsigned cycle = 0; cycle < TimeoutCycles && !(&done); cycle++) begin
       @(posedge clk);

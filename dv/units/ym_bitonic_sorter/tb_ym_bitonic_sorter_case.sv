@@ -10,6 +10,8 @@ module tb_ym_bitonic_sorter_case #(
     // permutation can be checked.
     parameter bit FullKey = 1,
     parameter int unsigned Sets = 300,
+    // One cycle in this many clears the sorter, 0 for never
+    parameter int unsigned ClearEvery = 0,
     parameter int unsigned ExpectedLatency = 7,
     parameter logic [31:0] Seed = 32'h1
 ) (
@@ -27,6 +29,7 @@ module tb_ym_bitonic_sorter_case #(
   typedef logic [EntryW-1:0] entry_t;
   typedef entry_t [N-1:0] set_t;
 
+  logic                       clear;
   logic                       in_valid;
   set_t                       in_data;
   logic                       out_valid;
@@ -37,6 +40,7 @@ module tb_ym_bitonic_sorter_case #(
   logic        [HistoryW-1:0] valid_history;
   int unsigned                sent;
   int unsigned                checked;
+  int unsigned                cleared;
   logic        [        31:0] rng_state;
 
   ym_bitonic_sorter #(
@@ -47,6 +51,7 @@ module tb_ym_bitonic_sorter_case #(
   ) u_dut (
       .clk_i      (clk),
       .rst_ni     (rst_n),
+      .clear_i    (clear),
       .in_valid_i (in_valid),
       .in_i       (in_data),
       .out_valid_o(out_valid),
@@ -134,12 +139,14 @@ module tb_ym_bitonic_sorter_case #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      clear    <= 1'b0;
       in_valid <= 1'b0;
       in_data  <= '0;
       done     <= 1'b0;
       valid_history = '0;
       sent          = 0;
       checked       = 0;
+      cleared       = 0;
       errors        = 0;
       rng_state     = Seed;
     end else begin
@@ -149,7 +156,22 @@ module tb_ym_bitonic_sorter_case #(
         $error("sorter N=%0d: out_valid %b does not follow in_valid by %0d cycles", N, out_valid,
                ExpectedLatency);
       end
-      valid_history = {valid_history[HistoryW-2:0], in_valid};
+
+      // A clear drops the sets inside the sorter and the one entering with it
+      if (clear) begin
+        int unsigned in_flight;
+        in_flight = $countones(valid_history[ExpectedLatency-1:0]) -
+            $countones(valid_history[ExpectedLatency-1]) + int'(in_valid);
+        for (int unsigned i = 0; i < in_flight; i++) begin
+          void'(input_q.pop_back());
+          void'(expected_q.pop_back());
+        end
+        cleared += in_flight;
+        valid_history = {valid_history[HistoryW-2:0], 1'b0};
+        for (int unsigned k = 1; k < ExpectedLatency; k++) valid_history[k] = 1'b0;
+      end else begin
+        valid_history = {valid_history[HistoryW-2:0], in_valid};
+      end
       if (out_valid) begin
         if (expected_q.size() == 0) begin
           errors++;
@@ -158,14 +180,16 @@ module tb_ym_bitonic_sorter_case #(
           check_set(out_data, input_q.pop_front(), expected_q.pop_front());
           checked++;
           if (checked % 100 == 0) begin
-            $display("tb_ym_bitonic_sorter: N=%0d full_key=%0d: %0d sets checked", N, FullKey,
-                     checked);
+            $display(
+                "tb_ym_bitonic_sorter: N=%0d full_key=%0d: %0d sets checked, %0d cut by clears", N,
+                FullKey, checked, cleared);
           end
         end
       end
 
       // Next input, in bursts with gaps
       rng_state = next_random(rng_state);
+      clear <= ClearEvery != 0 && sent < Sets && (rng_state >> 8) % ClearEvery == 0;
       if (sent < Sets && rng_state % 5 != 0) begin
         set_t set;
         make_set(set);
@@ -178,7 +202,7 @@ module tb_ym_bitonic_sorter_case #(
         in_valid <= 1'b0;
       end
 
-      done <= checked == Sets;
+      done <= checked + cleared == Sets && (ClearEvery == 0 || cleared != 0);
     end
   end
 
