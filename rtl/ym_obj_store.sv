@@ -3,22 +3,25 @@
 module ym_obj_store
   import ym_pkg::*;
 #(
-    parameter ym_cfg_t Cfg = YmCfgFull
+    parameter ym_cfg_t Cfg = YmCfgFull,
+    parameter type obj_lane_t = ym_obj_lane_t,
+    parameter type token_t = ym_token_t,
+    parameter type drop_t = ym_drop_t
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             pipe_clear_i,
-    input  ym_obj_lane_t [         LinkMu:0] obj_i,
-    input  logic                             token_valid_i,
-    input  ym_token_t                        token_i,
-    output logic                             load_start_o,
-    output ym_obj_lane_t [              1:0] clu_load_o,
-    output ym_obj_lane_t                     mu_load_o,
-    output ym_obj_lane_t                     trk_o,
-    output logic                             trk_first_o,
-    output logic                             token_valid_o,
-    output ym_token_t                        token_o,
-    output ym_drop_t     [NumStoreDrops-1:0] drop_o
+    input  logic                          clk_i,
+    input  logic                          rst_ni,
+    input  logic                          pipe_clear_i,
+    input  obj_lane_t [         LinkMu:0] obj_i,
+    input  logic                          token_valid_i,
+    input  token_t                        token_i,
+    output logic                          load_start_o,
+    output obj_lane_t [              1:0] clu_load_o,
+    output obj_lane_t                     mu_load_o,
+    output obj_lane_t                     trk_o,
+    output logic                          trk_first_o,
+    output logic                          token_valid_o,
+    output token_t                        token_o,
+    output drop_t     [NumStoreDrops-1:0] drop_o
 );
 
   localparam int unsigned NumObjLanes = LinkMu + 1;
@@ -27,7 +30,7 @@ module ym_obj_store
   localparam int unsigned CollClu = 1;
   localparam int unsigned CollMu = 2;
   localparam int unsigned MaxReads = 2;
-  localparam int unsigned SortLayersPerStage = 3;
+  localparam int unsigned SortLayersPerStage = 2;
   localparam int unsigned GroupSize = 8;
   localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
   localparam int unsigned StatusW = 12;
@@ -38,6 +41,10 @@ module ym_obj_store
   localparam int unsigned LoadStep = OffClusterLoad - OffUnpackToken;
   localparam int unsigned TrackStep = OffTrackStream - OffUnpackToken;
   localparam int unsigned LastStep = TrackStep - 1;
+
+  // Objects come at most this many cycles ahead of their token
+  localparam int unsigned TokenWindow = OffUnpackToken - OffUnpackOut;
+  localparam int unsigned AgeW = $clog2(TokenWindow + 1);
 
   // Bank word; link and index follow from the slot
   typedef struct packed {
@@ -95,6 +102,12 @@ module ym_obj_store
     return (coll == CollTrk) ? TrackStep : LoadStep;
   endfunction
 
+  function automatic int unsigned sort_latency(input int unsigned size);
+    int unsigned phases;
+    phases = $clog2(size);
+    return (phases * (phases + 1) / 2 + SortLayersPerStage - 1) / SortLayersPerStage;
+  endfunction
+
   function automatic logic [StatusW-1:0] add_saturating(input logic [StatusW-1:0] count,
                                                         input logic [CountW-1:0] increment);
     logic [StatusW:0] sum;
@@ -102,20 +115,55 @@ module ym_obj_store
     return sum[StatusW] ? StatusMax : sum[StatusW-1:0];
   endfunction
 
-  logic                                            busy_q;
-  logic         [         StepW-1:0]               step_q;
-  logic                                            fill_q;
-  logic                                            event_bank_q;
-  ym_token_t                                       token_q;
-  ym_drop_t     [ NumStoreDrops-1:0]               cap_drop;
-  ym_obj_lane_t [NumCollections-1:0][MaxReads-1:0] coll_out;
+  logic                                         token_take;
+  logic      [   NumObjLanes-1:0]               obj_write;
+  logic                                         fill_open_q;
+  logic      [          AgeW-1:0]               fill_age_q;
+  logic                                         fill_stale;
+  logic                                         busy_q;
+  logic      [         StepW-1:0]               step_q;
+  logic                                         fill_q;
+  logic                                         event_bank_q;
+  token_t                                       token_q;
+  drop_t     [ NumStoreDrops-1:0]               cap_drop;
+  obj_lane_t [NumCollections-1:0][MaxReads-1:0] coll_out;
+
+  // Discard the token and objects of the clear cycle
+  assign token_take = token_valid_i && !pipe_clear_i;
+
+  for (genvar l = 0; l < NumObjLanes; l++) begin : g_write
+    assign obj_write[l] = obj_i[l].valid && !pipe_clear_i && !fill_stale;
+  end
+
+  // Time the filling bank from its first object. Objects whose token has not
+  // come within the read window belong to an abandoned read-out, so they are
+  // dropped before the next event fills the bank.
+  assign fill_stale = fill_open_q && fill_age_q == AgeW'(TokenWindow) && !token_take;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_open_q <= 1'b0;
+      fill_age_q  <= '0;
+    end else if (pipe_clear_i || token_take || fill_stale) begin
+      fill_open_q <= 1'b0;
+      fill_age_q  <= '0;
+    end else if (fill_open_q) begin
+      fill_age_q <= fill_age_q + 1'b1;
+    end else if (obj_write != '0) begin
+      fill_open_q <= 1'b1;
+      fill_age_q  <= AgeW'(1);
+    end
+  end
 
   // Step through the first part of the event from its token
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
       step_q <= '0;
-    end else if (token_valid_i) begin
+    end else if (pipe_clear_i) begin
+      busy_q <= 1'b0;
+      step_q <= '0;
+    end else if (token_take) begin
       busy_q <= 1'b1;
       step_q <= StepW'(1);
     end else if (busy_q) begin
@@ -129,7 +177,10 @@ module ym_obj_store
     if (!rst_ni) begin
       fill_q       <= 1'b0;
       event_bank_q <= 1'b0;
-    end else if (token_valid_i) begin
+    end else if (pipe_clear_i) begin
+      fill_q       <= 1'b0;
+      event_bank_q <= 1'b0;
+    end else if (token_take) begin
       fill_q       <= !fill_q;
       event_bank_q <= fill_q;
     end
@@ -143,6 +194,7 @@ module ym_obj_store
     localparam int unsigned Cap = coll_cap(coll);
     localparam int unsigned Reads = coll_reads(coll);
     localparam int unsigned OutStep = coll_out_step(coll);
+    localparam int unsigned SortLatency = sort_latency(Size);
     localparam int unsigned IndexW = $clog2(LinkCap);
     localparam int unsigned BankAddrW = $clog2(Size);
     localparam int unsigned StreamCycles = Cap / Reads;
@@ -175,6 +227,8 @@ module ym_obj_store
     rank_t [Cap-1:0] sorted;
     logic sorted_q;
     logic stream_load;
+    logic stream_first;
+    rank_t [Reads-1:0] read_rank;
     rank_t [Cap-1:0] stream_q;
     logic [StreamW-1:0] stream_left_q;
     logic stream_bank_q;
@@ -198,22 +252,24 @@ module ym_obj_store
 
     always_ff @(posedge clk_i) begin
       for (int unsigned k = 0; k < Lanes; k++) begin
-        if (obj_i[FirstLink+k].valid) begin
+        if (obj_write[FirstLink+k]) begin
           data_q[fill_q][write_addr[k]] <= write_data[k];
         end
       end
     end
 
-    // Clear the filled bank as it goes into the sorter
+    // Clear the filled bank as it goes into the sorter, and both banks at a clear
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         valid_q <= '0;
+      end else if (pipe_clear_i) begin
+        valid_q <= '0;
       end else begin
-        if (token_valid_i) begin
+        if (token_take || fill_stale) begin
           valid_q[fill_q] <= '0;
         end
         for (int unsigned k = 0; k < Lanes; k++) begin
-          if (obj_i[FirstLink+k].valid) begin
+          if (obj_write[FirstLink+k]) begin
             valid_q[fill_q][write_addr[k]] <= 1'b1;
           end
         end
@@ -236,7 +292,8 @@ module ym_obj_store
     ) u_sorter (
         .clk_i      (clk_i),
         .rst_ni     (rst_ni),
-        .in_valid_i (token_valid_i),
+        .clear_i    (pipe_clear_i),
+        .in_valid_i (token_take),
         .in_i       (sort_in),
         .out_valid_o(sort_valid),
         .out_o      (sort_out)
@@ -250,14 +307,17 @@ module ym_obj_store
     end
 
     // Start the stream one cycle before its first read
-    assign stream_load = busy_q && step_q == StepW'(OutStep - 2);
+    assign stream_load  = busy_q && step_q == StepW'(OutStep - 2);
+    assign stream_first = stream_left_q == StreamW'(StreamCycles);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         sorted_q <= 1'b0;
+      end else if (pipe_clear_i) begin
+        sorted_q <= 1'b0;
       end else if (sort_valid) begin
         sorted_q <= 1'b1;
-      end else if (stream_load) begin
+      end else if (stream_first) begin
         sorted_q <= 1'b0;
       end
     end
@@ -282,14 +342,23 @@ module ym_obj_store
           stream_q <= stream_q >> (Reads * $bits(rank_t));
         end
       end
+
+      assign read_rank = stream_q[Reads-1:0];
     end else begin : g_in_place
+      rank_t [Cap-1:0] ranks;
+
+      // The sort can end in the cycle of the first read, so that read takes
+      // the ranks straight from the sorter
+      assign ranks     = sort_valid ? sorted : stream_q;
+      assign read_rank = ranks[Reads-1:0];
+
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           stream_q <= '0;
+        end else if (stream_left_q != '0) begin
+          stream_q <= ranks >> (Reads * $bits(rank_t));
         end else if (sort_valid) begin
           stream_q <= sorted;
-        end else if (stream_left_q != '0) begin
-          stream_q <= stream_q >> (Reads * $bits(rank_t));
         end
       end
     end
@@ -298,6 +367,8 @@ module ym_obj_store
       if (!rst_ni) begin
         stream_left_q <= '0;
         stream_bank_q <= 1'b0;
+      end else if (pipe_clear_i) begin
+        stream_left_q <= '0;
       end else if (stream_load) begin
         stream_left_q <= StreamW'(StreamCycles);
         stream_bank_q <= event_bank_q;
@@ -309,17 +380,19 @@ module ym_obj_store
     // Read the objects of the next ranks from the bank
     for (genvar read = 0; read < MaxReads; read++) begin : g_read
       if (read < Reads) begin : g_used
-        ym_obj_lane_t                 out_q;
-        stored_t                      stored;
-        logic         [BankAddrW-1:0] slot;
+        obj_lane_t                 out_q;
+        stored_t                   stored;
+        logic      [BankAddrW-1:0] slot;
 
-        assign slot   = stream_q[read].slot;
+        assign slot   = read_rank[read].slot;
         assign stored = data_q[stream_bank_q][slot];
 
         always_ff @(posedge clk_i or negedge rst_ni) begin
           if (!rst_ni) begin
             out_q <= '0;
-          end else if (stream_left_q != '0 && stream_q[read].valid) begin
+          end else if (pipe_clear_i) begin
+            out_q <= '0;
+          end else if (stream_left_q != '0 && read_rank[read].valid) begin
             out_q.valid       <= 1'b1;
             out_q.obj.pt      <= stored.pt;
             out_q.obj.eta     <= stored.eta;
@@ -350,6 +423,9 @@ module ym_obj_store
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
+          group_valid_q <= 1'b0;
+          drop_valid_q  <= 1'b0;
+        end else if (pipe_clear_i) begin
           group_valid_q <= 1'b0;
           drop_valid_q  <= 1'b0;
         end else begin
@@ -423,17 +499,25 @@ module ym_obj_store
 
       a_bank_not_in_stream :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
-          obj_i[FirstLink+k].valid && stream_left_q != '0 |-> stream_bank_q != fill_q);
+          obj_write[FirstLink+k] && stream_left_q != '0 |-> stream_bank_q != fill_q);
     end
 
-    a_sorted_before_stream :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) stream_load |-> sorted_q);
+    if (StreamCopy) begin : g_copy_check
+      a_sorted_before_copy :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) stream_load |-> sorted_q);
+    end else begin : g_in_place_check
+      a_sorted_before_stream :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          stream_first |-> sorted_q || sort_valid);
+    end
 
     // Cap drops must reach the token before it leaves
     logic drops_pending_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
+        drops_pending_q <= 1'b0;
+      end else if (pipe_clear_i) begin
         drops_pending_q <= 1'b0;
       end else if (sort_valid && Beyond > 0) begin
         drops_pending_q <= 1'b1;
@@ -445,6 +529,16 @@ module ym_obj_store
     a_drops_before_token :
     assert property (@(posedge clk_i) disable iff (!rst_ni) token_valid_o |-> !drops_pending_q);
 `endif
+
+    // The sort must end by the first read, and its cap drops reach the token
+    if ((StreamCopy ? SortLatency + 2 : SortLatency) > OutStep - 1 ||
+        SortLatency + 3 > TrackStep) begin : g_late_sort
+      $error(
+          "ym_obj_store: the sort of %0d entries takes %0d cycles, too late for its stream",
+          Size,
+          SortLatency
+      );
+    end
   end
 
   assign trk_o      = coll_out[CollTrk][0];
@@ -455,7 +549,7 @@ module ym_obj_store
   assign drop_o     = cap_drop;
 
   always_ff @(posedge clk_i) begin
-    if (token_valid_i) begin
+    if (token_take) begin
       token_q <= token_i;
     end else begin
       for (int unsigned l = 0; l < NumStoreDrops; l++) begin
@@ -472,9 +566,9 @@ module ym_obj_store
       trk_first_o   <= 1'b0;
       token_valid_o <= 1'b0;
     end else begin
-      load_start_o  <= busy_q && step_q == StepW'(LoadStep - 1);
-      trk_first_o   <= busy_q && step_q == StepW'(TrackStep - 1);
-      token_valid_o <= busy_q && step_q == StepW'(TrackStep - 1);
+      load_start_o  <= !pipe_clear_i && busy_q && step_q == StepW'(LoadStep - 1);
+      trk_first_o   <= !pipe_clear_i && busy_q && step_q == StepW'(TrackStep - 1);
+      token_valid_o <= !pipe_clear_i && busy_q && step_q == StepW'(TrackStep - 1);
     end
   end
 
@@ -491,9 +585,6 @@ module ym_obj_store
       Cfg.mu_cap == 0) begin : g_bad_cap
     $error("ym_obj_store: caps must be nonzero, fit their sorts, and the cluster cap be even");
   end
-
-  logic unused_clear;
-  assign unused_clear = pipe_clear_i;
 
 `ifndef SYNTHESIS
   logic [StepW:0] since_token_q;

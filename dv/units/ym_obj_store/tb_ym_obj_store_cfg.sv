@@ -20,12 +20,22 @@ module tb_ym_obj_store_cfg
   localparam int unsigned NumCycles = FirstReadout + NumEvents * (SlotCycles + MaxGap) + 160;
   localparam int unsigned NumCollections = 3;
   localparam int unsigned StatusMax = 4095;
+  localparam int unsigned LastTrackOut = OffTrackStream + Cfg.trk_cap - 1;
+
+  // Clear cycles: among the objects, with the token, or after the token
+  typedef enum int {
+    ClearFill,
+    ClearToken,
+    ClearStream
+  } clear_kind_e;
+  localparam int unsigned NumClearKinds = 3;
 
   typedef struct {
     ym_obj_t obj;
     int      key;
   } entry_t;
 
+  logic                             clear_in;
   ym_obj_lane_t [  NumObjLanes-1:0] obj_in;
   logic                             token_valid_in;
   ym_token_t                        token_in;
@@ -39,6 +49,7 @@ module tb_ym_obj_store_cfg
   ym_drop_t     [NumStoreDrops-1:0] drop;
 
   // Stimulus and expectations by cycle
+  logic                             stim_clear             [];
   ym_obj_lane_t [  NumObjLanes-1:0] stim_obj               [];
   logic                             stim_token_valid       [];
   ym_token_t                        stim_token             [];
@@ -49,20 +60,27 @@ module tb_ym_obj_store_cfg
   logic                             exp_trk_first          [];
   logic                             exp_token_valid        [];
   ym_token_t                        exp_token              [];
+  int                               exp_token_event        [];
   int                               drop_window            [];
-  int unsigned                      exp_cap_drops          [] [NumStoreDrops];
-  int unsigned                      got_cap_drops          [] [NumStoreDrops];
+  int unsigned                      exp_cap_drops          []              [NumStoreDrops];
+  int unsigned                      got_cap_drops          []              [NumStoreDrops];
 
   logic         [             31:0] rng_state;
   int unsigned                      cap_drop_total;
   int unsigned                      full_events;
   int unsigned                      status_saturated_count;
+  int unsigned                      readouts               [];
+  logic                             lost                   [];
+  int unsigned                      clear_count            [NumClearKinds];
+  int unsigned                      orphan_objects;
+  int unsigned                      lost_events;
 
   ym_obj_store #(
       .Cfg(Cfg)
   ) u_dut (
       .clk_i        (clk),
       .rst_ni       (rst_n),
+      .pipe_clear_i (clear_in),
       .obj_i        (obj_in),
       .token_valid_i(token_valid_in),
       .token_i      (token_in),
@@ -123,10 +141,27 @@ module tb_ym_obj_store_cfg
   // Lay out every event and what the block must answer
   task automatic build_events();
     int unsigned readout;
+    int unsigned clear_cycles[$];
+    logic clear_orphans[$];
+    int unsigned forced_kinds[$];
+    int unsigned stream_edges[$];
+    logic cleared_last;
     readout = FirstReadout;
+    cleared_last = 1'b0;
+    stream_edges = '{
+        OffUnpackToken + 1,
+        OffClusterLoad - 2,
+        OffClusterLoad - 1,
+        OffClusterLoad,
+        OffClusterLoad + 1,
+        OffTrackStream - 1,
+        OffTrackStream,
+        LastTrackOut - 1
+    };
     for (int unsigned e = 0; e < NumEvents; e++) begin
       entry_t collection[NumCollections][$];
       int unsigned kind;
+      logic forced;
       int unsigned pt_base;
       int unsigned pt_spread;
       int unsigned token_cycle;
@@ -134,7 +169,45 @@ module tb_ym_obj_store_cfg
       ym_token_t token;
 
       // Full occupancy, empty, or random with gaps
-      kind = below(10);
+      kind   = below(10);
+      forced = forced_kinds.size() != 0;
+      if (forced) kind = forced_kinds.pop_front();
+
+      // Now and then a clear against this event, never against two events in a
+      // row or a forced one. The kinds take turns, and every other clear of a
+      // kind sends orphans.
+      if (!cleared_last && !forced && e > 0 && e + 2 < NumEvents && below(6) == 0) begin
+        clear_kind_e clear_kind;
+        int unsigned clear_cycle;
+        clear_kind = clear_kind_e'(clear_cycles.size() % NumClearKinds);
+        case (clear_kind)
+          ClearFill:  clear_cycle = readout + OffUnpackOut + below(Cfg.trk_link_cap);
+          ClearToken: clear_cycle = readout + OffUnpackToken;
+          default: begin
+            // Every other one just before an output or a report of this event,
+            // which then has objects beyond every cap
+            if (clear_count[ClearStream] % 2 == 0) begin
+              clear_cycle = readout + stream_edges[(clear_count[ClearStream]/2)%stream_edges.size()];
+              kind = below(3);
+            end else begin
+              clear_cycle = readout + OffUnpackToken + 1 + below(LastTrackOut - OffUnpackToken);
+            end
+          end
+        endcase
+        clear_count[clear_kind]++;
+        clear_orphans.push_back((clear_cycles.size() / NumClearKinds) % 2 == 0);
+        clear_cycles.push_back(clear_cycle);
+
+        // Follow orphans with an empty event, in which a leaked one would show
+        if (clear_orphans[$]) begin
+          if (clear_kind == ClearStream) forced_kinds.push_back(4 + below(6));
+          forced_kinds.push_back(3);
+        end
+        cleared_last = 1'b1;
+      end else begin
+        cleared_last = 1'b0;
+      end
+
       if (kind < 3) full_events++;
       pt_base   = below(4) == 0 ? 16383 - below(4) : below(16000);
       pt_spread = below(2) == 0 ? 4 : 64;
@@ -218,8 +291,49 @@ module tb_ym_obj_store_cfg
       end
       exp_token_valid[readout+OffTrackStream] = 1'b1;
       exp_token[readout+OffTrackStream] = token;
+      exp_token_event[readout+OffTrackStream] = e;
+      readouts[e] = readout;
 
       readout += SlotCycles + ((below(4) == 0) ? below(MaxGap + 1) : 0);
+    end
+
+    foreach (clear_cycles[i]) apply_clear(clear_cycles[i], clear_orphans[i]);
+  endtask
+
+  // A clear in cycle T loses every event read out at T - 2 or earlier that has
+  // output still to come. Nothing of such an event may appear after T. With
+  // orphans, the rest of a lost event's objects still arrives, without a token.
+  task automatic apply_clear(input int unsigned clear_cycle, input logic orphans);
+    stim_clear[clear_cycle] = 1'b1;
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      int unsigned readout;
+      readout = readouts[e];
+      if (readout + 2 > clear_cycle || readout + LastTrackOut <= clear_cycle) continue;
+      if (!lost[e]) lost_events++;
+      lost[e] = 1'b1;
+      for (int unsigned c = clear_cycle + 1; c <= readout + LastTrackOut; c++) begin
+        int unsigned step;
+        step = c - readout;
+        if (step == OffClusterLoad) exp_load_start[c] = 1'b0;
+        if (step >= OffClusterLoad && step < OffClusterLoad + Cfg.clu_cap / 2) exp_clu_load[c] = '0;
+        if (step >= OffClusterLoad && step < OffClusterLoad + Cfg.mu_cap) exp_mu_load[c] = '0;
+        if (step >= OffTrackStream) exp_trk[c] = '0;
+        if (step == OffTrackStream) begin
+          exp_trk_first[c]   = 1'b0;
+          exp_token_valid[c] = 1'b0;
+        end
+        if (drop_window[c] == int'(e)) drop_window[c] = -1;
+      end
+      for (int unsigned c = clear_cycle + 1; c < readout + OffUnpackToken; c++) begin
+        for (int unsigned l = 0; l < NumObjLanes; l++) begin
+          if (!stim_obj[c][l].valid) continue;
+          if (orphans) orphan_objects++;
+          else stim_obj[c][l] = '0;
+        end
+      end
+      if (readout + OffUnpackToken > clear_cycle) begin
+        stim_token_valid[readout+OffUnpackToken] = 1'b0;
+      end
     end
   endtask
 
@@ -233,6 +347,9 @@ module tb_ym_obj_store_cfg
   endtask
 
   task automatic check_cycle(input int unsigned cycle);
+    if (stim_clear[cycle]) begin
+      $display("tb_ym_obj_store: %s: clear at cycle %0d", Name, cycle);
+    end
     if (load_start !== exp_load_start[cycle]) begin
       errors++;
       $error("%s cycle %0d: load_start %b, expected %b", Name, cycle, load_start,
@@ -280,6 +397,7 @@ module tb_ym_obj_store_cfg
 
   initial begin
     int unsigned events_checked;
+    int unsigned events_expected;
     rng_state = Seed;
     errors = 0;
     done = 1'b0;
@@ -288,6 +406,10 @@ module tb_ym_obj_store_cfg
     status_saturated_count = 0;
     events_checked = 0;
 
+    lost_events = 0;
+    orphan_objects = 0;
+    for (int unsigned k = 0; k < NumClearKinds; k++) clear_count[k] = 0;
+    stim_clear = new[NumCycles];
     stim_obj = new[NumCycles];
     stim_token_valid = new[NumCycles];
     stim_token = new[NumCycles];
@@ -298,10 +420,14 @@ module tb_ym_obj_store_cfg
     exp_trk_first = new[NumCycles];
     exp_token_valid = new[NumCycles];
     exp_token = new[NumCycles];
+    exp_token_event = new[NumCycles];
     drop_window = new[NumCycles];
+    readouts = new[NumEvents];
+    lost = new[NumEvents];
     exp_cap_drops = new[NumEvents];
     got_cap_drops = new[NumEvents];
     for (int unsigned c = 0; c < NumCycles; c++) begin
+      stim_clear[c] = 1'b0;
       stim_obj[c] = '0;
       stim_token_valid[c] = 1'b0;
       stim_token[c] = '0;
@@ -312,32 +438,42 @@ module tb_ym_obj_store_cfg
       exp_trk_first[c] = 1'b0;
       exp_token_valid[c] = 1'b0;
       exp_token[c] = '0;
+      exp_token_event[c] = -1;
       drop_window[c] = -1;
     end
     for (int unsigned e = 0; e < NumEvents; e++) begin
+      lost[e] = 1'b0;
       for (int unsigned l = 0; l < NumStoreDrops; l++) begin
         exp_cap_drops[e][l] = 0;
         got_cap_drops[e][l] = 0;
       end
     end
     build_events();
+    events_expected = 0;
+    foreach (exp_token_valid[c]) if (exp_token_valid[c]) events_expected++;
     $display(
         "tb_ym_obj_store: %s: %0d events (%0d at full occupancy), %0d cap drops, over %0d cycles",
         Name, NumEvents, full_events, cap_drop_total, NumCycles);
+    $display(
+        "tb_ym_obj_store: %s: clears %0d among objects, %0d with the token, %0d after it; %0d events lost, %0d objects sent without their token",
+        Name, clear_count[ClearFill], clear_count[ClearToken], clear_count[ClearStream],
+        lost_events, orphan_objects);
 
+    clear_in = 1'b0;
     obj_in = '0;
     token_valid_in = 1'b0;
     token_in = '0;
     @(posedge clk iff rst_n);
 
     for (int unsigned cycle = 0; cycle < NumCycles; cycle++) begin
+      clear_in <= stim_clear[cycle];
       obj_in <= stim_obj[cycle];
       token_valid_in <= stim_token_valid[cycle];
       token_in <= stim_token[cycle];
       @(posedge clk);
       check_cycle(cycle);
       if (exp_token_valid[cycle]) begin
-        check_drops(events_checked);
+        check_drops(exp_token_event[cycle]);
         events_checked++;
         if (events_checked % 50 == 0) begin
           $display("tb_ym_obj_store: %s: %0d events checked, %0d errors", Name, events_checked,
@@ -345,13 +481,18 @@ module tb_ym_obj_store_cfg
         end
       end
     end
-    if (events_checked != NumEvents) begin
+    if (events_checked != events_expected) begin
       errors++;
-      $error("%s: %0d events checked, expected %0d", Name, events_checked, NumEvents);
+      $error("%s: %0d events checked, expected %0d", Name, events_checked, events_expected);
     end
     if (cap_drop_total == 0 || full_events == 0 || status_saturated_count == 0) begin
       errors++;
       $error("%s: cap drops, full events or saturated counts were not exercised", Name);
+    end
+    if (clear_count[ClearFill] == 0 || clear_count[ClearToken] == 0 ||
+        clear_count[ClearStream] == 0 || orphan_objects == 0) begin
+      errors++;
+      $error("%s: a kind of clear, or objects without their token, were not exercised", Name);
     end
     done = 1'b1;
   end
