@@ -8,6 +8,7 @@ module ym_cordic_rot
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
+    input  logic                     clear_i,
     input  logic                     valid_i,
     input  logic        [   PtW-1:0] pt_i,
     input  logic        [AngleW-1:0] phi_i,
@@ -18,9 +19,10 @@ module ym_cordic_rot
     output data_t                    data_o
 );
 
-  // Registers: input, one per CORDIC stage, product, rounding, quadrant
+  // Registers: input, one per CORDIC stage, two for the product, rounding, quadrant
   localparam int unsigned FirstStage = 1;
-  localparam int unsigned ProductStage = FirstStage + CordicStages;
+  localparam int unsigned PartialStage = FirstStage + CordicStages;
+  localparam int unsigned ProductStage = PartialStage + 1;
   localparam int unsigned RoundStage = ProductStage + 1;
   localparam int unsigned MapStage = RoundStage + 1;
   localparam int unsigned MinLatency = MapStage + 1;
@@ -30,25 +32,34 @@ module ym_cordic_rot
   localparam int unsigned XyW = PtW + PreShift + 2;
   localparam int unsigned GainW = $bits(CordicGain);
   localparam int unsigned ProductW = XyW + GainW + 1;
+  localparam int unsigned GainLowW = GainW / 2;
+  localparam int unsigned PartialW = XyW + GainLowW + 1;
   localparam int unsigned RoundShift = 22;
   localparam int unsigned QuarterW = AngleW - 2;
   localparam int unsigned ZShift = CordicAngleW - AngleW;
 
   typedef logic signed [XyW-1:0] xy_t;
   typedef logic signed [CordicAngleW-1:0] angle_t;
+  typedef logic signed [PartialW-1:0] partial_t;
   typedef logic signed [ProductW-1:0] product_t;
   typedef logic signed [PxW-1:0] px_t;
   typedef logic [1:0] quadrant_t;
 
   localparam product_t RoundHalf = product_t'(2 ** (RoundShift - 1));
+  localparam partial_t GainHigh = partial_t'(CordicGain[GainW-1:GainLowW]);
+  localparam partial_t GainLow = partial_t'(CordicGain[GainLowW-1:0]);
 
   logic      [Latency-1:0] valid_q;
   quadrant_t               quadrant_q  [          MapStage];
   data_t                   data_q      [           Latency];
 
-  xy_t                     x_q         [      ProductStage];
-  xy_t                     y_q         [      ProductStage];
-  angle_t                  z_q         [      ProductStage];
+  xy_t                     x_q         [      PartialStage];
+  xy_t                     y_q         [      PartialStage];
+  angle_t                  z_q         [      PartialStage];
+  partial_t                x_high_q;
+  partial_t                x_low_q;
+  partial_t                y_high_q;
+  partial_t                y_low_q;
   product_t                x_product_q;
   product_t                y_product_q;
   px_t                     x_round_q;
@@ -59,6 +70,8 @@ module ym_cordic_rot
   // Track valid beats
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid_q <= '0;
+    end else if (clear_i) begin
       valid_q <= '0;
     end else begin
       valid_q <= {valid_q[Latency-2:0], valid_i};
@@ -105,12 +118,23 @@ module ym_cordic_rot
     end
   end
 
-  // Scale by the gain
+  // Scale by each half of the gain
+  always_ff @(posedge clk_i) begin
+    if (valid_q[PartialStage-1]) begin
+      quadrant_q[PartialStage] <= quadrant_q[PartialStage-1];
+      x_high_q <= partial_t'(x_q[PartialStage-1]) * GainHigh;
+      x_low_q <= partial_t'(x_q[PartialStage-1]) * GainLow;
+      y_high_q <= partial_t'(y_q[PartialStage-1]) * GainHigh;
+      y_low_q <= partial_t'(y_q[PartialStage-1]) * GainLow;
+    end
+  end
+
+  // Add the halves
   always_ff @(posedge clk_i) begin
     if (valid_q[ProductStage-1]) begin
       quadrant_q[ProductStage] <= quadrant_q[ProductStage-1];
-      x_product_q <= product_t'(x_q[ProductStage-1]) * product_t'({1'b0, CordicGain});
-      y_product_q <= product_t'(y_q[ProductStage-1]) * product_t'({1'b0, CordicGain});
+      x_product_q <= (product_t'(x_high_q) <<< GainLowW) + product_t'(x_low_q);
+      y_product_q <= (product_t'(y_high_q) <<< GainLowW) + product_t'(y_low_q);
     end
   end
 
@@ -183,7 +207,8 @@ module ym_cordic_rot
               && py_o <= px_t'(2 ** PtW) && py_o >= -px_t'(2 ** PtW));
 
   a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) valid_i |-> ##Latency valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_i && !clear_i ##1 !clear_i [* Latency - 1] |=> valid_o);
 `endif
 
 endmodule

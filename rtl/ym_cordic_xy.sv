@@ -2,16 +2,20 @@
 
 module ym_cordic_xy
   import ym_pkg::*;
-(
-    input  logic          clk_i,
-    input  logic          rst_ni,
-    input  logic          pipe_clear_i,
-    input  ym_cand_beat_t beat_i,
-    input  logic          token_valid_i,
-    input  ym_token_t     token_i,
-    output ym_cand_beat_t beat_o,
-    output logic          token_valid_o,
-    output ym_token_t     token_o
+#(
+    parameter type cand_beat_t = ym_cand_beat_t,
+    parameter type cand_t = ym_cand_t,
+    parameter type token_t = ym_token_t
+) (
+    input  logic       clk_i,
+    input  logic       rst_ni,
+    input  logic       pipe_clear_i,
+    input  cand_beat_t beat_i,
+    input  logic       token_valid_i,
+    input  token_t     token_i,
+    output cand_beat_t beat_o,
+    output logic       token_valid_o,
+    output token_t     token_o
 );
 
   localparam int unsigned Latency = OffCandOut - OffCandIn;
@@ -25,15 +29,32 @@ module ym_cordic_xy
     logic [5:0] beat;
   } head_t;
 
+  logic                                token_take;
+  logic                                event_open_q;
+  logic                                beat_take;
   head_t                               head_q          [Latency];
   logic        [ Latency-1:0]          token_pending_q;
-  ym_token_t                           token_q;
+  token_t                              token_q;
 
-  ym_cand_t    [NumLanes-1:0]          cand_in;
-  ym_cand_t    [NumLanes-1:0]          cand_out;
+  cand_t       [NumLanes-1:0]          cand_in;
+  cand_t       [NumLanes-1:0]          cand_out;
   logic        [NumLanes-1:0]          lane_valid;
   logic signed [NumLanes-1:0][PxW-1:0] lane_px;
   logic signed [NumLanes-1:0][PxW-1:0] lane_py;
+
+  // Take beats only from an event whose token came after the last clear
+  assign token_take = token_valid_i && !pipe_clear_i;
+  assign beat_take  = beat_i.valid && !pipe_clear_i && (token_take || event_open_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      event_open_q <= 1'b0;
+    end else if (pipe_clear_i) begin
+      event_open_q <= 1'b0;
+    end else if (token_take) begin
+      event_open_q <= 1'b1;
+    end
+  end
 
   // Delay the beat header
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -41,8 +62,12 @@ module ym_cordic_xy
       for (int unsigned s = 0; s < Latency; s++) begin
         head_q[s] <= '0;
       end
+    end else if (pipe_clear_i) begin
+      for (int unsigned s = 0; s < Latency; s++) begin
+        head_q[s] <= '0;
+      end
     end else begin
-      head_q[0] <= '{valid: beat_i.valid, first: beat_i.first, beat: beat_i.beat};
+      head_q[0] <= '{valid: beat_take, first: beat_i.first, beat: beat_i.beat};
       for (int unsigned s = 1; s < Latency; s++) begin
         head_q[s] <= head_q[s-1];
       end
@@ -53,13 +78,15 @@ module ym_cordic_xy
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       token_pending_q <= '0;
+    end else if (pipe_clear_i) begin
+      token_pending_q <= '0;
     end else begin
       token_pending_q <= {token_pending_q[Latency-2:0], token_valid_i};
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (token_valid_i) begin
+    if (token_take) begin
       token_q <= token_i;
     end
   end
@@ -70,12 +97,13 @@ module ym_cordic_xy
 
   for (genvar h = 0; h < NumLanes; h++) begin : g_lane
     ym_cordic_rot #(
-        .data_t (ym_cand_t),
+        .data_t (cand_t),
         .Latency(Latency)
     ) u_lane (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .valid_i(beat_i.valid),
+        .clear_i(pipe_clear_i),
+        .valid_i(beat_take),
         .pt_i   (cand_in[h].pt),
         .phi_i  (cand_in[h].phi),
         .data_i (cand_in[h]),
@@ -104,9 +132,6 @@ module ym_cordic_xy
   assign token_o = token_q;
 
   // Checks
-  logic unused_clear;
-  assign unused_clear = pipe_clear_i;
-
 `ifndef SYNTHESIS
   a_token_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(token_valid_i));
@@ -124,7 +149,7 @@ module ym_cordic_xy
 
   a_token_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      token_valid_i |-> ##Latency token_valid_o && beat_o.first);
+      token_take ##1 !pipe_clear_i [* Latency - 1] |=> token_valid_o && beat_o.first);
 
   a_token_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

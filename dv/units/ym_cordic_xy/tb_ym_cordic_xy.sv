@@ -9,9 +9,13 @@ module tb_ym_cordic_xy;
   localparam int unsigned WatchdogCycles = 1 << 18;
   localparam int unsigned ProgressBeats = 2000;
   localparam int unsigned TokenW = $bits(ym_token_t);
+  // A clear every this many slots, at these offsets from the slot's token in turn
+  localparam int unsigned ClearSlots = 7;
+  localparam int ClearOffsets[8] = '{0, 1, 12, 23, 24, 47, 63, -3};
 
   logic                    clk = 1'b0;
   logic                    rst_ni = 1'b0;
+  logic                    clear_in;
   ym_cand_beat_t           beat_in;
   logic                    token_valid_in;
   ym_token_t               token_in;
@@ -29,7 +33,12 @@ module tb_ym_cordic_xy;
   logic                    stim_token_valid           [MaxCycles];
   ym_token_t               stim_token                 [MaxCycles];
   ym_cand_beat_t           want_beat                  [MaxCycles];
+  logic                    want_token                 [MaxCycles];
+  logic                    stim_clear                 [MaxCycles];
   int unsigned             num_cycles = 0;
+  int unsigned             num_slots = 0;
+  int unsigned             num_clears = 0;
+  int unsigned             beats_lost = 0;
 
   int unsigned             cycle = 0;
   int unsigned             errors = 0;
@@ -40,6 +49,7 @@ module tb_ym_cordic_xy;
   ym_cordic_xy dut (
       .clk_i        (clk),
       .rst_ni       (rst_ni),
+      .pipe_clear_i (clear_in),
       .beat_i       (beat_in),
       .token_valid_i(token_valid_in),
       .token_i      (token_in),
@@ -126,19 +136,45 @@ module tb_ym_cordic_xy;
         stim_beat[c] = beat;
         stim_token_valid[c] = k == 0;
         stim_token[c] = random_token();
+        stim_clear[c] = 1'b0;
         want_beat[c+Latency] = want;
+        want_token[c+Latency] = k == 0;
         num_cycles++;
       end
+      num_slots++;
+    end
+  endtask
+
+  // A clear in cycle T loses what is inside the lanes and what arrives in T.
+  // The rest of the event still arrives without its token, and is dropped too.
+  task automatic add_clear(input int unsigned clear_cycle);
+    int unsigned next_token;
+    stim_clear[clear_cycle] = 1'b1;
+    next_token = clear_cycle + 1;
+    while (next_token < num_cycles && !stim_token_valid[next_token]) next_token++;
+    for (int unsigned c = clear_cycle + 1; c < next_token + Latency; c++) begin
+      if (want_beat[c].valid) beats_lost++;
+      want_beat[c].valid = 1'b0;
+      want_token[c] = 1'b0;
+    end
+    num_clears++;
+  endtask
+
+  task automatic add_clears();
+    for (int unsigned slot = 2; slot + 1 < num_slots; slot += ClearSlots) begin
+      add_clear(slot * SlotCycles + ClearOffsets[num_clears%$size(ClearOffsets)]);
     end
   endtask
 
   // Drive one cycle of stimulus
   task automatic drive(input int unsigned c);
     if (c < num_cycles) begin
+      clear_in = stim_clear[c];
       beat_in = stim_beat[c];
       token_valid_in = stim_token_valid[c];
       token_in = stim_token[c];
     end else begin
+      clear_in = 1'b0;
       beat_in = '0;
       token_valid_in = 1'b0;
       token_in = '0;
@@ -147,7 +183,7 @@ module tb_ym_cordic_xy;
 
   // Compare the outputs with the stimulus of Latency cycles before
   task automatic check(input int unsigned c);
-    logic want_token;
+    logic token_expected;
     if (c < Latency || c >= num_cycles + Latency) begin
       if (beat_out.valid !== 1'b0 || token_valid_out !== 1'b0) begin
         errors++;
@@ -172,11 +208,11 @@ module tb_ym_cordic_xy;
         $display("tb_ym_cordic_xy: %0d beats checked at cycle %0d", beats_checked, c);
       end
     end
-    want_token = stim_token_valid[c-Latency];
-    if (token_valid_out !== want_token) begin
+    token_expected = want_token[c];
+    if (token_valid_out !== token_expected) begin
       errors++;
-      $error("cycle %0d: token valid %b, expected %b", c, token_valid_out, want_token);
-    end else if (want_token) begin
+      $error("cycle %0d: token valid %b, expected %b", c, token_valid_out, token_expected);
+    end else if (token_expected) begin
       tokens_checked++;
       if (token_out !== stim_token[c-Latency]) begin
         errors++;
@@ -198,6 +234,8 @@ module tb_ym_cordic_xy;
     $display("tb_ym_cordic_xy: %0d cycles of 48-beat slots", num_cycles);
     build_stimulus(half, num_cands, SlotCycles);
     $display("tb_ym_cordic_xy: %0d cycles in all, with back-to-back beats", num_cycles);
+    add_clears();
+    $display("tb_ym_cordic_xy: %0d clears, which lose %0d beats", num_clears, beats_lost);
 
     drive(MaxCycles);
     repeat (3) @(negedge clk);
@@ -208,7 +246,9 @@ module tb_ym_cordic_xy;
       drive(cycle);
     end
 
-    if (beats_checked == 0 || tokens_checked == 0) $fatal(1, "tb_ym_cordic_xy: nothing checked");
+    if (beats_checked == 0 || tokens_checked == 0 || num_clears == 0 || beats_lost == 0) begin
+      $fatal(1, "tb_ym_cordic_xy: nothing checked, or no clear");
+    end
     $display("tb_ym_cordic_xy: %0d beats and %0d tokens checked", beats_checked, tokens_checked);
     if (errors != 0) $fatal(1, "tb_ym_cordic_xy: %0d mismatches", errors);
     $display("PASS tb_ym_cordic_xy");
