@@ -356,10 +356,13 @@ place of 32, so the slot number is the tie-break key of the specification.
    * - R + 36
      - Token in. The bank enters the sorter and the other bank starts filling
        with the next event
-   * - R + 43
-     - Tracks and clusters sorted (64 entries, 7 stages). Muons are sorted at
-       R + 40 (16 entries, 4 stages)
-   * - R + 44, R + 45
+   * - R + 47
+     - Tracks and clusters sorted (64 entries, 11 stages). Muons are sorted at
+       R + 41 (16 entries, 5 stages)
+   * - R + 47
+     - Read the first two clusters and the first muon, with their ranks taken
+       straight from the sorter output
+   * - R + 48, R + 49
      - Count the objects at or beyond each cap per link, in groups of eight
        and then in total, and add them to the token as ``CAP`` drops
    * - R + 48 to R + 67
@@ -368,9 +371,13 @@ place of 32, so the slot number is the tie-break key of the specification.
      - Stream one track per cycle, token with the first track
 
 ``ym_bitonic_sorter`` is a full bitonic network with a register after every
-three compare layers. The key is {valid, pT, inverted slot}, so the hardest
-valid object comes first and a tie goes to the lower slot. Its stage registers
-load only with a valid set, to save power between events.
+two compare layers. A 64-entry sort has 21 layers, so one stage holds a single
+layer. The registers are counted back from the last layer, which puts that
+stage first, where the bank select and the valid gating of the sorter input
+sit. Three layers per stage do not fit the 2604 ps clock. The key is {valid,
+pT, inverted slot}, so the hardest valid object comes first and a tie goes to
+the lower slot. Its stage registers load only with a valid set, to save power
+between events.
 
 The banks are flop arrays inside ``ym_obj_store`` and use no RAM wrapper,
 because the sorter reads all 64 entries in parallel and the stream reads two
@@ -378,18 +385,31 @@ arbitrary entries per cycle. Each entry holds 53 bits (link and index follow
 from the slot).
 
 The track stream runs from R + 68 to R + 115, which is past the next event's
-sort at R + 107. The track ranks are therefore copied out of the sorter into a
+sort at R + 111. The track ranks are therefore copied out of the sorter into a
 second register at the sort, and loaded into the stream register just before
 the stream starts. The cluster and muon streams end before the next sort and
-use the sorter output in place.
+use the sorter output in place. The 64-entry cluster sort ends in the cycle of
+the first cluster read, so that read takes its ranks from the sorter output and
+the stream register loads the rest.
+
+A watchdog clear (``pipe_clear_i``) discards the token and the objects of the
+clear cycle, empties both banks, and resets the bank select, the step counter,
+the sorter's valid stages, the streams, the cap counts and the output
+registers. Nothing of an event that was in the store appears after the clear,
+and the next event runs exactly as after a reset. Objects must be followed by
+their token within 32 cycles of the first one (``OffUnpackToken -
+OffUnpackOut``). When the token does not come, the filling bank is emptied, so
+that the objects of an abandoned read-out, which can still arrive after a
+clear, never join the next event.
 
 The assertions check that objects come from the right lane with an index
 within the link cap, that no object is written into the bank that is
 streaming, that the sort finished before the stream starts, that cap drops
 reach the token before it leaves, and that tokens are a slot apart.
 ``ym_bitonic_sorter`` checks its latency and that each output set is sorted.
-Elaboration fails if a sort size does not match the links of its collection or
-a cap does not fit.
+Elaboration fails if a sort size does not match the links of its collection, a
+cap does not fit, or a sort ends too late for its stream or for the cap drops
+to reach the token.
 
 ym_pf_link
 ----------
@@ -520,15 +540,24 @@ The rotation unit computes px and py of both candidates of a beat with two
 ``ym_cordic_rot`` lanes. A lane folds phi into -512 to 511 and notes the
 quadrant as ((phi + 512) >> 10) & 3, runs 16 rotation stages with the
 ``CordicAtan`` constants of ``ym_pkg``, multiplies by the gain, rounds, and
-maps the result back to its quadrant. That is 20 registers, padded to the
-24-cycle latency of the schedule, so beat k leaves at R + 160 + k.
+maps the result back to its quadrant. The gain product takes two stages: the
+first multiplies by the high and the low byte of ``CordicGain``, the second
+adds the two partial products. That is 21 registers, padded to the 24-cycle
+latency of the schedule, so beat k leaves at R + 160 + k.
 
 Each candidate also travels beside its lane through 24 registers of 128 bits,
 loaded only with a valid, and the lane then replaces px and py. That is about
 6 kbit of flops for the two lanes. The token is held in one register, since
-events are a slot apart and the lanes are shorter than a slot. The assertions
-check the latency, that both lanes stay in step, that the token comes with
-beat 0 and stays stable, and that no output exceeds the range of pT.
+events are a slot apart and the lanes are shorter than a slot.
+
+A watchdog clear (``pipe_clear_i``) resets the valid stages of both lanes, the
+beat headers and the pending token, and discards the beat and the token of the
+clear cycle. Beats are then taken only after the next token, so the rest of an
+event that was cut by the clear is dropped when it arrives.
+
+The assertions check the latency, that both lanes stay in step, that the token
+comes with beat 0 and stays stable, and that no output exceeds the range of
+pT.
 
 ym_sum_tree
 -----------
