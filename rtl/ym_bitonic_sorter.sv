@@ -29,6 +29,31 @@ module ym_bitonic_sorter #(
     return bits[EntryW-1-:KeyW];
   endfunction
 
+  // Compare keys in a tree of greater and equal pairs, so the depth grows with
+  // the log of the key width. Left to synthesis, the compare ripples through
+  // the key, and two layers no longer fit a stage.
+  function automatic logic key_greater(input key_t a, input key_t b);
+    logic [KeyW-1:0] greater;
+    logic [KeyW-1:0] equal;
+    int unsigned width;
+    greater = a & ~b;
+    equal   = ~(a ^ b);
+    width   = KeyW;
+    for (int unsigned level = 0; level < $clog2(KeyW); level++) begin
+      for (int unsigned i = 0; i < (width + 1) / 2; i++) begin
+        if (2 * i + 1 < width) begin
+          greater[i] = greater[2*i+1] | (equal[2*i+1] & greater[2*i]);
+          equal[i]   = equal[2*i+1] & equal[2*i];
+        end else begin
+          greater[i] = greater[2*i];
+          equal[i]   = equal[2*i];
+        end
+      end
+      width = (width + 1) / 2;
+    end
+    return greater[0];
+  endfunction
+
   // Merge phase of a layer, counted from 1: phase p has p layers
   function automatic int unsigned layer_phase(input int unsigned layer);
     int unsigned first;
@@ -82,8 +107,8 @@ module ym_bitonic_sorter #(
         logic exchange;
         partner = i ^ Distance;
         descending = ((i >> Phase) & 1) == 0;
-        exchange = descending ? key_of(layer_in[i]) < key_of(layer_in[partner]) :
-            key_of(layer_in[i]) > key_of(layer_in[partner]);
+        exchange = descending ? key_greater(key_of(layer_in[partner]), key_of(layer_in[i])) :
+            key_greater(key_of(layer_in[i]), key_of(layer_in[partner]));
         if (partner > i && exchange) begin
           layer_out[i]       = layer_in[partner];
           layer_out[partner] = layer_in[i];
