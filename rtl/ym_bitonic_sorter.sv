@@ -3,7 +3,7 @@
 module ym_bitonic_sorter #(
     parameter type entry_t = logic [15:0],
     parameter int unsigned N = 64,
-    parameter int unsigned LayersPerStage = 3,
+    parameter int unsigned LayersPerStage = 2,
     // The key is the top KeyW bits of an entry, compared unsigned, larger first
     parameter int unsigned KeyW = $bits(entry_t),
     localparam int unsigned Phases = $clog2(N),
@@ -12,6 +12,7 @@ module ym_bitonic_sorter #(
 ) (
     input  logic           clk_i,
     input  logic           rst_ni,
+    input  logic           clear_i,
     input  logic           in_valid_i,
     input  entry_t [N-1:0] in_i,
     output logic           out_valid_o,
@@ -26,6 +27,31 @@ module ym_bitonic_sorter #(
     logic [EntryW-1:0] bits;
     bits = entry;
     return bits[EntryW-1-:KeyW];
+  endfunction
+
+  // Compare keys in a tree of greater and equal pairs, so the depth grows with
+  // the log of the key width. Left to synthesis, the compare ripples through
+  // the key, and two layers no longer fit a stage.
+  function automatic logic key_greater(input key_t a, input key_t b);
+    logic [KeyW-1:0] greater;
+    logic [KeyW-1:0] equal;
+    int unsigned width;
+    greater = a & ~b;
+    equal   = ~(a ^ b);
+    width   = KeyW;
+    for (int unsigned level = 0; level < $clog2(KeyW); level++) begin
+      for (int unsigned i = 0; i < (width + 1) / 2; i++) begin
+        if (2 * i + 1 < width) begin
+          greater[i] = greater[2*i+1] | (equal[2*i+1] & greater[2*i]);
+          equal[i]   = equal[2*i+1] & equal[2*i];
+        end else begin
+          greater[i] = greater[2*i];
+          equal[i]   = equal[2*i];
+        end
+      end
+      width = (width + 1) / 2;
+    end
+    return greater[0];
   endfunction
 
   // Merge phase of a layer, counted from 1: phase p has p layers
@@ -50,11 +76,13 @@ module ym_bitonic_sorter #(
     return 1;
   endfunction
 
-  // Compare layers, a register after every LayersPerStage of them
+  // Compare layers, a register after every LayersPerStage of them. The
+  // registers are counted back from the last layer, so a short stage comes
+  // first, where the caller's own input logic sits.
   for (genvar layer = 0; layer < Layers; layer++) begin : g_layer
     localparam int unsigned Phase = layer_phase(layer);
     localparam int unsigned Distance = layer_distance(layer);
-    localparam bit Registered = ((layer + 1) % int'(LayersPerStage) == 0) || (layer == Layers - 1);
+    localparam bit Registered = (Layers - 1 - layer) % LayersPerStage == 0;
 
     logic           layer_valid;
     entry_t [N-1:0] layer_in;
@@ -79,8 +107,8 @@ module ym_bitonic_sorter #(
         logic exchange;
         partner = i ^ Distance;
         descending = ((i >> Phase) & 1) == 0;
-        exchange = descending ? key_of(layer_in[i]) < key_of(layer_in[partner]) :
-            key_of(layer_in[i]) > key_of(layer_in[partner]);
+        exchange = descending ? key_greater(key_of(layer_in[partner]), key_of(layer_in[i])) :
+            key_greater(key_of(layer_in[i]), key_of(layer_in[partner]));
         if (partner > i && exchange) begin
           layer_out[i]       = layer_in[partner];
           layer_out[partner] = layer_in[i];
@@ -96,7 +124,7 @@ module ym_bitonic_sorter #(
         if (!rst_ni) begin
           valid_q <= 1'b0;
         end else begin
-          valid_q <= layer_valid;
+          valid_q <= layer_valid && !clear_i;
         end
       end
 
@@ -139,13 +167,24 @@ module ym_bitonic_sorter #(
     return 1'b1;
   endfunction
 
+  // Sets in flight, of which a clear drops all
+  logic [Latency-1:0] sent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_q <= '0;
+    end else if (clear_i) begin
+      sent_q <= '0;
+    end else begin
+      sent_q <= Latency'({sent_q, in_valid_i});
+    end
+  end
+
   a_latency :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) in_valid_i |-> ##Latency out_valid_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sent_q[Latency-1] |-> out_valid_o);
 
   a_no_spurious_output :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> $past(
-      in_valid_i, Latency
-  ));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> sent_q[Latency-1]);
 
   a_sorted :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_valid_o |-> is_sorted(out_o));
