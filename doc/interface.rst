@@ -850,7 +850,7 @@ named are zero.
      - ``CHAIN_POS`` is 0
    * - 181
      - ``sums_lost``
-     - The record was released before a watchdog clear and its sums were lost in it; every other field of the beat is zero
+     - The record's sums never reached the packer, because a watchdog clear came after its release or an upset removed them; every other field of the beat is zero
 
 .. list-table:: Status beat (beat 50)
    :header-rows: 1
@@ -1319,7 +1319,8 @@ slot timer, the aligner's lock and expected number, the frames waiting in the
 link buffers, both settings banks, a pending switch, the static registers, the
 counters and ``IRQ_STATUS`` are kept. Link words and cascade partials that
 arrive in cycle T are taken as in any other cycle. A cascade partial held by
-the sum tree stays held and is settled by the hold rule.
+the sum tree stays held and is settled by the hold rule, and a partial already merged
+into a lost event is lost with it.
 
 The slot of a lost event still gets exactly one record, at its release time,
 and that record is empty. A lost event sends no cascade partial after T, and a
