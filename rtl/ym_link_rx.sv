@@ -3,19 +3,20 @@
 module ym_link_rx
   import ym_pkg::*;
 #(
-    parameter int unsigned LinkCap = MaxLinkCap
+    parameter int unsigned LinkCap = MaxLinkCap,
+    parameter type rx_t = ym_pkg::ym_rx_t
 ) (
-    input  logic               clk_i,
-    input  logic               rst_ni,
-    input  logic               enable_i,
-    input  logic   [      2:0] link_id_i,
-    input  logic   [      7:0] timeout_i,
-    input  logic   [WordW-1:0] tdata_i,
-    input  logic               tvalid_i,
-    output logic               tready_o,
-    input  logic               tlast_i,
-    input  logic               tuser_i,
-    output ym_rx_t             rx_o
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             enable_i,
+    input  logic [      2:0] link_id_i,
+    input  logic [      7:0] timeout_i,
+    input  logic [WordW-1:0] tdata_i,
+    input  logic             tvalid_i,
+    output logic             tready_o,
+    input  logic             tlast_i,
+    input  logic             tuser_i,
+    output rx_t              rx_o
 );
 
   localparam int unsigned CrcW = 32;
@@ -49,8 +50,8 @@ module ym_link_rx
   logic   [  CrcW-1:0] crc_next;
   logic                crc_load;
 
-  ym_rx_t              rx_d;
-  ym_rx_t              rx_q;
+  rx_t                 rx_d;
+  rx_t                 rx_q;
 
   logic                header_valid;
   logic   [CountW-1:0] header_count;

@@ -5,44 +5,37 @@ module ym_top
 #(
     parameter ym_cfg_t Cfg = YmCfgFull
 ) (
-    input logic clk,
-    input logic rst_ni,
-    input logic slot_sync_i,
-
+    input  logic                                  clk,
+    input  logic                                  rst_ni,
+    input  logic                                  slot_sync_i,
     // Input links
-    input  logic [NumLinks-1:0][WordW-1:0] link_tdata_i,
-    input  logic [NumLinks-1:0]            link_tvalid_i,
-    output logic [NumLinks-1:0]            link_tready_o,
-    input  logic [NumLinks-1:0]            link_tlast_i,
-    input  logic [NumLinks-1:0]            link_tuser_i,
-
+    input  logic        [NumLinks-1:0][WordW-1:0] link_tdata_i,
+    input  logic        [NumLinks-1:0]            link_tvalid_i,
+    output logic        [NumLinks-1:0]            link_tready_o,
+    input  logic        [NumLinks-1:0]            link_tlast_i,
+    input  logic        [NumLinks-1:0]            link_tuser_i,
     // Cascade
-    input  ym_cascade_t cascade_i,
-    output ym_cascade_t cascade_o,
-
+    input  ym_cascade_t                           cascade_i,
+    output ym_cascade_t                           cascade_o,
     // Configuration
-    input  logic [11:0] paddr_i,
-    input  logic        psel_i,
-    input  logic        penable_i,
-    input  logic        pwrite_i,
-    input  logic [31:0] pwdata_i,
-    input  logic [ 3:0] pstrb_i,
-    input  logic [ 2:0] pprot_i,
-    output logic [31:0] prdata_o,
-    output logic        pready_o,
-    output logic        pslverr_o,
-
+    input  logic        [        11:0]            paddr_i,
+    input  logic                                  psel_i,
+    input  logic                                  penable_i,
+    input  logic                                  pwrite_i,
+    input  logic        [        31:0]            pwdata_i,
+    input  logic        [         3:0]            pstrb_i,
+    input  logic        [         2:0]            pprot_i,
+    output logic        [        31:0]            prdata_o,
+    output logic                                  pready_o,
+    output logic                                  pslverr_o,
     // Records
-    output logic [RecordW-1:0] rec_tdata_o,
-    output logic               rec_tvalid_o,
-    input  logic               rec_tready_i,
-    output logic               rec_tlast_o,
-
-    output logic irq_o
+    output logic        [ RecordW-1:0]            rec_tdata_o,
+    output logic                                  rec_tvalid_o,
+    input  logic                                  rec_tready_i,
+    output logic                                  rec_tlast_o,
+    output logic                                  irq_o
 );
-
   logic rst_n;
-
   ym_sched_t sched;
   ym_static_t static_cfg;
   ym_bank_t [1:0] bank;
@@ -57,18 +50,14 @@ module ym_top
   logic release_full;
   logic sync_error;
   logic locked;
-
   ym_rx_t [NumLinks-1:0] rx;
   ym_drop_t [NumDropPorts-1:0] drop;
-
   ym_raw_lane_t [NumLinks-1:0] raw_lane;
   logic align_token_valid;
   ym_token_t align_token;
-
   ym_obj_lane_t [4:0] obj_lane;
   logic unpack_token_valid;
   ym_token_t unpack_token;
-
   logic load_start;
   ym_obj_lane_t [1:0] clu_load;
   ym_obj_lane_t mu_load;
@@ -76,7 +65,6 @@ module ym_top
   logic trk_first;
   logic store_token_valid;
   ym_token_t store_token;
-
   ym_trk_res_t trk_res;
   logic [Cfg.clu_cap-1:0][Dr2W-1:0] trk_dr2;
   logic trk_res_first;
@@ -85,45 +73,38 @@ module ym_top
   ym_muon_t [Cfg.mu_cap-1:0] muon;
   logic link_token_valid;
   ym_token_t link_token;
-
   logic wtab_req;
   logic wtab_write;
   logic wtab_bank;
   logic [7:0] wtab_addr;
   ym_wtab_word_t wtab_wdata;
   ym_wtab_word_t wtab_rdata;
-
   ym_cand_beat_t weight_beat;
   logic weight_token_valid;
   ym_token_t weight_token;
-
   ym_cand_beat_t cand_beat;
   logic cand_token_valid;
   ym_token_t cand_token;
-
   ym_merge_t merge;
   logic cascade_discard;
   ym_met_t met;
-
   logic out_busy;
   logic record_cut;
   logic record_drop;
-
   // Reset release
   ym_reset_sync u_reset_sync (
       .clk_i (clk),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
   );
-
   // Links
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     localparam int unsigned LinkCap = (l == LinkMu) ? Cfg.mu_link_cap :
                                       (l == LinkVtx) ? VtxLinkCap :
                                       (l >= LinkClu0) ? Cfg.clu_link_cap : Cfg.trk_link_cap;
-
     ym_link_rx #(
-        .LinkCap(LinkCap)
+        .LinkCap(LinkCap),
+        .rx_t(ym_rx_t)
     ) u_link_rx (
         .clk_i    (clk),
         .rst_ni   (rst_n),
@@ -140,7 +121,11 @@ module ym_top
   end
 
   ym_event_align #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .rx_t(ym_rx_t),
+      .raw_lane_t(ym_raw_lane_t),
+      .token_t(ym_token_t),
+      .drop_t(ym_drop_t)
   ) u_event_align (
       .clk_i           (clk),
       .rst_ni          (rst_n),
@@ -161,7 +146,12 @@ module ym_top
       .drop_o          (drop[NumAlignDrops-1:0])
   );
 
-  ym_unpack u_unpack (
+  ym_unpack #(
+      .raw_lane_t(ym_raw_lane_t),
+      .token_t(ym_token_t),
+      .obj_lane_t(ym_obj_lane_t),
+      .drop_t(ym_drop_t)
+  ) u_unpack (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .pipe_clear_i (pipe_clear),
@@ -177,7 +167,10 @@ module ym_top
   );
 
   ym_obj_store #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .obj_lane_t(ym_obj_lane_t),
+      .token_t(ym_token_t),
+      .drop_t(ym_drop_t)
   ) u_obj_store (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -196,7 +189,12 @@ module ym_top
   );
 
   ym_pf_link #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .obj_lane_t(ym_obj_lane_t),
+      .token_t(ym_token_t),
+      .trk_res_t(ym_trk_res_t),
+      .neutral_t(ym_neutral_t),
+      .muon_t(ym_muon_t)
   ) u_pf_link (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -220,7 +218,12 @@ module ym_top
   );
 
   ym_pu_weight #(
-      .Cfg(Cfg)
+      .Cfg(Cfg),
+      .trk_res_t(ym_trk_res_t),
+      .neutral_t(ym_neutral_t),
+      .muon_t(ym_muon_t),
+      .token_t(ym_token_t),
+      .cand_beat_t(ym_cand_beat_t)
   ) u_pu_weight (
       .clk_i          (clk),
       .rst_ni         (rst_n),
@@ -245,7 +248,11 @@ module ym_top
       .token_o        (weight_token)
   );
 
-  ym_cordic_xy u_cordic_xy (
+  ym_cordic_xy #(
+      .cand_beat_t(ym_cand_beat_t),
+      .cand_t(ym_cand_t),
+      .token_t(ym_token_t)
+  ) u_cordic_xy (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .pipe_clear_i (pipe_clear),
@@ -257,7 +264,12 @@ module ym_top
       .token_o      (cand_token)
   );
 
-  ym_sum_tree u_sum_tree (
+  ym_sum_tree #(
+      .cand_beat_t(ym_cand_beat_t),
+      .token_t(ym_token_t),
+      .cascade_t(ym_cascade_t),
+      .merge_t(ym_merge_t)
+  ) u_sum_tree (
       .clk_i        (clk),
       .rst_ni       (rst_n),
       .pipe_clear_i (pipe_clear),
@@ -271,7 +283,10 @@ module ym_top
       .discard_o    (cascade_discard)
   );
 
-  ym_met_mag u_met_mag (
+  ym_met_mag #(
+      .merge_t(ym_merge_t),
+      .met_t  (ym_met_t)
+  ) u_met_mag (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .pipe_clear_i(pipe_clear),
@@ -279,7 +294,11 @@ module ym_top
       .met_o       (met)
   );
 
-  ym_out_pack u_out_pack (
+  ym_out_pack #(
+      .cand_beat_t(ym_cand_beat_t),
+      .token_t(ym_token_t),
+      .met_t(ym_met_t)
+  ) u_out_pack (
       .clk_i         (clk),
       .rst_ni        (rst_n),
       .pipe_clear_i  (pipe_clear),
@@ -312,7 +331,10 @@ module ym_top
           release_full: release_full
       };
 
-  ym_ctrl u_ctrl (
+  ym_ctrl #(
+      .merge_t(ym_merge_t),
+      .token_t(ym_token_t)
+  ) u_ctrl (
       .clk_i            (clk),
       .rst_ni           (rst_n),
       .slot_sync_i      (slot_sync_i),
@@ -349,6 +371,7 @@ module ym_top
       .merge_i          (merge),
       .sync_error_o     (sync_error),
       .watch_i          (watch),
+      .align_token_i    (align_token),
       .pipe_clear_o     (pipe_clear),
       .clear_carry_o    (clear_carry),
       .irq_o            (irq_o)
