@@ -1342,8 +1342,10 @@ already dropped for another reason: the objects that the event's status
 counted as dropped at its read-out (a frame fault, an incomplete, over-cap,
 skipped, stale or rejected contribution, late objects carried in) and the
 objects dropped at decode or by the cap at or before T keep their own reason
-and are not counted again. In cycle T, ``DROPS[l][STALE]`` is incremented by
-the number of the remaining objects of link l. The number of objects of link l
+and are not counted again. ``DROPS[l][STALE]`` is incremented by the number of
+the remaining objects of link l three cycles after T, once the decode and cap
+reports of cycle T are in. A ``COUNTER_CLEAR`` written after T and before that
+increment discards it, as it would an increment made in T. The number of objects of link l
 in lost events (their ``received`` counts, including objects carried into
 them) is added to both ``received`` and ``dropped`` of link l in the status of
 the next event whose read-out starts at T or later, so the dropped fields
