@@ -120,7 +120,6 @@ module ym_ctrl_watchdog
   logic         [  ReportStages-1:0][ NumEvents-1:0] stale_mask_q;
   logic         [  ReportStages-1:0]                 stale_kill_q;
   logic         [      NumLinks-1:0][    StaleW-1:0] stale_sum;
-  logic         [      NumLinks-1:0][    StaleW-1:0] stale_q;
 
   function automatic logic [CountW-1:0] floor_sub(input logic [CountW-1:0] value,
                                                   input logic [ReportSumW-1:0] amount);
@@ -358,8 +357,9 @@ module ym_ctrl_watchdog
     end
   end
 
-  // Count the stale objects once the reports of the clear cycle are in. A
-  // counter clear after T drops them, as it would any increment made at T.
+  // Count the stale objects three cycles after T, once the reports of the
+  // clear cycle are in. A counter clear after T and before then drops them,
+  // as it would any increment made at T.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_mask_q <= '0;
@@ -383,20 +383,10 @@ module ym_ctrl_watchdog
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stale_q <= '0;
-    end else if (stale_kill_q[ReportStages-1] || counter_clear_i) begin
-      stale_q <= '0;
-    end else begin
-      stale_q <= stale_sum;
-    end
-  end
-
   // Outputs
   assign clear_o = clear_q;
   assign carry_o = carry_q;
-  assign stale_o = counter_clear_i ? '0 : stale_q;
+  assign stale_o = stale_kill_q[ReportStages-1] ? '0 : stale_sum;
 
   // Checks
 `ifndef SYNTHESIS
@@ -428,7 +418,7 @@ module ym_ctrl_watchdog
 
   a_stale_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stale_o != '0 |-> $past(
-      clear_q, ReportStages + 1
+      clear_q, ReportStages
   ));
 `endif
 

@@ -9,7 +9,8 @@ module tb_ym_ctrl;
   localparam int SyncOffset = 17;
   localparam int CounterMax = 65535;
   localparam int WtableWords = 256;
-  localparam int ClearDelays[3] = '{1, 3, 4};
+  localparam int ClearDelays[4] = '{1, 2, 3, 4};
+  localparam int StaleDelay = 3;
 
   // Register map
   localparam logic [11:0] AddrId = 12'h000;
@@ -514,6 +515,11 @@ module tb_ym_ctrl;
     int counted[NumLinks];
   } model_event_t;
 
+  typedef struct {
+    int at;
+    int count[NumLinks];
+  } stale_due_t;
+
   model_readout_t model_readouts              [       $];
   int             model_met_due               [       $];
   bit             model_pending = 1'b0;
@@ -527,6 +533,7 @@ module tb_ym_ctrl;
   int             model_carry                 [NumLinks];
   bit             model_cut_next = 1'b0;
   int             model_stale                 [NumLinks];
+  stale_due_t     model_stale_due             [       $];
   int             model_last_stale            [NumLinks];
   int             model_last_lost             [NumLinks];
   int             model_watchdog_count = 0;
@@ -679,15 +686,26 @@ module tb_ym_ctrl;
       end
     end
 
-    // Counters keep an increment made in the cycle of COUNTER_CLEAR
+    // Counters keep an increment made in the cycle of COUNTER_CLEAR. The
+    // stale count of a clear is made three cycles after it, and a counter
+    // clear in between discards it.
     if (apb_write_now(AddrCounterClear, 0)) begin
       model_counter_clear_at = t;
       model_watchdog_count   = 0;
       for (int l = 0; l < NumLinks; l++) model_stale[l] = 0;
+      for (int i = model_stale_due.size() - 1; i >= 0; i--) begin
+        if (model_stale_due[i].at > t) model_stale_due.delete(i);
+      end
     end
-    for (int l = 0; l < NumLinks; l++) begin
-      model_stale[l] = model_stale[l] + stale_add[l] > CounterMax ? CounterMax :
-          model_stale[l] + stale_add[l];
+    if (clear_now) model_stale_due.push_back('{at: t + StaleDelay, count: stale_add});
+    for (int i = model_stale_due.size() - 1; i >= 0; i--) begin
+      if (model_stale_due[i].at == t) begin
+        for (int l = 0; l < NumLinks; l++) begin
+          int sum = model_stale[l] + model_stale_due[i].count[l];
+          model_stale[l] = sum > CounterMax ? CounterMax : sum;
+        end
+        model_stale_due.delete(i);
+      end
     end
     if (clear_now && model_watchdog_count < CounterMax) model_watchdog_count++;
     if (apb_write_now(AddrIrqStatus, IrqWatchdog)) model_irq_watchdog = 1'b0;
@@ -1637,7 +1655,8 @@ module tb_ym_ctrl;
     expect_reg(AddrWatchdogCount, 1, "WATCHDOG_COUNT after COUNTER_CLEAR at T");
     expect_clear(clears_seen, miss_at, clear_at, "clear with COUNTER_CLEAR at T");
 
-    // COUNTER_CLEAR after T removes its increments
+    // COUNTER_CLEAR after T removes the count made at T, and the stale count
+    // unless the clear comes in the cycle of that count, three cycles after T
     foreach (ClearDelays[i]) begin
       clears_seen = wd_arm();
       miss_at = next_phase0(cycle + 2) + 20;
@@ -1645,9 +1664,16 @@ module tb_ym_ctrl;
       pipe_inject(miss_at, TokenCand);
       write_at(clear_at + ClearDelays[i], AddrCounterClear, 1);
       wait_cycles(12);
+      stale_total = 0;
       for (int l = 0; l < NumLinks; l++) begin
-        expect_reg(drops_addr(l, ReasonStale), 0, $sformatf(
+        int expected = (ClearDelays[i] == StaleDelay) ? model_last_stale[l] : 0;
+        stale_total += model_last_stale[l];
+        expect_reg(drops_addr(l, ReasonStale), expected, $sformatf(
                    "STALE after COUNTER_CLEAR at T + %0d", ClearDelays[i]));
+      end
+      if (stale_total == 0) begin
+        errors++;
+        $error("no stale objects in the events lost at T");
       end
       expect_reg(AddrWatchdogCount, 0, "WATCHDOG_COUNT after COUNTER_CLEAR after T");
       expect_clear(clears_seen, miss_at, clear_at, "clear with COUNTER_CLEAR after T");
