@@ -621,11 +621,11 @@ early partial and a skid register on ``cascade_o``.
        lock, then count its age
    * - C to close
      - Merge a partial whose number matches and that arrives inside the
-       window, saturating each sum. Forward the merged sums two cycles after
-       the partial
+       window, saturating each sum. Forward the merged sums and report the
+       event to ``ym_met_mag`` two cycles after the partial
    * - close + 2
-     - Forward the local sums with ``incomplete`` if nothing merged, and report
-       the event to ``ym_met_mag``
+     - Forward the local sums with ``incomplete`` and report the event if
+       nothing merged
 
 The window closes at C + W + 3k. With W up to 47 and k up to 7 it reaches
 C + 68, past the next event's C, so two contexts are kept. A partial is
@@ -635,6 +635,10 @@ arrived then. In the cycle a held partial is taken, the older context can
 close. Both then need ``cascade_o``, so the close goes first and the merge
 follows one cycle later from the skid register. The discard pulse for
 ``CASCADE_DISCARDS`` is any registered partial that no context takes.
+
+A watchdog clear (``pipe_clear_i``) empties the accumulator, both contexts, the
+skid register and the report stage, and discards the beats and token of cycle
+T. The held partial stays held, so the hold rule settles it at the next C.
 
 Storage is flops only. The assertions check that contexts are free when
 loaded, that one context closes per cycle, that each locked event forwards
@@ -646,14 +650,16 @@ ym_met_mag
 ----------
 
 The MET unit takes the merge report and computes the magnitude and angle of
-(-px, -py) in 22 cycles, so the MET is complete at close + 24. The magnitude
+(-px, -py) in 22 cycles after the sum tree's report. The magnitude
 path takes the magnitudes of px and py, orders them, forms 127a + 24b and
 106a + 74b with shifts and adds over two stages, takes the larger, rounds and
 saturates at 65535. The angle path is ``ym_cordic_vec``, which shifts the
 major component so that its leading one sits at bit 27, runs 16 vectoring
 stages, rounds and unfolds the octant. The two paths run side by side and the
-magnitude is padded to the angle's length. The merge fields are held in one
-register because reports are a slot apart. There is no storage.
+magnitude is padded to the angle's length. The merge fields are held in two
+registers, because the reports of two events can come one cycle apart when
+their windows overlap. A watchdog clear drops every result in flight. There is
+no storage.
 
 The assertions check that one report is in flight, that both paths finish
 together, that the latency is 22 and that the result has no unknown bits.
@@ -679,8 +685,8 @@ candidate beats.
        the token's fields into its registers
    * - R + 208
      - Read candidate beat 0 ahead, so the RAM output holds it
-   * - close + 24
-     - Store the MET fields as the sums beat
+   * - Sum tree report + 22
+     - Store the MET fields as the sums beat and mark the sums arrived
    * - R + 256 (release)
      - Offer the header, built from the event registers, on an idle bus, or
        queue the record behind the one being sent
@@ -694,6 +700,15 @@ start + L. The RAM read is always one beat ahead and is issued only when a
 beat is accepted, so a stall leaves the RAM output unchanged. If the sums beat
 is needed in the cycle its MET arrives, the MET bypasses the sums register.
 The record CRC is a 256-bit ``ym_crc32`` over each accepted beat.
+
+Beats are written only after the token of their event, so a lost token
+cannot overwrite the storage of a record still waiting for release. When the
+sums beat is due and the label's sums never arrived, the beat is sent all
+zero with ``sums_lost``. A watchdog clear frees every storage slot whose
+record has not been released by T, so its release sends an empty record, and
+keeps the records on the bus, in the queue and released in cycle T.
+``release_full_o`` is the packer's watchdog token: a release, at slot start +
+L, of a record that is not empty.
 
 Each record has an age counter from its release. From 88 cycles after the
 release on, once a later active slot owns its label, a record on the bus is
@@ -742,9 +757,25 @@ saturating 16-bit counter. Each counter adds only the ports of the unit that
 decides its reason, which keeps the adders small. Interrupt status bits are
 sticky, and a bit set in the cycle of its clear stays set.
 
-The watchdog of the interface specification, section Watchdog, is not built.
-``pipe_clear_o`` is tied low, ``WATCHDOG_COUNT`` reads zero and
-``IRQ_STATUS.watchdog`` stays clear.
+The watchdog is ``ym_ctrl_watchdog``. It tracks the last five read-outs with
+their age and slot, which predicts the fixed-offset tokens (aligner, decode,
+store, linker, weights, rotation and release) and opens the sum tree window of
+each event from C + 2 to close + 2. The MET token is checked against a 22-cycle
+delay line fed by every sum tree token. Any mismatch sets a pending flag, and
+the clear is a one-cycle pulse from a flop at the next phase 0, or in the next
+cycle when the timer is stopped. The timer reports ahead of time whether the
+next cycle is phase 0 or stopped, so the pulse needs no decode of its own. At
+the clear, every read-out older than one cycle is forgotten, so the tokens of
+lost events are never predicted again.
+
+The accounting keeps four events, indexed by slot modulo 4, from the aligner's
+token to the release. Each holds the received count of every link and the
+objects not yet dropped, which start as received minus the token's dropped
+count and fall with every decode and cap report while the event is the newest
+one. At the clear the received counts of the lost events are added to the
+carry, which the aligner adds to the token it forms at its next cut. The stale
+counts are summed three cycles later, once the reports of cycle T are in, and
+go to the counters as one report per link.
 
 The storage is flops: the static register set, two ``ym_bank_t`` banks and 96
 counters of 16 bits. The assertions check the APB phases and address
