@@ -715,7 +715,8 @@ the trailer. Reserved bits are zero.
      - ``CHAIN_POS``
    * - 63:56
      - ``version``
-     - Record format version, ``0x01``
+     - Release version of the record format, major in [7:4] and minor in
+       [3:0], ``0x10`` for 1.0
    * - 73:64
      - ``vtx_z0``
      - Vertex z0 used by the event
@@ -960,8 +961,9 @@ are written to and read from the staging bank.
    * - 0x000
      - ``ID``
      - RO
-     - 0x594D0001
-     - Block identifier and version
+     - 0x594D0100
+     - [31:16] block identifier 0x594D, [15:8] major and [7:0] minor release
+       version (1.0)
    * - 0x004
      - ``CTRL``
      - RW

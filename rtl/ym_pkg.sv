@@ -85,7 +85,7 @@ package ym_pkg;
   localparam int unsigned BeatSums = 49;
   localparam int unsigned BeatStatus = 50;
   localparam int unsigned BeatTrailer = 51;
-  localparam logic [7:0] RecordVersion = 8'h01;
+  localparam logic [7:0] RecordVersion = 8'h10;
 
   // Schedule
   localparam int unsigned SlotCycles = 64;

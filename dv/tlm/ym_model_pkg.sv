@@ -201,7 +201,8 @@ package ym_model_pkg;
   localparam bit [11:0] AddrCommit = 12'h140;
   localparam bit [11:0] AddrWtable = 12'h800;
   localparam int unsigned NumBankRegs = 13;
-  localparam bit [31:0] IdValue = 32'h594D_0001;
+  localparam bit [31:0] IdValue = 32'h594D_0100;
+  localparam bit [7:0] RecordVersionValue = 8'h10;
 
   localparam bit [31:0] BankMask[NumBankRegs] = '{
       32'h7FF7_3FFF,
@@ -1448,7 +1449,7 @@ package ym_model_pkg;
       record.beats[BeatHeader][35] = late;
       record.beats[BeatHeader][36] = vtx_missing;
       record.beats[BeatHeader][50:48] = chain_pos;
-      record.beats[BeatHeader][63:56] = RecordVersion;
+      record.beats[BeatHeader][63:56] = RecordVersionValue;
       record.beats[BeatHeader][73:64] = 10'(vtx_z0);
       for (int beat = 0; beat < CandBeats; beat++) begin
         record.beats[1+beat][127:0]   = charged[beat];

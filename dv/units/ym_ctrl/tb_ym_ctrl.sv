@@ -866,7 +866,7 @@ module tb_ym_ctrl;
 
   // The register map
   function automatic void build_map();
-    add_reg(12'h000, "ID", KindRo, 32'h594D_0001);
+    add_reg(12'h000, "ID", KindRo, 32'h594D_0100);
     add_reg(12'h004, "CTRL", KindRw, 0, 32'h1, 32'h1);
     add_reg(12'h008, "STATUS", KindRo, 0);
     add_reg(12'h00C, "IRQ_STATUS", KindW1c, 0);
@@ -1843,7 +1843,7 @@ module tb_ym_ctrl;
     @(posedge clk);
     #1 penable = 1'b1;
     @(negedge clk);
-    if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== 32'h594D_0001) begin
+    if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== 32'h594D_0100) begin
       errors++;
       $error("access in the first cycle out of reset: ready %b error %b data %08h", pready,
              pslverr, prdata);

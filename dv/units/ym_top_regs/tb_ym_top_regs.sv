@@ -37,7 +37,8 @@ module tb_ym_top_regs;
   localparam logic [11:0] AddrWtable = 12'h800;
   localparam int WtableWords = 256;
 
-  localparam logic [31:0] IdValue = 32'h594D_0001;
+  localparam logic [31:0] IdValue = 32'h594D_0100;
+  localparam logic [7:0] RecordVersionValue = 8'h10;
   localparam logic [31:0] LinkIdReset = 32'h0002_C688;
 
   // STATUS bits
@@ -478,7 +479,7 @@ module tb_ym_top_regs;
              ));
       end
     end
-    if (version !== RecordVersion) fail($sformatf("record header version %h", version));
+    if (version !== RecordVersionValue) fail($sformatf("record header version %h", version));
     if (sync_error !== sync_error_flag) begin
       fail(
           $sformatf(
