@@ -664,6 +664,7 @@ package ym_model_pkg;
     bit                   locked;
     bit            [15:0] expected;
     int                   relock_run;
+    longint               expected_slot;
 
     // Cascade
     ym_event              events               [       $];
@@ -812,6 +813,9 @@ package ym_model_pkg;
         setup_pending  = switch_pending;
       end
       if (running && !enable && !busy()) running = 0;
+
+      // The aligner unlocks when the timer stops
+      if (!running) locked = 0;
 
       // A switch that no read-out took completes while the block is not busy
       if (!busy() && switch_pending && !switch_taken) begin
@@ -1028,9 +1032,12 @@ package ym_model_pkg;
           locked = 1;
           expected = number;
           relock_run = 0;
+          expected_slot = readout_slot;
         end
       end else begin
-        expected = expected + 1'b1;
+        // The expected number advances with the slot count, also across slots not active
+        expected = expected + 16'(readout_slot - expected_slot);
+        expected_slot = readout_slot;
         match_count = 0;
         for (int link = 0; link < NumLinks; link++) begin
           if (link_enable[link] && frame_good(frames[link]) && frames[link].event_num == expected)
