@@ -1,0 +1,960 @@
+// yurt-met chain testbench
+
+module tb_chain;
+
+  import ym_pkg::*;
+  import ym_model_pkg::*;
+  import ym_env_pkg::*;
+  import ym_chain_pkg::*;
+
+  localparam int unsigned SyncBase = 40;
+  localparam longint CycleLimitPerEvent = 400;
+  localparam int SlotTableSize = 64;
+
+  logic                                     clk;
+  logic                                     rst_ni;
+  logic                                     slot_sync_i;
+  logic           [NumLinks-1:0][WordW-1:0] link_tdata_i    [NumMembers];
+  logic           [NumLinks-1:0]            link_tvalid_i   [NumMembers];
+  logic           [NumLinks-1:0]            link_tready_o   [NumMembers];
+  logic           [NumLinks-1:0]            link_tlast_i    [NumMembers];
+  logic           [NumLinks-1:0]            link_tuser_i    [NumMembers];
+  ym_cascade_t                              cascade_i       [NumMembers];
+  ym_cascade_t                              cascade_o       [NumMembers];
+  logic           [        11:0]            paddr_i         [NumMembers];
+  logic                                     psel_i          [NumMembers];
+  logic                                     penable_i       [NumMembers];
+  logic                                     pwrite_i        [NumMembers];
+  logic           [        31:0]            pwdata_i        [NumMembers];
+  logic           [         3:0]            pstrb_i         [NumMembers];
+  logic           [         2:0]            pprot_i         [NumMembers];
+  logic           [        31:0]            prdata_o        [NumMembers];
+  logic                                     pready_o        [NumMembers];
+  logic                                     pslverr_o       [NumMembers];
+  logic           [ RecordW-1:0]            rec_tdata_o     [NumMembers];
+  logic                                     rec_tvalid_o    [NumMembers];
+  logic                                     rec_tready_i    [NumMembers];
+  logic                                     rec_tlast_o     [NumMembers];
+  logic                                     irq_o           [NumMembers];
+
+  // Faults planned on the hop into each member, indexed by the low bits of the event number
+  ym_hop_action_e                           hop_action      [NumMembers] [SlotTableSize];
+  bit             [        15:0]            hop_event       [NumMembers] [SlotTableSize];
+  logic                                     hop_replay_valid[NumMembers];
+  ym_cascade_t                              hop_replay_value[NumMembers];
+
+  function automatic ym_cascade_t hop_value(ym_cascade_t upstream, ym_hop_action_e action,
+                                            bit [15:0] planned, logic replay_valid,
+                                            ym_cascade_t replay_value);
+    ym_cascade_t value = upstream;
+    if (replay_valid === 1'b1) return replay_value;
+    if (upstream.valid !== 1'b1 || upstream.event_num !== planned) return upstream;
+    case (action)
+      HopDrop, HopDelay: value = '0;
+      HopIncomplete: value.incomplete = 1'b1;
+      default: ;
+    endcase
+    return value;
+  endfunction
+
+  // Eight members, each cascade output wired to the next member's input
+  for (genvar member = 0; member < NumMembers; member++) begin : g_member
+    ym_chain_member u_member (
+        .clk          (clk),
+        .rst_ni       (rst_ni),
+        .slot_sync_i  (slot_sync_i),
+        .link_tdata_i (link_tdata_i[member]),
+        .link_tvalid_i(link_tvalid_i[member]),
+        .link_tready_o(link_tready_o[member]),
+        .link_tlast_i (link_tlast_i[member]),
+        .link_tuser_i (link_tuser_i[member]),
+        .cascade_i    (cascade_i[member]),
+        .cascade_o    (cascade_o[member]),
+        .paddr_i      (paddr_i[member]),
+        .psel_i       (psel_i[member]),
+        .penable_i    (penable_i[member]),
+        .pwrite_i     (pwrite_i[member]),
+        .pwdata_i     (pwdata_i[member]),
+        .pstrb_i      (pstrb_i[member]),
+        .pprot_i      (pprot_i[member]),
+        .prdata_o     (prdata_o[member]),
+        .pready_o     (pready_o[member]),
+        .pslverr_o    (pslverr_o[member]),
+        .rec_tdata_o  (rec_tdata_o[member]),
+        .rec_tvalid_o (rec_tvalid_o[member]),
+        .rec_tready_i (rec_tready_i[member]),
+        .rec_tlast_o  (rec_tlast_o[member]),
+        .irq_o        (irq_o[member])
+    );
+
+    if (member == 0) begin : g_head
+      assign cascade_i[member] = '0;
+    end else begin : g_hop
+      ym_cascade_t upstream;
+      assign upstream = cascade_o[member-1];
+      assign cascade_i[member] = hop_value(
+          upstream,
+          hop_action[member][upstream.event_num[5:0]],
+          hop_event[member][upstream.event_num[5:0]],
+          hop_replay_valid[member],
+          hop_replay_value[member]
+      );
+    end
+  end
+
+  // Environment of each member
+  ym_model              model               [NumMembers];
+  ym_scoreboard         board               [NumMembers];
+  ym_link_tx            tx                  [NumMembers] [NumLinks];
+  ym_random             plan_random         [NumMembers];
+  ym_random             stall_random        [NumMembers];
+  ym_cascade_hop        rtl_hop             [NumMembers];
+  ym_cascade_hop        model_hop           [NumMembers];
+  ym_chain_check        chain;
+  ym_case_file          cases;
+  ym_random             test_random;
+
+  // Test settings
+  string                test_name;
+  string                case_dir;
+  string                dump_path;
+  int                   seed;
+  int                   num_events;
+  int                   latency;
+  int                   cascade_window;
+  int                   stall_permille;
+  int                   test_stall_permille;
+  bit            [ 5:0] sat_policy          [NumMembers];
+  bit                   discard_expected    [NumMembers];
+  bit                   saturated_traffic;
+  bit                   sync_running;
+  longint               cycle_limit;
+  bit            [15:0] first_event;
+  longint               first_start;
+  longint               run_start;
+  int                   bank_variant;
+  int                   phi_step;
+  bit                   reset_seen;
+  longint               cycle;
+
+  // Record port of each member, for the chain check and the latency
+  ym_beat_t             chain_beats         [NumMembers] [       $];
+  bit                   offer_noted         [NumMembers];
+  longint               offer_cycle         [NumMembers];
+  bit                   check_offer;
+  int                   offers_checked;
+
+  int                   cover_count         [  NumCover];
+  int                   errors;
+
+  // APB master of each member
+  ym_apb_request        apb_queue           [NumMembers] [       $];
+  ym_apb_request        apb_current         [NumMembers];
+  int                   apb_state           [NumMembers];
+
+  initial begin
+    clk = 0;
+    #2;
+    forever #1 clk = ~clk;
+  end
+
+  function automatic void error(string message);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  // Model transfer due on a member's cascade output in the given cycle
+  function automatic ym_casc_bits_t due_transfer(ym_model handle, longint when);
+    foreach (handle.cascade_out[index]) begin
+      if (handle.cascade_out[index].cycle == when) return handle.cascade_out[index].value;
+      if (handle.cascade_out[index].cycle > when) break;
+    end
+    return '0;
+  endfunction
+
+  // Sample, check and drive, once per edge
+  always @(posedge clk) begin
+    ym_sample_t            sample;
+    ym_apb_expect_t        expect_apb;
+    ym_casc_bits_t         model_out    [NumMembers];
+    ym_casc_bits_t         wired;
+    ym_casc_bits_t         replay;
+    bit                    valid;
+    bit             [63:0] data;
+    bit                    last;
+    bit                    user;
+    int                    board_errors;
+
+    cycle++;
+    for (int member = 0; member < NumMembers; member++) begin
+      model_out[member] = due_transfer(model[member], cycle);
+    end
+
+    for (int member = 0; member < NumMembers; member++) begin
+      sample.rst_n = rst_ni === 1'b1;
+      sample.slot_sync = slot_sync_i === 1'b1;
+      sample.tvalid = link_tvalid_i[member];
+      sample.tlast = link_tlast_i[member];
+      sample.tuser = link_tuser_i[member];
+      sample.tdata = link_tdata_i[member];
+      sample.psel = psel_i[member];
+      sample.penable = penable_i[member];
+      sample.pwrite = pwrite_i[member];
+      sample.paddr = paddr_i[member];
+      sample.pwdata = pwdata_i[member];
+      sample.pstrb = pstrb_i[member];
+      sample.rec_done = rec_tvalid_o[member] === 1'b1 && rec_tready_i[member] &&
+          rec_tlast_o[member] === 1'b1;
+
+      // The model chain runs on its own transfers, through the same hop faults
+      sample.cascade = '0;
+      if (member > 0) begin
+        sample.cascade = model_hop[member].pass(cycle, model_out[member-1]);
+        wired = rtl_hop[member].pass(cycle, cascade_o[member-1]);
+
+        // Only a transfer is compared, since the fields are unknown between transfers
+        if (!model[member].in_reset && (cascade_i[member].valid !== wired[92] ||
+                                        (wired[92] && cascade_i[member] !== wired)))
+          error($sformatf(
+                "member %0d cascade_i %h, hop should give %h", member, cascade_i[member], wired));
+      end
+      expect_apb = model[member].step(sample);
+      if (model[member].cycle != cycle) error($sformatf("member %0d model out of step", member));
+
+      board_errors = board[member].errors;
+      if (model[member].in_reset) begin
+        if (reset_seen && (link_tready_o[member] !== '0 || pready_o[member] !== 1'b0 ||
+                           rec_tvalid_o[member] !== 1'b0 || cascade_o[member].valid !== 1'b0 ||
+                           irq_o[member] !== 1'b0))
+          board[member].error("outputs not low in reset");
+        board[member].restart();
+      end else begin
+        if (link_tready_o[member] !== '1) board[member].error("link_tready_o low out of reset");
+        if (rec_tvalid_o[member] === 1'bx || cascade_o[member].valid === 1'bx)
+          board[member].error("valid is unknown");
+        if (expect_apb.wait_state) begin
+          if (pready_o[member] !== 1'b0)
+            board[member].error(
+                "pready_o high in the first access cycle of a transfer begun in reset");
+        end else if (pready_o[member] !== 1'b1) begin
+          board[member].error(
+              expect_apb.access ? "pready_o low in an access phase" : "pready_o low out of reset");
+        end
+        if (expect_apb.access && !expect_apb.wait_state) begin
+          if (expect_apb.check_err && pslverr_o[member] !== expect_apb.err)
+            board[member].error($sformatf(
+                                "pslverr_o %b at 0x%03h, expected %b",
+                                pslverr_o[member],
+                                paddr_i[member],
+                                expect_apb.err
+                                ));
+          if (expect_apb.check_rdata && !pwrite_i[member] && prdata_o[member] !== expect_apb.rdata)
+            board[member].error($sformatf(
+                                "prdata_o 0x%08h at 0x%03h, expected 0x%08h",
+                                prdata_o[member],
+                                paddr_i[member],
+                                expect_apb.rdata
+                                ));
+        end
+        board[member].record_port(rec_tvalid_o[member] === 1'b1, rec_tready_i[member],
+                                  rec_tdata_o[member], rec_tlast_o[member] === 1'b1);
+        board[member].cascade_port(cascade_o[member]);
+        watch_records(member);
+        if (cascade_o[member].valid === 1'b1) chain.add_transfer(member, cascade_o[member]);
+      end
+      if (board[member].errors > board_errors)
+        $display("tb_chain: member %0d reported the error above", member);
+      for (int point = 0; point < NumCover; point++) begin
+        if (model[member].cover_now[point]) cover_count[point]++;
+      end
+    end
+
+    // Slot sync, shared by every member
+    slot_sync_i <= sync_running && cycle + 1 >= SyncBase &&
+        (cycle + 1 - SyncBase) % SlotCycles == 0;
+
+    for (int member = 0; member < NumMembers; member++) begin
+      // Link transmitters
+      for (int link = 0; link < NumLinks; link++) begin
+        tx[member][link].drive(cycle + 1, valid, data, last, user);
+        link_tvalid_i[member][link] <= valid;
+        link_tdata_i[member][link]  <= data;
+        link_tlast_i[member][link]  <= last;
+        link_tuser_i[member][link]  <= user;
+      end
+
+      // Delayed partials on the hop into the member
+      hop_replay_valid[member] <= rtl_hop[member].replay_due(cycle + 1, replay);
+      hop_replay_value[member] <= replay;
+
+      // Record consumer
+      rec_tready_i[member] <= stall_random[member].range(0, 999) >= stall_permille;
+
+      // APB master
+      if (apb_state[member] == 2 && pready_o[member] === 1'b1) begin
+        apb_current[member].rdata = prdata_o[member];
+        apb_current[member].err = pslverr_o[member] === 1'b1;
+        apb_current[member].done = 1;
+        apb_state[member] = 0;
+        psel_i[member] <= 1'b0;
+        penable_i[member] <= 1'b0;
+      end
+      if (apb_state[member] == 1) begin
+        penable_i[member] <= 1'b1;
+        apb_state[member] = 2;
+      end else if (apb_state[member] == 0 && apb_queue[member].size() > 0) begin
+        apb_current[member] = apb_queue[member].pop_front();
+        psel_i[member] <= 1'b1;
+        penable_i[member] <= 1'b0;
+        pwrite_i[member] <= apb_current[member].write;
+        paddr_i[member] <= apb_current[member].addr;
+        pwdata_i[member] <= apb_current[member].data;
+        pstrb_i[member] <= apb_current[member].strb;
+        apb_state[member] = 1;
+      end
+    end
+
+    if (cycle > cycle_limit) begin
+      $display("FAIL tb_chain %s: watchdog at cycle %0d", test_name, cycle);
+      $fatal(1, "tb_chain: test hung");
+    end
+  end
+
+  // Collect whole records for the chain check, and time their first offer
+  function automatic void watch_records(int member);
+    if (rec_tvalid_o[member] === 1'b1 && !offer_noted[member]) begin
+      offer_noted[member] = 1;
+      offer_cycle[member] = cycle;
+    end
+    if (rec_tvalid_o[member] !== 1'b1 || rec_tready_i[member] !== 1'b1) return;
+    chain_beats[member].push_back(rec_tdata_o[member]);
+    if (rec_tlast_o[member] !== 1'b1) return;
+    chain.add_record(member, chain_beats[member]);
+    if (check_offer) begin
+      longint due = run_start + longint'(SlotCycles) * chain_beats[member][0][31:16] + latency;
+      offers_checked++;
+      if (offer_cycle[member] != due)
+        error($sformatf(
+              "member %0d record of slot %0d first offered at %0d, expected %0d (L = %0d)",
+              member,
+              chain_beats[member][0][31:16],
+              offer_cycle[member],
+              due,
+              latency
+              ));
+    end
+    chain_beats[member].delete();
+    offer_noted[member] = 0;
+  endfunction
+
+  // Test thread helpers, run on the falling edge
+
+  task automatic wait_cycle(longint target);
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  task automatic apb_access(int member, bit write, bit [11:0] addr, bit [31:0] data,
+                            output bit [31:0] rdata, output bit err);
+    ym_apb_request request = new();
+    request.write = write;
+    request.addr  = addr;
+    request.data  = data;
+    request.strb  = write ? 4'hF : 4'h0;
+    request.done  = 0;
+    apb_queue[member].push_back(request);
+    while (!request.done) @(negedge clk);
+    rdata = request.rdata;
+    err   = request.err;
+  endtask
+
+  task automatic apb_write(int member, bit [11:0] addr, bit [31:0] data, bit expect_err = 0);
+    bit [31:0] rdata;
+    bit err;
+    apb_access(member, 1, addr, data, rdata, err);
+    if (err != expect_err)
+      error($sformatf(
+            "member %0d write 0x%08h to 0x%03h returned pslverr %b", member, data, addr, err));
+  endtask
+
+  task automatic apb_read(int member, bit [11:0] addr, output bit [31:0] rdata);
+    bit err;
+    apb_access(member, 0, addr, 0, rdata, err);
+  endtask
+
+  function automatic bit [31:0] weight_word(int index, int variant);
+    bit [31:0] word;
+    for (int zone = 0; zone < 4; zone++) begin
+      int value = (index * (zone + 3) + 37 * zone + 11 * variant + 5 * variant * zone) % 176;
+      word[8*zone+:8] = 8'(value);
+    end
+    return word;
+  endfunction
+
+  // Banked settings: the cuts of the random traffic, or no cut and unit weights
+  task automatic write_bank(int member);
+    if (bank_variant == 0) begin
+      apb_write(member, AddrTrkCut, {1'b0, 11'd1800, 1'b0, 3'd1, 2'b0, 14'd4});
+      apb_write(member, AddrCluCut, {1'b0, 11'd1900, 1'b0, 3'd0, 2'b0, 14'd4});
+      apb_write(member, AddrMuCut, {1'b0, 11'd1700, 1'b0, 3'd1, 2'b0, 14'd8});
+      apb_write(member, AddrZ0Range, {6'b0, 10'd400, 6'b0, 10'(-400)});
+      apb_write(member, AddrLinkDr2, 1024);
+      apb_write(member, AddrEnergyMargin, 400);
+      apb_write(member, AddrMuonDr2, 256);
+      apb_write(member, AddrPvDz, 40);
+      apb_write(member, AddrConeDr2, 16384);
+      apb_write(member, AddrMinDr2, 16);
+      apb_write(member, AddrZoneEta01, {5'b0, 11'd1000, 5'b0, 11'd500});
+      apb_write(member, AddrZoneEta2, 1500);
+      apb_write(member, AddrLogOffset, 200);
+    end
+    for (int index = 0; index < 256; index++) begin
+      bit [31:0] word = bank_variant == 0 ? weight_word(index, member) : 32'h8080_8080;
+      apb_write(member, 12'(AddrWtable + 4 * index), word);
+    end
+  endtask
+
+  task automatic wait_pending_clear(int member);
+    bit [31:0] rdata;
+    do apb_read(member, AddrStatus, rdata); while (rdata[4]);
+  endtask
+
+  // Static settings and both banks of one member
+  task automatic configure(int member);
+    bit [31:0] rdata;
+    apb_write(member, AddrLatency, latency);
+    apb_write(member, AddrChainPos, member);
+    apb_write(member, AddrCascadeWindow, cascade_window);
+    apb_write(member, AddrSatPolicy, sat_policy[member]);
+    apb_write(member, AddrDefaultZ0, 10'(-7));
+    apb_write(member, AddrIrqStatus, 32'h3F);
+    apb_read(member, AddrChainPos, rdata);
+    apb_read(member, AddrCascadeWindow, rdata);
+    write_bank(member);
+    apb_write(member, AddrCommit, first_event);
+    wait_pending_clear(member);
+    write_bank(member);
+  endtask
+
+  task automatic configure_all();
+    for (int member = 0; member < NumMembers; member++) begin
+      fork
+        automatic int index = member;
+        configure(index);
+      join_none
+    end
+    wait fork;
+  endtask
+
+  // Enable every member in the same slot and return the first slot start
+  task automatic enable_all();
+    longint sync;
+    wait_cycle(cycle + 1);
+    sync = SyncBase + SlotCycles * ((cycle - SyncBase) / SlotCycles + 1);
+    wait_cycle(sync + 20);
+    for (int member = 0; member < NumMembers; member++) begin
+      fork
+        automatic int index = member;
+        apb_write(index, AddrCtrl, 1);
+      join_none
+    end
+    wait fork;
+    run_start = sync + SlotCycles;
+    if (first_start == 0) first_start = run_start;
+    $display("tb_chain: every member enabled, slots start at cycle %0d", run_start);
+  endtask
+
+  task automatic enable_member(int member);
+    longint sync;
+    wait_cycle(cycle + 1);
+    sync = SyncBase + SlotCycles * ((cycle - SyncBase) / SlotCycles + 1);
+    wait_cycle(sync + 20);
+    apb_write(member, AddrCtrl, 1);
+    $display("tb_chain: member %0d enabled again, slots start at cycle %0d", member,
+             sync + SlotCycles);
+  endtask
+
+  function automatic longint slot_start(int slot);
+    return first_start + longint'(SlotCycles) * slot;
+  endfunction
+
+  function automatic bit [15:0] event_of(int slot);
+    return first_event + 16'(slot);
+  endfunction
+
+  // Objects at full scale, with tracks, clusters and muons far apart in eta so that none
+  // links or claims, and most of them pointing the same way so that the sums grow
+  function automatic void saturated_objects(int member, int slot, int link,
+                                            ref bit [63:0] objects[$]);
+    int count, direction, eta_center;
+    ym_random draw = plan_random[member];
+    objects.delete();
+    count = link == LinkVtx ? 1 : model[member].link_cap(link);
+    if (slot % 7 == 6 && link != LinkVtx) count = draw.range(0, count);
+    direction  = (slot % 5) * 1024;
+    eta_center = link < LinkClu0 ? -1200 : (link < LinkMu ? 1200 : 0);
+    for (int index = 0; index < count; index++) begin
+      bit [63:0] word = '0;
+      int phi = slot % 5 == 4 ? draw.range(0, 4095) : direction + draw.range(-3, 3);
+      word[13:0]  = PtSaturated;
+      word[25:14] = 12'(eta_center + draw.range(-100, 100));
+      word[37:26] = 12'(phi);
+      word[47:38] = 10'(link == LinkVtx ? 0 : draw.range(-30, 30));
+      word[48]    = 1'(draw.range(0, 1));
+      word[51:49] = 3'(draw.range(0, 7));
+      objects.push_back(word);
+    end
+  endfunction
+
+  // Queue the frames of one slot on every member's links
+  task automatic send_slot(int slot);
+    longint start = slot_start(slot);
+    bit [63:0] objects[$];
+    ym_frame_plan_t plan;
+    plan_hops(slot);
+    for (int member = 0; member < NumMembers; member++) begin
+      int case_index = (slot + 11 * member) % cases.num_events;
+      int phi_offset = 512 * member + ((slot + 11 * member) / cases.num_events) * phi_step;
+      for (int link = 0; link < NumLinks; link++) begin
+        plan.skew  = plan_random[member].range(0, 31);
+        plan.fault = FrameNormal;
+        plan.param = 0;
+        plan.gap   = 0;
+        if (saturated_traffic) saturated_objects(member, slot, link, objects);
+        else cases.objects(case_index, link, phi_offset, objects);
+        tx[member][link].send_frame(3'(link), event_of(slot), objects, start + plan.skew, plan);
+      end
+    end
+  endtask
+
+  // Plan a fault on the hop into a member, in both chains
+  function automatic void plan_hop(int slot, int member, ym_hop_action_e action, int delay);
+    bit [15:0] number = event_of(slot);
+    rtl_hop[member].plan(number, action, delay);
+    model_hop[member].plan(number, action, delay);
+    hop_action[member][number[5:0]] = action;
+    hop_event[member][number[5:0]]  = number;
+  endfunction
+
+  // The partial never reaches the member, which closes its window without it
+  function automatic void lose_partial(int slot, int member);
+    $display("tb_chain: slot %0d partial into member %0d lost", slot, member);
+    plan_hop(slot, member, HopDrop, 0);
+    chain.expect_break(event_of(slot), member);
+  endfunction
+
+  // The partial arrives the given number of cycles after the member's window closes. A clean
+  // chain brings it at C + 2k, and the window closes at C + W + 3k.
+  function automatic void delay_partial(int slot, int member, int past_close);
+    $display("tb_chain: slot %0d partial into member %0d at %0d cycles after the close", slot,
+             member, past_close);
+    plan_hop(slot, member, HopDelay, cascade_window + member + past_close);
+    if (past_close > 0) begin
+      chain.expect_break(event_of(slot), member);
+      discard_expected[member] = 1;
+    end
+  endfunction
+
+  function automatic void flag_partial(int slot, int member);
+    $display("tb_chain: slot %0d partial into member %0d marked incomplete", slot, member);
+    plan_hop(slot, member, HopIncomplete, 0);
+    chain.expect_flag(event_of(slot), member);
+  endfunction
+
+  // One fault of any kind on the hop into any member
+  function automatic void random_fault(int slot);
+    int member = test_random.range(1, NumMembers - 1);
+    case (test_random.range(
+        0, 3
+    ))
+      0: lose_partial(slot, member);
+      1: delay_partial(slot, member, test_random.range(0, 4));
+      2: flag_partial(slot, member);
+      default: delay_partial(slot, member, 0);
+    endcase
+  endfunction
+
+  // Faults of each test, planned when the slot's frames are queued
+  function automatic void plan_hops(int slot);
+    case (test_name)
+      "chain_faults":
+      case (slot)
+        6: lose_partial(slot, 3);
+        10: delay_partial(slot, 5, 3);
+        14: flag_partial(slot, 2);
+        18: lose_partial(slot, 1);
+        22: lose_partial(slot, 7);
+        26: delay_partial(slot, 1, 1);
+        27: delay_partial(slot, 3, 0);
+        44: delay_partial(slot, 7, 2);
+        50: flag_partial(slot, 6);
+        58: begin
+          flag_partial(slot, 2);
+          lose_partial(slot, 5);
+        end
+        default: if (slot >= 64 && slot < num_events - 4 && slot % 3 == 0) random_fault(slot);
+      endcase
+      "chain_latency":
+      case (slot % 3)
+        0: delay_partial(slot, NumMembers - 1, 0);
+        1: lose_partial(slot, NumMembers - 1);
+        default: ;
+      endcase
+      default: ;
+    endcase
+  endfunction
+
+  // Disable one member for several slots, then bring it back once it is idle
+  task automatic pause_member(int member, int slot);
+    bit [31:0] rdata;
+    wait_cycle(slot_start(slot) + 10);
+    apb_write(member, AddrCtrl, 0);
+    $display("tb_chain: member %0d disabled in slot %0d", member, slot);
+    do apb_read(member, AddrStatus, rdata); while (rdata[2] || rdata[0]);
+    apb_write(member, AddrCascadeWindow, cascade_window);
+    enable_member(member);
+  endtask
+
+  // Disable one member for a few slots and enable it again while it is still busy, so that its
+  // timer and lock carry on
+  task automatic skip_member(int member, int slot, int skipped);
+    wait_cycle(slot_start(slot) + 10);
+    apb_write(member, AddrCtrl, 0);
+    wait_cycle(slot_start(slot + skipped) + 10);
+    apb_write(member, AddrCtrl, 1);
+    $display("tb_chain: member %0d skipped slots %0d to %0d", member, slot + 1, slot + skipped);
+  endtask
+
+  task automatic run_slots(int first, int count);
+    stall_permille = test_stall_permille;
+    for (int slot = first; slot < first + count; slot++) begin
+      wait_cycle(slot_start(slot) - 24);
+      send_slot(slot);
+      if (test_name == "chain_faults" && slot == 30) begin
+        discard_expected[4] = 1;
+        fork
+          automatic int paused = slot;
+          pause_member(4, paused);
+        join_none
+      end
+      if (test_name == "chain_faults" && slot == 52) begin
+        discard_expected[2] = 1;
+        fork
+          automatic int skipped = slot;
+          skip_member(2, skipped, 2);
+        join_none
+      end
+      if ((slot - first) % 16 == 15) report_progress(slot);
+    end
+
+    // Disable every member in the last slot and refuse a static write while busy
+    wait_cycle(slot_start(first + count - 1) + 10);
+    for (int member = 0; member < NumMembers; member++) begin
+      fork
+        automatic int index = member;
+        begin
+          apb_write(index, AddrCtrl, 0);
+          apb_write(index, AddrTimeout, 16, 1);
+        end
+      join_none
+    end
+    wait fork;
+  endtask
+
+  function automatic void report_progress(int slot);
+    int records = 0;
+    int board_errors = 0;
+    for (int member = 0; member < NumMembers; member++) begin
+      records += board[member].records_seen;
+      board_errors += board[member].errors;
+    end
+    $display("tb_chain: slot %0d queued, %0d records checked, %0d errors at cycle %0d", slot,
+             records, board_errors + errors + chain.errors, cycle);
+  endfunction
+
+  // Let every owed record leave, then compare a member's counters
+  task automatic drain(int member);
+    bit [31:0] rdata;
+    longint limit = cycle + latency + 8 * SlotCycles + 600;
+    while (model[member].records.size() > 0 && cycle < limit) @(negedge clk);
+    wait_cycle(cycle + 200);
+    apb_read(member, AddrStatus, rdata);
+    if (rdata[2] || rdata[0])
+      board[member].error(
+          $sformatf("member %0d STATUS 0x%0h after the last record, expected idle", member, rdata));
+    check_counter(member, AddrSlotCount, int'(16'(model[member].slot)), "SLOT_COUNT");
+    check_counter(member, 12'h064, 0, "WATCHDOG_COUNT");
+    check_counter(member, 12'h054, model[member].sync_errors, "SYNC_ERRORS");
+    check_counter(member, 12'h05C, board[member].cuts_since_reset, "RECORD_CUTS");
+    check_counter(member, 12'h058, board[member].drops_since_reset, "RECORD_DROPS");
+    check_counter(member, 12'h060, model[member].cascade_discards, "CASCADE_DISCARDS");
+    if (board[member].cuts_since_reset == 0 && board[member].drops_since_reset == 0) begin
+      for (int link = 0; link < NumLinks; link++) begin
+        longint total = 0;
+        bit saturated = 0;
+        for (int reason = 0; reason < NumReasons; reason++) begin
+          if (reason == ReasonGarbage || reason == ReasonSilent) continue;
+          apb_read(member, 12'(12'h400 + 64 * link + 4 * reason), rdata);
+          total += rdata;
+          if (rdata == 16'hFFFF) saturated = 1;
+        end
+        if (!saturated && total != board[member].dropped_sum[link])
+          board[member].error($sformatf(
+                              "member %0d link %0d DROPS counters add up to %0d, records dropped %0d",
+                              member,
+                              link,
+                              total,
+                              board[member].dropped_sum[link]
+                              ));
+      end
+    end
+  endtask
+
+  // Stop stalling while the last records leave. The specification does not give the cycle in
+  // which the timer stops after the last trailer, and without stalls that trailer leaves well
+  // before the next phase 0.
+  task automatic drain_all();
+    stall_permille = 0;
+    for (int member = 0; member < NumMembers; member++) begin
+      fork
+        automatic int index = member;
+        drain(index);
+      join_none
+    end
+    wait fork;
+  endtask
+
+  task automatic check_counter(int member, bit [11:0] addr, int expected, string name);
+    bit [31:0] rdata;
+    apb_read(member, addr, rdata);
+    if (rdata != expected)
+      board[member].error($sformatf(
+                          "member %0d %s is %0d, expected %0d", member, name, rdata, expected));
+  endtask
+
+  // Discards are expected only where a partial was late or its member was stopped
+  task automatic check_discards(int member, bit expected);
+    bit [31:0] rdata;
+    apb_read(member, 12'h060, rdata);
+    $display("tb_chain: member %0d CASCADE_DISCARDS = %0d", member, rdata);
+    if ((rdata != 0) != expected)
+      error($sformatf(
+            "member %0d CASCADE_DISCARDS %0d where %0s expected",
+            member,
+            rdata,
+            expected ? "some were" : "none was"
+            ));
+  endtask
+
+  task automatic set_defaults();
+    num_events = 300;
+    latency = LatencyDefault;
+    cascade_window = CascadeWindowDefault;
+    test_stall_permille = 100;
+    phi_step = 409;
+    bank_variant = 0;
+    saturated_traffic = 0;
+    check_offer = 0;
+    case_dir = "dv/tests/cases";
+    foreach (sat_policy[member]) begin
+      sat_policy[member] = '0;
+      discard_expected[member] = 0;
+    end
+    case (test_name)
+      "chain_clean": first_event = 16'hFFD0;
+      "chain_saturated": begin
+        num_events = 80;
+        bank_variant = 1;
+        saturated_traffic = 1;
+      end
+      "chain_faults": begin
+        num_events = 128;
+        cascade_window = 24;
+      end
+      "chain_latency": begin
+        num_events = 60;
+        latency = LatencyMin;
+        cascade_window = CascadeWindowMax;
+        test_stall_permille = 0;
+        check_offer = 1;
+      end
+      default: begin
+        $display("FAIL tb_chain %s: unknown test", test_name);
+        $fatal(1, "tb_chain: unknown test %s", test_name);
+      end
+    endcase
+    void'($value$plusargs("events=%d", num_events));
+    void'($value$plusargs("cases=%s", case_dir));
+  endtask
+
+  // Second run of a test after every member is idle, with new static settings
+  task automatic second_run(int count);
+    for (int member = 0; member < NumMembers; member++) begin
+      fork
+        automatic int index = member;
+        begin
+          apb_write(index, AddrLatency, latency);
+          apb_write(index, AddrCascadeWindow, cascade_window);
+          apb_write(index, AddrSatPolicy, sat_policy[index]);
+        end
+      join_none
+    end
+    wait fork;
+    enable_all();
+    run_slots(int'((run_start - first_start) / SlotCycles), count);
+    drain_all();
+  endtask
+
+  // Test body
+  initial begin
+    int dump_fd;
+
+    cycle = 0;
+    errors = 0;
+    offers_checked = 0;
+    rst_ni = 1;
+    reset_seen = 0;
+    sync_running = 0;
+    slot_sync_i = 0;
+    first_start = 0;
+    for (int member = 0; member < NumMembers; member++) begin
+      link_tvalid_i[member] = '0;
+      link_tdata_i[member] = '0;
+      link_tlast_i[member] = '0;
+      link_tuser_i[member] = '0;
+      psel_i[member] = 0;
+      penable_i[member] = 0;
+      pwrite_i[member] = 0;
+      paddr_i[member] = '0;
+      pwdata_i[member] = '0;
+      pstrb_i[member] = '0;
+      pprot_i[member] = '0;
+      rec_tready_i[member] = 1;
+      apb_state[member] = 0;
+      offer_noted[member] = 0;
+      hop_replay_valid[member] = 0;
+      hop_replay_value[member] = '0;
+      for (int index = 0; index < SlotTableSize; index++) begin
+        hop_action[member][index] = HopPass;
+        hop_event[member][index]  = '0;
+      end
+    end
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "chain_clean";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    test_random = new(longint'(seed));
+    first_event = 16'(test_random.range(0, 65535));
+    set_defaults();
+
+    chain = new();
+    cases = new();
+    for (int member = 0; member < NumMembers; member++) begin
+      model[member] = new();
+      model[member].verbose = $test$plusargs("verbose");
+      board[member] = new(model[member]);
+      board[member].progress_every = 1 << 30;
+      plan_random[member] = new(longint'(seed) * 1000 + member);
+      stall_random[member] = new(longint'(seed) * 1000 + 500 + member);
+      rtl_hop[member] = new();
+      model_hop[member] = new();
+      for (int link = 0; link < NumLinks; link++) tx[member][link] = new(link);
+    end
+    if (!cases.load({case_dir, test_name == "chain_latency" ? "/full.txt" : "/random.txt"})) begin
+      $display("FAIL tb_chain %s: cannot read the case file in %s", test_name, case_dir);
+      $fatal(1, "tb_chain: no case file");
+    end
+    if ($value$plusargs("dump=%s", dump_path)) begin
+      dump_fd = $fopen(dump_path, "w");
+      if (dump_fd == 0) $fatal(1, "tb_chain: cannot write %s", dump_path);
+      for (int member = 0; member < NumMembers; member++) board[member].dump_fd = dump_fd;
+    end
+    cycle_limit = 40000 + 2 * CycleLimitPerEvent * num_events;
+    $display(
+        "tb_chain: test %s, %0d members, %0d events, L = %0d, W = %0d, first event %0d, seed %0d",
+        test_name, NumMembers, num_events, latency, cascade_window, first_event, seed);
+
+    // Fall before the first clock edge, since the flops may start from any value
+    #1 rst_ni = 0;
+    repeat (5) @(negedge clk);
+    rst_ni = 1;
+    reset_seen = 1;
+    sync_running = 1;
+    repeat (10) @(negedge clk);
+    configure_all();
+    $display("tb_chain: every member configured at cycle %0d", cycle);
+    enable_all();
+    run_slots(0, num_events);
+    drain_all();
+
+    // Saturated objects dropped by SAT_POLICY on some links of every member
+    if (test_name == "chain_saturated") begin
+      foreach (sat_policy[member]) begin
+        sat_policy[member] = member % 2 == 0 ? 6'h3F : (member % 4 == 1 ? 6'h15 : 6'h2A);
+      end
+      $display("tb_chain: second run with SAT_POLICY 0x3F, 0x15 and 0x2A");
+      second_run(40);
+    end
+
+    // Longest read-out delay with no window, the partial still landing on the close
+    if (test_name == "chain_latency") begin
+      latency = LatencyMax;
+      cascade_window = 0;
+      $display("tb_chain: second run with L = %0d and W = %0d", latency, cascade_window);
+      second_run(40);
+    end
+
+    // Chain sums, owed records and discards
+    chain.check_all();
+    for (int member = 0; member < NumMembers; member++) begin
+      board[member].final_checks();
+      check_discards(member, discard_expected[member]);
+    end
+    for (int member = 1; member < NumMembers; member++) begin
+      if (rtl_hop[member].collisions > 0 || model_hop[member].collisions > 0)
+        error($sformatf("a delayed partial met another transfer on the hop into member %0d", member
+              ));
+    end
+    if (board[0].dump_fd != 0) $fclose(board[0].dump_fd);
+
+    foreach (cover_count[point]) begin
+      if (cover_count[point] > 0)
+        $display("tb_chain: cover %s hit %0d times", CoverNames[point], cover_count[point]);
+    end
+    report_summary();
+  end
+
+  task automatic report_summary();
+    int records = 0;
+    int transfers = 0;
+    int total_errors = errors + chain.errors;
+    int altered = 0;
+    bit ran = 1;
+    for (int member = 0; member < NumMembers; member++) begin
+      $display(
+          "tb_chain: member %0d: %0d records, %0d cut, %0d dropped, %0d cascade transfers, %0d errors",
+          member, board[member].records_seen, board[member].records_cut,
+          board[member].records_dropped, board[member].cascade_seen, board[member].errors);
+      records += board[member].records_seen;
+      transfers += board[member].cascade_seen;
+      total_errors += board[member].errors;
+      if (board[member].records_seen == 0 || board[member].cascade_seen == 0) ran = 0;
+    end
+    $display(
+        "tb_chain: chain check: %0d records of %0d events, %0d whole chains, %0d incomplete records",
+        chain.checked, chain.complete, chain.full_chain, chain.incomplete_seen);
+    for (int member = 1; member < NumMembers; member++) altered += rtl_hop[member].altered;
+    $display("tb_chain: %0d partials lost, delayed or marked on the hops", altered);
+    $display("tb_chain: largest merged sum %0d, limit %0d", chain.largest, (1 << SumPtW) - 1);
+    if (check_offer) $display("tb_chain: %0d records first offered at exactly L", offers_checked);
+    if (chain.full_chain == 0 || (check_offer && offers_checked != records)) ran = 0;
+    $display("tb_chain: %0d records, %0d cascade transfers, %0d errors", records, transfers,
+             total_errors);
+    if (total_errors == 0 && ran) begin
+      $display("PASS tb_chain %s", test_name);
+      $finish;
+    end else begin
+      $display("FAIL tb_chain %s", test_name);
+      $fatal(1, "tb_chain: %0d errors", total_errors);
+    end
+  endtask
+
+endmodule
