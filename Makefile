@@ -33,6 +33,7 @@ help:
 
 include tools/tools.mk
 include dv/top/tests.mk
+include dv/chain/chain.mk
 
 check-tools:
 	@for tool in verilator verilator_coverage slang verible-verilog-format yosys sby yices-smt2 yosys-abc python3 $(SITE_TOOLS); do \

@@ -1,0 +1,43 @@
+# Chain tests
+
+CHAIN_BUILD ?= build/chain
+CHAIN_OBJ := $(CHAIN_BUILD)/obj
+CHAIN_BIN := $(CHAIN_OBJ)/Vtb_chain
+CHAIN_DV_FILES := dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/chain/ym_chain_pkg.sv \
+  dv/chain/ym_chain_member.sv dv/chain/tb_chain.sv
+
+CHAIN_TESTS := chain_clean chain_saturated chain_faults chain_latency
+
+# Fixed seed per test
+CHAIN_SEED_chain_clean := 201
+CHAIN_SEED_chain_saturated := 202
+CHAIN_SEED_chain_faults := 203
+CHAIN_SEED_chain_latency := 204
+
+.PHONY: chain-build $(addprefix chain-,$(CHAIN_TESTS))
+
+chain-build: $(CHAIN_BIN)
+
+# The members share one hierarchical block, so the design is compiled once, not eight times
+$(CHAIN_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(CHAIN_DV_FILES) \
+  dv/chain/tb_chain.vlt
+	@mkdir -p $(CHAIN_BUILD)
+	@echo "BUILD tb_chain"
+	@verilator --binary --hierarchical --timing --assert -j $(BUILD_JOBS) -Wno-fatal -Wno-lint \
+	  -Wno-style --top-module tb_chain dv/chain/tb_chain.vlt -f rtl/ym_sim.f $(CHAIN_DV_FILES) \
+	  -Mdir $(CHAIN_OBJ) \
+	  >$(CHAIN_BUILD)/build.log 2>&1 || { tail -n 30 $(CHAIN_BUILD)/build.log; exit 1; }
+
+# One result per test and simulator, counted by make test with the top-level tests
+CHAIN_RESULTS := $(foreach sim,$(TOP_SIMULATORS),$(CHAIN_TESTS:%=$(BUILD)/results/chain.%.$(sim)))
+TOP_RESULTS += $(CHAIN_RESULTS)
+
+$(BUILD)/results/chain.%.verilator: $(CHAIN_BIN) $(TOP_CASES) FORCE
+	@dv/chain/run_chain.sh $* verilator $(CHAIN_SEED_$*) $@
+
+$(BUILD)/results/chain.%.sim4: $(TOP_CASES) FORCE
+	@dv/chain/run_chain.sh $* sim4 $(CHAIN_SEED_$*) $@
+
+# Run one test by hand: make chain-chain_clean
+$(addprefix chain-,$(CHAIN_TESTS)): chain-%: $(BUILD)/results/chain.%.verilator
+	@grep -qx PASS $<
