@@ -649,6 +649,7 @@ package ym_model_pkg;
     longint               slot_start[longint];
     longint               first_start;
     int                   outstanding;
+    bit                   busy_previous;
     longint               sync_error_cycles    [       $];
     int                   sync_errors;
 
@@ -727,6 +728,7 @@ package ym_model_pkg;
       commit_while_busy = 0;
       setup_pending = 0;
       running = 0;
+      busy_previous = 0;
       phase = 0;
       slot = -1;
       slot_active.delete();
@@ -818,7 +820,9 @@ package ym_model_pkg;
         setup_in_reset = 0;
         setup_pending  = switch_pending;
       end
-      if (running && !enable && !was_busy) running = 0;
+      // STATUS.busy clears two cycles after the last trailer, and the timer runs up to then
+      if (running && !enable && !busy_previous) running = 0;
+      busy_previous = was_busy;
 
       // The aligner unlocks when the timer stops
       if (!running) locked = 0;
