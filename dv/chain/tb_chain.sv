@@ -103,13 +103,13 @@ module tb_chain;
   end
 
   // Environment of each member
-  ym_model              model               [NumMembers];
-  ym_scoreboard         board               [NumMembers];
-  ym_link_tx            tx                  [NumMembers] [NumLinks];
-  ym_random             plan_random         [NumMembers];
-  ym_random             stall_random        [NumMembers];
-  ym_cascade_hop        rtl_hop             [NumMembers];
-  ym_cascade_hop        model_hop           [NumMembers];
+  ym_model              model             [NumMembers];
+  ym_scoreboard         board             [NumMembers];
+  ym_link_tx            tx                [NumMembers] [NumLinks];
+  ym_random             plan_random       [NumMembers];
+  ym_random             stall_random      [NumMembers];
+  ym_cascade_hop        rtl_hop           [NumMembers];
+  ym_cascade_hop        model_hop         [NumMembers];
   ym_chain_check        chain;
   ym_case_file          cases;
   ym_random             test_random;
@@ -123,9 +123,8 @@ module tb_chain;
   int                   latency;
   int                   cascade_window;
   int                   stall_permille;
-  int                   test_stall_permille;
-  bit            [ 5:0] sat_policy          [NumMembers];
-  bit                   discard_expected    [NumMembers];
+  bit            [ 5:0] sat_policy        [NumMembers];
+  bit                   discard_expected  [NumMembers];
   bit                   saturated_traffic;
   bit                   sync_running;
   longint               cycle_limit;
@@ -138,19 +137,19 @@ module tb_chain;
   longint               cycle;
 
   // Record port of each member, for the chain check and the latency
-  ym_beat_t             chain_beats         [NumMembers] [       $];
-  bit                   offer_noted         [NumMembers];
-  longint               offer_cycle         [NumMembers];
+  ym_beat_t             chain_beats       [NumMembers] [       $];
+  bit                   offer_noted       [NumMembers];
+  longint               offer_cycle       [NumMembers];
   bit                   check_offer;
   int                   offers_checked;
 
-  int                   cover_count         [  NumCover];
+  int                   cover_count       [  NumCover];
   int                   errors;
 
   // APB master of each member
-  ym_apb_request        apb_queue           [NumMembers] [       $];
-  ym_apb_request        apb_current         [NumMembers];
-  int                   apb_state           [NumMembers];
+  ym_apb_request        apb_queue         [NumMembers] [       $];
+  ym_apb_request        apb_current       [NumMembers];
+  int                   apb_state         [NumMembers];
 
   initial begin
     clk = 0;
@@ -625,7 +624,6 @@ module tb_chain;
   endtask
 
   task automatic run_slots(int first, int count);
-    stall_permille = test_stall_permille;
     for (int slot = first; slot < first + count; slot++) begin
       wait_cycle(slot_start(slot) - 24);
       send_slot(slot);
@@ -709,11 +707,7 @@ module tb_chain;
     end
   endtask
 
-  // Stop stalling while the last records leave. The specification does not give the cycle in
-  // which the timer stops after the last trailer, and without stalls that trailer leaves well
-  // before the next phase 0.
   task automatic drain_all();
-    stall_permille = 0;
     for (int member = 0; member < NumMembers; member++) begin
       fork
         automatic int index = member;
@@ -749,7 +743,7 @@ module tb_chain;
     num_events = 300;
     latency = LatencyDefault;
     cascade_window = CascadeWindowDefault;
-    test_stall_permille = 100;
+    stall_permille = 100;
     phi_step = 409;
     bank_variant = 0;
     saturated_traffic = 0;
@@ -774,7 +768,7 @@ module tb_chain;
         num_events = 60;
         latency = LatencyMin;
         cascade_window = CascadeWindowMax;
-        test_stall_permille = 0;
+        stall_permille = 0;
         check_offer = 1;
       end
       default: begin
