@@ -59,6 +59,9 @@ module tb_chain;
 
   // Eight members, each cascade output wired to the next member's input
   for (genvar member = 0; member < NumMembers; member++) begin : g_member
+    ym_cascade_t member_in;
+    ym_cascade_t member_out;
+
     ym_chain_member u_member (
         .clk          (clk),
         .rst_ni       (rst_ni),
@@ -68,8 +71,8 @@ module tb_chain;
         .link_tready_o(link_tready_o[member]),
         .link_tlast_i (link_tlast_i[member]),
         .link_tuser_i (link_tuser_i[member]),
-        .cascade_i    (cascade_i[member]),
-        .cascade_o    (cascade_o[member]),
+        .cascade_i    (member_in),
+        .cascade_o    (member_out),
         .paddr_i      (paddr_i[member]),
         .psel_i       (psel_i[member]),
         .penable_i    (penable_i[member]),
@@ -87,12 +90,17 @@ module tb_chain;
         .irq_o        (irq_o[member])
     );
 
+    // The hops use each member's own signals, since the arrays would form one loop through
+    // the eight members in the simulator's view
+    assign cascade_i[member] = member_in;
+    assign cascade_o[member] = member_out;
+
     if (member == 0) begin : g_head
-      assign cascade_i[member] = '0;
+      assign member_in = '0;
     end else begin : g_hop
       ym_cascade_t upstream;
-      assign upstream = cascade_o[member-1];
-      assign cascade_i[member] = hop_value(
+      assign upstream = g_member[member-1].member_out;
+      assign member_in = hop_value(
           upstream,
           hop_action[member][upstream.event_num[5:0]],
           hop_event[member][upstream.event_num[5:0]],
