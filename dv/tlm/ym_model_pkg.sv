@@ -650,6 +650,7 @@ package ym_model_pkg;
     longint               slot_start[longint];
     longint               first_start;
     int                   outstanding;
+    bit                   busy_previous;
     longint               sync_error_cycles    [       $];
     int                   sync_errors;
 
@@ -666,6 +667,7 @@ package ym_model_pkg;
     bit                   locked;
     bit            [15:0] expected;
     int                   relock_run;
+    longint               expected_slot;
 
     // Cascade
     ym_event              events               [       $];
@@ -727,6 +729,7 @@ package ym_model_pkg;
       commit_while_busy = 0;
       setup_pending = 0;
       running = 0;
+      busy_previous = 0;
       phase = 0;
       slot = -1;
       slot_active.delete();
@@ -818,7 +821,12 @@ package ym_model_pkg;
         setup_in_reset = 0;
         setup_pending  = switch_pending;
       end
-      if (running && !enable && !was_busy) running = 0;
+      // STATUS.busy clears two cycles after the last trailer, and the timer runs up to then
+      if (running && !enable && !busy_previous) running = 0;
+      busy_previous = was_busy;
+
+      // The aligner unlocks when the timer stops
+      if (!running) locked = 0;
 
       // A switch that no read-out took completes while the block is not busy
       if (!busy() && switch_pending && !switch_taken) begin
@@ -1035,9 +1043,12 @@ package ym_model_pkg;
           locked = 1;
           expected = number;
           relock_run = 0;
+          expected_slot = readout_slot;
         end
       end else begin
-        expected = expected + 1'b1;
+        // The expected number advances with the slot count, also across slots not active
+        expected = expected + 16'(readout_slot - expected_slot);
+        expected_slot = readout_slot;
         match_count = 0;
         for (int link = 0; link < NumLinks; link++) begin
           if (link_enable[link] && frame_good(frames[link]) && frames[link].event_num == expected)
