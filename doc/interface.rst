@@ -67,7 +67,7 @@ All ports are synchronous to ``clk``. The link ports are arrays ``[5:0]``.
    * - ``cascade_o``
      - out
      - 93
-     - Partial sums to the downstream instance (``ym_cascade_t``)
+     - Partial sums to the downstream instance (``ym_cascade_t``); fields other than ``valid`` are undefined while ``valid`` is low
    * - ``paddr_i``
      - in
      - 12
@@ -420,8 +420,8 @@ record is flagged unlocked and carries no candidates.
 While locked, the expected number of slot s + 1 is the expected number of
 slot s plus one, modulo 2^16. At each read-out the aligner counts m, the links
 whose good frames match, and o, the largest number of links whose good frames
-agree on one other number. When o > m holds at the read-outs of ``RELOCK``
-consecutive slots, whether or not the other number stays the same, the
+agree on one other number. When o > m holds at ``RELOCK`` consecutive
+read-outs (slots without a read-out do not break the run), whether or not the other number stays the same, the
 aligner takes the number of the largest other group at the last of those
 read-outs (ties to the lowest-numbered link) as the expected number, and that
 slot already uses it. A read-out with no good frame keeps the lock and
