@@ -334,7 +334,7 @@ module tb_ym_out_pack;
     cur_header[31:16] = 16'(slot_base + slot);
     cur_header[47:40] = 8'(dropped);
     cur_header[50:48] = static_cfg.chain_pos;
-    cur_header[63:56] = 8'h01;
+    cur_header[63:56] = 8'h10;
     if (cur_empty) begin
       cur_header[33] = 1'b1;
       empties++;
