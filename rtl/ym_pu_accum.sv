@@ -30,6 +30,8 @@ module ym_pu_accum
   localparam int unsigned RecipW = 16;
   localparam int unsigned ProductW = MantW + RecipW;
   localparam int unsigned TermW = ProductW + 2 ** MantExpW - 1;
+  localparam int unsigned LowW = SumW / 2;
+  localparam int unsigned HighW = SumW - LowW;
 
   logic [Dr2W-1:0] dr2_q;
 
@@ -58,6 +60,10 @@ module ym_pu_accum
   logic add_e_q;
   logic first_e_q;
 
+  logic [SumW-1:0] term_wide;
+  logic [LowW:0] sum_low;
+  logic [HighW:0] sum_high;
+  logic [HighW:0] sum_high_carry;
   logic [SumW:0] sum_wide;
   logic [SumW-1:0] sum_q;
   logic saturated_q;
@@ -155,7 +161,17 @@ module ym_pu_accum
   // Accumulate, restarting at the first track. The sum wraps and a sticky flag
   // saturates the output instead, which keeps the select out of the adder
   // loop; the terms are never negative, so the result is the same.
-  assign sum_wide = {1'b0, sum_q} + (SumW + 1)'(term_e_q);
+  //
+  // The loop add is split in two halves to meet the clock. The upper half is
+  // added for both carries in and the low carry out picks one. Appending a one
+  // to both operands adds the carry in without a second adder in series.
+  assign term_wide = SumW'(term_e_q);
+  assign sum_low = {1'b0, sum_q[LowW-1:0]} + {1'b0, term_wide[LowW-1:0]};
+  assign sum_high = {1'b0, sum_q[SumW-1:LowW]} + {1'b0, term_wide[SumW-1:LowW]};
+  assign sum_high_carry = (HighW + 1)'(({1'b0, sum_q[SumW-1:LowW], 1'b1} +
+                                         {1'b0, term_wide[SumW-1:LowW], 1'b1}) >> 1);
+
+  assign sum_wide = {sum_low[LowW] ? sum_high_carry : sum_high, sum_low[LowW-1:0]};
 
   always_ff @(posedge clk_i) begin
     if (first_e_q) begin
