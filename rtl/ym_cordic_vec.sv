@@ -48,6 +48,18 @@ module ym_cordic_vec
   localparam turn_t QuarterTurn = turn_t'(2 ** (AngleW - 2));
   localparam turn_t HalfTurn = turn_t'(2 ** (AngleW - 1));
 
+  // Add with a carry in, bit by bit
+  function automatic xy_t add_ripple(input xy_t a, input xy_t b, input logic carry_in);
+    xy_t  sum;
+    logic carry;
+    carry = carry_in;
+    for (int unsigned k = 0; k < XyW; k++) begin
+      sum[k] = a[k] ^ b[k] ^ carry;
+      carry  = (a[k] & b[k]) | (carry & (a[k] ^ b[k]));
+    end
+    return sum;
+  endfunction
+
   logic    [Latency-1:0] valid_q;
   octant_t               octant_q[          UnfoldStage];
   logic    [    InW-1:0] major_q;
@@ -106,16 +118,30 @@ module ym_cordic_vec
   for (genvar i = 0; i < CordicStages; i++) begin : g_stage
     localparam int unsigned Stage = NormStage + i;
 
+    xy_t x_plus;
+    xy_t x_minus;
+    xy_t y_plus;
+    xy_t y_minus;
+
+    // Add x and y both ways and let the sign of y pick the results, because
+    // the sign is too late and too widely loaded to steer the operands. The
+    // adds are written out bit by bit since synthesis folds a choice between
+    // two plain sums back into one add-subtract behind the sign.
+    assign x_plus  = add_ripple(x_q[Stage], y_q[Stage] >>> i, 1'b0);
+    assign x_minus = add_ripple(x_q[Stage], ~(y_q[Stage] >>> i), 1'b1);
+    assign y_plus  = add_ripple(y_q[Stage], x_q[Stage] >>> i, 1'b0);
+    assign y_minus = add_ripple(y_q[Stage], ~(x_q[Stage] >>> i), 1'b1);
+
     always_ff @(posedge clk_i) begin
       if (valid_q[Stage]) begin
         octant_q[Stage+1] <= octant_q[Stage];
         if (!y_q[Stage][XyW-1]) begin
-          x_q[Stage+1] <= x_q[Stage] + (y_q[Stage] >>> i);
-          y_q[Stage+1] <= y_q[Stage] - (x_q[Stage] >>> i);
+          x_q[Stage+1] <= x_plus;
+          y_q[Stage+1] <= y_minus;
           z_q[Stage+1] <= z_q[Stage] + angle_t'(CordicAtan[i]);
         end else begin
-          x_q[Stage+1] <= x_q[Stage] - (y_q[Stage] >>> i);
-          y_q[Stage+1] <= y_q[Stage] + (x_q[Stage] >>> i);
+          x_q[Stage+1] <= x_minus;
+          y_q[Stage+1] <= y_plus;
           z_q[Stage+1] <= z_q[Stage] - angle_t'(CordicAtan[i]);
         end
       end
