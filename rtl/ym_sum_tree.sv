@@ -129,6 +129,11 @@ module ym_sum_tree
   logic      [NumContexts-1:0] opening;
   logic                        resolve;
   logic      [NumContexts-1:0] held_hit;
+  logic                        held_valid_next;
+  logic      [     EventW-1:0] held_event_next;
+  logic      [NumContexts-1:0] opening_next;
+  logic      [NumContexts-1:0] held_hit_next;
+  logic      [NumContexts-1:0] held_hit_q;
   logic                        held_discard;
   logic                        hold_free;
   logic                        stray;
@@ -279,9 +284,9 @@ module ym_sum_tree
   // merges first, and the register it frees can take the other.
   always_comb begin
     for (int unsigned c = 0; c < NumContexts; c++) begin
-      opening[c]  = ctx_valid_q[c] && ctx_age_q[c] == age_t'(1) && ctx_event_q[c].locked;
-      held_hit[c] = held_valid_q && opening[c] && held_q.event_num == ctx_event_q[c].event_num;
+      opening[c] = ctx_valid_q[c] && ctx_age_q[c] == age_t'(1) && ctx_event_q[c].locked;
     end
+    held_hit     = held_hit_q;
     resolve      = held_valid_q && |opening;
     held_discard = resolve && !(|held_hit);
   end
@@ -322,6 +327,28 @@ module ym_sum_tree
   always_ff @(posedge clk_i) begin
     if (hold_load) begin
       held_q <= in_q;
+    end
+  end
+
+  // Match the held partial a cycle ahead, from the next state of the hold
+  // register and of the windows. The match steers every adder of the merge, so
+  // it must come straight from a register.
+  always_comb begin
+    held_valid_next = hold_load || (held_valid_q && !resolve);
+    held_event_next = hold_load ? in_q.event_num : held_q.event_num;
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      opening_next[c] = !pipe_clear_i && !(load && load_sel_q == c[0]) && ctx_valid_q[c] &&
+          ctx_age_q[c] == '0 && ctx_event_q[c].locked;
+      held_hit_next[c] = held_valid_next && opening_next[c] &&
+          held_event_next == ctx_event_q[c].event_num;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_hit_q <= '0;
+    end else begin
+      held_hit_q <= held_hit_next;
     end
   end
 
@@ -579,6 +606,10 @@ module ym_sum_tree
       report_skid_valid_q |-> !report[0].valid && !report[1].valid);
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_context_checks
+    a_held_hit_early :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        held_hit_q[c] == (held_valid_q && opening[c] && held_q.event_num == ctx_event_q[c].event_num));
+
     a_one_forward_per_locked_event :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         closing[c] && ctx_event_q[c].locked |-> forwarded_q[c] || forward_now[c]);
