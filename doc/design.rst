@@ -537,7 +537,9 @@ accumulator and one index unit per cluster rank, and the two weight tables.
        and drive candidate beat k at R + 136 + k
 
 Each accumulator keeps its own registered copy of the pT^2 mantissa so that
-the fan-out to the 40 lanes does not sit in the multiplier stage. A zero sum
+the fan-out to the 40 lanes does not sit in the multiplier stage. The 52-bit
+add of the sum is a carry-select adder: the upper 26 bits are added for both
+carries in, and the carry out of the lower 26 bits picks one. A zero sum
 gives a log of 0 and so index 0 without a special case (DR-03). A table byte
 above 128 is clamped at the lookup (DR-14). Beat k pairs charged slot k with
 neutral slot k or muon slot k - 40, so one table read per beat is enough
@@ -631,7 +633,10 @@ The window closes at C + W + 3k. With W up to 47 and k up to 7 it reaches
 C + 68, past the next event's C, so two contexts are kept. A partial is
 matched against the older context first. One partial that arrives before C
 with the number of the pending event is held and released at C as if it
-arrived then. In the cycle a held partial is taken, the older context can
+arrived then. Its match against the opening context is registered a cycle
+ahead, from the next state of the hold register and the contexts, so the
+choice between the held and the incoming partial leaves a flop and not a
+compare. In the cycle a held partial is taken, the older context can
 close. Both then need ``cascade_o``, so the close goes first and the merge
 follows one cycle later from the skid register. The discard pulse for
 ``CASCADE_DISCARDS`` is any registered partial that no context takes.
@@ -642,7 +647,8 @@ T. The held partial stays held, so the hold rule settles it at the next C.
 
 Storage is flops only. The assertions check that contexts are free when
 loaded, that one context closes per cycle, that each locked event forwards
-once, that a merge equals local plus partial when nothing overflows and sets
+once, that the held match registered a cycle ahead agrees with the current
+state, that a merge equals local plus partial when nothing overflows and sets
 ``saturated`` when something does, and that the head instance takes no
 partial.
 
@@ -655,7 +661,9 @@ path takes the magnitudes of px and py, orders them, forms 127a + 24b and
 106a + 74b with shifts and adds over two stages, takes the larger, rounds and
 saturates at 65535. The angle path is ``ym_cordic_vec``, which shifts the
 major component so that its leading one sits at bit 27, runs 16 vectoring
-stages, rounds and unfolds the octant. The two paths run side by side and the
+stages, rounds and unfolds the octant. Each stage adds x and y both ways and
+the sign of y picks the results, which keeps the sign out of the adder
+operands. The two paths run side by side and the
 magnitude is padded to the angle's length. The merge fields are held in two
 registers, because the reports of two events can come one cycle apart when
 their windows overlap. A watchdog clear drops every result in flight. There is
