@@ -384,6 +384,63 @@ file.
      - 10000 events of the ``full`` case file with 5% stalls
      - Sustained full rate over a long run
 
+Reduced configuration
+=====================
+
+``dv/top/tb_top_reduced.sv`` builds the same testbench with ``YmCfgReduced``
+(8 tracks, 8 clusters and 2 muons per event, link caps 8, 8 and 4), as the
+layout build does. The model and the case files (``reduced_full`` and
+``reduced_random``, generated from the same script with the caps read from the
+package) use the same caps, and the record layout is unchanged. The reduced
+tests run in their own build folder and are named ``reduced_`` followed by the
+test: ``clean_random``, ``clean_full``, ``latency_min``, ``latency_max``,
+``fault_crc``, ``fault_short``, ``fault_overcap`` and ``backpressure_cut``.
+In ``fault_overcap`` the slow frames use a gap of ``TIMEOUT`` - 1 cycles so
+that over-cap frames still outlast their read-out. ``make gls`` runs
+``reduced_clean_random`` on the synthesized reduced netlist from unknown
+values and checks its records against the model in the same way.
+
+Chain of eight instances
+========================
+
+``dv/chain/tb_chain.sv`` instantiates eight ``ym_top`` with ``cascade_o`` of
+each wired to ``cascade_i`` of the next, a shared clock, reset and
+``slot_sync_i``, one APB master per instance and ``CHAIN_POS`` 0 to 7. Each
+member has its own links and seeds, and eight models run the same chain, so
+every record and every ``cascade_o`` transfer is compared bit for bit. A hop
+model between two members can lose a transfer, delay it past the close, land
+it on the close or set ``incomplete``, and the member models see the same
+hop. Apart from the models, each record's merged sums are checked against the
+exact integer sum of the candidates of all members up the chain, together
+with its ``incomplete``, ``merged_partial`` and ``head`` flags, and
+``saturated`` must never be set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 10 70
+
+   * - Test
+     - Events
+     - Stimulus
+   * - ``chain_clean``
+     - 300
+     - Random traffic on all eight, first event 0xFFD0, L = 384, W = 32, 10%
+       stalls
+   * - ``chain_saturated``
+     - 80 + 40
+     - Every object of every link at pT 0x3FFF, first with ``SAT_POLICY`` 0
+       on every member (largest merged sum 8 x 96 x 16383), then with a mix of
+       drop and keep
+   * - ``chain_faults``
+     - 128
+     - W = 24, 31 hop faults (lost, late by 1 to 4 cycles, on the close,
+       ``incomplete`` set), member 4 disabled for 8 slots and realigned,
+       member 2 disabled for 2 slots and enabled again while busy
+   * - ``chain_latency``
+     - 60 + 40
+     - L = 324 with W = 47 (W + 3k = 68), then L = 480 with W = 0, the last
+       member's records first offered at exactly slot start + L
+
 Four-state simulator runs
 =========================
 
@@ -669,9 +726,11 @@ Not tested or not built
 * The watchdog of the interface specification, section Watchdog, is not
   built. The top-level tests only check that ``WATCHDOG_COUNT`` stays 0, and
   case R2-2 of the Design review is untested.
-* The top level runs only the full configuration and only one instance. The
-  reduced configuration is tested in the unit tests that take it, and a chain
-  of instances only in the ``ym_sum_tree`` unit test.
+* The reduced configuration runs eight of the top-level tests, not all of
+  them. The chain tests hold every member at the same L, so a partial never
+  arrives before its window opens there (the ``cascade_chain`` test and the
+  ``ym_sum_tree`` unit test cover that case). The chain and reduced tests are
+  not part of ``make coverage``.
 * The reference model does not predict empty records, ``IRQ_STATUS`` or
   ``irq_o``; those are checked by the ``ym_out_pack``, ``ym_ctrl`` and
   ``ym_top_regs`` tests. ``COUNTER_CLEAR`` is exercised only in ``ym_ctrl``,
