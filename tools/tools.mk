@@ -65,6 +65,7 @@ synth:
 	@start=$$SECONDS; \
 	$(GATESYN) tools/synth.tcl ym_top $(SYN_LIST) $(SYN_SDC) $(SYN_DIR) $(SYN_THREADS) \
 	  $(SYN_LIBS) 2>&1 | tee $(SYN_DIR)/synth.log | $(SYN_SUMMARY); \
+	python3 syn/unit_size.py $(SYN_DIR)/ym_top.v | tee $(SYN_DIR)/units.txt; \
 	echo "synth: $$((SECONDS - start)) s, log in $(SYN_DIR)/synth.log"
 
 # Synthesize the reduced build
