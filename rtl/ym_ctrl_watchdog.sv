@@ -239,8 +239,11 @@ module ym_ctrl_watchdog
     end
   end
 
-  // Take the aligner's counts of a new event
-  assign align       = watch_i.align;
+  // Take the aligner's counts of a new event in its predicted cycle. The
+  // token's fields are read even when its valid bit was lost, so the objects of
+  // that read-out are still counted, and a spurious token cannot overwrite the
+  // counts of an event in flight.
+  assign align       = fixed_expected[0];
   assign align_index = token_i.slot[EventIndexW-1:0];
 
   always_comb begin
