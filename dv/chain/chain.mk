@@ -18,15 +18,22 @@ CHAIN_SEED_chain_latency := 204
 
 chain-build: $(CHAIN_BIN)
 
-# The members share one hierarchical block, so the design is compiled once, not eight times
+# The members share one hierarchical block, so the design is compiled once, not eight times.
+# With parallel jobs the simulator's hierarchical build can compile the block while another job
+# still writes its precompiled header, so a failed build is run once more, which only redoes what
+# failed.
+CHAIN_VERILATE = verilator --binary --hierarchical --timing --assert -j $(BUILD_JOBS) -Wno-fatal \
+  -Wno-lint -Wno-style --top-module tb_chain dv/chain/tb_chain.vlt -f rtl/ym_sim.f \
+  $(CHAIN_DV_FILES) -Mdir $(CHAIN_OBJ)
+
 $(CHAIN_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(CHAIN_DV_FILES) \
   dv/chain/tb_chain.vlt
 	@mkdir -p $(CHAIN_BUILD)
 	@echo "BUILD tb_chain"
-	@verilator --binary --hierarchical --timing --assert -j $(BUILD_JOBS) -Wno-fatal -Wno-lint \
-	  -Wno-style --top-module tb_chain dv/chain/tb_chain.vlt -f rtl/ym_sim.f $(CHAIN_DV_FILES) \
-	  -Mdir $(CHAIN_OBJ) \
-	  >$(CHAIN_BUILD)/build.log 2>&1 || { tail -n 30 $(CHAIN_BUILD)/build.log; exit 1; }
+	@$(CHAIN_VERILATE) >$(CHAIN_BUILD)/build.log 2>&1 || \
+	  { echo "BUILD tb_chain again after a failed parallel build"; \
+	    $(CHAIN_VERILATE) >$(CHAIN_BUILD)/build_again.log 2>&1; } || \
+	  { tail -n 30 $(CHAIN_BUILD)/build_again.log; exit 1; }
 
 # One result per test and simulator, counted by make test with the top-level tests
 CHAIN_RESULTS := $(foreach sim,$(TOP_SIMULATORS),$(CHAIN_TESTS:%=$(BUILD)/results/chain.%.$(sim)))
