@@ -83,6 +83,7 @@ package ym_model_pkg;
     CovDr13MuonBeats,
     CovDr14WeightClamp,
     CovR21Relock,
+    CovR22WatchdogRecovery,
     CovR23StaticWriteBusy,
     CovR24CommitUnreadEvent,
     CovR25LateObjects,
@@ -130,12 +131,77 @@ package ym_model_pkg;
       "c_dr13_muon_beats",
       "c_dr14_weight_clamp",
       "c_r2_1_relock",
+      "c_r2_2_watchdog_recovery",
       "c_r2_3_static_write_busy",
       "c_r2_4_commit_unread_event",
       "c_r2_5_late_objects"
   };
 
   typedef bit [NumCover-1:0] ym_cover_t;
+
+  // Tokens checked by the watchdog, in pipeline order
+  typedef enum int {
+    StageAlign,
+    StageUnpack,
+    StageStore,
+    StageLink,
+    StageWeight,
+    StageCand,
+    StageMerge,
+    StageMet,
+    StageRelease,
+    NumStages
+  } ym_stage_e;
+
+  localparam string StageNames[NumStages] = '{
+      "align",
+      "unpack",
+      "store",
+      "link",
+      "weight",
+      "cand",
+      "merge",
+      "met",
+      "release_full"
+  };
+
+  // Token cycles after the read-out start; the sum tree and MET tokens follow the close
+  localparam int StageOffset[NumStages] = '{2, 36, 68, 76, 136, 160, -1, -1, 256};
+  localparam int OffCapDecided = 47;
+  localparam int WatchdogCountMax = 65535;
+
+  // Interrupt status bits
+  localparam int IrqSyncError = 0;
+  localparam int IrqLateCommit = 1;
+  localparam int IrqRecordCut = 2;
+  localparam int IrqRecordDrop = 3;
+  localparam int IrqCascadeIncomplete = 4;
+  localparam int IrqWatchdog = 5;
+  localparam int NumIrq = 6;
+
+  typedef bit [NumStages-1:0] ym_stages_t;
+
+  // Token upset that the testbench injects
+  typedef struct {
+    ym_stage_e stage;
+    longint    cycle;
+    bit        spurious;
+  } ym_upset_t;
+
+  // Interrupt bit set somewhere inside a window of cycles
+  typedef struct {
+    int     irq_bit;
+    longint first;
+    longint last;
+  } ym_irq_set_t;
+
+  // Write-one-to-clear, mask write or reset of the interrupt status
+  typedef struct {
+    bit [NumIrq-1:0] clear;
+    bit              mask_write;
+    bit [NumIrq-1:0] mask;
+    longint          cycle;
+  } ym_irq_write_t;
 
   // Frame outcomes
   typedef enum int {
@@ -184,6 +250,7 @@ package ym_model_pkg;
   localparam bit [11:0] AddrCascadeWindow = 12'h03C;
   localparam bit [11:0] AddrDefaultZ0 = 12'h040;
   localparam bit [11:0] AddrSlotCount = 12'h050;
+  localparam bit [11:0] AddrWatchdogCount = 12'h064;
   localparam bit [11:0] AddrBankFirst = 12'h100;
   localparam bit [11:0] AddrTrkCut = 12'h100;
   localparam bit [11:0] AddrCluCut = 12'h104;
@@ -585,6 +652,71 @@ package ym_model_pkg;
     int       num_clusters;
     ym_beat_t beats         [RecordBeats];
 
+    // Watchdog view of the event
+    longint   readout_at;
+    longint   token_cycle   [  NumStages];
+    int       received      [   NumLinks];
+    int       dropped       [   NumLinks];
+    int       early_drops   [   NumLinks];
+    int       late_link     [          $];
+    longint   late_cycle    [          $];
+    int       late_stage    [          $];
+    int       cut_stage;
+    bit       cut;
+    bit       empty;
+    bit       sums_lost;
+    bit       sums_missing;
+    longint   sums_cycle;
+    bit       irq_pending;
+
+    function new();
+      foreach (token_cycle[stage]) token_cycle[stage] = -1;
+      cut = 0;
+      empty = 0;
+      sums_lost = 0;
+      sums_missing = 0;
+      sums_cycle = -1;
+      irq_pending = 0;
+    endfunction
+
+    // Received and dropped counts of the status beat
+    function void write_counts();
+      for (int link = 0; link < NumLinks; link++) begin
+        beats[BeatStatus][32*link+8+:12]  = 12'(received[link] > 4095 ? 4095 : received[link]);
+        beats[BeatStatus][32*link+20+:12] = 12'(dropped[link] > 4095 ? 4095 : dropped[link]);
+      end
+    endfunction
+
+    // Objects of a lost event not yet dropped for another reason by the clear
+    function int stale_objects(int link, longint clear);
+      int count = received[link] - early_drops[link];
+      foreach (late_link[index]) begin
+        if (late_link[index] != link || late_cycle[index] >= clear) continue;
+        if (cut && late_stage[index] > cut_stage) continue;
+        count--;
+      end
+      return count;
+    endfunction
+
+    // Only the slot and the fixed fields remain
+    function void make_empty(bit [2:0] chain_pos);
+      foreach (beats[index]) beats[index] = '0;
+      beats[BeatHeader][31:16] = 16'(slot);
+      beats[BeatHeader][33] = 1;
+      beats[BeatHeader][50:48] = chain_pos;
+      beats[BeatHeader][63:56] = RecordVersion;
+      empty = 1;
+      ready = 1;
+      foreach (token_cycle[stage]) token_cycle[stage] = -1;
+    endfunction
+
+    function void lose_sums();
+      beats[BeatSums] = '0;
+      beats[BeatSums][181] = 1;
+      sums_lost = 1;
+      ready = 1;
+    endfunction
+
     // Fill the fields taken when the record starts and return the beats sent
     function void finish(int dropped_records, bit prev_truncated, bit sync_error, int beats_sent,
                          bit truncated, ref ym_beat_t sent[$]);
@@ -688,6 +820,25 @@ package ym_model_pkg;
     ym_cover_t            cover_now;
     ym_record             last_readout;
 
+    // Watchdog
+    ym_record             readouts             [       $];
+    ym_upset_t            upsets               [       $];
+    bit                   miss_pending;
+    longint               miss_cycle;
+    longint               clear_cycles         [       $];
+    int                   watchdog_count;
+    int                   carry                [NumLinks];
+    longint               stale_drops          [NumLinks];
+    longint               dropped_total        [NumLinks];
+
+    // Interrupt status
+    ym_irq_set_t          irq_sets             [       $];
+    ym_irq_write_t        irq_writes           [       $];
+    int                   base_sync;
+    int                   base_discards;
+    int                   base_watchdog;
+    longint               base_stale           [NumLinks];
+
     function new();
       bank[0] = new();
       bank[1] = new();
@@ -750,6 +901,17 @@ package ym_model_pkg;
       records.delete();
       releasing.delete();
       cascade_out.delete();
+      readouts.delete();
+      upsets.delete();
+      clear_cycles.delete();
+      miss_pending   = 0;
+      watchdog_count = 0;
+      for (int link = 0; link < NumLinks; link++) begin
+        carry[link] = 0;
+        stale_drops[link] = 0;
+        dropped_total[link] = 0;
+      end
+      irq_writes.push_back('{clear: '1, mask_write: 1, mask: '0, cycle: cycle});
     endfunction
 
     function int delay_d();
@@ -786,7 +948,12 @@ package ym_model_pkg;
       in_reset = 0;
 
       if (in.rec_done && outstanding > 0) outstanding--;
+      base_sync = sync_errors;
+      base_discards = cascade_discards;
+      base_watchdog = watchdog_count;
+      base_stale = stale_drops;
       step_timer(in.slot_sync);
+      step_watchdog();
       step_release();
       step_readout();
       for (int link = 0; link < NumLinks; link++) begin
@@ -829,6 +996,7 @@ package ym_model_pkg;
         if (sync && phase != 0) begin
           sync_error_cycles.push_back(cycle);
           sync_errors++;
+          irq_set(IrqSyncError, cycle - 1, cycle + 4);
           cover_now[CovDr09SyncOffPhase] = 1;
         end
         if (phase == 0) begin
@@ -846,6 +1014,268 @@ package ym_model_pkg;
         slot_active[slot] = 1;
         outstanding++;
       end
+    endfunction
+
+    // Watchdog: misses from the injected upsets, and the clear at the next phase 0
+    function void step_watchdog();
+      bit cleared = 0;
+      ym_record record;
+      if (miss_pending && cycle > miss_cycle && (!running || phase == 0)) begin
+        watchdog_clear();
+        cleared = 1;
+      end
+      for (int index = upsets.size() - 1; index >= 0; index--)
+      if (upsets[index].cycle < cycle) upsets.delete(index);
+      foreach (upsets[index]) begin
+        if (upsets[index].cycle != cycle) continue;
+        if (!upsets[index].spurious) remove_token(upsets[index].stage);
+        if (cleared || miss_pending) continue;
+        miss_pending = 1;
+        miss_cycle   = cycle;
+        if (verbose)
+          $display(
+              "ym_model: cycle %0d watchdog miss on %s", cycle, StageNames[upsets[index].stage]
+          );
+      end
+
+      // Interrupts of incomplete merges that reached the control unit
+      foreach (readouts[index]) begin
+        record = readouts[index];
+        if (record.irq_pending && record.token_cycle[StageMerge] == cycle)
+          irq_set(IrqCascadeIncomplete, cycle - 2, cycle + 2);
+      end
+      while (readouts.size() > 0 && readouts[0].readout_at + 4 * PipeDepth < cycle)
+      void'(readouts.pop_front());
+    endfunction
+
+    function bit clear_now();
+      return clear_cycles.size() > 0 && clear_cycles[$] == cycle;
+    endfunction
+
+    // A removed token: the units after it never see the event
+    function void remove_token(ym_stage_e stage);
+      ym_record record;
+      foreach (readouts[index]) begin
+        record = readouts[index];
+        if (record.token_cycle[stage] != cycle) continue;
+        if (!record.cut || stage < record.cut_stage) begin
+          record.cut = 1;
+          record.cut_stage = stage;
+        end
+        record.token_cycle[stage] = -1;
+        if (stage <= StageMet) record.sums_missing = 1;
+        for (int later = stage + 1; later < NumStages; later++) begin
+          if (stage <= StageCand || (stage == StageMerge && later == StageMet))
+            record.token_cycle[later] = -1;
+        end
+        if (verbose)
+          $display(
+              "ym_model: cycle %0d %s token of slot %0d removed",
+              cycle,
+              StageNames[stage],
+              record.slot
+          );
+        return;
+      end
+    endfunction
+
+    // Clear in this cycle
+    function void watchdog_clear();
+      int lost = 0;
+      int sums_lost = 0;
+      ym_record record;
+      miss_pending = 0;
+      clear_cycles.push_back(cycle);
+      if (watchdog_count < WatchdogCountMax) watchdog_count++;
+      irq_set(IrqWatchdog, cycle, cycle + 2);
+      foreach (readouts[index]) begin
+        record = readouts[index];
+        if (record.empty) continue;
+        if (record.readout_at <= cycle - 2 && record.release_cycle > cycle) begin
+          for (int link = 0; link < NumLinks; link++) begin
+            stale_drops[link] += record.stale_objects(link, cycle);
+            carry[link] += record.received[link];
+            dropped_total[link] -= record.dropped[link];
+            record.received[link] = 0;
+            record.dropped[link]  = 0;
+          end
+          record.make_empty(chain_pos);
+          abandon_event(record);
+          lost++;
+        end else if (record.release_cycle <= cycle && !record.sums_lost &&
+                     (record.sums_missing || !record.ready || record.sums_cycle >= cycle)) begin
+          record.lose_sums();
+          abandon_event(record);
+          sums_lost++;
+        end
+        if (record.readout_at <= cycle - 2) begin
+          foreach (record.token_cycle[stage])
+          if (record.token_cycle[stage] >= cycle) record.token_cycle[stage] = -1;
+        end
+      end
+
+      // The next event read out from T - 1 on takes the lost objects
+      foreach (readouts[index]) begin
+        record = readouts[index];
+        if (record.readout_at < cycle - 1 || record.empty) continue;
+        for (int link = 0; link < NumLinks; link++) begin
+          record.received[link] += carry[link];
+          record.dropped[link] += carry[link];
+          record.early_drops[link] += carry[link];
+          dropped_total[link] += carry[link];
+          carry[link] = 0;
+        end
+        record.write_counts();
+        break;
+      end
+      $display(
+          "ym_model: cycle %0d watchdog clear after the miss at %0d, %0d events lost, %0d sums lost",
+          cycle, miss_cycle, lost, sums_lost);
+    endfunction
+
+    // Work of an event that stops at the clear: no more merges or transfers
+    function void abandon_event(ym_record record);
+      foreach (events[index]) begin
+        if (events[index].record != record) continue;
+        events.delete(index);
+        break;
+      end
+      for (int index = cascade_out.size() - 1; index >= 0; index--) begin
+        if (cascade_out[index].slot == record.slot && cascade_out[index].cycle > cycle)
+          cascade_out.delete(index);
+      end
+    endfunction
+
+    // Upset that the testbench will inject; false if it does not fit the tokens
+    function bit add_upset(ym_stage_e stage, longint at, bit spurious);
+      bit predicted = token_predicted(stage, at);
+      if (at <= cycle || predicted == spurious) return 0;
+      upsets.push_back('{stage: stage, cycle: at, spurious: spurious});
+      return 1;
+    endfunction
+
+    function bit token_predicted(ym_stage_e stage, longint at);
+      foreach (readouts[index]) if (readouts[index].token_cycle[stage] == at) return 1;
+      return 0;
+    endfunction
+
+    // Predicted cycle of a stage's token for the event of a slot, or -1
+    function longint token_of_slot(longint record_slot, ym_stage_e stage);
+      foreach (readouts[index])
+      if (readouts[index].slot == record_slot) return readouts[index].token_cycle[stage];
+      return -1;
+    endfunction
+
+    // Tokens expected on the nets in this cycle, and the stages that can be checked
+    function ym_stages_t tokens_due(output ym_stages_t care);
+      ym_stages_t due = '0;
+      ym_record   record;
+      care = '1;
+      foreach (readouts[index]) begin
+        record = readouts[index];
+        for (int stage = 0; stage < NumStages; stage++)
+        due[stage] |= record.token_cycle[stage] == cycle;
+
+        // The sum tree's timing for an event without a lock is not specified
+        if (!record.locked && cycle >= record.readout_at + OffLocalSums &&
+            cycle <= record.readout_at + 2 * PipeDepth) begin
+          care[StageMerge] = 0;
+          care[StageMet]   = 0;
+        end
+      end
+
+      // Nothing is predicted between a miss and its clear, except the upset itself
+      if (miss_pending || clear_now()) care = '0;
+      foreach (upsets[index]) begin
+        if (upsets[index].cycle != cycle) continue;
+        care[upsets[index].stage] = 1;
+        due[upsets[index].stage]  = upsets[index].spurious;
+      end
+      return due;
+    endfunction
+
+    // Interrupt status as checked afterwards: 1, 0, or -1 where a set or a clear was too close
+    bit irq_sets_sorted = 0;
+
+    function void irq_set(int irq_bit, longint first, longint last);
+      if (verbose)
+        $display(
+            "ym_model: cycle %0d interrupt bit %0d set from %0d to %0d", cycle, irq_bit, first, last
+        );
+      irq_sets.push_back('{irq_bit, first, last});
+      irq_sets_sorted = 0;
+    endfunction
+
+    // Last write at or before a cycle, or -1
+    function int irq_write_before(longint at);
+      int low = 0;
+      int high = irq_writes.size() - 1;
+      int found = -1;
+      int middle;
+      while (low <= high) begin
+        middle = (low + high) / 2;
+        if (irq_writes[middle].cycle <= at) begin
+          found = middle;
+          low   = middle + 1;
+        end else begin
+          high = middle - 1;
+        end
+      end
+      return found;
+    endfunction
+
+    function int irq_bit_expected(int irq_bit, longint at);
+      longint settled = -1;
+      longint unsettled = -1;
+      bit set_sure = 0;
+      int last_write;
+      ym_irq_set_t entry;
+      if (!irq_sets_sorted) begin
+        irq_sets.sort() with (item.first);
+        irq_sets_sorted = 1;
+      end
+
+      // Clears that surely took effect before this cycle, and any that may not have yet
+      last_write = irq_write_before(at);
+      for (int index = last_write; index >= 0; index--) begin
+        if (!irq_writes[index].clear[irq_bit]) continue;
+        if (irq_writes[index].cycle + 2 < at) begin
+          settled = irq_writes[index].cycle;
+          break;
+        end
+        if (unsettled < 0) unsettled = irq_writes[index].cycle;
+      end
+
+      // Sets after the last settled clear
+      for (int index = irq_sets.size() - 1; index >= 0; index--) begin
+        entry = irq_sets[index];
+        if (entry.first < settled - 4 * longint'(PipeDepth)) break;
+        if (entry.irq_bit != irq_bit || entry.first > at || entry.last < settled) continue;
+        if (entry.first <= settled + 2 || entry.last >= at) return -1;
+        if (unsettled >= 0 && unsettled + 2 >= entry.first) return -1;
+        set_sure = 1;
+      end
+      return set_sure ? 1 : 0;
+    endfunction
+
+    function int irq_line_expected(longint at);
+      int last_write = irq_write_before(at);
+      bit [NumIrq-1:0] mask = '0;
+      bit unknown = 0;
+      int value;
+      for (int index = last_write; index >= 0; index--) begin
+        if (!irq_writes[index].mask_write) continue;
+        if (irq_writes[index].cycle + 1 >= at) return -1;
+        mask = irq_writes[index].mask;
+        break;
+      end
+      for (int irq_bit = 0; irq_bit < NumIrq; irq_bit++) begin
+        if (!mask[irq_bit]) continue;
+        value = irq_bit_expected(irq_bit, at);
+        if (value == 1) return 1;
+        if (value < 0) unknown = 1;
+      end
+      return unknown ? -1 : 0;
     endfunction
 
     // Release bookkeeping
@@ -1009,6 +1439,7 @@ package ym_model_pkg;
       bit       event_locked;
       ym_record record;
       ym_event  state;
+      int       contribution;
 
       // Contributions
       for (int link = 0; link < NumLinks; link++) begin
@@ -1077,6 +1508,7 @@ package ym_model_pkg;
           else use_link[link] = 1;
           if (diff != 0 && !diff[15]) cover_now[CovDropSkipped] = 1;
           if (diff[15]) cover_now[CovDropStale] = 1;
+          if (diff[15]) stale_drops[link] += frames[link].received_early;
         end
         if (faults[link][6]) cover_now[CovDropSilent] = 1;
         if (faults[link][7]) cover_now[CovDropIncomplete] = 1;
@@ -1098,6 +1530,22 @@ package ym_model_pkg;
         record.beats[BeatStatus][32*link+20+:12] = 12'(dropped > 4095 ? 4095 : dropped);
       end
       record.beats[BeatStatus][192] = record.beats[BeatHeader][36];
+
+      // Objects carried from events lost to a clear count as received and dropped
+      record.readout_at = cycle;
+      for (int link = 0; link < NumLinks; link++) begin
+        contribution = use_link[link] ? frames[link].objects.size() : 0;
+        record.received[link] = received[link] + carry[link];
+        record.dropped[link] = received[link] - used[link] + carry[link];
+        record.early_drops[link] = received[link] - contribution + carry[link];
+        dropped_total[link] += record.dropped[link];
+        carry[link] = 0;
+      end
+      record.write_counts();
+      for (int stage = 0; stage < NumStages; stage++) begin
+        if (StageOffset[stage] >= 0) record.token_cycle[stage] = cycle + StageOffset[stage];
+      end
+      readouts.push_back(record);
       records.push_back(record);
       releasing.push_back(record);
 
@@ -1164,6 +1612,7 @@ package ym_model_pkg;
         switch_slot = record.slot;
         late = expected != commit_event;
         if (late) late_commits++;
+        if (late) irq_set(IrqLateCommit, cycle - 1, cycle + 8);
         if (!late && commit_cycle >= slot_start[record.slot]) cover_now[CovCommitInNamedSlot] = 1;
         if (late && 16'(expected - commit_event) == 16'd1) cover_now[CovCommitLate] = 1;
       end
@@ -1202,6 +1651,7 @@ package ym_model_pkg;
           if (object.sat) num_saturated++;
           if (object.sat && sat_policy[link]) begin
             cover_now[CovDropSaturated] = 1;
+            note_drop(record, link, cycle + OffUnpackOut + index, StageUnpack);
             continue;
           end
           if (object.pt < settings.pt_min(
@@ -1210,6 +1660,7 @@ package ym_model_pkg;
                   collection
               )) begin
             cover_now[CovDropCut] = 1;
+            note_drop(record, link, cycle + OffUnpackOut + index, StageUnpack);
             continue;
           end
           if (abs_int(
@@ -1219,6 +1670,7 @@ package ym_model_pkg;
               ) || (collection == 0 &&
                     (object.z0 < settings.z0_min() || object.z0 > settings.z0_max()))) begin
             cover_now[CovDropRange] = 1;
+            note_drop(record, link, cycle + OffUnpackOut + index, StageUnpack);
             continue;
           end
           case (collection)
@@ -1233,6 +1685,12 @@ package ym_model_pkg;
 
       // Caps
       if (tracks.size() > 48 || clusters.size() > 40 || muons.size() > 8) cover_now[CovDropCap] = 1;
+      for (int rank = 48; rank < tracks.size(); rank++)
+      note_drop(record, tracks[rank].link, cycle + OffCapDecided, StageStore);
+      for (int rank = 40; rank < clusters.size(); rank++)
+      note_drop(record, clusters[rank].link, cycle + OffCapDecided, StageStore);
+      for (int rank = 8; rank < muons.size(); rank++)
+      note_drop(record, muons[rank].link, cycle + OffCapDecided, StageStore);
       while (tracks.size() > 48) void'(tracks.pop_back());
       while (clusters.size() > 40) void'(clusters.pop_back());
       while (muons.size() > 8) void'(muons.pop_back());
@@ -1454,6 +1912,13 @@ package ym_model_pkg;
       record.beats[BeatSums][73:0] = pack_sums(sum_px, sum_py, sum_pt);
     endfunction
 
+    // Drop decided after the read-out, kept if the event is lost after it
+    function void note_drop(ym_record record, int link, longint decided, ym_stage_e stage);
+      record.late_link.push_back(link);
+      record.late_cycle.push_back(decided);
+      record.late_stage.push_back(stage);
+    endfunction
+
     // Phi difference that wraps at the seam, with a distance inside the clamp
     function bit seam_pair(ym_mobj_t track, ym_mobj_t other);
       int raw = track.phi - other.phi;
@@ -1496,8 +1961,9 @@ package ym_model_pkg;
         end
       end
 
-      // A partial merges into the open window of its event, or waits in the hold register
-      if (chain_pos != 0 && partial[92]) begin
+      // A partial merges into the open window of its event, or waits in the hold register.
+      // One that arrives in the cycle of a watchdog clear is lost with it.
+      if (chain_pos != 0 && partial[92] && !clear_now()) begin
         ym_event window = null;
         foreach (events[index]) begin
           ym_event state = events[index];
@@ -1577,6 +2043,22 @@ package ym_model_pkg;
       record.beats[BeatSums][179] = incomplete;
       record.beats[BeatSums][180] = chain_pos == 0;
       record.ready = 1;
+      if (verbose)
+        $display(
+            "ym_model: cycle %0d slot %0d sums done, incomplete %0d saturated %0d",
+            cycle,
+            record.slot,
+            incomplete,
+            saturated
+        );
+
+      // The merged sums go on to the MET at the close, also after an earlier merge
+      record.sums_cycle = state.close_cycle + MetLatency;
+      if (state.locked) begin
+        record.token_cycle[StageMerge] = state.close_cycle + MergeLatency;
+        record.token_cycle[StageMet] = state.close_cycle + MetLatency;
+        record.irq_pending = incomplete;
+      end
       state.done = 1;
       events_done++;
     endfunction
@@ -1669,9 +2151,13 @@ package ym_model_pkg;
         return response;
       end
 
-      // Sticky interrupt bits are not predicted
+      // Sticky interrupt bits are checked later, when every set is known
       if (address == AddrIrqStatus) begin
         response.check_rdata = 0;
+        value = merge_bytes(32'(0), in.pwdata, in.pstrb);
+        if (in.pwrite && apply && value[NumIrq-1:0] != 0)
+          irq_writes.push_back('{clear: value[NumIrq-1:0], mask_write: 0, mask: '0, cycle: cycle
+                               });
         return response;
       end
 
@@ -1696,15 +2182,21 @@ package ym_model_pkg;
           response.rdata = 32'(enable);
         end
         AddrIrqMask: begin
-          if (in.pwrite && apply) irq_mask = 6'(merge_bytes(32'(irq_mask), in.pwdata, in.pstrb));
+          if (in.pwrite && apply) begin
+            irq_mask = 6'(merge_bytes(32'(irq_mask), in.pwdata, in.pstrb));
+            irq_writes.push_back('{clear: '0, mask_write: 1, mask: irq_mask, cycle: cycle});
+          end
           response.rdata = 32'(irq_mask);
         end
         AddrCounterClear: begin
-          // The increments of this cycle were already applied, so they are lost
+          // Keep the increments of this cycle, which were applied before the write
           value = merge_bytes(32'(0), in.pwdata, in.pstrb);
           if (in.pwrite && apply && value[0]) begin
-            sync_errors = 0;
-            cascade_discards = 0;
+            sync_errors = sync_errors - base_sync;
+            cascade_discards = cascade_discards - base_discards;
+            watchdog_count = watchdog_count - base_watchdog;
+            for (int link = 0; link < NumLinks; link++)
+            stale_drops[link] = stale_drops[link] - base_stale[link];
           end
         end
         AddrCommit: begin
