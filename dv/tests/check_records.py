@@ -11,6 +11,12 @@ import numpy as np
 RECORD_BEATS = 52
 CAND_BEATS = 48
 BEAT_SUMS = 49
+BEAT_STATUS = 50
+
+# Header fields an empty record keeps: slot, empty, dropped_records, chain_pos, version
+EMPTY_HEADER_MASK = (0xFFFF << 16) | (1 << 33) | (0xFF << 40) | (0x7 << 48) | (0xFF << 56)
+SUMS_LOST = 1 << 181
+PREV_TRUNCATED = 1 << 193
 
 
 def field(value, low, width, signed=False):
@@ -39,9 +45,23 @@ def angle_error(angle, x, y):
     return abs((angle - reference + 2048) % 4096 - 2048)
 
 
+def check_empty(slot, beats):
+    """An empty record carries its slot and the fixed fields only."""
+    failures = []
+    sent = beats[:-1]
+    if sent[0] & ~EMPTY_HEADER_MASK or field(sent[0], 56, 8) != 1:
+        failures.append(f"slot {slot}: empty record header {sent[0]:064x}")
+    for index, beat in enumerate(sent[1:], start=1):
+        allowed = PREV_TRUNCATED if index == BEAT_STATUS else 0
+        if beat & ~allowed:
+            failures.append(f"slot {slot}: empty record beat {index} is not zero")
+    return failures
+
+
 def check(records):
     failures = []
     candidates = 0
+    counts = {"empty": 0, "sums lost": 0}
     worst = {"px, py": 0.0, "angle": 0.0, "magnitude": 0.0}
     for slot, beats in records:
         sent = len(beats) - 1
@@ -51,6 +71,14 @@ def check(records):
             failures.append(f"slot {slot}: record CRC differs from zlib")
         if field(trailer, 33, 6) != sent or field(trailer, 32, 1) != (sent != RECORD_BEATS - 1):
             failures.append(f"slot {slot}: trailer count or truncated flag wrong")
+        if field(beats[0], 33, 1):
+            counts["empty"] += 1
+            failures += check_empty(slot, beats)
+            continue
+        if sent > BEAT_SUMS and beats[BEAT_SUMS] & SUMS_LOST:
+            counts["sums lost"] += 1
+            if beats[BEAT_SUMS] != SUMS_LOST:
+                failures.append(f"slot {slot}: sums beat has fields beside sums_lost")
         if sent != RECORD_BEATS - 1:
             continue
 
@@ -95,7 +123,7 @@ def check(records):
             worst["magnitude"] = max(worst["magnitude"], abs(mag - hypot) / (0.0127 * hypot + 1))
         if not overflow and abs(mag - hypot) > 0.0127 * hypot + 1:
             failures.append(f"slot {slot}: magnitude {mag} against hypot {hypot:.1f}")
-    return candidates, failures, worst
+    return candidates, counts, failures, worst
 
 
 def main():
@@ -110,11 +138,12 @@ def main():
     if not records:
         print(f"check_records: no records in {args.dump}")
         return 1
-    candidates, failures, worst = check(records)
+    candidates, counts, failures, worst = check(records)
     for failure in failures[:20]:
         print(f"check_records: {failure}")
     status = "FAIL" if failures else "PASS"
-    print(f"check_records: {status} {len(records)} records, {candidates} candidates, "
+    print(f"check_records: {status} {len(records)} records ({counts['empty']} empty, "
+          f"{counts['sums lost']} with sums lost), {candidates} candidates, "
           f"{len(failures)} failures")
     print(f"check_records: worst px, py error {worst['px, py']:.3f} LSB, MET angle error "
           f"{worst['angle']:.3f} LSB, MET magnitude error {worst['magnitude']:.3f} of its bound")

@@ -270,6 +270,13 @@ package ym_env_pkg;
     int       drops_since_reset;
     longint   dropped_sum       [NumLinks];
 
+    // Interrupt line samples and IRQ_STATUS reads, and the clears recovered from
+    longint   irq_cycle         [       $];
+    bit       irq_status        [       $];
+    int       irq_value         [       $];
+    int       irq_checked;
+    int       clears_recovered;
+
     function new(ym_model handle);
       model = handle;
       errors = 0;
@@ -279,6 +286,7 @@ package ym_env_pkg;
       cascade_seen = 0;
       dump_fd = 0;
       progress_every = 100;
+      irq_checked = 0;
       restart();
     endfunction
 
@@ -298,6 +306,8 @@ package ym_env_pkg;
       cuts_since_reset  = 0;
       drops_since_reset = 0;
       foreach (dropped_sum[link]) dropped_sum[link] = 0;
+      check_irq_samples();
+      clears_recovered = 0;
     endfunction
 
     function void error(string message);
@@ -378,6 +388,8 @@ package ym_env_pkg;
                 drop_cycle
                 ));
         drop_cycles.push_back(drop_cycle);
+        model.irq_set(IrqRecordDrop, drop_cycle - 1, drop_cycle + 2 * NumRecordSlots);
+        check_recovery(dropped);
       end
       expected = model.records.pop_front();
       release_cycle = expected.release_cycle;
@@ -416,6 +428,7 @@ package ym_env_pkg;
         records_cut++;
         cuts_since_reset++;
         model.cover_now[CovRecordCut] = 1;
+        model.irq_set(IrqRecordCut, deadline - 1, model.cycle + 2);
       end
       if (beats_sent != expected_beats)
         error($sformatf(
@@ -426,8 +439,10 @@ package ym_env_pkg;
               truncated ? " (cut at release + 88)" : ""
               ));
 
-      // Fields taken when the record starts; events in that cycle count toward the next
-      while (model.sync_error_cycles.size() > 0 && model.sync_error_cycles[0] < start) begin
+      // Fields taken when the record starts; events in that cycle count toward the next.
+      // An empty record leaves a sync error pending for the next one.
+      while (!expected.empty && model.sync_error_cycles.size() > 0 &&
+             model.sync_error_cycles[0] < start) begin
         sync_error = 1;
         void'(model.sync_error_cycles.pop_front());
       end
@@ -458,6 +473,7 @@ package ym_env_pkg;
         end
       end
       structure_checks(slot16, beats_sent);
+      check_recovery(expected);
 
       if (dump_fd != 0) begin
         $fwrite(dump_fd, "R %0d %0d\n", slot16, beats.size());
@@ -490,7 +506,7 @@ package ym_env_pkg;
     function void structure_checks(bit [15:0] slot16, int beats_sent);
       int used[NumLinks];
       longint px, py;
-      if (beats_sent < RecordBeats - 1) return;
+      if (beats_sent < RecordBeats - 1 || beats[BeatHeader][33]) return;
       foreach (used[link]) used[link] = 0;
       px = 0;
       py = 0;
@@ -519,12 +535,85 @@ package ym_env_pkg;
                 dropped
                 ));
       end
-      if (px != sext(
+      if (!beats[BeatSums][181] && px != sext(
               longint'(beats[BeatSums][73:49]), 25
           ) || py != sext(
               longint'(beats[BeatSums][48:24]), 25
           ))
         error($sformatf("slot %0d local sums differ from the candidates' sums", slot16));
+    endfunction
+
+    // The first normal record after a clear comes within one pipeline depth
+    function void check_recovery(ym_record record);
+      longint clear;
+      if (clears_recovered >= model.clear_cycles.size()) return;
+      clear = model.clear_cycles[clears_recovered];
+      if (record.release_cycle <= clear) return;
+      if (clears_recovered + 1 < model.clear_cycles.size() &&
+          model.clear_cycles[clears_recovered+1] <= clear + PipeDepth) begin
+        clears_recovered++;
+        return;
+      end
+      if (!record.empty) begin
+        $display("tb_top: slot %0d released %0d cycles after the clear at %0d is normal again",
+                 record.slot, record.release_cycle - clear, clear);
+        if (record.release_cycle > clear + PipeDepth)
+          error($sformatf(
+                "first normal record after the clear at %0d released at %0d",
+                clear,
+                record.release_cycle
+                ));
+        model.cover_now[CovR22WatchdogRecovery] = 1;
+        clears_recovered++;
+      end else if (record.release_cycle > clear + PipeDepth) begin
+        error($sformatf(
+              "record of slot %0d empty, more than %0d cycles after the clear at %0d",
+              record.slot,
+              PipeDepth,
+              clear
+              ));
+        clears_recovered++;
+      end
+    endfunction
+
+    // Interrupt line and IRQ_STATUS reads against the sets and clears of the model
+    function void irq_sample(bit status, bit [31:0] value);
+      irq_cycle.push_back(model.cycle);
+      irq_status.push_back(status);
+      irq_value.push_back(value);
+    endfunction
+
+    function void check_irq_samples();
+      int expected;
+      bit [31:0] value;
+      foreach (irq_cycle[index]) begin
+        value = irq_value[index];
+        if (irq_status[index]) begin
+          for (int irq_bit = 0; irq_bit < NumIrq; irq_bit++) begin
+            expected = model.irq_bit_expected(irq_bit, irq_cycle[index]);
+            if (expected >= 0 && value[irq_bit] != expected[0])
+              error($sformatf(
+                    "IRQ_STATUS read 0x%02h at %0d, bit %0d expected %0d",
+                    value,
+                    irq_cycle[index],
+                    irq_bit,
+                    expected
+                    ));
+          end
+          if (value[31:NumIrq] != 0)
+            error($sformatf(
+                  "IRQ_STATUS read 0x%0h at %0d, reserved bits set", value, irq_cycle[index]));
+        end else begin
+          expected = model.irq_line_expected(irq_cycle[index]);
+          if (expected >= 0 && value[0] != expected[0])
+            error($sformatf("irq_o %0d at %0d, expected %0d", value[0], irq_cycle[index], expected
+                  ));
+        end
+        irq_checked++;
+      end
+      irq_cycle.delete();
+      irq_status.delete();
+      irq_value.delete();
     endfunction
 
     // Cascade output, sampled every cycle out of reset
@@ -561,6 +650,7 @@ package ym_env_pkg;
         error("cascade_o transfer never seen");
         void'(model.cascade_out.pop_front());
       end
+      check_irq_samples();
     endfunction
   endclass
 
