@@ -105,6 +105,12 @@ module tb_top;
   bit            [ 5:0] link_enable_map;
   bit                   reset_seen;
 
+  // Token upsets and the interrupt line
+  ym_merge_t            merge_forced;
+  ym_met_t              met_forced;
+  bit                   irq_last;
+  longint               asserts_resume;
+
   // Cover points of the current cycle
   ym_cover_t            cover_hit;
   int                   cover_count      [NumCover];
@@ -193,6 +199,14 @@ module tb_top;
       end
       board.record_port(rec_tvalid_o === 1'b1, rec_tready_i, rec_tdata_o, rec_tlast_o === 1'b1);
       board.cascade_port(cascade_o);
+      check_tokens();
+
+      // Interrupt line on every change and every slot, IRQ_STATUS on every read
+      if (irq_o !== irq_last || now % SlotCycles == 0) board.irq_sample(0, 32'(irq_o === 1'b1));
+      irq_last = irq_o === 1'b1;
+      if (expect_apb.access && !expect_apb.wait_state && !pwrite_i &&
+          {paddr_i[11:2], 2'b00} == AddrIrqStatus)
+        board.irq_sample(1, prdata_o);
     end
     cover_hit <= model.cover_now;
     for (int point = 0; point < NumCover; point++) if (model.cover_now[point]) cover_count[point]++;
@@ -243,11 +257,46 @@ module tb_top;
       apb_state = 1;
     end
 
+    if (now == asserts_resume) begin
+      $display("tb_top: unit assertions back on at cycle %0d", now);
+      $asserton(0, u_dut);
+    end
+
     if (now > cycle_limit) begin
       $display("FAIL tb_top %s: watchdog at cycle %0d", test_name, now);
       $fatal(1, "tb_top: test hung");
     end
   end
+
+  // Token nets of the watchdog against the model's schedule
+  function automatic ym_stages_t seen_tokens();
+    ym_stages_t seen;
+    seen[StageAlign]   = u_dut.align_token_valid === 1'b1;
+    seen[StageUnpack]  = u_dut.unpack_token_valid === 1'b1;
+    seen[StageStore]   = u_dut.store_token_valid === 1'b1;
+    seen[StageLink]    = u_dut.link_token_valid === 1'b1;
+    seen[StageWeight]  = u_dut.weight_token_valid === 1'b1;
+    seen[StageCand]    = u_dut.cand_token_valid === 1'b1;
+    seen[StageMerge]   = u_dut.merge.valid === 1'b1;
+    seen[StageMet]     = u_dut.met.valid === 1'b1;
+    seen[StageRelease] = u_dut.release_full === 1'b1;
+    return seen;
+  endfunction
+
+  function automatic void check_tokens();
+    ym_stages_t care;
+    ym_stages_t due = model.tokens_due(care);
+    ym_stages_t seen = seen_tokens();
+    for (int stage = 0; stage < NumStages; stage++) begin
+      if (care[stage] && seen[stage] != due[stage])
+        board.error($sformatf(
+                    "%s token %s, expected %s",
+                    StageNames[stage],
+                    seen[stage] ? "seen" : "missing",
+                    due[stage] ? "one" : "none"
+                    ));
+    end
+  endfunction
 
   // Cover points, set by the model and the scoreboard one cycle earlier
 
@@ -338,6 +387,8 @@ module tb_top;
   cover property (@(posedge clk) cover_hit[CovDr14WeightClamp]);
   c_r2_1_relock :
   cover property (@(posedge clk) cover_hit[CovR21Relock]);
+  c_r2_2_watchdog_recovery :
+  cover property (@(posedge clk) cover_hit[CovR22WatchdogRecovery]);
   c_r2_3_static_write_busy :
   cover property (@(posedge clk) cover_hit[CovR23StaticWriteBusy]);
   c_r2_4_commit_unread_event :
@@ -683,12 +734,19 @@ module tb_top;
 
   // Settings changes and stalls tied to slots
   task automatic slot_actions(int slot);
+    if (slot % 16 == 8) begin
+      wait_cycle(slot_start(slot) + 40);
+      service_irq();
+    end
     case (test_name)
       "commit_slot": begin
         if (slot == 4) commit_sequence();
       end
       "fault_silent": if (slot == 20) extra_sync = slot_start(20) + 20;
-      "backpressure_cut": begin
+      "watchdog_lost_token", "watchdog_extra_token", "watchdog_repeat", "watchdog_switch":
+      if (slot == 2) watchdog_sequence();
+      "backpressure_cut", "watchdog_backpressure": begin
+        if (slot == 2 && test_name == "watchdog_backpressure") watchdog_sequence();
         if (slot == 20) begin
           stall_from  = slot_start(18) + latency + 20;
           stall_until = stall_from + 420;
@@ -700,6 +758,200 @@ module tb_top;
       end
       default: ;
     endcase
+  endtask
+
+  // Read and clear the interrupt status, as a handler would
+  task automatic service_irq();
+    bit [31:0] rdata;
+    apb_read(AddrIrqStatus, rdata);
+    if (rdata[NumIrq-1:0] != 0) apb_write(AddrIrqStatus, rdata);
+  endtask
+
+  // Force one token net for one cycle, to remove its token or to add one
+  task automatic upset(ym_stage_e stage, longint at, bit spurious);
+    if (!model.add_upset(stage, at, spurious)) begin
+      board.error(
+          $sformatf(
+          "%s token at %0d cannot be %s", StageNames[stage], at, spurious ? "added" : "removed"));
+      return;
+    end
+    $display("tb_top: %s %s token at cycle %0d", spurious ? "adding a" : "removing the",
+             StageNames[stage], at);
+    wait_cycle(at - 1);
+    if (model.cycle != at - 1) begin
+      board.error($sformatf("upset at %0d is too late", at));
+      return;
+    end
+
+    // The units' own checks assume every token arrives, so they rest until the pipeline is new
+    if (stage != StageRelease) begin
+      $assertoff(0, u_dut);
+      if (at + 2 * PipeDepth > asserts_resume) asserts_resume = at + 2 * PipeDepth;
+    end
+    if (spurious) force_token(stage, 1'b1);
+    else force_token(stage, 1'b0);
+
+    // Release before the drivers update, since a forced flop would otherwise skip its next value
+    @(posedge clk);
+    #0;
+    if (model.cycle != at)
+      board.error($sformatf("token forced in cycle %0d, not %0d", model.cycle, at));
+    case (stage)
+      StageAlign:  release u_dut.align_token_valid;
+      StageUnpack: release u_dut.unpack_token_valid;
+      StageStore:  release u_dut.store_token_valid;
+      StageLink:   release u_dut.link_token_valid;
+      StageWeight: release u_dut.weight_token_valid;
+      StageCand:   release u_dut.cand_token_valid;
+      StageMerge:  release u_dut.merge;
+      StageMet:    release u_dut.met;
+      default:     release u_dut.release_full;
+    endcase
+  endtask
+
+  // Structs keep their present value apart from the valid bit
+  task automatic force_token(ym_stage_e stage, bit value);
+    case (stage)
+      StageAlign:
+      if (value) force u_dut.align_token_valid = 1'b1;
+      else force u_dut.align_token_valid = 1'b0;
+      StageUnpack:
+      if (value) force u_dut.unpack_token_valid = 1'b1;
+      else force u_dut.unpack_token_valid = 1'b0;
+      StageStore:
+      if (value) force u_dut.store_token_valid = 1'b1;
+      else force u_dut.store_token_valid = 1'b0;
+      StageLink:
+      if (value) force u_dut.link_token_valid = 1'b1;
+      else force u_dut.link_token_valid = 1'b0;
+      StageWeight:
+      if (value) force u_dut.weight_token_valid = 1'b1;
+      else force u_dut.weight_token_valid = 1'b0;
+      StageCand:
+      if (value) force u_dut.cand_token_valid = 1'b1;
+      else force u_dut.cand_token_valid = 1'b0;
+      StageMerge: begin
+        merge_forced = u_dut.merge;
+        merge_forced.valid = value;
+        force u_dut.merge = merge_forced;
+      end
+      StageMet: begin
+        met_forced = u_dut.met;
+        met_forced.valid = value;
+        force u_dut.met = met_forced;
+      end
+      default:
+      if (value) force u_dut.release_full = 1'b1;
+      else force u_dut.release_full = 1'b0;
+    endcase
+  endtask
+
+  // Remove one stage's token of the event of a slot
+  task automatic remove_token(int slot, ym_stage_e stage);
+    longint at = -1;
+    longint limit = slot_start(slot) + latency + 2 * SlotCycles;
+    wait_cycle(slot_start(slot) + latency - PipeDepth);
+    while (at < 0 && model.cycle < limit) begin
+      at = model.token_of_slot(slot, stage);
+      if (at < 0) @(negedge clk);
+    end
+    $display("tb_top: slot %0d loses its %s token", slot, StageNames[stage]);
+    upset(stage, at, 0);
+  endtask
+
+  // After a clear: its count, and the interrupt status read and cleared
+  task automatic after_clear();
+    while (model.miss_pending) @(negedge clk);
+    wait_cycle(model.cycle + 8);
+    check_counter(AddrWatchdogCount, model.watchdog_count, "WATCHDOG_COUNT");
+    service_irq();
+  endtask
+
+  // Misses of the watchdog tests
+  task automatic watchdog_sequence();
+    case (test_name)
+      "watchdog_lost_token": begin
+        for (int stage = 0; stage < NumStages; stage++) begin
+          remove_token(6 + 8 * stage, ym_stage_e'(stage));
+          after_clear();
+        end
+      end
+      "watchdog_extra_token": begin
+        // Unmask only the watchdog, so irq_o follows its bit alone
+        apb_write(AddrIrqMask, 32'(1) << IrqWatchdog);
+        upset(StageRelease, slot_start(10) + 30, 1);
+        after_clear();
+
+        // A miss in the last cycle of a slot is cleared in the next one
+        upset(StageRelease, slot_start(30) + SlotCycles - 1, 1);
+        after_clear();
+        apb_write(AddrIrqMask, 6'h3F);
+      end
+      "watchdog_repeat": begin
+        remove_token(12, StageAlign);
+        remove_token(13, StageAlign);
+        after_clear();
+
+        // A missing token in the cycle of the clear is not checked
+        remove_token(30, StageLink);
+        remove_token(28, StageRelease);
+        if (model.clear_cycles[$] != slot_start(28) + latency)
+          board.error($sformatf(
+                      "clear at %0d, expected it at the release of slot 28 (%0d)",
+                      model.clear_cycles[$],
+                      slot_start(
+                          28
+                      ) + latency
+                      ));
+        after_clear();
+      end
+      "watchdog_switch": switch_sequence();
+      "watchdog_backpressure": begin
+        remove_token(23, StageAlign);
+        after_clear();
+        remove_token(43, StageMet);
+        after_clear();
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Switching events lost to a clear, named in time and late
+  task automatic switch_sequence();
+    bit [31:0] rdata;
+    int target;
+    wait (banks_ready);
+    wait_pending_clear();
+    write_bank(1);
+    target = current_slot() + 3;
+    wait_cycle(slot_start(target) + 5);
+    apb_write(AddrCommit, event_of(target));
+    $display("tb_top: commit for event %0d written in its own slot", event_of(target));
+    remove_token(target, StageWeight);
+    after_clear();
+
+    // The switch stays pending until the empty record of the switching event is released
+    apb_write(AddrTrkCut, 0, 1);
+    apb_read(AddrStatus, rdata);
+    if (!rdata[4] || !model.switch_pending)
+      board.error($sformatf("STATUS 0x%0h before the switching event's release", rdata));
+    wait_cycle(slot_start(target) + latency + 8);
+    apb_read(AddrStatus, rdata);
+    if (rdata[4] || model.switch_pending || rdata[3] != model.active_bank)
+      board.error($sformatf(
+                  "STATUS 0x%0h after the switching event's release, bank %0d expected",
+                  rdata,
+                  model.active_bank
+                  ));
+
+    write_bank(0);
+    target = current_slot() + 3;
+    wait_cycle(slot_start(target) + (latency - PipeDepth) + 6);
+    apb_write(AddrCommit, event_of(target));
+    $display("tb_top: commit for event %0d written after its read-out", event_of(target));
+    remove_token(target + 1, StageAlign);
+    after_clear();
+    wait_pending_clear();
   endtask
 
   // Commits landing in the named slot and after its read-out
@@ -767,7 +1019,7 @@ module tb_top;
                   model.active_bank
                   ));
     check_counter(AddrSlotCount, int'(16'(model.slot)), "SLOT_COUNT");
-    check_counter(12'h064, 0, "WATCHDOG_COUNT");
+    check_counter(AddrWatchdogCount, model.watchdog_count, "WATCHDOG_COUNT");
     check_counter(12'h054, model.sync_errors, "SYNC_ERRORS");
     check_counter(12'h05C, board.cuts_since_reset, "RECORD_CUTS");
     check_counter(12'h058, board.drops_since_reset, "RECORD_DROPS");
@@ -792,6 +1044,33 @@ module tb_top;
                       ));
       end
     end
+
+    // Counters against the model's records, including those cut, dropped or emptied
+    for (int link = 0; link < NumLinks; link++) begin
+      longint total = 0;
+      bit saturated = 0;
+      for (int reason = 0; reason < NumReasons; reason++) begin
+        if (reason == ReasonGarbage || reason == ReasonSilent) continue;
+        apb_read(12'(12'h400 + 64 * link + 4 * reason), rdata);
+        total += rdata;
+        if (rdata == 16'hFFFF) saturated = 1;
+        if (reason == ReasonStale && rdata != 16'hFFFF && rdata != model.stale_drops[link])
+          board.error(
+              $sformatf(
+              "link %0d DROPS STALE is %0d, expected %0d", link, rdata, model.stale_drops[link]));
+      end
+      if (!saturated && total != model.dropped_total[link])
+        board.error($sformatf(
+                    "link %0d DROPS counters add up to %0d, model records dropped %0d",
+                    link,
+                    total,
+                    model.dropped_total[link]
+                    ));
+    end
+    $display("tb_top: STALE drops per link %p", model.stale_drops);
+
+    // Interrupt status at the end, checked with the other samples
+    apb_read(AddrIrqStatus, rdata);
   endtask
 
   task automatic check_counter(bit [11:0] addr, int expected, string name);
@@ -820,7 +1099,8 @@ module tb_top;
       "clean_full": ;
       "clean_random", "random_init", "reset_mid", "fault_crc", "fault_short",
           "fault_lost_trailer", "fault_silent", "fault_skew", "fault_duplicate",
-          "fault_lock_majority", "fault_overcap", "cascade_chain", "commit_slot":
+          "fault_lock_majority", "fault_overcap", "cascade_chain", "commit_slot",
+          "watchdog_lost_token", "watchdog_extra_token", "watchdog_repeat", "watchdog_switch":
       num_events = 80;
       "empty": begin
         num_events = 40;
@@ -842,7 +1122,7 @@ module tb_top;
         num_events = 60;
         sat_policy = 6'b010101;
       end
-      "backpressure_cut": begin
+      "backpressure_cut", "watchdog_backpressure": begin
         num_events = 70;
         stall_permille = 30;
       end
@@ -868,7 +1148,7 @@ module tb_top;
   function automatic string case_file();
     case (test_name)
       "clean_full", "latency_min", "latency_max", "fault_overcap", "throughput",
-          "fault_skew", "backpressure_cut":
+          "fault_skew", "backpressure_cut", "watchdog_backpressure":
       return {case_dir, "/full.txt"};
       "seam": return {case_dir, "/seam.txt"};
       "fault_saturated": return {case_dir, "/saturated.txt"};
