@@ -297,14 +297,22 @@ status. Each link has two drop report ports. The first carries frame faults
 and per-word drops. The second carries read-out reports and garbage words, and
 holds a garbage word back for one cycle when both meet.
 
-``pipe_clear_i`` would flush the read-out for the watchdog. The watchdog is
-not built and the input is tied low (see ym_ctrl).
+A watchdog clear (``pipe_clear_i``) in cycle T abandons a read-out that
+started at T - 2 or earlier. Its reads stop and no lane follows T, but its
+token and read-out reports, which were decided at its cut before T, still
+leave. A read-out that started at T - 1 has its cut in T and runs on, as does
+one that starts at T. The lock, the expected number, the buffers and the
+frames not yet read out are kept. The control unit drives ``clear_carry_i``
+with the objects of the lost events, and the aligner adds it to ``received``
+and ``dropped`` of every link, enabled or not, in the token formed at each
+cut, saturating at 4095. Both sums are formed before the used contribution
+selects ``dropped``, which keeps them off the vote path.
 
 The assertions check the token's timing against the read-out, that lanes are
-valid only inside the read window and only for used contributions, that
-dropped is at most received, that one header is accepted per region and
-window, that no buffer write hits the region being read, and that a switch or
-late commit comes only with a locked token.
+valid only inside the read window, only for used contributions and never
+after an abandoned read-out, that dropped is at most received, that one
+header is accepted per region and window, that no buffer write hits the region
+being read, and that a switch or late commit comes only with a locked token.
 
 ym_unpack
 ---------
@@ -333,9 +341,20 @@ the event.
 The vertex is taken from word 0 of link 5, which arrives with the token, so
 the token leaves with ``vtx_z0`` and ``vtx_missing`` already set. There is no
 storage beyond the pipeline registers and the per-link drop counts of the
-event. The assertions check that words arrive on schedule with the right
-index, that tokens are a slot apart and leave 34 cycles after they arrive, and
-that no object is both kept and dropped.
+event.
+
+A clear discards the token and words that arrive in its cycle, returns the
+step count, the word valid bits and the drop counts to their reset values, and
+holds back the objects, drop reports and token that would leave in the next
+cycle. Words are taken only with their token and in the 31 cycles
+after it, so the words of a discarded token are ignored. The last decode drop
+report of a lost event is therefore seen in the cycle of the clear at the
+latest.
+
+The assertions check that words arrive on schedule with the right index, that
+tokens are a slot apart and leave 34 cycles after they arrive unless a clear
+came in between, that the unit is idle in the cycle after a clear, and that
+no object is both kept and dropped.
 
 ym_obj_store and ym_bitonic_sorter
 ----------------------------------
@@ -356,10 +375,13 @@ place of 32, so the slot number is the tie-break key of the specification.
    * - R + 36
      - Token in. The bank enters the sorter and the other bank starts filling
        with the next event
-   * - R + 43
-     - Tracks and clusters sorted (64 entries, 7 stages). Muons are sorted at
-       R + 40 (16 entries, 4 stages)
-   * - R + 44, R + 45
+   * - R + 47
+     - Tracks and clusters sorted (64 entries, 11 stages). Muons are sorted at
+       R + 41 (16 entries, 5 stages)
+   * - R + 47
+     - Read the first two clusters and the first muon, with their ranks taken
+       straight from the sorter output
+   * - R + 48, R + 49
      - Count the objects at or beyond each cap per link, in groups of eight
        and then in total, and add them to the token as ``CAP`` drops
    * - R + 48 to R + 67
@@ -368,9 +390,13 @@ place of 32, so the slot number is the tie-break key of the specification.
      - Stream one track per cycle, token with the first track
 
 ``ym_bitonic_sorter`` is a full bitonic network with a register after every
-three compare layers. The key is {valid, pT, inverted slot}, so the hardest
-valid object comes first and a tie goes to the lower slot. Its stage registers
-load only with a valid set, to save power between events.
+two compare layers. A 64-entry sort has 21 layers, so one stage holds a single
+layer. The registers are counted back from the last layer, which puts that
+stage first, where the bank select and the valid gating of the sorter input
+sit. Three layers per stage do not fit the 2604 ps clock. The key is {valid,
+pT, inverted slot}, so the hardest valid object comes first and a tie goes to
+the lower slot. Its stage registers load only with a valid set, to save power
+between events.
 
 The banks are flop arrays inside ``ym_obj_store`` and use no RAM wrapper,
 because the sorter reads all 64 entries in parallel and the stream reads two
@@ -378,18 +404,31 @@ arbitrary entries per cycle. Each entry holds 53 bits (link and index follow
 from the slot).
 
 The track stream runs from R + 68 to R + 115, which is past the next event's
-sort at R + 107. The track ranks are therefore copied out of the sorter into a
+sort at R + 111. The track ranks are therefore copied out of the sorter into a
 second register at the sort, and loaded into the stream register just before
 the stream starts. The cluster and muon streams end before the next sort and
-use the sorter output in place.
+use the sorter output in place. The 64-entry cluster sort ends in the cycle of
+the first cluster read, so that read takes its ranks from the sorter output and
+the stream register loads the rest.
+
+A watchdog clear (``pipe_clear_i``) discards the token and the objects of the
+clear cycle, empties both banks, and resets the bank select, the step counter,
+the sorter's valid stages, the streams, the cap counts and the output
+registers. Nothing of an event that was in the store appears after the clear,
+and the next event runs exactly as after a reset. Objects must be followed by
+their token within 32 cycles of the first one (``OffUnpackToken -
+OffUnpackOut``). When the token does not come, the filling bank is emptied, so
+that the objects of an abandoned read-out, which can still arrive after a
+clear, never join the next event.
 
 The assertions check that objects come from the right lane with an index
 within the link cap, that no object is written into the bank that is
 streaming, that the sort finished before the stream starts, that cap drops
 reach the token before it leaves, and that tokens are a slot apart.
 ``ym_bitonic_sorter`` checks its latency and that each output set is sorted.
-Elaboration fails if a sort size does not match the links of its collection or
-a cap does not fit.
+Elaboration fails if a sort size does not match the links of its collection, a
+cap does not fit, or a sort ends too late for its stream or for the cap drops
+to reach the token.
 
 ym_pf_link
 ----------
@@ -445,12 +484,22 @@ copy frees the linked sums for the next event, whose first track clears them.
 The storage is flops: 2 x 40 cluster units and 2 x 8 muon units of
 ``ym_obj_t``, the linked sums (20 bits each) and the claimed tracks.
 
-The assertions check that the units change only at the first track, that
-shadows do not load during the swap, that each result carries the event number
-of its stream, that at most one muon is claimed per track and only an
-unclaimed one, and that the neutrals come 56 cycles after the first track.
-Elaboration fails if the search does not fit the eight-stage latency or the
-shadows cannot load within 20 cycles.
+A clear discards the load start, the first track and the tracks of its cycle,
+and returns every flag of the unit to its reset value: the shadow load and
+stream counts, the valid bits of the shadow and working units, the track
+pipeline, the valid and inside flags of the distance units, the stage flags of
+the argmin tree, the muon tests, the claims and the linked flags. No result,
+token or neutral capture of an earlier event leaves after it. Tracks are taken
+only with the first track and in the stream after it. The linked sums are data
+and are restarted by the next first track.
+
+The assertions check that the units change only at the first track or a
+clear, that shadows do not load during the swap, that each result carries the
+event number of its stream, that at most one muon is claimed per track and
+only an unclaimed one, that the neutrals come 56 cycles after the first track
+unless a clear came in between, and that the unit and its distance units are
+idle in the cycle after a clear. Elaboration fails if the search does not fit
+the eight-stage latency or the shadows cannot load within 20 cycles.
 
 ym_pu_weight
 ------------
@@ -506,12 +555,23 @@ table and the pipeline wins. The control unit keeps them apart. APB reaches
 only the staging bank, and while a switch is pending (when an event in flight
 may still read the old bank) APB accesses to the tables are refused.
 
+A clear discards the first result and the results of its cycle, and returns
+every flag of the unit to its reset value: the event count, the charged write
+and emission sequencers, the buffer halves, the beat pipeline, the add and
+first flags of the accumulators, the stage flags of the index units and the
+read flags of the buffer. No beat or token of an earlier event leaves after
+it. The neutrals are captured only at their phase of an event that was taken.
+The sums and the buffer contents are data. The next first result restarts
+every sum, and every event writes all the slots of its half before it reads
+them.
+
 The assertions check the event spacing, that neutrals come 48 cycles after the
-first track result, that each emitted half carries the event it was filled
-with, that the port does not reach the bank being read, that no half of the
-buffer is written and read at once, and that beats leave in order with the
-token on beat 0. Elaboration fails if the index is not ready before the first
-beat.
+first track result unless a clear came in between, that each emitted half
+carries the event it was filled with, that the port does not reach the bank
+being read, that no half of the buffer is written and read at once, that beats
+leave in order with the token on beat 0, and that the unit, its accumulators,
+index units and buffer are idle in the cycle after a clear. Elaboration fails
+if the index is not ready before the first beat.
 
 ym_cordic_xy
 ------------
@@ -520,15 +580,24 @@ The rotation unit computes px and py of both candidates of a beat with two
 ``ym_cordic_rot`` lanes. A lane folds phi into -512 to 511 and notes the
 quadrant as ((phi + 512) >> 10) & 3, runs 16 rotation stages with the
 ``CordicAtan`` constants of ``ym_pkg``, multiplies by the gain, rounds, and
-maps the result back to its quadrant. That is 20 registers, padded to the
-24-cycle latency of the schedule, so beat k leaves at R + 160 + k.
+maps the result back to its quadrant. The gain product takes two stages: the
+first multiplies by the high and the low byte of ``CordicGain``, the second
+adds the two partial products. That is 21 registers, padded to the 24-cycle
+latency of the schedule, so beat k leaves at R + 160 + k.
 
 Each candidate also travels beside its lane through 24 registers of 128 bits,
 loaded only with a valid, and the lane then replaces px and py. That is about
 6 kbit of flops for the two lanes. The token is held in one register, since
-events are a slot apart and the lanes are shorter than a slot. The assertions
-check the latency, that both lanes stay in step, that the token comes with
-beat 0 and stays stable, and that no output exceeds the range of pT.
+events are a slot apart and the lanes are shorter than a slot.
+
+A watchdog clear (``pipe_clear_i``) resets the valid stages of both lanes, the
+beat headers and the pending token, and discards the beat and the token of the
+clear cycle. Beats are then taken only after the next token, so the rest of an
+event that was cut by the clear is dropped when it arrives.
+
+The assertions check the latency, that both lanes stay in step, that the token
+comes with beat 0 and stays stable, and that no output exceeds the range of
+pT.
 
 ym_sum_tree
 -----------

@@ -749,6 +749,7 @@ package ym_model_pkg;
 
   class ym_model;
     // Configuration
+    ym_cfg_t              cfg;
     bit                   enable;
     bit            [ 8:0] latency;
     bit            [ 5:0] link_enable;
@@ -839,7 +840,8 @@ package ym_model_pkg;
     int                   base_watchdog;
     longint               base_stale           [NumLinks];
 
-    function new();
+    function new(ym_cfg_t sizes = YmCfgFull);
+      cfg = sizes;
       bank[0] = new();
       bank[1] = new();
       for (int index = 0; index < 256; index++) begin
@@ -920,8 +922,9 @@ package ym_model_pkg;
 
     function int link_cap(int link);
       if (link == LinkVtx) return VtxLinkCap;
-      if (link == LinkMu) return 16;
-      return 32;
+      if (link == LinkMu) return int'(cfg.mu_link_cap);
+      if (link >= LinkClu0) return int'(cfg.clu_link_cap);
+      return int'(cfg.trk_link_cap);
     endfunction
 
     function bit busy();
@@ -936,6 +939,7 @@ package ym_model_pkg;
     // Called once per clock edge with the sampled inputs
     function ym_apb_expect_t step(ym_sample_t in);
       ym_apb_expect_t response = '{default: 0};
+      bit was_busy;
       cycle++;
       cover_now = '0;
       reset_history = {reset_history[1:0], in.rst_n};
@@ -947,6 +951,8 @@ package ym_model_pkg;
       end
       in_reset = 0;
 
+      // The block is still busy in the cycle its last trailer is accepted
+      was_busy = busy();
       if (in.rec_done && outstanding > 0) outstanding--;
       base_sync = sync_errors;
       base_discards = cascade_discards;
@@ -978,7 +984,7 @@ package ym_model_pkg;
         setup_in_reset = 0;
         setup_pending  = switch_pending;
       end
-      if (running && !enable && !busy()) running = 0;
+      if (running && !enable && !was_busy) running = 0;
 
       // A switch that no read-out took completes while the block is not busy
       if (!busy() && switch_pending && !switch_taken) begin
@@ -1684,16 +1690,17 @@ package ym_model_pkg;
       if (num_objects > 0 && num_saturated == num_objects) cover_now[CovSaturatedEvent] = 1;
 
       // Caps
-      if (tracks.size() > 48 || clusters.size() > 40 || muons.size() > 8) cover_now[CovDropCap] = 1;
-      for (int rank = 48; rank < tracks.size(); rank++)
+      if (tracks.size() > cfg.trk_cap || clusters.size() > cfg.clu_cap || muons.size() > cfg.mu_cap)
+        cover_now[CovDropCap] = 1;
+      for (int rank = cfg.trk_cap; rank < tracks.size(); rank++)
       note_drop(record, tracks[rank].link, cycle + OffCapDecided, StageStore);
-      for (int rank = 40; rank < clusters.size(); rank++)
+      for (int rank = cfg.clu_cap; rank < clusters.size(); rank++)
       note_drop(record, clusters[rank].link, cycle + OffCapDecided, StageStore);
-      for (int rank = 8; rank < muons.size(); rank++)
+      for (int rank = cfg.mu_cap; rank < muons.size(); rank++)
       note_drop(record, muons[rank].link, cycle + OffCapDecided, StageStore);
-      while (tracks.size() > 48) void'(tracks.pop_back());
-      while (clusters.size() > 40) void'(clusters.pop_back());
-      while (muons.size() > 8) void'(muons.pop_back());
+      while (tracks.size() > cfg.trk_cap) void'(tracks.pop_back());
+      while (clusters.size() > cfg.clu_cap) void'(clusters.pop_back());
+      while (muons.size() > cfg.mu_cap) void'(muons.pop_back());
       record.num_tracks   = tracks.size();
       record.num_clusters = clusters.size();
 
