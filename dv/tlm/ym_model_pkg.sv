@@ -668,6 +668,9 @@ package ym_model_pkg;
     bit       sums_missing;
     longint   sums_cycle;
     bit       irq_pending;
+    longint   merge_first;
+    longint   merge_last;
+    longint   merge_seen;
 
     function new();
       foreach (token_cycle[stage]) token_cycle[stage] = -1;
@@ -677,6 +680,9 @@ package ym_model_pkg;
       sums_missing = 0;
       sums_cycle = -1;
       irq_pending = 0;
+      merge_first = -1;
+      merge_last = -1;
+      merge_seen = -1;
     endfunction
 
     // Received and dropped counts of the status beat
@@ -691,7 +697,7 @@ package ym_model_pkg;
     function int stale_objects(int link, longint clear);
       int count = received[link] - early_drops[link];
       foreach (late_link[index]) begin
-        if (late_link[index] != link || late_cycle[index] >= clear) continue;
+        if (late_link[index] != link || late_cycle[index] > clear) continue;
         if (cut && late_stage[index] > cut_stage) continue;
         count--;
       end
@@ -708,6 +714,7 @@ package ym_model_pkg;
       empty = 1;
       ready = 1;
       foreach (token_cycle[stage]) token_cycle[stage] = -1;
+      merge_first = -1;
     endfunction
 
     function void lose_sums();
@@ -1047,8 +1054,8 @@ package ym_model_pkg;
       // Interrupts of incomplete merges that reached the control unit
       foreach (readouts[index]) begin
         record = readouts[index];
-        if (record.irq_pending && record.token_cycle[StageMerge] == cycle)
-          irq_set(IrqCascadeIncomplete, cycle - 2, cycle + 2);
+        if (record.irq_pending && record.merge_first >= 0 && record.merge_last == cycle)
+          irq_set(IrqCascadeIncomplete, record.token_cycle[StageMerge] - 2, cycle + 2);
       end
       while (readouts.size() > 0 && readouts[0].readout_at + 4 * PipeDepth < cycle)
       void'(readouts.pop_front());
@@ -1070,6 +1077,7 @@ package ym_model_pkg;
         end
         record.token_cycle[stage] = -1;
         if (stage <= StageMet) record.sums_missing = 1;
+        if (stage <= StageMerge) record.merge_first = -1;
         for (int later = stage + 1; later < NumStages; later++) begin
           if (stage <= StageCand || (stage == StageMerge && later == StageMet))
             record.token_cycle[later] = -1;
@@ -1109,7 +1117,7 @@ package ym_model_pkg;
           abandon_event(record);
           lost++;
         end else if (record.release_cycle <= cycle && !record.sums_lost &&
-                     (record.sums_missing || !record.ready || record.sums_cycle >= cycle)) begin
+                     (record.sums_missing || record.sums_cycle < 0 || record.sums_cycle >= cycle)) begin
           record.lose_sums();
           abandon_event(record);
           sums_lost++;
@@ -1117,22 +1125,9 @@ package ym_model_pkg;
         if (record.readout_at <= cycle - 2) begin
           foreach (record.token_cycle[stage])
           if (record.token_cycle[stage] >= cycle) record.token_cycle[stage] = -1;
+          if (record.merge_seen < 0) record.merge_first = -1;
+          if (record.merge_seen + MetMagLatency >= cycle) record.merge_seen = -1;
         end
-      end
-
-      // The next event read out from T - 1 on takes the lost objects
-      foreach (readouts[index]) begin
-        record = readouts[index];
-        if (record.readout_at < cycle - 1 || record.empty) continue;
-        for (int link = 0; link < NumLinks; link++) begin
-          record.received[link] += carry[link];
-          record.dropped[link] += carry[link];
-          record.early_drops[link] += carry[link];
-          dropped_total[link] += carry[link];
-          carry[link] = 0;
-        end
-        record.write_counts();
-        break;
       end
       $display(
           "ym_model: cycle %0d watchdog clear after the miss at %0d, %0d events lost, %0d sums lost",
@@ -1172,23 +1167,33 @@ package ym_model_pkg;
       return -1;
     endfunction
 
-    // Tokens expected on the nets in this cycle, and the stages that can be checked
-    function ym_stages_t tokens_due(output ym_stages_t care);
+    // Tokens expected on the nets in this cycle, and the stages that can be checked. The sum
+    // tree's token is taken anywhere in its event's interval, as the watchdog takes it, and the
+    // MET token is expected 22 cycles after it.
+    function ym_stages_t tokens_due(ym_stages_t seen, bit [15:0] seen_slot,
+                                    output ym_stages_t care);
       ym_stages_t due = '0;
       ym_record   record;
+      bit         matched = 0;
+      bit         missed = 0;
       care = '1;
       foreach (readouts[index]) begin
         record = readouts[index];
-        for (int stage = 0; stage < NumStages; stage++)
+        for (int stage = 0; stage < StageMerge; stage++)
         due[stage] |= record.token_cycle[stage] == cycle;
-
-        // The sum tree's timing for an event without a lock is not specified
-        if (!record.locked && cycle >= record.readout_at + OffLocalSums &&
-            cycle <= record.readout_at + 2 * PipeDepth) begin
-          care[StageMerge] = 0;
-          care[StageMet]   = 0;
+        due[StageRelease] |= record.token_cycle[StageRelease] == cycle;
+        if (record.merge_seen >= 0 && record.merge_seen + MetMagLatency == cycle) due[StageMet] = 1;
+        if (record.merge_first < 0 || record.merge_seen >= 0 || cycle < record.merge_first ||
+            cycle > record.merge_last)
+          continue;
+        if (seen[StageMerge] && seen_slot == 16'(record.slot)) begin
+          record.merge_seen = cycle;
+          matched = 1;
+        end else if (cycle == record.merge_last) begin
+          missed = 1;
         end
       end
+      due[StageMerge] = missed ? !seen[StageMerge] : seen[StageMerge] && matched;
 
       // Nothing is predicted between a miss and its clear, except the upset itself
       if (miss_pending || clear_now()) care = '0;
@@ -1568,7 +1573,17 @@ package ym_model_pkg;
       state.merged = 0;
       state.done = 0;
       events.push_back(state);
-      record.met_cycle = state.close_cycle + MetLatency;
+      record.met_cycle   = state.close_cycle + MetLatency;
+
+      // The sum tree's token falls between C + 2 and close + 2, and an unlocked event passes
+      // at C + 2 whatever its window
+      record.merge_first = state.complete_cycle + MergeLatency;
+      record.merge_last  = event_locked ? state.close_cycle + MergeLatency : record.merge_first;
+      if (!event_locked) begin
+        record.token_cycle[StageMerge] = state.complete_cycle + MergeLatency;
+        record.token_cycle[StageMet] = state.complete_cycle + MetLatency;
+        record.sums_cycle = state.complete_cycle + MetLatency;
+      end
 
       // Back-to-back events that share the linker and the candidate buffer
       if (last_readout != null && last_readout.slot + 1 == readout_slot && last_readout.locked &&
@@ -1968,9 +1983,8 @@ package ym_model_pkg;
         end
       end
 
-      // A partial merges into the open window of its event, or waits in the hold register.
-      // One that arrives in the cycle of a watchdog clear is lost with it.
-      if (chain_pos != 0 && partial[92] && !clear_now()) begin
+      // A partial merges into the open window of its event, or waits in the hold register
+      if (chain_pos != 0 && partial[92]) begin
         ym_event window = null;
         foreach (events[index]) begin
           ym_event state = events[index];
@@ -2059,11 +2073,11 @@ package ym_model_pkg;
             saturated
         );
 
-      // The merged sums go on to the MET at the close, also after an earlier merge
-      record.sums_cycle = state.close_cycle + MetLatency;
+      // The sums go on to the MET two cycles after the merge or the close
       if (state.locked) begin
-        record.token_cycle[StageMerge] = state.close_cycle + MergeLatency;
-        record.token_cycle[StageMet] = state.close_cycle + MetLatency;
+        record.sums_cycle = cycle + MetLatency;
+        record.token_cycle[StageMerge] = cycle + MergeLatency;
+        record.token_cycle[StageMet] = cycle + MetLatency;
         record.irq_pending = incomplete;
       end
       state.done = 1;

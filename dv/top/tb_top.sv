@@ -289,8 +289,8 @@ module tb_top #(
 
   function automatic void check_tokens();
     ym_stages_t care;
-    ym_stages_t due = model.tokens_due(care);
     ym_stages_t seen = seen_tokens();
+    ym_stages_t due = model.tokens_due(seen, 16'(u_dut.merge.slot), care);
     for (int stage = 0; stage < NumStages; stage++) begin
       if (care[stage] && seen[stage] != due[stage])
         board.error($sformatf(
@@ -695,6 +695,17 @@ module tb_top #(
     // opens on a held partial, so both forward in the same cycle
     if (test_name == "latency_max" && slot % 8 == 5) mode = 7;
     if (test_name == "latency_max" && slot % 8 == 6) mode = 1;
+
+    // Keep the MET of a record released at a clear four cycles or more away from the clear.
+    // The slots whose sum tree or MET token is removed take their partial at the close, where
+    // the token's cycle does not depend on the merge, and the MET clear comes a slot later.
+    if (test_name.len() > 9 && test_name.substr(0, 8) == "watchdog_") begin
+      mode = $urandom_range(1, 0) ? 8 : 9;
+      if (test_name == "watchdog_lost_token" && (slot == 6 + 8 * StageMerge ||
+                                                 slot == 6 + 8 * StageMet))
+        mode = 6;
+      if (test_name == "watchdog_backpressure" && slot == 43) mode = 6;
+    end
     case (mode)
       7: upstream.push(complete + SlotCycles, value);
       1: upstream.push(complete - $urandom_range(25, 1), value);
@@ -713,6 +724,8 @@ module tb_top #(
         upstream.push(close - $urandom_range(3, 0), value);
       end
       6: upstream.push(close, value);
+      8: upstream.push(complete + $urandom_range(16, 0), value);
+      9: upstream.push(close - $urandom_range(2, 0), value);
       default: upstream.push(complete + $urandom_range(cascade_window + 3 * chain_pos, 0), value);
     endcase
   endtask

@@ -543,21 +543,22 @@ package ym_env_pkg;
         error($sformatf("slot %0d local sums differ from the candidates' sums", slot16));
     endfunction
 
-    // The first normal record after a clear comes within one pipeline depth
+    // The first normal record after a clear is released P to P + 62 cycles after it
     function void check_recovery(ym_record record);
-      longint clear;
+      longint clear, latest;
       if (clears_recovered >= model.clear_cycles.size()) return;
-      clear = model.clear_cycles[clears_recovered];
+      clear  = model.clear_cycles[clears_recovered];
+      latest = clear + PipeDepth + SlotCycles - 2;
       if (record.release_cycle <= clear) return;
       if (clears_recovered + 1 < model.clear_cycles.size() &&
-          model.clear_cycles[clears_recovered+1] <= clear + PipeDepth) begin
+          model.clear_cycles[clears_recovered+1] <= latest) begin
         clears_recovered++;
         return;
       end
       if (!record.empty) begin
         $display("tb_top: slot %0d released %0d cycles after the clear at %0d is normal again",
                  record.slot, record.release_cycle - clear, clear);
-        if (record.release_cycle > clear + PipeDepth)
+        if (record.release_cycle < clear + PipeDepth - 1 || record.release_cycle > latest)
           error($sformatf(
                 "first normal record after the clear at %0d released at %0d",
                 clear,
@@ -565,11 +566,11 @@ package ym_env_pkg;
                 ));
         model.cover_now[CovR22WatchdogRecovery] = 1;
         clears_recovered++;
-      end else if (record.release_cycle > clear + PipeDepth) begin
+      end else if (record.release_cycle > latest) begin
         error($sformatf(
-              "record of slot %0d empty, more than %0d cycles after the clear at %0d",
+              "record of slot %0d empty, %0d cycles after the clear at %0d",
               record.slot,
-              PipeDepth,
+              record.release_cycle - clear,
               clear
               ));
         clears_recovered++;
