@@ -846,6 +846,7 @@ package ym_model_pkg;
     int                   base_discards;
     int                   base_watchdog;
     longint               base_stale           [NumLinks];
+    bit                   busy_before;
 
     function new(ym_cfg_t sizes = YmCfgFull);
       cfg = sizes;
@@ -915,6 +916,7 @@ package ym_model_pkg;
       clear_cycles.delete();
       miss_pending   = 0;
       watchdog_count = 0;
+      busy_before    = 0;
       for (int link = 0; link < NumLinks; link++) begin
         carry[link] = 0;
         stale_drops[link] = 0;
@@ -991,7 +993,11 @@ package ym_model_pkg;
         setup_in_reset = 0;
         setup_pending  = switch_pending;
       end
-      if (running && !enable && !was_busy) running = 0;
+
+      // The timer still advances in the second cycle after the last trailer, where busy reads
+      // clear, so a trailer at phase 62 moves the slot count on
+      if (running && !enable && !was_busy && !busy_before) running = 0;
+      busy_before = was_busy;
 
       // A switch that no read-out took completes while the block is not busy
       if (!busy() && switch_pending && !switch_taken) begin
@@ -1078,6 +1084,10 @@ package ym_model_pkg;
         record.token_cycle[stage] = -1;
         if (stage <= StageMet) record.sums_missing = 1;
         if (stage <= StageMerge) record.merge_first = -1;
+
+        // Sums that can no longer reach the packer are sent as lost, whether or not a clear
+        // comes before the sums beat
+        if (stage == StageMerge || stage == StageMet) record.lose_sums();
         for (int later = stage + 1; later < NumStages; later++) begin
           if (stage <= StageCand || (stage == StageMerge && later == StageMet))
             record.token_cycle[later] = -1;
