@@ -1086,7 +1086,9 @@ module tb_top #(
                     model.dropped_total[link]
                     ));
     end
-    $display("tb_top: STALE drops per link %p", model.stale_drops);
+    $display("tb_top: STALE drops per link %0d %0d %0d %0d %0d %0d", model.stale_drops[0],
+             model.stale_drops[1], model.stale_drops[2], model.stale_drops[3],
+             model.stale_drops[4], model.stale_drops[5]);
 
     // Interrupt status at the end, checked with the other samples
     apb_read(AddrIrqStatus, rdata);
@@ -1295,6 +1297,8 @@ module tb_top #(
     if (cover_count[point] > 0)
       $display("tb_top: cover %s hit %0d times", CoverNames[point], cover_count[point]);
 
+    $display("tb_top: %0d interrupt bits and line samples checked, %0d watchdog clears",
+             board.irq_checked, model.watchdog_count);
     $display("tb_top: %0d records, %0d cut, %0d dropped, %0d cascade transfers, %0d errors",
              board.records_seen, board.records_cut, board.records_dropped, board.cascade_seen,
              board.errors);

@@ -489,6 +489,10 @@ package ym_env_pkg;
             errors,
             model.cycle
         );
+      if (model.verbose)
+        $display(
+            "tb_top: record of slot %0d done at %0d, phase %0d", slot16, model.cycle, model.phase
+        );
       prev_cut  = truncated;
       have_prev = 1;
       last_done = model.cycle;
@@ -535,11 +539,11 @@ package ym_env_pkg;
                 dropped
                 ));
       end
-      if (!beats[BeatSums][181] && px != sext(
+      if (!beats[BeatSums][181] && (px != sext(
               longint'(beats[BeatSums][73:49]), 25
           ) || py != sext(
               longint'(beats[BeatSums][48:24]), 25
-          ))
+          )))
         error($sformatf("slot %0d local sums differ from the candidates' sums", slot16));
     endfunction
 
@@ -579,6 +583,7 @@ package ym_env_pkg;
 
     // Interrupt line and IRQ_STATUS reads against the sets and clears of the model
     function void irq_sample(bit status, bit [31:0] value);
+      if (model.verbose && status) $display("tb_top: IRQ_STATUS 0x%02h at %0d", value, model.cycle);
       irq_cycle.push_back(model.cycle);
       irq_status.push_back(status);
       irq_value.push_back(value);
@@ -592,6 +597,7 @@ package ym_env_pkg;
         if (irq_status[index]) begin
           for (int irq_bit = 0; irq_bit < NumIrq; irq_bit++) begin
             expected = model.irq_bit_expected(irq_bit, irq_cycle[index]);
+            if (expected >= 0) irq_checked++;
             if (expected >= 0 && value[irq_bit] != expected[0])
               error($sformatf(
                     "IRQ_STATUS read 0x%02h at %0d, bit %0d expected %0d",
@@ -606,11 +612,11 @@ package ym_env_pkg;
                   "IRQ_STATUS read 0x%0h at %0d, reserved bits set", value, irq_cycle[index]));
         end else begin
           expected = model.irq_line_expected(irq_cycle[index]);
+          if (expected >= 0) irq_checked++;
           if (expected >= 0 && value[0] != expected[0])
             error($sformatf("irq_o %0d at %0d, expected %0d", value[0], irq_cycle[index], expected
                   ));
         end
-        irq_checked++;
       end
       irq_cycle.delete();
       irq_status.delete();
