@@ -715,7 +715,8 @@ the trailer. Reserved bits are zero.
      - ``CHAIN_POS``
    * - 63:56
      - ``version``
-     - Record format version, ``0x01``
+     - Release version of the record format, major in [7:4] and minor in
+       [3:0], ``0x10`` for 1.0
    * - 73:64
      - ``vtx_z0``
      - Vertex z0 used by the event
@@ -960,8 +961,9 @@ are written to and read from the staging bank.
    * - 0x000
      - ``ID``
      - RO
-     - 0x594D0001
-     - Block identifier and version
+     - 0x594D0100
+     - [31:16] block identifier 0x594D, [15:8] major and [7:0] minor release
+       version (1.0)
    * - 0x004
      - ``CTRL``
      - RW
@@ -1342,8 +1344,10 @@ already dropped for another reason: the objects that the event's status
 counted as dropped at its read-out (a frame fault, an incomplete, over-cap,
 skipped, stale or rejected contribution, late objects carried in) and the
 objects dropped at decode or by the cap at or before T keep their own reason
-and are not counted again. In cycle T, ``DROPS[l][STALE]`` is incremented by
-the number of the remaining objects of link l. The number of objects of link l
+and are not counted again. ``DROPS[l][STALE]`` is incremented by the number of
+the remaining objects of link l three cycles after T, once the decode and cap
+reports of cycle T are in. A ``COUNTER_CLEAR`` written after T and before that
+increment discards it, as it would an increment made in T. The number of objects of link l
 in lost events (their ``received`` counts, including objects carried into
 them) is added to both ``received`` and ``dropped`` of link l in the status of
 the next event whose read-out starts at T or later, so the dropped fields
