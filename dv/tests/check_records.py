@@ -12,6 +12,7 @@ RECORD_BEATS = 52
 CAND_BEATS = 48
 BEAT_SUMS = 49
 BEAT_STATUS = 50
+RECORD_VERSION = 0x10
 
 # Header fields an empty record keeps: slot, empty, dropped_records, chain_pos, version
 EMPTY_HEADER_MASK = (0xFFFF << 16) | (1 << 33) | (0xFF << 40) | (0x7 << 48) | (0xFF << 56)
@@ -49,7 +50,7 @@ def check_empty(slot, beats):
     """An empty record carries its slot and the fixed fields only."""
     failures = []
     sent = beats[:-1]
-    if sent[0] & ~EMPTY_HEADER_MASK or field(sent[0], 56, 8) != 1:
+    if sent[0] & ~EMPTY_HEADER_MASK or field(sent[0], 56, 8) != RECORD_VERSION:
         failures.append(f"slot {slot}: empty record header {sent[0]:064x}")
     for index, beat in enumerate(sent[1:], start=1):
         allowed = PREV_TRUNCATED if index == BEAT_STATUS else 0

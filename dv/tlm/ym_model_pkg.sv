@@ -711,7 +711,7 @@ package ym_model_pkg;
       beats[BeatHeader][31:16] = 16'(slot);
       beats[BeatHeader][33] = 1;
       beats[BeatHeader][50:48] = chain_pos;
-      beats[BeatHeader][63:56] = RecordVersion;
+      beats[BeatHeader][63:56] = RecordVersionValue;
       empty = 1;
       ready = 1;
       foreach (token_cycle[stage]) token_cycle[stage] = -1;
@@ -838,6 +838,9 @@ package ym_model_pkg;
     int                   watchdog_count;
     int                   carry                [NumLinks];
     longint               stale_drops          [NumLinks];
+    longint               stale_pending        [NumLinks];
+    longint               stale_due;
+    longint               stale_clear;
     longint               dropped_total        [NumLinks];
 
     // Interrupt status
@@ -918,9 +921,11 @@ package ym_model_pkg;
       miss_pending   = 0;
       watchdog_count = 0;
       busy_before    = 0;
+      stale_due      = -1;
       for (int link = 0; link < NumLinks; link++) begin
         carry[link] = 0;
         stale_drops[link] = 0;
+        stale_pending[link] = 0;
         dropped_total[link] = 0;
       end
       irq_writes.push_back('{clear: '1, mask_write: 1, mask: '0, cycle: cycle});
@@ -1040,6 +1045,14 @@ package ym_model_pkg;
     function void step_watchdog();
       bit cleared = 0;
       ym_record record;
+
+      // The stale objects of a clear are counted three cycles after it
+      if (cycle == stale_due) begin
+        for (int link = 0; link < NumLinks; link++) begin
+          stale_drops[link] += stale_pending[link];
+          stale_pending[link] = 0;
+        end
+      end
       if (miss_pending && cycle > miss_cycle && (!running || phase == 0)) begin
         watchdog_clear();
         cleared = 1;
@@ -1111,6 +1124,8 @@ package ym_model_pkg;
       ym_record record;
       miss_pending = 0;
       clear_cycles.push_back(cycle);
+      stale_due   = cycle + 3;
+      stale_clear = cycle;
       if (watchdog_count < WatchdogCountMax) watchdog_count++;
       irq_set(IrqWatchdog, cycle, cycle + 2);
       foreach (readouts[index]) begin
@@ -1118,7 +1133,7 @@ package ym_model_pkg;
         if (record.empty) continue;
         if (record.readout_at <= cycle - 2 && record.release_cycle > cycle) begin
           for (int link = 0; link < NumLinks; link++) begin
-            stale_drops[link] += record.stale_objects(link, cycle);
+            stale_pending[link] += record.stale_objects(link, cycle);
             carry[link] += record.received[link];
             dropped_total[link] -= record.dropped[link];
             record.received[link] = 0;
@@ -2227,8 +2242,12 @@ package ym_model_pkg;
             sync_errors = sync_errors - base_sync;
             cascade_discards = cascade_discards - base_discards;
             watchdog_count = watchdog_count - base_watchdog;
-            for (int link = 0; link < NumLinks; link++)
-            stale_drops[link] = stale_drops[link] - base_stale[link];
+            for (int link = 0; link < NumLinks; link++) begin
+              stale_drops[link] = stale_drops[link] - base_stale[link];
+
+              // A clear between T and the stale count discards the count
+              if (cycle > stale_clear && cycle < stale_due) stale_pending[link] = 0;
+            end
           end
         end
         AddrCommit: begin

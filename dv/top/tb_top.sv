@@ -1159,6 +1159,10 @@ module tb_top #(
     if (test_name == "fault_lock_majority") relock = 3;
     if (test_name == "cascade_chain") chain_pos = 3;
 
+    // Read-outs start two cycles before phase 0, so a clear abandons one in progress and the
+    // next normal record comes P + 62 cycles after the clear
+    if (test_name == "watchdog_extra_token") latency = 446;
+
     // A disabled cluster link, and ids other than the link numbers
     if (test_name == "fault_crc") link_enable_map = 6'h3B;
     if (test_name == "fault_duplicate") link_id_map = {3'd1, 3'd6, 3'd0, 3'd7, 3'd2, 3'd5};
