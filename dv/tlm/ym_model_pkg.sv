@@ -789,6 +789,7 @@ package ym_model_pkg;
     longint               slot_start[longint];
     longint               first_start;
     int                   outstanding;
+    bit                   busy_previous;
     longint               sync_error_cycles    [       $];
     int                   sync_errors;
 
@@ -805,6 +806,7 @@ package ym_model_pkg;
     bit                   locked;
     bit            [15:0] expected;
     int                   relock_run;
+    longint               expected_slot;
 
     // Cascade
     ym_event              events               [       $];
@@ -850,7 +852,6 @@ package ym_model_pkg;
     int                   base_discards;
     int                   base_watchdog;
     longint               base_stale           [NumLinks];
-    bit                   busy_before;
 
     function new(ym_cfg_t sizes = YmCfgFull);
       cfg = sizes;
@@ -889,6 +890,7 @@ package ym_model_pkg;
       commit_while_busy = 0;
       setup_pending = 0;
       running = 0;
+      busy_previous = 0;
       phase = 0;
       slot = -1;
       slot_active.delete();
@@ -920,7 +922,6 @@ package ym_model_pkg;
       clear_cycles.delete();
       miss_pending   = 0;
       watchdog_count = 0;
-      busy_before    = 0;
       stale_due      = -1;
       for (int link = 0; link < NumLinks; link++) begin
         carry[link] = 0;
@@ -999,11 +1000,12 @@ package ym_model_pkg;
         setup_in_reset = 0;
         setup_pending  = switch_pending;
       end
+      // STATUS.busy clears two cycles after the last trailer, and the timer runs up to then
+      if (running && !enable && !busy_previous) running = 0;
+      busy_previous = was_busy;
 
-      // The timer still advances in the second cycle after the last trailer, where busy reads
-      // clear, so a trailer at phase 62 moves the slot count on
-      if (running && !enable && !was_busy && !busy_before) running = 0;
-      busy_before = was_busy;
+      // The aligner unlocks when the timer stops
+      if (!running) locked = 0;
 
       // A switch that no read-out took completes while the block is not busy
       if (!busy() && switch_pending && !switch_taken) begin
@@ -1496,9 +1498,12 @@ package ym_model_pkg;
           locked = 1;
           expected = number;
           relock_run = 0;
+          expected_slot = readout_slot;
         end
       end else begin
-        expected = expected + 1'b1;
+        // The expected number advances with the slot count, also across slots not active
+        expected = expected + 16'(readout_slot - expected_slot);
+        expected_slot = readout_slot;
         match_count = 0;
         for (int link = 0; link < NumLinks; link++) begin
           if (link_enable[link] && frame_good(frames[link]) && frames[link].event_num == expected)
@@ -1599,13 +1604,16 @@ package ym_model_pkg;
       state.merged = 0;
       state.done = 0;
       events.push_back(state);
-      record.met_cycle   = state.close_cycle + MetLatency;
+      record.met_cycle = state.close_cycle + MetLatency;
 
       // The sum tree's token falls between C + 2 and close + 2, and an unlocked event passes
       // at C + 2 whatever its window
-      record.merge_first = state.complete_cycle + MergeLatency;
-      record.merge_last  = event_locked ? state.close_cycle + MergeLatency : record.merge_first;
-      if (!event_locked) begin
+      if (event_locked) begin
+        record.merge_first = state.complete_cycle + MergeLatency;
+        record.merge_last  = state.close_cycle + MergeLatency;
+      end else begin
+        record.merge_first = state.complete_cycle + MergeLatency;
+        record.merge_last = record.merge_first;
         record.token_cycle[StageMerge] = state.complete_cycle + MergeLatency;
         record.token_cycle[StageMet] = state.complete_cycle + MetLatency;
         record.sums_cycle = state.complete_cycle + MetLatency;
