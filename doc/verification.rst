@@ -251,13 +251,18 @@ Reference model
 ---------------
 
 ``ym_model`` (``dv/tlm/ym_model_pkg.sv``) is a transaction-level model of the
-specification, apart from the watchdog. It steps once per clock edge with the
+specification. It steps once per clock edge with the
 sampled inputs and models the timer, the six receivers, the aligner with its
 lock and accounting, the register file with both banks, and the cascade
 windows. At each read-out it computes the event in one call (decode, cuts,
 collections, linking, weights, momenta, sums and MET) and files the expected
 record, which takes its send-time fields when the port sends it. It returns
-the expected response of each APB access phase.
+the expected response of each APB access phase, and predicts ``IRQ_STATUS``
+and ``irq_o``. A test can file a token upset with the model (the token, the
+cycle, removed or spurious). The model then predicts the miss, the clear, the
+lost slots and their empty records, the records whose sums are lost, the
+objects carried into the next event, the ``STALE`` counts and
+``WATCHDOG_COUNT``.
 
 Scoreboard
 ----------
@@ -383,6 +388,29 @@ file.
    * - ``throughput``
      - 10000 events of the ``full`` case file with 5% stalls
      - Sustained full rate over a long run
+   * - ``watchdog_lost_token``
+     - A token removed at each checked step in turn (aligner, decode, store,
+       linker, weights, rotation, sum tree, MET, release), one step every
+       eight slots
+     - Clears, empty and sums-lost records, the carry into the next event,
+       ``STALE`` counts, ``WATCHDOG_COUNT``, ``IRQ_STATUS``, ``irq_o``, and
+       normal records again from P to P + 62 cycles after each clear
+   * - ``watchdog_extra_token``
+     - A spurious release token in mid-slot and one in the last cycle of a
+       slot, L = 446, only the watchdog interrupt unmasked
+     - A miss at phase 63 clears in the next cycle, ``irq_o`` follows the
+       watchdog bit
+   * - ``watchdog_repeat``
+     - Aligner tokens removed in two consecutive slots, then a token removed
+       in the cycle of a clear and a release token removed at the clear
+     - Lost events are lost once, a miss in the clear cycle is not checked
+       (case R2-2)
+   * - ``watchdog_switch``
+     - A commit whose named event is then lost to a clear
+     - The switch completes at that slot's empty release
+   * - ``watchdog_backpressure``
+     - A miss while the consumer stalls and a record is being cut
+     - Clear, cut and drop rules together, one record per slot
 
 Reduced configuration
 =====================
@@ -440,6 +468,11 @@ with its ``incomplete``, ``merged_partial`` and ``head`` flags, and
      - 60 + 40
      - L = 324 with W = 47 (W + 3k = 68), then L = 480 with W = 0, the last
        member's records first offered at exactly slot start + L
+
+An upset is a ``force`` of one token net inside ``ym_top`` for one cycle, in
+the testbench only. Because a lost token breaks what the units assume of their
+inputs, the testbench turns the units' own assertions off from the upset for
+two pipeline depths. Every other test checks that ``WATCHDOG_COUNT`` stays 0.
 
 Four-state simulator runs
 =========================
@@ -648,7 +681,7 @@ named above.
      - Top-level ``fault_short`` and ``fault_overcap``,
        unit ``ym_event_align``
 
-Case R2-2 has no cover point because the watchdog is not built.
+Case R2-2 is reached by ``watchdog_repeat`` and has no cover point of its own.
 
 Formal proofs
 =============
@@ -723,18 +756,16 @@ run again.
 Not tested or not built
 =======================
 
-* The watchdog of the interface specification, section Watchdog, is not
-  built. The top-level tests only check that ``WATCHDOG_COUNT`` stays 0, and
-  case R2-2 of the Design review is untested.
 * The reduced configuration runs eight of the top-level tests, not all of
   them. The chain tests hold every member at the same L, so a partial never
   arrives before its window opens there (the ``cascade_chain`` test and the
   ``ym_sum_tree`` unit test cover that case). The chain and reduced tests are
   not part of ``make coverage``.
-* The reference model does not predict empty records, ``IRQ_STATUS`` or
-  ``irq_o``; those are checked by the ``ym_out_pack``, ``ym_ctrl`` and
-  ``ym_top_regs`` tests. ``COUNTER_CLEAR`` is exercised only in ``ym_ctrl``,
-  and ``DROPS`` is compared per link, not per reason, at the top level.
+* ``COUNTER_CLEAR`` is exercised in ``ym_ctrl`` and ``ym_top_regs``, and
+  ``DROPS`` is compared per link, not per reason, at the top level, except
+  ``STALE`` in the watchdog tests.
+* The watchdog tests add spurious tokens only at the release step. Spurious
+  tokens at the other steps are tested in the ``ym_ctrl`` unit test.
 * The cover points exist only in ``tb_top``. The unit tests named in the
   Cover points tables are reached by construction of their stimulus and not
   by a measured hit.
