@@ -576,6 +576,7 @@ module tb_ym_ctrl;
     int stale_add[NumLinks];
     int carry_add[NumLinks];
     int span = wd_span;
+    bit align_due;
 
     fixed_seen[0] = pipe_watch.align;
     fixed_seen[1] = pipe_watch.unpack;
@@ -584,6 +585,13 @@ module tb_ym_ctrl;
     fixed_seen[4] = pipe_watch.weight;
     fixed_seen[5] = pipe_watch.cand;
     fixed_seen[6] = pipe_watch.release_full;
+
+    // An event's counts are taken in its predicted aligner cycle, whether or
+    // not the token's valid bit arrived
+    align_due = 1'b0;
+    foreach (model_readouts[i]) begin
+      if (model_readouts[i].r == t - 2) align_due = 1'b1;
+    end
 
     // A miss clears at the first phase 0 after it, or at once when stopped
     clear_now = model_pending && (sched.slot_start || !sched.running);
@@ -644,7 +652,7 @@ module tb_ym_ctrl;
     end
 
     // Events in flight from the aligner's token to the release of their slot
-    if (pipe_watch.align) begin
+    if (align_due) begin
       int e = int'(align_token.slot) % 4;
       model_events[e].valid = 1'b1;
       for (int l = 0; l < NumLinks; l++) begin
