@@ -781,9 +781,6 @@ always on beat 40 + m, and slots beyond a collection's cap are empty.
      - ``pt_raw``
      - pT before weighting (the residual for a neutral)
 
-The sums beat packs two ``ym_sums_t`` values, each 74 bits with ``px`` in its
-top 25 bits, ``py`` in the next 25 and ``sum`` in its low 24:
-
 The fields of each kind of candidate are filled as follows. Fields not
 named are zero.
 
@@ -803,6 +800,9 @@ named are zero.
      - ``ctype`` 3; ``eta``, ``phi``, ``sat``, ``link``, ``index`` and ``pt_raw`` of the muon; ``weight`` 128; ``pt``, ``px``, ``py``
    * - Claimed muon
      - ``ctype`` 3; ``claimed`` 1; ``eta``, ``phi``, ``z0``, ``charge``, ``sat`` and ``pt_raw`` of the track; ``link`` and ``index`` of the muon; ``weight`` 128; ``pt``, ``px``, ``py``
+
+The sums beat packs two ``ym_sums_t`` values, each 74 bits with ``px`` in its
+top 25 bits, ``py`` in the next 25 and ``sum`` in its low 24.
 
 .. list-table:: Sums beat (beat 49)
    :header-rows: 1

@@ -340,8 +340,9 @@ file.
        of reset, then a new run
      - Outputs in reset, recovery, counters restart
    * - ``fault_crc``
-     - 15% of frames with a CRC error, 10% with garbage ahead of the header
-     - ``CRC`` and ``GARBAGE``
+     - 15% of frames with a CRC error, 10% with garbage ahead of the header,
+       link 2 disabled (``LINK_ENABLE`` 0x3B)
+     - ``CRC`` and ``GARBAGE``, a disabled link
    * - ``fault_short``
      - 12% short frames, 8% timeouts, 4% slow frames
      - ``SHORT``, ``TIMEOUT``, ``INCOMPLETE`` and late objects
@@ -358,7 +359,7 @@ file.
      - Every header phase of the window
    * - ``fault_duplicate``
      - 12% of frames sent twice, 6% with the number moved by 1 to 5 either
-       way
+       way, ``LINK_ID`` other than the link numbers
      - ``DUPLICATE``, ``SKIPPED``, ``STALE``
    * - ``fault_lock_majority``
      - Link 3 one event behind throughout, links 0 to 2 off by 1000 in slots
@@ -409,7 +410,9 @@ file.
      - A commit whose named event is then lost to a clear
      - The switch completes at that slot's empty release
    * - ``watchdog_backpressure``
-     - A miss while the consumer stalls and a record is being cut
+     - 70 events of the ``full`` case file, 3% random stalls and the two long
+       stalls of ``backpressure_cut``, with an upset while the consumer stalls
+       and a record is being cut
      - Clear, cut and drop rules together, one record per slot
 
 Reduced configuration
@@ -480,7 +483,8 @@ Four-state simulator runs
 ``make test`` runs each unit test a second time in the four-state simulator,
 which starts all registers at X. A test that passes in Verilator and fails
 there usually reads a register that was never reset or written. Its command is
-kept with the site tools (see Site tools, section Four-state simulation), and
+kept with the site tools (see ``tools/README.rst``, section Four-state
+simulation), and
 ``make sim4 UNIT=name`` runs one unit. Every top-level test also runs in the
 four-state simulator, and ``random_init`` runs there from a random two-state
 start of ``ym_top``.
