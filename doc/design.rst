@@ -732,8 +732,8 @@ The candidate beats of each storage slot are a ``ym_ram_1p`` of 64 words of
 fields and the three sums beats (DR-05) are flops. The assertions check that a
 beat is stable until accepted, that the queue does not overflow, that a token
 finds its storage free, that beats arrive in order, that no RAM is written and
-read in one cycle, that the sums arrived before the sums beat, and that
-records start in slot order.
+read in one cycle, that a clear frees every storage slot not yet released,
+and that records start in slot order.
 
 ym_ctrl
 -------
