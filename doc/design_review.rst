@@ -205,5 +205,5 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - Normal records do not return within P of the clear when the read-out
        start is not at phase 0 or 63.
      - minor
-     - The specification gives P to P + 62 cycles.
-     - ``watchdog_lost_token``
+     - The specification gives P - 1 to P + 62 cycles.
+     - ``watchdog_extra_token`` (L = 446), ``watchdog_lost_token``

@@ -1147,6 +1147,13 @@ are written to and read from the staging bank.
 
 After reset both banks hold the listed values, so no object fails a cut.
 
+An ``IRQ_STATUS`` bit reads set within two cycles of its cause: the off-phase
+sync (``sync_error``), the cut that takes a late switch (``late_commit``), the
+cut or drop decision (``record_cut``, ``record_drop``), the sum tree token of
+an event whose merged sums carry ``incomplete`` (``cascade_incomplete``), and
+the clear cycle T (``watchdog``, set from the cycle after T). ``irq_o`` is high
+in every cycle in which a bit is set in both ``IRQ_STATUS`` and ``IRQ_MASK``.
+
 Settings banks
 --------------
 
@@ -1329,9 +1336,13 @@ and that record is empty. A lost event sends no cascade partial after T, and a
 partial that arrives later for it is held or discarded like any other. Records
 released at or before T are not emptied by the clear, and the backpressure
 rules (cut and drop) apply to them as before. If the sums of such a record had
-not reached the packer by T, its sums beat is all zero except ``sums_lost``.
+not reached the packer by T (a MET that arrives in cycle T has), its sums
+beat is all zero except ``sums_lost``.
 The first event read out at T - 1 or later is processed normally, and its
-record is released P to P + 62 cycles after T.
+record is released P - 1 to P + 62 cycles after T. A spurious token can make
+the unit that receives it work on whatever its inputs hold until the clear,
+but it touches no record released before T and loses no event that the clear
+does not lose.
 
 A switch whose switching event is lost completes when that event's empty record
 is released, as for any other switching event.

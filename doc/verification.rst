@@ -472,6 +472,11 @@ with its ``incomplete``, ``merged_partial`` and ``head`` flags, and
      - L = 324 with W = 47 (W + 3k = 68), then L = 480 with W = 0, the last
        member's records first offered at exactly slot start + L
 
+In every test the testbench also checks each watchdog token net against the
+model's schedule, reads and clears ``IRQ_STATUS`` every 16 slots and at the end,
+samples ``irq_o``, and compares ``WATCHDOG_COUNT``, ``DROPS[l][STALE]`` and the
+balance of counters and records with the model.
+
 An upset is a ``force`` of one token net inside ``ym_top`` for one cycle, in
 the testbench only. Because a lost token breaks what the units assume of their
 inputs, the testbench turns the units' own assertions off from the upset for
@@ -685,7 +690,8 @@ named above.
      - Top-level ``fault_short`` and ``fault_overcap``,
        unit ``ym_event_align``
 
-Case R2-2 is reached by ``watchdog_repeat`` and has no cover point of its own.
+Case R2-2 is reached by ``watchdog_repeat`` and counted by the cover point
+``c_r2_2_watchdog_recovery``.
 
 Formal proofs
 =============
@@ -766,8 +772,9 @@ Not tested or not built
   ``ym_sum_tree`` unit test cover that case). The chain and reduced tests are
   not part of ``make coverage``.
 * ``COUNTER_CLEAR`` is exercised in ``ym_ctrl`` and ``ym_top_regs``, and
-  ``DROPS`` is compared per link, not per reason, at the top level, except
-  ``STALE`` in the watchdog tests.
+  ``DROPS`` is compared per link, and per reason only for ``STALE``, at the
+  top level. The watchdog tests run in the full configuration at chain
+  position 2 only.
 * The watchdog tests add spurious tokens only at the release step. Spurious
   tokens at the other steps are tested in the ``ym_ctrl`` unit test.
 * The cover points exist only in ``tb_top``. The unit tests named in the
