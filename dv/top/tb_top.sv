@@ -203,7 +203,9 @@ module tb_top #(
       end
       board.record_port(rec_tvalid_o === 1'b1, rec_tready_i, rec_tdata_o, rec_tlast_o === 1'b1);
       board.cascade_port(cascade_o);
+`ifndef YM_NETLIST
       check_tokens();
+`endif
 
       // Interrupt line on every change and every slot, IRQ_STATUS on every read
       if (irq_o !== irq_last || now % SlotCycles == 0) board.irq_sample(0, 32'(irq_o === 1'b1));
@@ -275,6 +277,9 @@ module tb_top #(
   // Token nets of the watchdog against the model's schedule
   function automatic ym_stages_t seen_tokens();
     ym_stages_t seen;
+`ifdef YM_NETLIST
+    seen = '0;
+`else
     seen[StageAlign]   = u_dut.align_token_valid === 1'b1;
     seen[StageUnpack]  = u_dut.unpack_token_valid === 1'b1;
     seen[StageStore]   = u_dut.store_token_valid === 1'b1;
@@ -284,9 +289,11 @@ module tb_top #(
     seen[StageMerge]   = u_dut.merge.valid === 1'b1;
     seen[StageMet]     = u_dut.met.valid === 1'b1;
     seen[StageRelease] = u_dut.release_full === 1'b1;
+`endif
     return seen;
   endfunction
 
+`ifndef YM_NETLIST
   function automatic void check_tokens();
     ym_stages_t care;
     ym_stages_t seen = seen_tokens();
@@ -301,6 +308,7 @@ module tb_top #(
                     ));
     end
   endfunction
+`endif
 
   // Cover points, set by the model and the scoreboard one cycle earlier
 
@@ -815,6 +823,9 @@ module tb_top #(
     #0;
     if (model.cycle != at)
       board.error($sformatf("token forced in cycle %0d, not %0d", model.cycle, at));
+`ifdef YM_NETLIST
+    board.error("a netlist has no token nets to force");
+`else
     case (stage)
       StageAlign:  release u_dut.align_token_valid;
       StageUnpack: release u_dut.unpack_token_valid;
@@ -826,10 +837,12 @@ module tb_top #(
       StageMet:    release u_dut.met;
       default:     release u_dut.release_full;
     endcase
+`endif
   endtask
 
   // Structs keep their present value apart from the valid bit
   task automatic force_token(ym_stage_e stage, bit value);
+`ifndef YM_NETLIST
     case (stage)
       StageAlign:
       if (value) force u_dut.align_token_valid = 1'b1;
@@ -863,6 +876,7 @@ module tb_top #(
       if (value) force u_dut.release_full = 1'b1;
       else force u_dut.release_full = 1'b0;
     endcase
+`endif
   endtask
 
   // Remove one stage's token of the event of a slot
