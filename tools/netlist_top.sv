@@ -1,5 +1,8 @@
 // Netlist stand-in for ym_top
 
+// The testbench leaves out its checks of internal token nets
+`define YM_NETLIST
+
 module ym_top
   import ym_pkg::*;
 #(
