@@ -5,37 +5,44 @@ module ym_top
 #(
     parameter ym_cfg_t Cfg = YmCfgFull
 ) (
-    input  logic                                  clk,
-    input  logic                                  rst_ni,
-    input  logic                                  slot_sync_i,
+    input logic clk,
+    input logic rst_ni,
+    input logic slot_sync_i,
+
     // Input links
-    input  logic        [NumLinks-1:0][WordW-1:0] link_tdata_i,
-    input  logic        [NumLinks-1:0]            link_tvalid_i,
-    output logic        [NumLinks-1:0]            link_tready_o,
-    input  logic        [NumLinks-1:0]            link_tlast_i,
-    input  logic        [NumLinks-1:0]            link_tuser_i,
+    input  logic [NumLinks-1:0][WordW-1:0] link_tdata_i,
+    input  logic [NumLinks-1:0]            link_tvalid_i,
+    output logic [NumLinks-1:0]            link_tready_o,
+    input  logic [NumLinks-1:0]            link_tlast_i,
+    input  logic [NumLinks-1:0]            link_tuser_i,
+
     // Cascade
-    input  ym_cascade_t                           cascade_i,
-    output ym_cascade_t                           cascade_o,
+    input  ym_cascade_t cascade_i,
+    output ym_cascade_t cascade_o,
+
     // Configuration
-    input  logic        [        11:0]            paddr_i,
-    input  logic                                  psel_i,
-    input  logic                                  penable_i,
-    input  logic                                  pwrite_i,
-    input  logic        [        31:0]            pwdata_i,
-    input  logic        [         3:0]            pstrb_i,
-    input  logic        [         2:0]            pprot_i,
-    output logic        [        31:0]            prdata_o,
-    output logic                                  pready_o,
-    output logic                                  pslverr_o,
+    input  logic [11:0] paddr_i,
+    input  logic        psel_i,
+    input  logic        penable_i,
+    input  logic        pwrite_i,
+    input  logic [31:0] pwdata_i,
+    input  logic [ 3:0] pstrb_i,
+    input  logic [ 2:0] pprot_i,
+    output logic [31:0] prdata_o,
+    output logic        pready_o,
+    output logic        pslverr_o,
+
     // Records
-    output logic        [ RecordW-1:0]            rec_tdata_o,
-    output logic                                  rec_tvalid_o,
-    input  logic                                  rec_tready_i,
-    output logic                                  rec_tlast_o,
-    output logic                                  irq_o
+    output logic [RecordW-1:0] rec_tdata_o,
+    output logic               rec_tvalid_o,
+    input  logic               rec_tready_i,
+    output logic               rec_tlast_o,
+
+    output logic irq_o
 );
+
   logic rst_n;
+
   ym_sched_t sched;
   ym_static_t static_cfg;
   ym_bank_t [1:0] bank;
@@ -50,14 +57,18 @@ module ym_top
   logic release_full;
   logic sync_error;
   logic locked;
+
   ym_rx_t [NumLinks-1:0] rx;
   ym_drop_t [NumDropPorts-1:0] drop;
+
   ym_raw_lane_t [NumLinks-1:0] raw_lane;
   logic align_token_valid;
   ym_token_t align_token;
+
   ym_obj_lane_t [4:0] obj_lane;
   logic unpack_token_valid;
   ym_token_t unpack_token;
+
   logic load_start;
   ym_obj_lane_t [1:0] clu_load;
   ym_obj_lane_t mu_load;
@@ -65,6 +76,7 @@ module ym_top
   logic trk_first;
   logic store_token_valid;
   ym_token_t store_token;
+
   ym_trk_res_t trk_res;
   logic [Cfg.clu_cap-1:0][Dr2W-1:0] trk_dr2;
   logic trk_res_first;
@@ -73,30 +85,37 @@ module ym_top
   ym_muon_t [Cfg.mu_cap-1:0] muon;
   logic link_token_valid;
   ym_token_t link_token;
+
   logic wtab_req;
   logic wtab_write;
   logic wtab_bank;
   logic [7:0] wtab_addr;
   ym_wtab_word_t wtab_wdata;
   ym_wtab_word_t wtab_rdata;
+
   ym_cand_beat_t weight_beat;
   logic weight_token_valid;
   ym_token_t weight_token;
+
   ym_cand_beat_t cand_beat;
   logic cand_token_valid;
   ym_token_t cand_token;
+
   ym_merge_t merge;
   logic cascade_discard;
   ym_met_t met;
+
   logic out_busy;
   logic record_cut;
   logic record_drop;
+
   // Reset release
   ym_reset_sync u_reset_sync (
       .clk_i (clk),
       .rst_ni(rst_ni),
       .rst_no(rst_n)
   );
+
   // Links
   for (genvar l = 0; l < NumLinks; l++) begin : g_link
     localparam int unsigned LinkCap = (l == LinkMu) ? Cfg.mu_link_cap :
