@@ -1,5 +1,8 @@
 # yurt-met
 
+Version 1.0. The `ID` register reads 0x594D0100 and every record carries
+version 0x10.
+
 yurt-met is one phi-sector instance of a Level-1 trigger correlator for a
 hadron-collider experiment. It takes six 64-bit AXI4-Stream links (tracks,
 calorimeter clusters, muons and the primary vertex), accepts one event every
@@ -16,7 +19,7 @@ sums through a cascade port.
                                                                  v                                               v
  rec_* <──────────────────────────────────────────────── ym_out_pack <── ym_met_mag <── ym_sum_tree <── cascade_i
                                                                                             └──> cascade_o
- APB4, slot_sync_i ─> ym_ctrl (registers, setting banks, counters, slot timer) ─> every unit, irq_o
+ APB4, slot_sync_i ─> ym_ctrl (registers, setting banks, counters, slot timer, watchdog) ─> every unit, irq_o
 ```
 
 ## Features
@@ -40,6 +43,10 @@ sums through a cascade port.
   stall budget, and an empty record for any slot whose event was lost.
 - APB4 registers with two setting banks switched at a named event number,
   per-link and per-reason drop counters, and an interrupt.
+- A watchdog that checks every unit's event token against the schedule and,
+  on a miss, clears the pipeline at the next slot boundary, keeps one record
+  per slot at the programmed latency, and accounts for every object of the
+  events it loses.
 
 The interface, every format and every fault outcome are specified in
 [doc/interface.rst](doc/interface.rst). The design is described in
@@ -54,9 +61,9 @@ through [sw/ym_regs.h](sw/ym_regs.h).
 | Folder | Contents |
 |---|---|
 | `rtl/` | The design, one module per file, and the file lists `ym_sim.f` (simulation), `ym_syn.f` (synthesis) and `ym_pnr.f` (reduced layout build) |
-| `dv/` | Unit tests (`dv/units/`), the reference model (`dv/tlm/`), the top-level testbench (`dv/top/`), event files (`dv/tests/cases/`) and the mutant table |
+| `dv/` | Unit tests (`dv/units/`), the reference model (`dv/tlm/`), the top-level testbench (`dv/top/`, full and reduced configuration), the chain of eight instances (`dv/chain/`), event files (`dv/tests/cases/`) and the mutant table |
 | `formal/` | Formal proofs |
-| `syn/` | Timing constraints and the layout configuration |
+| `syn/` | Timing constraints, the layout configuration and the per-unit size count |
 | `sw/` | Register header |
 | `tools/` | Everything that calls the site's synthesis, layout, simulation and equivalence tools, with their versions |
 | `scripts/` | The reciprocal table generator and the mutation flow |
@@ -92,40 +99,58 @@ The site tools and how they are called are described in
 
 ## Measured results
 
-Every figure below names the make target that measured it.
+Every figure below names the make target that measured it. The figures come
+from the RTL of this version: `make lint`, `make elab` and `make test` from one
+run of `.ci/run` on a clean clone, the formal, coverage and mutation figures
+from the working tree, and the layout, equivalence, netlist and synthesis
+figures from a separate checkout of the same RTL.
 
-| Target | Figure | Result |
+| Target | Requirement | Result |
 |---|---|---|
-| `make test` | Unit and top-level tests, each in Verilator and in the four-state simulator | 76 passed, 0 failed |
-| `make test` (`throughput`) | 10,000 consecutive full-occupancy events (48 tracks, 40 clusters, 8 muons) with up to 5% random stalls | no slot lost, every record bit-identical to the model |
-| `make test` (every top-level test) | First beat of every record, bus idle, against slot start + L | exactly L for L = 324, 384 and 480, under every fault test |
-| `make test` (`throughput`, record check) | Worst candidate px, py error against floating point | 0.556 LSB (target 2 LSB) |
-| `make test` (`throughput`, record check) | Worst MET angle error against atan2 | 0.518 LSB (target 2 LSB) |
-| `make test` (`throughput`, record check) | Worst MET magnitude error, as a share of the bound 1.27% of hypot + 1 LSB | 0.990 |
-| `make formal` | Proofs: slot timer, record packer, aligner event numbers, sum tree exactness | 4 of 4 proved (unbounded) |
-| `make coverage` | RTL lines and branches after exclusions; test plan cover points | 96.8% lines, 92.5% branches; 43 of 43 cover points hit |
-| `make mutants` | 30 planted one-line faults | 27 killed, 3 proved equivalent |
-| `make synth` | Full design, slow corner, 2604 ps | 472,707 cells, 91,708 registers, 73,716 um2; met by the layout estimate with 0.2 ps to spare, -449.0 ps before buffering |
-| `make pnr` | Reduced build (`ym_top_pnr`), both corners | 174,512 cells; every net routed, 0 DRC; setup +210.6 ps WC, +853.6 ps BC; hold +36.3 ps WC, +6.1 ps BC |
-| `make eq` | Routed reduced netlist against its RTL | equivalent |
-| `make gls` | Synthesized reduced netlist from X, top-level test `empty` | passes, every control output known after reset |
+| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator (110 runs) | 107 passed in the clean-clone run. `ym_ctrl` failed in both simulators on a fault of its own test model, which was corrected, and then passed in both. `throughput` in Verilator hit the 900 s wall-clock limit there while layout and mutation runs shared the machine; it passed in 322 s in an earlier run of the same RTL |
+| `make test` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record bit-identical to the model, 5% random stalls |
+| `make test` (every top-level test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 324, 384, 446 and 480, in every fault and watchdog test |
+| `make test` (`throughput`, four-state run, record check) | Candidate px, py within 2 LSB of floating point | worst 0.556 LSB |
+| `make test` (`throughput`, four-state run, record check) | MET angle within 2 LSB of atan2 | worst 0.517 LSB |
+| `make test` (`throughput`, four-state run, record check) | MET magnitude within the bound 1.27% of hypot + 1 LSB | worst 0.990 of the bound |
+| `make gls` (record check) | The same bounds on the reduced netlist | worst 0.524 LSB, 0.500 LSB and 0.887 of the bound |
+| `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum 12,582,144 (8 x 96 x 16383) in 24 bits, no `saturated` flag |
+| `make formal` | Proofs of the slot timer, record packer, aligner and sum tree, with the watchdog clear left free | 4 of 4 proved by induction (unbounded), each with its cover task |
+| `make coverage` | 90% of lines and branches, every cover point of the plan | 97.3% of lines, 93.7% of branches after exclusions; 44 of 44 cover points hit |
+| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 27 killed, 3 survivors proved equivalent (M10, M31, M33), 0 unexplained |
+| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 529,324 cells, 102,839 registers, 81,095 um2; worst setup slack +35.1 ps before buffering and +18.8 ps by the layout estimate, 0 failing endpoints |
+| `make pnr` | Reduced build (`ym_top_pnr`), both corners, every net routed, no DRC, no negative slack | 186,481 cells; 269,285 of 269,285 nets routed, 0 DRC; setup +120.1 ps WC, +781.3 ps BC; hold +43.3 ps WC, +4.8 ps BC |
+| `make eq` | Routed reduced netlist equal to its RTL | equivalent |
+| `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records bit-identical to the model, 0 of 7,285 cycles with an unknown control output |
+
+The five largest units of the full design, from `make synth` (`units.txt`;
+each combinational cell counts for the unit of the first register it feeds):
+
+| Unit | Cells | Registers |
+|---|---|---|
+| `u_obj_store` | 236,883 | 40,591 |
+| `u_pu_weight` | 130,661 | 22,316 |
+| `u_pf_link` | 55,309 | 15,545 |
+| `u_ctrl` | 24,481 | 4,738 |
+| `u_cordic_xy` | 24,447 | 7,091 |
 
 The layout runs the reduced configuration of `rtl/ym_pkg.sv` (8 tracks, 8
-clusters, 2 muons per event) through `rtl/ym_top_pnr.sv`. It is still
-174,512 cells, above the 40,000 at which the requirements allow a reduced
-build, because the counters, the rotation lanes, the link buffers and the CRCs
-do not shrink with the collection sizes.
+clusters, 2 muons per event) through `rtl/ym_top_pnr.sv`.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Watchdog not built | `pipe_clear_o` is tied low, `WATCHDOG_COUNT` stays 0 and `IRQ_STATUS.watchdog` is never set. The rule is in the interface specification, section Watchdog, and review case R2-2 has no test. |
-| Full-design timing margin is thin | `make synth` meets 2604 ps only by the layout estimate (0.2 ps in the last run, 23 ps in an earlier one); before buffering the bitonic sorter stages (three compare layers per stage) miss by up to 449 ps and the rotation gain product by 84.7 ps. Two compare layers per stage, and the gain product split over two stages, are the planned fixes. The full design has not been laid out. |
-| Reduced layout build is above 40,000 cells | 174,512 cells; see Measured results. It lays out in 6 to 12 minutes. |
-| Reference model gaps | The model does not predict empty records, `IRQ_STATUS` or `irq_o`; unit tests check them. |
-| Top level tested in the full configuration only | The reduced configuration is tested only in the unit tests that take it. |
-| Cascade chain tested at unit level only | The chain of eight instances runs in the `ym_sum_tree` unit test; the top-level tests drive one instance with a modelled upstream neighbour. |
+| Reduced layout build is above 40,000 cells | 186,481 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 17 minutes on 8 busy cores. The full design is synthesized and timed (`make synth`) but not laid out. |
+| Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 124.2 ps before buffering at 18 endpoints (pile-up reciprocal product, `pt2_mant_c_q` to `product_d_q`), and meets by 8.7 ps by the layout estimate and by 120.1 ps after routing. The full design has no negative path before buffering. |
+| Spurious watchdog tokens at the top level | `watchdog_extra_token` adds spurious tokens at the release step only. Spurious tokens at the other steps are tested in the `ym_ctrl` unit test. |
+| Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. |
+| Static write right after the last trailer | The model lets a static register write through in the two cycles after the last trailer, while `STATUS.busy` still reads set and the block refuses it. No test writes in those cycles. |
+| Chain tests at one latency | Every member of `tb_chain` runs the same L, so a partial never arrives before its window opens in the chain tests (`cascade_chain` and the `ym_sum_tree` unit test cover that case). |
+| Coverage leaves out the chain and reduced tests | `make coverage` measures the unit tests and the full-configuration top-level tests only. |
+| Two files below 90% on their own | In `make coverage` the total passes, but `rtl/ym_ctrl.sv` reaches 72.8% of lines and 57.3% of branches and `rtl/ym_ctrl_counters.sv` 70.0% of branches. The uncovered lines are listed in `build/coverage/report.txt`; they were not yet examined. |
+| Clear checks written three times | The assertion support that follows a clear (an orphan flag and two age counters) is written out in `ym_unpack`, `ym_pf_link` and `ym_pu_weight` instead of one shared checker. |
+| Chain testbench build is run twice on a race | The simulator's hierarchical build can race on a precompiled header with parallel jobs; `dv/chain/chain.mk` then runs the build once more. |
 
 The tool versions and the steps each tool runs are in
 [tools/README.rst](tools/README.rst).
