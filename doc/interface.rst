@@ -466,11 +466,11 @@ reason that applies:
   set.
 * ``CUT``: pT below the collection's minimum pT, or quality below its minimum
   quality.
-* ``RANGE``: |eta| above the collection's maximum |eta|, or, for tracks, z0
+* ``RANGE``: \|eta\| above the collection's maximum \|eta\|, or, for tracks, z0
   outside ``Z0_RANGE`` (``z0_min`` <= z0 <= ``z0_max``).
 
-A saturated object that is kept is still subject to the quality, |eta| and z0
-cuts. An eta of -2048 has the magnitude 2048, so it always fails the |eta|
+A saturated object that is kept is still subject to the quality, \|eta\| and z0
+cuts. An eta of -2048 has the magnitude 2048, so it always fails the \|eta\|
 cut.
 
 The vertex link's object gives the event's vertex z0. Only its z0 field is
@@ -500,7 +500,7 @@ For a track t and a cluster or muon c:
 * deta = eta_t - eta_c, a 13-bit signed difference;
 * dphi = (phi_t - phi_c) mod 4096, taken as a 12-bit signed value (-2048 to
   2047), so the difference wraps at the phi seam;
-* if |deta| > 255 or |dphi| > 255, dR2 = 131071;
+* if \|deta\| > 255 or \|dphi\| > 255, dR2 = 131071;
 * otherwise dR2 = deta^2 + dphi^2 (at most 130050).
 
 Track to cluster
@@ -535,7 +535,7 @@ Weights
 Weights have 8 bits with seven fraction bits (128 is 1.0). The weighted pT is
 (pT x w + 64) >> 7.
 
-* A charged candidate has w = 128 when |z0_t - z0_vertex| <= ``PV_DZ`` and 0
+* A charged candidate has w = 128 when \|z0_t - z0_vertex\| <= ``PV_DZ`` and 0
   otherwise.
 * A muon candidate has w = 128.
 * A neutral candidate has the pile-up weight below. When its residual is 0 its
@@ -566,7 +566,7 @@ After the last track, the table index is formed from the log2 of S_i:
   one (zero-filled when e < 4); lg = 16 e + g;
 * index = lg - ``LOG_OFFSET``, clamped to 0 to 255.
 
-The zone of the neutral is 0 when |eta| < ``ZONE_ETA`` bound 0, 1 when below
+The zone of the neutral is 0 when \|eta\| < ``ZONE_ETA`` bound 0, 1 when below
 bound 1, 2 when below bound 2, and 3 otherwise. The weight is byte ``zone`` of
 word ``index`` of the weight table of the event's bank, clamped to 128.
 
@@ -648,19 +648,19 @@ must be ready before the sums beat leaves, which bounds W by W + 3k <= 68;
 Missing transverse energy
 =========================
 
-The MET vector is (-px, -py) of the merged sums. With a = max(|px|, |py|) and
-b = min(|px|, |py|):
+The MET vector is (-px, -py) of the merged sums. With a = max(\|px\|, \|py\|) and
+b = min(\|px\|, \|py\|):
 
 * M = max(127 a + 24 b, 106 a + 74 b), computed with shifts and adds;
 * mag = (M + 64) >> 7, saturated at 65535 with ``mag_ovf`` set.
 
-Against the hypot H of the same integer sums, |mag - H| <= 0.0127 H + 1, which
+Against the hypot H of the same integer sums, \|mag - H\| <= 0.0127 H + 1, which
 is within the aim of 2% plus 1 LSB.
 
 The angle is a 12-bit binary angle of atan2(-py, -px), exact to this
 algorithm:
 
-#. X = -px and Y = -py. a = |X|, b = |Y|; if b > a, swap them and note the
+#. X = -px and Y = -py. a = \|X\|, b = \|Y\|; if b > a, swap them and note the
    swap. If a = 0, the angle is 0.
 #. s = 28 - bitlength(a); x = a << s, y = b << s, z = 0.
 #. For i = 0 to 15: if y >= 0 then (x, y, z) = (x + (y >> i), y - (x >> i),
