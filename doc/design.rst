@@ -120,9 +120,10 @@ The block has one clock, ``clk``, constrained at 384 MHz in
 ``rst_ni`` is asserted asynchronously and released through ``ym_reset_sync``,
 two flops whose output is the reset of all units. The SDC times only the
 release of ``rst_ni`` into the first of those flops. The synchronized reset
-also drives ``pready_o`` directly, which is why APB is ready in the first
-cycle out of reset. Each link receiver raises its ``tready`` from a flop one
-cycle later.
+also drives ``pready_o`` and every link receiver's ``tready`` directly, so APB
+is ready and link words are taken from the first cycle out of reset. The one
+exception is a transfer whose setup phase fell in reset, which gets one wait
+state so that its access phase still starts from a decoded setup.
 
 Every control register (valids, counters, state, pointers) has an asynchronous
 reset. Data registers are not reset, and most load only with a valid, so
@@ -213,8 +214,8 @@ ym_link_rx
 
 One receiver per link parses AXI4-Stream words into frames. It holds the
 parser state (hunt, object or trailer), the object index and count, the gap
-timer and the running CRC of the frame. ``tready`` is a flop that is high from
-the cycle after the block leaves reset, so no word is refused.
+timer and the running CRC of the frame. ``tready`` is the synchronized reset
+itself, high from the cycle the block leaves reset, so no word is refused.
 
 .. list-table::
    :header-rows: 1
@@ -238,9 +239,11 @@ over the link cap is parsed to its end like any other, and its over-cap flag
 overrides the other outcomes. A disabled link clears the parser and reports
 nothing. There is no storage.
 
-The assertions check that ``tready`` is high out of reset, that an object word
-carries no other report, that a frame ends with one outcome, that only
-receiver faults are reported and that a disabled link stays quiet.
+The assertions check that an object word carries no other report, that a
+header is never garbage, that a frame ends with one outcome, that only
+receiver faults are reported and only with an outcome or a header, that the
+over-cap flag of a header follows its count, that the object index stays
+within the count and that a disabled link stays quiet.
 
 ym_event_align
 --------------
@@ -606,7 +609,7 @@ ym_sum_tree
 
 The sum tree adds the candidates of an event and merges the partial sums of
 the instance upstream. It holds an accumulator, two event contexts, one held
-early partial and a skid register on ``cascade_o``.
+partial and a skid register on ``cascade_o`` and on the report.
 
 .. list-table::
    :header-rows: 1
@@ -631,35 +634,47 @@ early partial and a skid register on ``cascade_o``.
 
 The window closes at C + W + 3k. With W up to 47 and k up to 7 it reaches
 C + 68, past the next event's C, so two contexts are kept. A partial is
-matched against the older context first. One partial that arrives before C
-with the number of the pending event is held and released at C as if it
-arrived then. Its match against the opening context is registered a cycle
-ahead, from the next state of the hold register and the contexts, so the
-choice between the held and the incoming partial leaves a flop and not a
-compare. In the cycle a held partial is taken, the older context can
-close. Both then need ``cascade_o``, so the close goes first and the merge
-follows one cycle later from the skid register. The discard pulse for
-``CASCADE_DISCARDS`` is any registered partial that no context takes.
+registered on arrival and matched in the next cycle, against the older
+context first. A partial that no open window takes is held if the hold
+register is free. At the next C of a locked event the held partial is merged
+as if it arrived then when its number matches, and discarded otherwise. Its
+match against the opening context is registered a cycle ahead, from the next
+state of the hold register and the contexts, so the choice between the held
+and the incoming partial leaves a flop and not a compare.
 
-A watchdog clear (``pipe_clear_i``) empties the accumulator, both contexts, the
-skid register and the report stage, and discards the beats and token of cycle
-T. The held partial stays held, so the hold rule settles it at the next C.
+When the windows overlap, the older context can close or merge in the cycle
+in which the newer one merges. Both then need ``cascade_o``, so the older
+event goes first and the newer one follows one cycle later from the skid
+register. Its report to ``ym_met_mag`` is delayed in the same way. The
+discard pulse for ``CASCADE_DISCARDS`` is a held partial that the opening
+context does not take, or an unmatched partial that finds the hold register
+full.
+
+A watchdog clear (``pipe_clear_i``) stops the load timer, frees both
+contexts, empties the skid registers and suppresses ``cascade_o`` and the
+report of the next cycle, and discards the beats and token of cycle T. Beats
+are taken only from a token on, so the rest of a lost event never reaches
+the accumulator. A partial registered in cycle T arrived before it and still
+meets the windows as they were. It is lost with the event it merges into, or
+else held or discarded as at any other time. The held partial stays held, so the hold rule settles
+it at the next C.
 
 Storage is flops only. The assertions check that contexts are free when
-loaded, that one context closes per cycle, that each locked event forwards
-once, that the held match registered a cycle ahead agrees with the current
-state, that a merge equals local plus partial when nothing overflows and sets
-``saturated`` when something does, and that the head instance takes no
-partial.
+loaded, that one window opens per cycle, that each locked event forwards
+once and is reported once by its close, that the held match registered a
+cycle ahead agrees with the current state, that a merge equals local plus
+partial when nothing overflows and sets ``saturated`` when something does,
+that the head instance takes no partial, and that nothing leaves in the
+cycle after a clear.
 
 ym_met_mag
 ----------
 
 The MET unit takes the merge report and computes the magnitude and angle of
 (-px, -py) in 22 cycles after the sum tree's report. The magnitude
-path takes the magnitudes of px and py, orders them, forms 127a + 24b and
-106a + 74b with shifts and adds over two stages, takes the larger, rounds and
-saturates at 65535. The angle path is ``ym_cordic_vec``, which shifts the
+path takes the magnitudes of px and py, orders them, forms the shifted terms
+of 127a + 24b and 106a + 74b and adds them over three stages, takes the
+larger, rounds and saturates at 65535. The angle path is ``ym_cordic_vec``, which shifts the
 major component so that its leading one sits at bit 27, runs 16 vectoring
 stages, rounds and unfolds the octant. Each stage adds x and y both ways and
 the sign of y picks the results, which keeps the sign out of the adder
@@ -669,8 +684,9 @@ registers, because the reports of two events can come one cycle apart when
 their windows overlap. A watchdog clear drops every result in flight. There is
 no storage.
 
-The assertions check that one report is in flight, that both paths finish
-together, that the latency is 22 and that the result has no unknown bits.
+The assertions check that at most two reports are in flight, that both paths
+finish together, that the latency is 22 and that the result has no unknown
+bits.
 
 ym_out_pack
 -----------
@@ -744,7 +760,8 @@ instantiates ``ym_ctrl_timer`` (slot timer, schedule, ``STATUS.busy`` and the
 sync check) and ``ym_ctrl_counters`` (the 96 drop counters and the event
 counters).
 
-APB has no wait states. The decode, the range check of the merged value, the
+APB has no wait states out of reset (see Clock and reset). The decode, the
+range check of the merged value, the
 old register word and the switch-pending flag are all registered in the setup
 phase, so ``pslverr_o`` and the register writes of the access phase start from
 flops. A weight table word is read in the setup phase, which returns read data
