@@ -26,7 +26,10 @@ stimulus and expected values first and passes their folder to the testbench as
 ``+cases``. A test passes only if it prints ``PASS tb_<unit>``. The log of
 each run is ``build/units/<unit>/<simulator>.log``. The testbenches of
 ``ym_obj_store``, ``ym_pf_link`` and ``ym_pu_weight`` run the full and the
-reduced configuration side by side.
+reduced configuration side by side. The testbenches of ``ym_obj_store``,
+``ym_cordic_xy``, ``ym_sum_tree``, ``ym_met_mag`` and ``ym_out_pack`` also
+apply pipeline clears at chosen points of an event and at random, and check
+that nothing of a lost event leaves after the clear.
 
 .. list-table::
    :header-rows: 1
@@ -151,9 +154,15 @@ reduced configuration side by side.
      - ``ym_ctrl`` with stand-ins for the aligner and the record packer
      - Every register and access type, byte strobes, range limits, the
        schedule at L = 324, 384 and 480, commits before and after the
-       read-out and at idle, counter saturation and clear, interrupts
+       read-out and at idle, counter saturation and clear, interrupts. For
+       the watchdog, a missing and a spurious token at every step, sum tree
+       tokens inside and outside the merge windows, misses at phase 63 and
+       phase 0, several misses before one clear, two clears one slot apart,
+       clears while disabled and while stopped, and a switch whose event is
+       lost
      - Read data, ``pslverr_o``, read-out and release cycles, counters,
-       ``irq_o``
+       ``irq_o``, the cycle of each clear, ``WATCHDOG_COUNT``, the carry and
+       the ``STALE`` counts
      - Expected values in the testbench
    * - ``ym_top_regs``
      - ``ym_top``
@@ -286,7 +295,7 @@ every test.
 * Every ``cascade_o`` transfer comes in the expected cycle with the expected
   value.
 * At the end, no record or transfer is owed, ``STATUS`` shows the block idle,
-  ``WATCHDOG_COUNT`` is 0, ``SYNC_ERRORS``, ``RECORD_CUTS``, ``RECORD_DROPS``
+  ``WATCHDOG_COUNT``, ``SYNC_ERRORS``, ``RECORD_CUTS``, ``RECORD_DROPS``
   and ``CASCADE_DISCARDS`` equal the model's counts, and without cuts or drops
   the ``DROPS`` counters of each link (except ``GARBAGE`` and ``SILENT``) add
   up to the dropped fields of its records.
@@ -472,15 +481,22 @@ with its ``incomplete``, ``merged_partial`` and ``head`` flags, and
      - L = 324 with W = 47 (W + 3k = 68), then L = 480 with W = 0, the last
        member's records first offered at exactly slot start + L
 
-In every test the testbench also checks each watchdog token net against the
-model's schedule, reads and clears ``IRQ_STATUS`` every 16 slots and at the end,
-samples ``irq_o``, and compares ``WATCHDOG_COUNT``, ``DROPS[l][STALE]`` and the
-balance of counters and records with the model.
+Watchdog checks
+===============
+
+In every top-level test, ``tb_top`` also checks each watchdog token net
+against the model's schedule, reads and clears ``IRQ_STATUS`` every 16 slots
+and at the end, samples ``irq_o``, and compares ``WATCHDOG_COUNT``,
+``DROPS[l][STALE]`` and the balance of counters and records with the model.
+The token nets are not checked on the netlist of ``make gls``, which has
+none.
 
 An upset is a ``force`` of one token net inside ``ym_top`` for one cycle, in
 the testbench only. Because a lost token breaks what the units assume of their
 inputs, the testbench turns the units' own assertions off from the upset for
-two pipeline depths. Every other test checks that ``WATCHDOG_COUNT`` stays 0.
+two pipeline depths, except for an upset of the release token. Every other
+test checks that ``WATCHDOG_COUNT`` stays 0, and each chain member checks the
+same at the end of its run.
 
 Four-state simulator runs
 =========================
@@ -488,9 +504,8 @@ Four-state simulator runs
 ``make test`` runs each unit test a second time in the four-state simulator,
 which starts all registers at X. A test that passes in Verilator and fails
 there usually reads a register that was never reset or written. Its command is
-kept with the site tools (see ``tools/README.rst``, section Four-state
-simulation), and
-``make sim4 UNIT=name`` runs one unit. Every top-level test also runs in the
+kept with the site tools (see the Site tools guide, section Four-state
+simulation), and ``make sim4 UNIT=name`` runs one unit. Every top-level test also runs in the
 four-state simulator, and ``random_init`` runs there from a random two-state
 start of ``ym_top``.
 
