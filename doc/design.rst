@@ -632,8 +632,10 @@ partial and a skid register on ``cascade_o`` and on the report.
      - Forward the local sums with ``incomplete`` and report the event if
        nothing merged
 
-The window closes at C + W + 3k. With W up to 47 and k up to 7 it reaches
-C + 68, past the next event's C, so two contexts are kept. A partial is
+The window closes at C + W + 3k, and at C for the head. An unlocked event has
+no window. It neither merges nor forwards and is reported at C + 2. With W up
+to 47 and k up to 7 the window reaches C + 68, past the next event's C, so two
+contexts are kept. A partial is
 registered on arrival and matched in the next cycle, against the older
 context first. A partial that no open window takes is held if the hold
 register is free. At the next C of a locked event the held partial is merged
@@ -656,8 +658,8 @@ report of the next cycle, and discards the beats and token of cycle T. Beats
 are taken only from a token on, so the rest of a lost event never reaches
 the accumulator. A partial registered in cycle T arrived before it and still
 meets the windows as they were. It is lost with the event it merges into, or
-else held or discarded as at any other time. The held partial stays held, so the hold rule settles
-it at the next C.
+else held or discarded as at any other time. The held partial stays held, so
+the hold rule settles it at the next C.
 
 Storage is flops only. The assertions check that contexts are free when
 loaded, that one window opens per cycle, that each locked event forwards
