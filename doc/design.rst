@@ -635,14 +635,13 @@ partial and a skid register on ``cascade_o`` and on the report.
 The window closes at C + W + 3k, and at C for the head. An unlocked event has
 no window. It neither merges nor forwards and is reported at C + 2. With W up
 to 47 and k up to 7 the window reaches C + 68, past the next event's C, so two
-contexts are kept. A partial is
-registered on arrival and matched in the next cycle, against the older
-context first. A partial that no open window takes is held if the hold
-register is free. At the next C of a locked event the held partial is merged
-as if it arrived then when its number matches, and discarded otherwise. Its
-match against the opening context is registered a cycle ahead, from the next
-state of the hold register and the contexts, so the choice between the held
-and the incoming partial leaves a flop and not a compare.
+contexts are kept. A partial is registered on arrival and matched in the next
+cycle, against the older context first. A partial that no open window takes is
+held if the hold register is free. At the next C of a locked event the held
+partial is merged as if it arrived then when its number matches, and discarded
+otherwise. Its match against the opening context is registered a cycle ahead,
+from the next state of the hold register and the contexts, so the choice
+between the held and the incoming partial leaves a flop and not a compare.
 
 When the windows overlap, the older context can close or merge in the cycle
 in which the newer one merges. Both then need ``cascade_o``, so the older
@@ -673,18 +672,17 @@ ym_met_mag
 ----------
 
 The MET unit takes the merge report and computes the magnitude and angle of
-(-px, -py) in 22 cycles after the sum tree's report. The magnitude
-path takes the magnitudes of px and py, orders them, forms the shifted terms
-of 127a + 24b and 106a + 74b and adds them over three stages, takes the
-larger, rounds and saturates at 65535. The angle path is ``ym_cordic_vec``, which shifts the
+(-px, -py) in 22 cycles after the sum tree's report. The magnitude path takes
+the magnitudes of px and py, orders them, forms the shifted terms of
+127a + 24b and 106a + 74b and adds them over three stages, takes the larger,
+rounds and saturates at 65535. The angle path is ``ym_cordic_vec``, which shifts the
 major component so that its leading one sits at bit 27, runs 16 vectoring
 stages, rounds and unfolds the octant. Each stage adds x and y both ways and
 the sign of y picks the results, which keeps the sign out of the adder
-operands. The two paths run side by side and the
-magnitude is padded to the angle's length. The merge fields are held in two
-registers, because the reports of two events can come one cycle apart when
-their windows overlap. A watchdog clear drops every result in flight. There is
-no storage.
+operands. The two paths run side by side and the magnitude is padded to the
+angle's length. The merge fields are held in two registers, because the
+reports of two events can come one cycle apart when their windows overlap. A
+watchdog clear drops every result in flight. There is no storage.
 
 The assertions check that at most two reports are in flight, that both paths
 finish together, that the latency is 22 and that the result has no unknown
@@ -763,13 +761,13 @@ sync check) and ``ym_ctrl_counters`` (the 96 drop counters and the event
 counters).
 
 APB has no wait states out of reset (see Clock and reset). The decode, the
-range check of the merged value, the
-old register word and the switch-pending flag are all registered in the setup
-phase, so ``pslverr_o`` and the register writes of the access phase start from
-flops. A weight table word is read in the setup phase, which returns read data
-in the access phase and gives a partial-strobe write the old word to merge
-with. A write to the banks is refused if a switch was pending in either phase,
-because the staging bank can flip between them.
+range check of the merged value, the old register word and the switch-pending
+flag are all registered in the setup phase, so ``pslverr_o`` and the register
+writes of the access phase start from flops. A weight table word is read in
+the setup phase, which returns read data in the access phase and gives a
+partial-strobe write the old word to merge with. A write to the banks is
+refused if a switch was pending in either phase, because the staging bank can
+flip between them.
 
 The bank switch has three flags. ``COMMIT`` sets the switch pending. The
 aligner takes it at the read-out of the first locked event at or after the

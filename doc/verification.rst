@@ -505,9 +505,9 @@ Four-state simulator runs
 which starts all registers at X. A test that passes in Verilator and fails
 there usually reads a register that was never reset or written. Its command is
 kept with the site tools (see the Site tools guide, section Four-state
-simulation), and ``make sim4 UNIT=name`` runs one unit. Every top-level test also runs in the
-four-state simulator, and ``random_init`` runs there from a random two-state
-start of ``ym_top``.
+simulation), and ``make sim4 UNIT=name`` runs one unit. Every top-level test
+also runs in the four-state simulator, and ``random_init`` runs there from a
+random two-state start of ``ym_top``.
 
 Cover points
 ============
