@@ -18,32 +18,33 @@ CHAIN_SEED_chain_latency := 204
 
 chain-build: $(CHAIN_BIN)
 
-# The members share one hierarchical block, so the design is compiled once, not eight times.
-# With parallel jobs the simulator's hierarchical build can compile the block while another job
-# still writes its precompiled header, so a failed build is run once more, which only redoes what
-# failed.
-CHAIN_VERILATE = verilator --binary --hierarchical --timing --assert -j $(BUILD_JOBS) -Wno-fatal \
-  -Wno-lint -Wno-style --top-module tb_chain dv/chain/tb_chain.vlt -f rtl/ym_sim.f \
-  $(CHAIN_DV_FILES) -Mdir $(CHAIN_OBJ)
+# The members share one hierarchical block, so the design is compiled once, not eight times. The
+# simulator's generated makefile converts a block twice when it runs in parallel, and the second
+# copy can leave the top older than the block, which then rebuilds without end. So the conversion
+# runs as one serial step on a fresh folder, without the outer make's jobs, and only the C++
+# compile runs in parallel.
+CHAIN_JOBS = $(if $(filter 0,$(BUILD_JOBS)),$(shell nproc),$(BUILD_JOBS))
+CHAIN_SERIAL = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
 
 $(CHAIN_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(CHAIN_DV_FILES) \
   dv/chain/tb_chain.vlt
-	@mkdir -p $(CHAIN_BUILD)
+	@rm -rf $(CHAIN_OBJ); mkdir -p $(CHAIN_BUILD)
 	@echo "BUILD tb_chain"
-	@$(CHAIN_VERILATE) >$(CHAIN_BUILD)/build.log 2>&1 || \
-	  { echo "BUILD tb_chain again after a failed parallel build"; \
-	    $(CHAIN_VERILATE) >$(CHAIN_BUILD)/build_again.log 2>&1; } || \
-	  { tail -n 30 $(CHAIN_BUILD)/build_again.log; exit 1; }
+	@{ $(CHAIN_SERIAL) verilator --cc --exe --main --hierarchical --timing --assert -Wno-fatal \
+	    -Wno-lint -Wno-style --top-module tb_chain dv/chain/tb_chain.vlt -f rtl/ym_sim.f \
+	    $(CHAIN_DV_FILES) -Mdir $(CHAIN_OBJ) && \
+	  $(CHAIN_SERIAL) make -C $(CHAIN_OBJ) -f Vtb_chain.mk -j $(CHAIN_JOBS); } \
+	  >$(CHAIN_BUILD)/build.log 2>&1 || { tail -n 30 $(CHAIN_BUILD)/build.log; exit 1; }
 
 # One result per test and simulator, counted by make test with the top-level tests
 CHAIN_RESULTS := $(foreach sim,$(TOP_SIMULATORS),$(CHAIN_TESTS:%=$(BUILD)/results/chain.%.$(sim)))
 TOP_RESULTS += $(CHAIN_RESULTS)
 
 $(BUILD)/results/chain.%.verilator: $(CHAIN_BIN) $(TOP_CASES) FORCE
-	@dv/chain/run_chain.sh $* verilator $(CHAIN_SEED_$*) $@
+	@dv/top/run_top.sh $* verilator $(CHAIN_SEED_$*) $@
 
 $(BUILD)/results/chain.%.sim4: $(TOP_CASES) FORCE
-	@dv/chain/run_chain.sh $* sim4 $(CHAIN_SEED_$*) $@
+	@dv/top/run_top.sh $* sim4 $(CHAIN_SEED_$*) $@
 
 # Run one test by hand: make chain-chain_clean
 $(addprefix chain-,$(CHAIN_TESTS)): chain-%: $(BUILD)/results/chain.%.verilator

@@ -1,5 +1,5 @@
 #!/usr/bin/env bash
-# Run one top-level test and check its record dump
+# Run one top-level or chain test and check its record dump
 #
 # SIM4 holds the four-state simulator's command, with {files} and {top} in
 # place of the file list and the top module; SIM4_SEED and SIM4_RANDOM_INIT
@@ -12,16 +12,29 @@ simulator=${2:?simulator}
 seed=${3:?seed}
 result=${4:?result file}
 
-# A reduced_ test runs the testbench of the reduced configuration from its own folder
+# A reduced_ test runs the testbench of the reduced configuration and a chain_ test the chain of
+# eight, each from its own folder
+kind=top
 top=tb_top
 build_dir=build/top
 tb_files=(dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/top/tb_top.sv)
 run_name=$test_name
+pass_tag=tb_top
+plusargs=()
 if [[ $test_name == reduced_* ]]; then
   top=tb_top_reduced
   build_dir=build/top_reduced
   tb_files+=(dv/top/tb_top_reduced.sv)
   test_name=${test_name#reduced_}
+elif [[ $test_name == chain_* ]]; then
+  kind=chain
+  top=tb_chain
+  build_dir=build/chain
+  pass_tag=tb_chain
+  tb_files=(dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/chain/ym_chain_pkg.sv
+    dv/chain/ym_chain_member.sv dv/chain/tb_chain.sv)
+  # The chain testbench draws its stimulus from +seed, so both simulators see the same traffic
+  plusargs+=("+seed=$seed")
 fi
 
 work_dir=$build_dir/$simulator
@@ -39,16 +52,16 @@ finish() {
   local reason=${2:-}
   echo "$outcome" >"$result"
   if [[ $outcome == PASS ]]; then
-    printf 'PASS  top %-18s %-9s %4ds\n' "$run_name" "$simulator" $((SECONDS - start))
+    printf 'PASS  %-5s %-20s %-9s %4ds\n' "$kind" "$run_name" "$simulator" $((SECONDS - start))
   else
-    printf 'FAIL  top %-18s %-9s %4ds  %s (log %s)\n' "$run_name" "$simulator" \
+    printf 'FAIL  %-5s %-20s %-9s %4ds  %s (log %s)\n' "$kind" "$run_name" "$simulator" \
       $((SECONDS - start)) "$reason" "$log"
     tail -n 20 "$log" | sed 's/^/      | /'
   fi
   exit 0
 }
 
-plusargs=("+test=$test_name" "+dump=$dump")
+plusargs+=("+test=$test_name" "+dump=$dump")
 case $simulator in
   verilator)
     timeout "$time_limit" "$build_dir/obj/V$top" "+verilator+seed+$seed" "${plusargs[@]}" \
@@ -73,6 +86,6 @@ case $simulator in
     ;;
 esac
 
-grep -qE "^PASS tb_top $test_name\s*$" "$log" || finish FAIL "no PASS tb_top $test_name line"
+grep -qE "^PASS $pass_tag $test_name\s*$" "$log" || finish FAIL "no PASS $pass_tag $test_name line"
 python3 dv/tests/check_records.py "$dump" >>"$log" 2>&1 || finish FAIL "record check failed"
 finish PASS
