@@ -128,16 +128,16 @@ package ym_chain_pkg;
   class ym_chain_event;
     bit              [15:0] event_num;
     ym_member_sums_t        member    [NumMembers];
-    int                     break_at;
+    bit                     restart   [NumMembers];
     int                     flag_at;
 
     function new(bit [15:0] number);
       event_num = number;
-      break_at  = 0;
       flag_at   = NumMembers;
       foreach (member[index]) begin
         member[index].present = 0;
         member[index].sent = 0;
+        restart[index] = 0;
       end
     endfunction
   endclass
@@ -177,10 +177,10 @@ package ym_chain_pkg;
       return events[event_num];
     endfunction
 
-    // The chain restarts at a member whose partial is lost or late
+    // The chain restarts at every member whose partial is lost or late
     function void expect_break(bit [15:0] event_num, int member);
       ym_chain_event state = entry(event_num);
-      if (member > state.break_at) state.break_at = member;
+      state.restart[member] = 1;
     endfunction
 
     // A member is sent an incomplete flag with otherwise whole sums
@@ -252,7 +252,7 @@ package ym_chain_pkg;
       for (int member = 0; member < NumMembers; member++) begin
         ym_member_sums_t sums = state.member[member];
         string name = $sformatf("event %0d member %0d", state.event_num, member);
-        if (member == state.break_at && member > 0) start = member;
+        if (state.restart[member] && member > 0) start = member;
         if (member >= state.flag_at) flagged = 1;
         if (!sums.present) begin
           whole = 0;
