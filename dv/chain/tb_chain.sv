@@ -128,7 +128,7 @@ module tb_chain;
   string                dump_path;
   int                   seed;
   int                   num_events;
-  int                   latency;
+  int                   member_latency    [NumMembers];
   int                   cascade_window;
   int                   stall_permille;
   bit            [ 5:0] sat_policy        [NumMembers];
@@ -150,6 +150,15 @@ module tb_chain;
   longint               offer_cycle       [NumMembers];
   bit                   check_offer;
   int                   offers_checked;
+
+  // Partial landings predicted from L and W
+  bit                   check_arrival;
+  longint               arrival_offset    [NumMembers];
+  bit                   late_member       [NumMembers];
+  int                   late_arrivals     [NumMembers];
+  int                   planned_early;
+  int                   planned_inside;
+  int                   planned_late;
 
   int                   cover_count       [  NumCover];
   int                   errors;
@@ -267,6 +276,7 @@ module tb_chain;
                                   rec_tdata_o[member], rec_tlast_o[member] === 1'b1);
         board[member].cascade_port(cascade_o[member]);
         watch_records(member);
+        if (member > 0) watch_arrival(member);
         if (cascade_o[member].valid === 1'b1) chain.add_transfer(member, cascade_o[member]);
       end
       if (board[member].errors > board_errors)
@@ -338,7 +348,8 @@ module tb_chain;
     if (rec_tlast_o[member] !== 1'b1) return;
     chain.add_record(member, chain_beats[member]);
     if (check_offer) begin
-      longint due = run_start + longint'(SlotCycles) * chain_beats[member][0][31:16] + latency;
+      longint due = run_start + longint'(SlotCycles) * chain_beats[member][0][31:16] +
+          member_latency[member];
       offers_checked++;
       if (offer_cycle[member] != due)
         error($sformatf(
@@ -347,11 +358,29 @@ module tb_chain;
               chain_beats[member][0][31:16],
               offer_cycle[member],
               due,
-              latency
+              member_latency[member]
               ));
     end
     chain_beats[member].delete();
     offer_noted[member] = 0;
+  endfunction
+
+  // Time each partial on a member's cascade input against its predicted landing
+  function automatic void watch_arrival(int member);
+    int slot;
+    longint offset;
+    if (!check_arrival || cascade_i[member].valid !== 1'b1) return;
+    slot   = int'(16'(cascade_i[member].event_num - first_event));
+    offset = cycle - slot_start(slot);
+    if (offset != arrival_offset[member])
+      error($sformatf(
+            "member %0d partial of slot %0d arrived %0d cycles after the slot start, expected %0d",
+            member,
+            slot,
+            offset,
+            arrival_offset[member]
+            ));
+    if (late_member[member]) late_arrivals[member]++;
   endfunction
 
   // Test thread helpers, run on the falling edge
@@ -428,7 +457,7 @@ module tb_chain;
   // Static settings and both banks of one member
   task automatic configure(int member);
     bit [31:0] rdata;
-    apb_write(member, AddrLatency, latency);
+    apb_write(member, AddrLatency, member_latency[member]);
     apb_write(member, AddrChainPos, member);
     apb_write(member, AddrCascadeWindow, cascade_window);
     apb_write(member, AddrSatPolicy, sat_policy[member]);
@@ -582,6 +611,11 @@ module tb_chain;
 
   // Faults of each test, planned when the slot's frames are queued
   function automatic void plan_hops(int slot);
+    // Restart the chain at every member whose partial comes after the close
+    for (int member = 1; member < NumMembers; member++) begin
+      if (late_member[member]) chain.expect_break(event_of(slot), member);
+    end
+
     case (test_name)
       "chain_faults":
       case (slot)
@@ -680,7 +714,7 @@ module tb_chain;
   // Let every owed record leave, then compare a member's counters
   task automatic drain(int member);
     bit [31:0] rdata;
-    longint limit = cycle + latency + 8 * SlotCycles + 600;
+    longint limit = cycle + member_latency[member] + 8 * SlotCycles + 600;
     while (model[member].records.size() > 0 && cycle < limit) @(negedge clk);
     wait_cycle(cycle + 200);
     apb_read(member, AddrStatus, rdata);
@@ -738,6 +772,17 @@ module tb_chain;
     bit [31:0] rdata;
     apb_read(member, 12'h060, rdata);
     $display("tb_chain: member %0d CASCADE_DISCARDS = %0d", member, rdata);
+
+    // Expect every late partial discarded at the next event, except the last one, which stays
+    // held while the timer is stopped
+    if (late_arrivals[member] > 0 && rdata != late_arrivals[member] - 1)
+      error($sformatf(
+            "member %0d CASCADE_DISCARDS %0d after %0d late partials, expected %0d",
+            member,
+            rdata,
+            late_arrivals[member],
+            late_arrivals[member] - 1
+            ));
     if ((rdata != 0) != expected)
       error($sformatf(
             "member %0d CASCADE_DISCARDS %0d where %0s expected",
@@ -747,15 +792,79 @@ module tb_chain;
             ));
   endtask
 
+  function automatic void set_latency(int value);
+    foreach (member_latency[member]) member_latency[member] = value;
+  endfunction
+
+  function automatic string latency_text();
+    string text = $sformatf("%0d", member_latency[0]);
+    bit same = 1;
+    foreach (member_latency[member]) if (member_latency[member] != member_latency[0]) same = 0;
+    if (same) return text;
+    for (int member = 1; member < NumMembers; member++) begin
+      text = {text, $sformatf(", %0d", member_latency[member])};
+    end
+    return text;
+  endfunction
+
+  // Predict where each partial lands against the next member's window, from L and W alone.
+  // A plan that lands a partial more than a slot from its window is refused, because the hold
+  // register is settled at every event and the chain check would no longer hold.
+  function automatic void plan_arrivals();
+    longint forward = 0;
+    for (int member = 0; member < NumMembers; member++) begin
+      longint open = longint'(member_latency[member]) - longint'(PipeDepth) +
+          longint'(OffLocalSums);
+      longint close = open + longint'(cascade_window) + longint'(3 * member);
+      longint arrival = forward;
+      arrival_offset[member] = arrival;
+      late_member[member] = 0;
+
+      // Start from the head's local sums
+      if (member == 0) begin
+        forward = open + longint'(HopLatency);
+        continue;
+      end
+
+      // Hold an early partial until the window opens, merge one inside it, close included, and
+      // leave a late one out, to be discarded at the next event
+      if (arrival < open) begin
+        if (arrival < open - longint'(SlotCycles))
+          error($sformatf("member %0d: partial planned more than a slot before its window", member
+                ));
+        planned_early++;
+        forward = open + longint'(HopLatency);
+        $display("tb_chain: member %0d at L = %0d takes its partial at open - %0d", member,
+                 member_latency[member], open - arrival);
+      end else if (arrival <= close) begin
+        planned_inside++;
+        forward = arrival + longint'(HopLatency);
+        $display(
+            "tb_chain: member %0d at L = %0d takes its partial at open + %0d, close at open + %0d",
+            member, member_latency[member], arrival - open, close - open);
+      end else begin
+        if (arrival >= open + longint'(SlotCycles))
+          error($sformatf("member %0d: partial planned more than a slot after its window", member));
+        planned_late++;
+        forward = close + longint'(HopLatency);
+        late_member[member] = 1;
+        discard_expected[member] = 1;
+        $display("tb_chain: member %0d at L = %0d takes its partial at close + %0d, too late",
+                 member, member_latency[member], arrival - close);
+      end
+    end
+  endfunction
+
   task automatic set_defaults();
     num_events = 300;
-    latency = LatencyDefault;
+    set_latency(LatencyDefault);
     cascade_window = CascadeWindowDefault;
     stall_permille = 100;
     phi_step = 409;
     bank_variant = 0;
     saturated_traffic = 0;
     check_offer = 0;
+    check_arrival = 0;
     case_dir = "dv/tests/cases";
     foreach (sat_policy[member]) begin
       sat_policy[member] = '0;
@@ -774,10 +883,18 @@ module tb_chain;
       end
       "chain_latency": begin
         num_events = 60;
-        latency = LatencyMin;
+        set_latency(LatencyMin);
         cascade_window = CascadeWindowMax;
         stall_permille = 0;
         check_offer = 1;
+      end
+      "chain_mixed_latency": begin
+        num_events = 48;
+        member_latency = '{324, 390, 370, 395, 397, 459, 480, 464};
+        cascade_window = 16;
+        stall_permille = 0;
+        check_offer = 1;
+        check_arrival = 1;
       end
       default: begin
         $display("FAIL tb_chain %s: unknown test", test_name);
@@ -794,7 +911,7 @@ module tb_chain;
       fork
         automatic int index = member;
         begin
-          apb_write(index, AddrLatency, latency);
+          apb_write(index, AddrLatency, member_latency[index]);
           apb_write(index, AddrCascadeWindow, cascade_window);
           apb_write(index, AddrSatPolicy, sat_policy[index]);
         end
@@ -802,6 +919,7 @@ module tb_chain;
     end
     wait fork;
     enable_all();
+    plan_arrivals();
     run_slots(int'((run_start - first_start) / SlotCycles), count);
     drain_all();
   endtask
@@ -813,6 +931,9 @@ module tb_chain;
     cycle = 0;
     errors = 0;
     offers_checked = 0;
+    planned_early = 0;
+    planned_inside = 0;
+    planned_late = 0;
     rst_ni = 1;
     reset_seen = 0;
     sync_running = 0;
@@ -833,6 +954,8 @@ module tb_chain;
       rec_tready_i[member] = 1;
       apb_state[member] = 0;
       offer_noted[member] = 0;
+      late_member[member] = 0;
+      late_arrivals[member] = 0;
       hop_replay_valid[member] = 0;
       hop_replay_value[member] = '0;
       for (int index = 0; index < SlotTableSize; index++) begin
@@ -871,8 +994,8 @@ module tb_chain;
     end
     cycle_limit = 40000 + 2 * CycleLimitPerEvent * num_events;
     $display(
-        "tb_chain: test %s, %0d members, %0d events, L = %0d, W = %0d, first event %0d, seed %0d",
-        test_name, NumMembers, num_events, latency, cascade_window, first_event, seed);
+        "tb_chain: test %s, %0d members, %0d events, L = %s, W = %0d, first event %0d, seed %0d",
+        test_name, NumMembers, num_events, latency_text(), cascade_window, first_event, seed);
 
     // Fall before the first clock edge, since the flops may start from any value
     #1 rst_ni = 0;
@@ -884,6 +1007,7 @@ module tb_chain;
     configure_all();
     $display("tb_chain: every member configured at cycle %0d", cycle);
     enable_all();
+    plan_arrivals();
     run_slots(0, num_events);
     drain_all();
 
@@ -898,10 +1022,18 @@ module tb_chain;
 
     // Longest read-out delay with no window, the partial still landing on the close
     if (test_name == "chain_latency") begin
-      latency = LatencyMax;
+      set_latency(LatencyMax);
       cascade_window = 0;
-      $display("tb_chain: second run with L = %0d and W = %0d", latency, cascade_window);
+      $display("tb_chain: second run with L = %s and W = %0d", latency_text(), cascade_window);
       second_run(40);
+    end
+
+    // Put the members out of step, so that two partials arrive after the close
+    if (test_name == "chain_mixed_latency") begin
+      member_latency = '{384, 404, 406, 374, 373, 384, 370, 399};
+      cascade_window = 8;
+      $display("tb_chain: second run with L = %s and W = %0d", latency_text(), cascade_window);
+      second_run(48);
     end
 
     // Chain sums, owed records and discards
@@ -947,6 +1079,14 @@ module tb_chain;
     $display("tb_chain: %0d partials lost, delayed or marked on the hops", altered);
     $display("tb_chain: largest merged sum %0d, limit %0d", chain.largest, (1 << SumPtW) - 1);
     if (check_offer) $display("tb_chain: %0d records first offered at exactly L", offers_checked);
+    if (check_arrival) begin
+      int late = 0;
+      foreach (late_arrivals[member]) late += late_arrivals[member];
+      $display("tb_chain: %0d hops planned early, %0d inside the window and %0d late",
+               planned_early, planned_inside, planned_late);
+      $display("tb_chain: %0d late partials seen", late);
+      if (planned_early == 0 || planned_inside == 0 || planned_late == 0 || late == 0) ran = 0;
+    end
     if (chain.full_chain == 0 || (check_offer && offers_checked != records)) ran = 0;
     $display("tb_chain: %0d records, %0d cascade transfers, %0d errors", records, transfers,
              total_errors);
