@@ -471,6 +471,22 @@ with its ``incomplete``, ``merged_partial`` and ``head`` flags, and
      - 60 + 40
      - L = 324 with W = 47 (W + 3k = 68), then L = 480 with W = 0, the last
        member's records first offered at exactly slot start + L
+   * - ``chain_mixed_latency``
+     - 48 + 48
+     - A different L on each member, first 324, 390, 370, 395, 397, 459,
+       480 and 464 with W = 16, then 384, 404, 406, 374, 373, 384, 370 and 399
+       with W = 8, no stalls
+
+In ``chain_mixed_latency`` the testbench predicts, from each member's L and
+W, where every partial lands against the next member's window, prints that
+plan and checks the arrival cycle of every partial against it. The first run
+lands partials 64, 60, 19 and 1 cycles before the window opens (64 cycles
+before is the cycle of the previous event's C), on the open, inside the window
+and on the close, so every chain stays whole. The second run lands the
+partials into members 3 and 6 after the close (by 17 cycles and 1 cycle), so
+the chain restarts at both. Each late partial is discarded at the next event,
+except the last one, which stays held, so ``CASCADE_DISCARDS`` of those members
+must equal the number of late partials minus one.
 
 In every test the testbench also checks each watchdog token net against the
 model's schedule, reads and clears ``IRQ_STATUS`` every 16 slots and at the end,
@@ -767,10 +783,7 @@ Not tested or not built
 =======================
 
 * The reduced configuration runs eight of the top-level tests, not all of
-  them. The chain tests hold every member at the same L, so a partial never
-  arrives before its window opens there (the ``cascade_chain`` test and the
-  ``ym_sum_tree`` unit test cover that case). The chain and reduced tests are
-  not part of ``make coverage``.
+  them. The chain and reduced tests are not part of ``make coverage``.
 * ``COUNTER_CLEAR`` is exercised in ``ym_ctrl`` and ``ym_top_regs``, and
   ``DROPS`` is compared per link, and per reason only for ``STALE``, at the
   top level. The watchdog tests run in the full configuration at chain
