@@ -3,6 +3,7 @@ rtl/ym_crc32.sv
 rtl/ym_reset_sync.sv
 rtl/ym_ram_1p.sv
 rtl/ym_ram_1r1w.sv
+rtl/ym_clear_track.sv
 rtl/ym_link_rx.sv
 rtl/ym_align_link.sv
 rtl/ym_event_align.sv
