@@ -591,9 +591,9 @@ module ym_pf_link
 
   logic [ResultLatency:1][EventW-1:0] tag_q;
   logic [EventW-1:0] tag_current_q;
-  logic orphan_q;
-  logic [AgeW-1:0] clear_age_q;
-  logic [AgeW-1:0] first_age_q;
+  logic orphan;
+  logic [AgeW-1:0] clear_age;
+  logic [AgeW-1:0] first_age;
 
   localparam int unsigned WorkW = $bits(clu_work_q) + $bits(mu_work_q) + NumClusters + NumMuons;
 
@@ -618,31 +618,19 @@ module ym_pf_link
     end
   end
 
-  // Note the tracks of a discarded event until the next first track, and the cycles since the clear
-  // and since the last first track taken
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      orphan_q    <= 1'b0;
-      clear_age_q <= '1;
-      first_age_q <= '1;
-    end else begin
-      if (pipe_clear_i) begin
-        orphan_q <= 1'b1;
-      end else if (trk_first_i) begin
-        orphan_q <= 1'b0;
-      end
-      if (pipe_clear_i) begin
-        clear_age_q <= AgeW'(1);
-      end else if (clear_age_q != '1) begin
-        clear_age_q <= clear_age_q + 1'b1;
-      end
-      if (first_take) begin
-        first_age_q <= AgeW'(1);
-      end else if (first_age_q != '1) begin
-        first_age_q <= first_age_q + 1'b1;
-      end
-    end
-  end
+  // Mark the tracks of a discarded event and age the clear and the last first track
+  ym_clear_track #(
+      .AgeW(AgeW)
+  ) u_clear_track (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (pipe_clear_i),
+      .start_i    (trk_first_i),
+      .take_i     (first_take),
+      .orphan_o   (orphan),
+      .clear_age_o(clear_age),
+      .take_age_o (first_age)
+  );
 
   a_first_has_token :
   assert property (@(posedge clk_i) disable iff (!rst_ni) trk_first_i == token_valid_i);
@@ -663,7 +651,7 @@ module ym_pf_link
 
   a_track_in_stream :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trk_i.valid |-> trk_due || orphan_q || pipe_clear_i);
+    trk_i.valid |-> trk_due || orphan || pipe_clear_i);
 
   a_sums_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -687,11 +675,11 @@ module ym_pf_link
 
   a_neutral_schedule :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    neutral_valid_o |-> first_age_q == AgeW'(NeutralDelay));
+    neutral_valid_o |-> first_age == AgeW'(NeutralDelay));
 
   a_neutral_unless_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    first_age_q == AgeW'(NeutralDelay) && clear_age_q >= AgeW'(NeutralDelay) |-> neutral_valid_o);
+    first_age == AgeW'(NeutralDelay) && clear_age >= AgeW'(NeutralDelay) |-> neutral_valid_o);
 
   a_idle_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

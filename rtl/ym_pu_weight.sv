@@ -677,35 +677,23 @@ module ym_pu_weight
 
   localparam int unsigned AgeW = $clog2(NeutralPhase + 2);
 
-  logic orphan_q;
-  logic [AgeW-1:0] clear_age_q;
-  logic [AgeW-1:0] first_age_q;
+  logic orphan;
+  logic [AgeW-1:0] clear_age;
+  logic [AgeW-1:0] first_age;
 
-  // Note the inputs of a discarded event until the next first result, and the cycles since the
-  // clear and since the last first result taken
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      orphan_q    <= 1'b0;
-      clear_age_q <= '1;
-      first_age_q <= '1;
-    end else begin
-      if (pipe_clear_i) begin
-        orphan_q <= 1'b1;
-      end else if (res_first_i) begin
-        orphan_q <= 1'b0;
-      end
-      if (pipe_clear_i) begin
-        clear_age_q <= AgeW'(1);
-      end else if (clear_age_q != '1) begin
-        clear_age_q <= clear_age_q + 1'b1;
-      end
-      if (first_take) begin
-        first_age_q <= AgeW'(1);
-      end else if (first_age_q != '1) begin
-        first_age_q <= first_age_q + 1'b1;
-      end
-    end
-  end
+  // Mark the inputs of a discarded event and age the clear and the last first result
+  ym_clear_track #(
+      .AgeW(AgeW)
+  ) u_clear_track (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (pipe_clear_i),
+      .start_i    (res_first_i),
+      .take_i     (first_take),
+      .orphan_o   (orphan),
+      .clear_age_o(clear_age),
+      .take_age_o (first_age)
+  );
 
   a_controls_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
@@ -717,18 +705,18 @@ module ym_pu_weight
 
   a_neutral_after_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    first_age_q == AgeW'(NeutralPhase) && clear_age_q >= AgeW'(NeutralPhase) |-> neutral_valid_i);
+    first_age == AgeW'(NeutralPhase) && clear_age >= AgeW'(NeutralPhase) |-> neutral_valid_i);
 
   a_neutral_only_after_first :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    neutral_valid_i |-> (running_q && phase_q == PhaseW'(NeutralPhase)) || orphan_q || pipe_clear_i);
+    neutral_valid_i |-> (running_q && phase_q == PhaseW'(NeutralPhase)) || orphan || pipe_clear_i);
 
   a_event_spacing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_first_i |-> !running_q);
 
   a_result_in_slot :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    res_i.valid |-> res_first_i || (slot_a_q && track_a_q != TrkAddrW'(TrkCap - 1)) || orphan_q ||
+    res_i.valid |-> res_first_i || (slot_a_q && track_a_q != TrkAddrW'(TrkCap - 1)) || orphan ||
       pipe_clear_i);
 
   a_result_rank :

@@ -256,40 +256,28 @@ module ym_unpack
 `ifndef SYNTHESIS
   localparam int unsigned AgeW = $clog2(TokenStep + 2);
 
-  logic            orphan_q;
-  logic [AgeW-1:0] clear_age_q;
-  logic [AgeW-1:0] token_age_q;
+  logic            orphan;
+  logic [AgeW-1:0] clear_age;
+  logic [AgeW-1:0] token_age;
 
-  // Note the words of a discarded event until the next token, and the cycles since the clear and
-  // since the last token taken
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      orphan_q    <= 1'b0;
-      clear_age_q <= '1;
-      token_age_q <= '1;
-    end else begin
-      if (pipe_clear_i) begin
-        orphan_q <= 1'b1;
-      end else if (token_valid_i) begin
-        orphan_q <= 1'b0;
-      end
-      if (pipe_clear_i) begin
-        clear_age_q <= AgeW'(1);
-      end else if (clear_age_q != '1) begin
-        clear_age_q <= clear_age_q + 1'b1;
-      end
-      if (token_take) begin
-        token_age_q <= AgeW'(1);
-      end else if (token_age_q != '1) begin
-        token_age_q <= token_age_q + 1'b1;
-      end
-    end
-  end
+  // Mark the words of a discarded event and age the clear and the last token
+  ym_clear_track #(
+      .AgeW(AgeW)
+  ) u_clear_track (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (pipe_clear_i),
+      .start_i    (token_valid_i),
+      .take_i     (token_take),
+      .orphan_o   (orphan),
+      .clear_age_o(clear_age),
+      .take_age_o (token_age)
+  );
 
   for (genvar l = 0; l < NumLinks; l++) begin : g_lane_check
     a_word_in_window :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        lane_i[l].valid |-> word_due || orphan_q || pipe_clear_i);
+        lane_i[l].valid |-> word_due || orphan || pipe_clear_i);
 
     a_word_index_on_schedule :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -304,11 +292,11 @@ module ym_unpack
 
   a_token_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      token_valid_o |-> token_age_q == AgeW'(TokenStep + 1));
+      token_valid_o |-> token_age == AgeW'(TokenStep + 1));
 
   a_token_unless_cleared :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      token_age_q == AgeW'(TokenStep + 1) && clear_age_q > AgeW'(TokenStep) |-> token_valid_o);
+      token_age == AgeW'(TokenStep + 1) && clear_age > AgeW'(TokenStep) |-> token_valid_o);
 
   a_idle_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
