@@ -902,3 +902,8 @@ configuration is the layout build. ``ym_top_pnr`` instantiates ``ym_top`` with
 ``ym_obj_store``, ``ym_pf_link`` and ``ym_pu_weight`` run both configurations.
 Each sort size must match the links of its collection and the cluster cap must
 be even, and elaboration stops if a configuration breaks either rule.
+
+All three lists contain ``ym_clear_track``, the checker that follows a clear
+for the assertions of ``ym_unpack``, ``ym_pf_link`` and ``ym_pu_weight``. It is
+instantiated only when ``SYNTHESIS`` is not defined, so synthesis reads the
+file but builds no logic from it.

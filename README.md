@@ -149,7 +149,6 @@ clusters, 2 muons per event) through `rtl/ym_top_pnr.sv`.
 | Chain tests at one latency | Every member of `tb_chain` runs the same L, so a partial never arrives before its window opens in the chain tests (`cascade_chain` and the `ym_sum_tree` unit test cover that case). |
 | Coverage leaves out the chain and reduced tests | `make coverage` measures the unit tests and the full-configuration top-level tests only. |
 | Two files below 90% on their own | In `make coverage` the total passes, but `rtl/ym_ctrl.sv` reaches 72.8% of lines and 57.3% of branches and `rtl/ym_ctrl_counters.sv` 70.0% of branches. The uncovered lines are listed in `build/coverage/report.txt`; they were not yet examined. |
-| Clear checks written three times | The assertion support that follows a clear (an orphan flag and two age counters) is written out in `ym_unpack`, `ym_pf_link` and `ym_pu_weight` instead of one shared checker. |
 | Chain testbench build is run twice on a race | The simulator's hierarchical build can race on a precompiled header with parallel jobs; `dv/chain/chain.mk` then runs the build once more. |
 
 The tool versions and the steps each tool runs are in
