@@ -44,6 +44,7 @@ module ym_ctrl
     input  ym_watch_t                        watch_i,
     input  token_t                           align_token_i,
     output logic                             pipe_clear_o,
+    output logic                             met_due_o,
     output ym_carry_t                        clear_carry_o,
     output logic                             irq_o
 );
@@ -418,6 +419,7 @@ module ym_ctrl
       .watch_i        (watch_i),
       .counter_clear_i(counter_clear),
       .clear_o        (pipe_clear),
+      .met_due_o      (met_due_o),
       .stale_o        (stale),
       .carry_o        (clear_carry_o)
   );

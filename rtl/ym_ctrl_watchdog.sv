@@ -21,6 +21,7 @@ module ym_ctrl_watchdog
     input  ym_watch_t                                 watch_i,
     input  logic                                      counter_clear_i,
     output logic                                      clear_o,
+    output logic                                      met_due_o,
     output logic       [    NumLinks-1:0][StaleW-1:0] stale_o,
     output ym_carry_t                                 carry_o
 );
@@ -238,6 +239,8 @@ module ym_ctrl_watchdog
       met_line_q <= {met_line_q[MetMagLatency-2:0], merge_i.valid};
     end
   end
+
+  assign met_due_o   = met_line_q[MetMagLatency-1];
 
   // Take the aligner's counts of a new event in its predicted cycle. The
   // token's fields are read even when its valid bit was lost, so the objects of

@@ -16,6 +16,7 @@ module ym_out_pack
     input  logic                     token_valid_i,
     input  token_t                   token_i,
     input  met_t                     met_i,
+    input  logic                     met_due_i,
     input  logic                     sync_error_i,
     output logic       [RecordW-1:0] tdata_o,
     output logic                     tvalid_o,
@@ -138,6 +139,7 @@ module ym_out_pack
   logic                                      beat_take;
   logic                                      met_open;
   logic          [     SlotW-1:0]            met_owner_slot;
+  logic                                      met_valid;
   logic                                      met_store;
   label_t                                    token_label;
   label_t                                    met_label;
@@ -265,11 +267,16 @@ module ym_out_pack
   assign beat_take = beat_i.valid && !pipe_clear_i && (token_valid_i || writing_q);
   assign write_label = token_take ? token_label : write_label_q;
 
+  // Take a MET only in the cycle the watchdog predicts it. A spurious MET valid
+  // would otherwise write into a record that is already released and waiting
+  // for its sums.
+  assign met_valid = met_i.valid && met_due_i;
+
   // Keep sums only for the event that owns the storage, up to and including
   // the clear cycle
   assign met_open = flag_of(sums_open_q, met_label);
   assign met_owner_slot = entry_of(entry_q, met_label).slot;
-  assign met_store = met_i.valid && met_open && (met_owner_slot == met_i.slot);
+  assign met_store = met_valid && met_open && (met_owner_slot == met_i.slot);
 
   // Sums beat as the MET unit delivers it
   always_comb begin
@@ -527,7 +534,7 @@ module ym_out_pack
     // the record's own slot rather than going through the label of the MET,
     // which keeps the label decode out of this path.
     if (!empty) begin
-      if (met_i.valid && met_i.slot == slot && flag_of(sums_open_q, label)) begin
+      if (met_valid && met_i.slot == slot && flag_of(sums_open_q, label)) begin
         sums = sums_in;
       end else if (flag_of(sums_valid_q, label)) begin
         sums = sums_of(sums_q, label);

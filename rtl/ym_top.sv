@@ -52,6 +52,7 @@ module ym_top
   logic switch_take;
   logic late_commit;
   logic pipe_clear;
+  logic met_due;
   ym_carry_t clear_carry;
   ym_watch_t watch;
   logic release_full;
@@ -327,6 +328,7 @@ module ym_top
       .token_valid_i (cand_token_valid),
       .token_i       (cand_token),
       .met_i         (met),
+      .met_due_i     (met_due),
       .sync_error_i  (sync_error),
       .tdata_o       (rec_tdata_o),
       .tvalid_o      (rec_tvalid_o),
@@ -392,6 +394,7 @@ module ym_top
       .watch_i          (watch),
       .align_token_i    (align_token),
       .pipe_clear_o     (pipe_clear),
+      .met_due_o        (met_due),
       .clear_carry_o    (clear_carry),
       .irq_o            (irq_o)
   );
