@@ -12,6 +12,7 @@ module out_pack_fv
     input logic          token_valid_i,
     input ym_token_t     token_i,
     input ym_met_t       met_i,
+    input logic          met_due_i,
     input logic          sync_error_i,
     input logic          tready_i
 );
@@ -46,6 +47,7 @@ module out_pack_fv
       .token_valid_i (token_valid_i),
       .token_i       (token_i),
       .met_i         (met_i),
+      .met_due_i     (met_due_i),
       .sync_error_i  (sync_error_i),
       .tdata_o       (tdata),
       .tvalid_o      (tvalid),

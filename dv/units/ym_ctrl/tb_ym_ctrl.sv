@@ -103,6 +103,7 @@ module tb_ym_ctrl;
   ym_merge_t                        merge = '0;
   logic                             sync_error;
   logic                             pipe_clear;
+  logic                             met_due;
   ym_carry_t                        clear_carry;
   logic                             irq;
 
@@ -156,6 +157,7 @@ module tb_ym_ctrl;
       .watch_i          (pipe_watch),
       .align_token_i    (align_token),
       .pipe_clear_o     (pipe_clear),
+      .met_due_o        (met_due),
       .clear_carry_o    (clear_carry),
       .irq_o            (irq)
   );
@@ -643,6 +645,7 @@ module tb_ym_ctrl;
           end
         end
         if (pipe_watch.met != due) model_miss(due ? "MET missing" : "MET spurious");
+        if (met_due != due) model_error($sformatf("met_due_o %b, expected %b", met_due, due));
       end
     end
     if (sched.readout)

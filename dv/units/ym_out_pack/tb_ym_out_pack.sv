@@ -61,6 +61,7 @@ module tb_ym_out_pack;
       .token_valid_i (token_valid),
       .token_i       (token),
       .met_i         (met),
+      .met_due_i     (met.valid),
       .sync_error_i  (sync_error),
       .tdata_o       (tdata),
       .tvalid_o      (tvalid),
