@@ -705,6 +705,18 @@ package ym_model_pkg;
       return count;
     endfunction
 
+    // Drops counted as done by stale_objects that units after a spurious token may have skipped
+    function int open_drops(int link, longint clear, longint extra, ym_stage_e stage);
+      int count = 0;
+      if (extra < 0) return 0;
+      foreach (late_link[index]) begin
+        if (late_link[index] != link || late_cycle[index] > clear) continue;
+        if (cut && late_stage[index] > cut_stage) continue;
+        if (late_cycle[index] >= extra && late_stage[index] > stage) count++;
+      end
+      return count;
+    endfunction
+
     // Only the slot and the fixed fields remain
     function void make_empty(bit [2:0] chain_pos);
       foreach (beats[index]) beats[index] = '0;
@@ -843,6 +855,10 @@ package ym_model_pkg;
     longint               stale_pending        [NumLinks];
     longint               stale_due;
     longint               stale_clear;
+    longint               stale_open           [NumLinks];
+    longint               stale_open_pending   [NumLinks];
+    longint               extra_cycle;
+    ym_stage_e            extra_stage;
     longint               dropped_total        [NumLinks];
 
     // Interrupt status
@@ -852,6 +868,7 @@ package ym_model_pkg;
     int                   base_discards;
     int                   base_watchdog;
     longint               base_stale           [NumLinks];
+    longint               base_stale_open      [NumLinks];
 
     function new(ym_cfg_t sizes = YmCfgFull);
       cfg = sizes;
@@ -923,10 +940,13 @@ package ym_model_pkg;
       miss_pending   = 0;
       watchdog_count = 0;
       stale_due      = -1;
+      extra_cycle    = -1;
       for (int link = 0; link < NumLinks; link++) begin
         carry[link] = 0;
         stale_drops[link] = 0;
         stale_pending[link] = 0;
+        stale_open[link] = 0;
+        stale_open_pending[link] = 0;
         dropped_total[link] = 0;
       end
       irq_writes.push_back('{clear: '1, mask_write: 1, mask: '0, cycle: cycle});
@@ -974,6 +994,7 @@ package ym_model_pkg;
       base_discards = cascade_discards;
       base_watchdog = watchdog_count;
       base_stale = stale_drops;
+      base_stale_open = stale_open;
       step_timer(in.slot_sync);
       step_watchdog();
       step_release();
@@ -1053,6 +1074,8 @@ package ym_model_pkg;
         for (int link = 0; link < NumLinks; link++) begin
           stale_drops[link] += stale_pending[link];
           stale_pending[link] = 0;
+          stale_open[link] += stale_open_pending[link];
+          stale_open_pending[link] = 0;
         end
       end
       if (miss_pending && cycle > miss_cycle && (!running || phase == 0)) begin
@@ -1064,6 +1087,10 @@ package ym_model_pkg;
       foreach (upsets[index]) begin
         if (upsets[index].cycle != cycle) continue;
         if (!upsets[index].spurious) remove_token(upsets[index].stage);
+        if (upsets[index].spurious && !cleared && extra_cycle < 0) begin
+          extra_cycle = cycle;
+          extra_stage = upsets[index].stage;
+        end
         if (cleared || miss_pending) continue;
         miss_pending = 1;
         miss_cycle   = cycle;
@@ -1123,6 +1150,7 @@ package ym_model_pkg;
     function void watchdog_clear();
       int lost = 0;
       int sums_lost = 0;
+      int open_total = 0;
       ym_record record;
       miss_pending = 0;
       clear_cycles.push_back(cycle);
@@ -1135,7 +1163,10 @@ package ym_model_pkg;
         if (record.empty) continue;
         if (record.readout_at <= cycle - 2 && record.release_cycle > cycle) begin
           for (int link = 0; link < NumLinks; link++) begin
+            int open_count = record.open_drops(link, cycle, extra_cycle, extra_stage);
             stale_pending[link] += record.stale_objects(link, cycle);
+            stale_open_pending[link] += open_count;
+            open_total += open_count;
             carry[link] += record.received[link];
             dropped_total[link] -= record.dropped[link];
             record.received[link] = 0;
@@ -1160,6 +1191,14 @@ package ym_model_pkg;
       $display(
           "ym_model: cycle %0d watchdog clear after the miss at %0d, %0d events lost, %0d sums lost",
           cycle, miss_cycle, lost, sums_lost);
+      if (open_total > 0)
+        $display(
+            "ym_model: %0d drops after the spurious %s token at %0d may be counted as STALE",
+            open_total,
+            StageNames[extra_stage],
+            extra_cycle
+        );
+      extra_cycle = -1;
     endfunction
 
     // Work of an event that stops at the clear: no more merges or transfers
@@ -2252,9 +2291,13 @@ package ym_model_pkg;
             watchdog_count = watchdog_count - base_watchdog;
             for (int link = 0; link < NumLinks; link++) begin
               stale_drops[link] = stale_drops[link] - base_stale[link];
+              stale_open[link]  = stale_open[link] - base_stale_open[link];
 
               // A clear between T and the stale count discards the count
-              if (cycle > stale_clear && cycle < stale_due) stale_pending[link] = 0;
+              if (cycle > stale_clear && cycle < stale_due) begin
+                stale_pending[link] = 0;
+                stale_open_pending[link] = 0;
+              end
             end
           end
         end

@@ -713,6 +713,8 @@ module tb_top #(
                                                  slot == 6 + 8 * StageMet))
         mode = 6;
       if (test_name == "watchdog_backpressure" && slot == 43) mode = 6;
+      // The sums of slot 86 are due after the clear that its spurious MET token causes
+      if (test_name == "watchdog_extra_every" && slot == 86) mode = 6;
     end
     case (mode)
       7: upstream.push(complete + SlotCycles, value);
@@ -772,6 +774,7 @@ module tb_top #(
       "fault_silent": if (slot == 20) extra_sync = slot_start(20) + 20;
       "watchdog_lost_token", "watchdog_extra_token", "watchdog_repeat", "watchdog_switch":
       if (slot == 2) watchdog_sequence();
+      "watchdog_extra_every": if (slot == 2) watchdog_sequence();
       "backpressure_cut", "watchdog_backpressure": begin
         if (slot == 2 && test_name == "watchdog_backpressure") watchdog_sequence();
         if (slot == 20) begin
@@ -892,12 +895,49 @@ module tb_top #(
     upset(stage, at, 0);
   endtask
 
+  // Add a spurious token of one stage between the tokens of a slot's event, or one cycle after
+  // the release of its record
+  task automatic add_token(int slot, ym_stage_e stage, bit after_release = 0);
+    longint readout = slot_start(slot) + (latency - PipeDepth);
+    longint close = readout + OffLocalSums + cascade_window + 3 * chain_pos;
+    longint at;
+    case (stage)
+      StageMerge: at = close + MergeLatency + 8;
+      StageMet: at = readout + OffLocalSums + 6;
+      default: at = readout + StageOffset[stage] + 16;
+    endcase
+    if (after_release) at = slot_start(slot) + latency + 1;
+    wait_cycle(readout + 1);
+    $display("tb_top: slot %0d gets a spurious %s token%s", slot, StageNames[stage],
+             after_release ? " after its release" : "");
+    upset(stage, at, 1);
+  endtask
+
   // After a clear: its count, and the interrupt status read and cleared
   task automatic after_clear();
     while (model.miss_pending) @(negedge clk);
     wait_cycle(model.cycle + 8);
     check_counter(AddrWatchdogCount, model.watchdog_count, "WATCHDOG_COUNT");
     service_irq();
+  endtask
+
+  // Compare the STALE counters of every link with the model
+  task automatic check_stale();
+    bit [31:0] rdata;
+    for (int link = 0; link < NumLinks; link++) begin
+      apb_read(12'(12'h400 + 64 * link + 4 * ReasonStale), rdata);
+      $display("tb_top: link %0d DROPS STALE = %0d", link, rdata);
+      if (rdata < model.stale_drops[link] ||
+          rdata > model.stale_drops[link] + model.stale_open[link])
+        board.error($sformatf(
+                    "link %0d DROPS STALE is %0d after the clear at %0d, expected %0d to %0d",
+                    link,
+                    rdata,
+                    model.clear_cycles[$],
+                    model.stale_drops[link],
+                    model.stale_drops[link] + model.stale_open[link]
+                    ));
+    end
   endtask
 
   // Misses of the watchdog tests
@@ -919,6 +959,22 @@ module tb_top #(
         upset(StageRelease, slot_start(30) + SlotCycles - 1, 1);
         after_clear();
         apb_write(AddrIrqMask, 6'h3F);
+      end
+      "watchdog_extra_every": begin
+        for (int stage = 0; stage < NumStages; stage++) begin
+          add_token(6 + 8 * stage, ym_stage_e'(stage));
+          after_clear();
+          check_stale();
+        end
+
+        // Hit the record released two cycles before the clear while it is being sent, and
+        // while it waits for sums that the clear will drop
+        add_token(78, StageCand, 1);
+        after_clear();
+        check_stale();
+        add_token(86, StageMet, 1);
+        after_clear();
+        check_stale();
       end
       "watchdog_repeat": begin
         remove_token(12, StageAlign);
@@ -1087,10 +1143,16 @@ module tb_top #(
         apb_read(12'(12'h400 + 64 * link + 4 * reason), rdata);
         total += rdata;
         if (rdata == 16'hFFFF) saturated = 1;
-        if (reason == ReasonStale && rdata != 16'hFFFF && rdata != model.stale_drops[link])
-          board.error(
-              $sformatf(
-              "link %0d DROPS STALE is %0d, expected %0d", link, rdata, model.stale_drops[link]));
+        // Drops that a spurious token may have skipped are counted as STALE instead
+        if (reason == ReasonStale && rdata != 16'hFFFF && (rdata < model.stale_drops[link] ||
+            rdata > model.stale_drops[link] + model.stale_open[link]))
+          board.error($sformatf(
+                      "link %0d DROPS STALE is %0d, expected %0d to %0d",
+                      link,
+                      rdata,
+                      model.stale_drops[link],
+                      model.stale_drops[link] + model.stale_open[link]
+                      ));
       end
       if (!saturated && total != model.dropped_total[link])
         board.error($sformatf(
@@ -1137,6 +1199,7 @@ module tb_top #(
           "fault_lock_majority", "fault_overcap", "cascade_chain", "commit_slot",
           "watchdog_lost_token", "watchdog_extra_token", "watchdog_repeat", "watchdog_switch":
       num_events = 80;
+      "watchdog_extra_every": num_events = 96;
       "empty": begin
         num_events = 40;
         chain_pos  = 0;
@@ -1176,6 +1239,7 @@ module tb_top #(
     // Read-outs start two cycles before phase 0, so a clear abandons one in progress and the
     // next normal record comes P + 62 cycles after the clear
     if (test_name == "watchdog_extra_token") latency = 446;
+    if (test_name == "watchdog_extra_every") latency = 446;
 
     // A disabled cluster link, and ids other than the link numbers
     if (test_name == "fault_crc") link_enable_map = 6'h3B;

@@ -12,6 +12,7 @@ TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mi
   random_init fault_crc fault_short fault_lost_trailer fault_silent fault_skew \
   fault_duplicate fault_lock_majority fault_overcap fault_saturated cascade_chain \
   commit_slot backpressure_cut throughput watchdog_lost_token watchdog_extra_token \
+  watchdog_extra_every \
   watchdog_repeat watchdog_switch watchdog_backpressure
 
 # Fixed seed per test
@@ -38,6 +39,7 @@ TOP_SEED_backpressure_cut := 120
 TOP_SEED_throughput := 121
 TOP_SEED_watchdog_lost_token := 122
 TOP_SEED_watchdog_extra_token := 123
+TOP_SEED_watchdog_extra_every := 141
 TOP_SEED_watchdog_repeat := 124
 TOP_SEED_watchdog_switch := 125
 TOP_SEED_watchdog_backpressure := 126
