@@ -401,6 +401,15 @@ file.
        slot, L = 446, only the watchdog interrupt unmasked
      - A miss at phase 63 clears in the next cycle, ``irq_o`` follows the
        watchdog bit
+   * - ``watchdog_extra_every``
+     - 96 events, L = 446, a spurious token added at each checked step in turn
+       (aligner, decode, store, linker, weights, rotation, sum tree, MET,
+       release) between the step's own tokens, one step every eight slots, then
+       a rotation token and a MET token one cycle after a release whose sums
+       come after the clear
+     - Clears, empty and sums-lost records, ``STALE`` counts after every clear,
+       ``WATCHDOG_COUNT``, ``IRQ_STATUS``, and records released before a clear
+       left as they were
    * - ``watchdog_repeat``
      - Aligner tokens removed in two consecutive slots, then a token removed
        in the cycle of a clear and a release token removed at the clear
@@ -481,6 +490,12 @@ An upset is a ``force`` of one token net inside ``ym_top`` for one cycle, in
 the testbench only. Because a lost token breaks what the units assume of their
 inputs, the testbench turns the units' own assertions off from the upset for
 two pipeline depths. Every other test checks that ``WATCHDOG_COUNT`` stays 0.
+
+A spurious token can keep the units after it from making the decode and cap
+drops of a lost event that fall between the token and the clear. Those objects
+are then counted under ``STALE`` instead of their own reason. The testbench
+accepts any ``STALE`` count from the model's count up to that count plus those
+drops, and still compares the sum over all reasons of each link exactly.
 
 Four-state simulator runs
 =========================
@@ -775,8 +790,6 @@ Not tested or not built
   ``DROPS`` is compared per link, and per reason only for ``STALE``, at the
   top level. The watchdog tests run in the full configuration at chain
   position 2 only.
-* The watchdog tests add spurious tokens only at the release step. Spurious
-  tokens at the other steps are tested in the ``ym_ctrl`` unit test.
 * The cover points exist only in ``tb_top``. The unit tests named in the
   Cover points tables are reached by construction of their stimulus and not
   by a measured hit.
