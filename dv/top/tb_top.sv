@@ -908,8 +908,11 @@ module tb_top #(
     endcase
     if (after_release) at = slot_start(slot) + latency + 1;
     wait_cycle(readout + 1);
-    $display("tb_top: slot %0d gets a spurious %s token%s", slot, StageNames[stage],
-             after_release ? " after its release" : "");
+    if (after_release)
+      $display(
+          "tb_top: slot %0d gets a spurious %s token after its release", slot, StageNames[stage]
+      );
+    else $display("tb_top: slot %0d gets a spurious %s token", slot, StageNames[stage]);
     upset(stage, at, 1);
   endtask
 
