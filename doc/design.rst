@@ -726,7 +726,10 @@ is needed in the cycle its MET arrives, the MET bypasses the sums register.
 The record CRC is a 256-bit ``ym_crc32`` over each accepted beat.
 
 Beats are written only after the token of their event, so a lost token
-cannot overwrite the storage of a record still waiting for release. When the
+cannot overwrite the storage of a record still waiting for release. In the
+same way a MET is taken only in the cycle that the watchdog predicts from the
+sum tree's report (``met_due_i``), so a spurious MET valid cannot write the
+sums of a record that is released and waiting for them. When the
 sums beat is due and the label's sums never arrived, the beat is sent all
 zero with ``sums_lost``. A watchdog clear frees every storage slot whose
 record has not been released by T, so its release sends an empty record, and
