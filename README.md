@@ -147,7 +147,6 @@ clusters, 2 muons per event) through `rtl/ym_top_pnr.sv`.
 | Static write right after the last trailer | The model lets a static register write through in the two cycles after the last trailer, while `STATUS.busy` still reads set and the block refuses it. No test writes in those cycles. |
 | Coverage leaves out the chain and reduced tests | `make coverage` measures the unit tests and the full-configuration top-level tests only. |
 | Two files below 90% on their own | In `make coverage` the total passes, but `rtl/ym_ctrl.sv` reaches 72.8% of lines and 57.3% of branches and `rtl/ym_ctrl_counters.sv` 70.0% of branches. The uncovered lines are listed in `build/coverage/report.txt`; they were not yet examined. |
-| Chain testbench build is run twice on a race | The simulator's hierarchical build can race on a precompiled header with parallel jobs; `dv/chain/chain.mk` then runs the build once more. |
 
 The tool versions and the steps each tool runs are in
 [tools/README.rst](tools/README.rst).
