@@ -1241,6 +1241,49 @@ module tb_ym_ctrl;
     $display("tb_ym_ctrl: commits before and after the read-out, and at idle, checked");
   endtask
 
+  // A switch taken in the cycle of a read-out start belongs to that event
+  task automatic check_take_at_readout();
+    int old_active;
+    int event_slot;
+    sync_on = 1'b1;
+    write_reg(AddrCtrl, 1);
+    wait_slot_start(1);
+    old_active = bank_active;
+    write_reg(AddrCommit, EventBase + 2);
+
+    // Take it with the read-out of the next event
+    do @(negedge clk); while (!sched.readout);
+    event_slot  = int'(sched.readout_slot);
+    switch_take = 1'b1;
+    @(negedge clk);
+    switch_take = 1'b0;
+    if (!switch_pending || bank_active == old_active) begin
+      errors++;
+      $error("take at read-out: pending %b, active %b", switch_pending, bank_active);
+    end
+
+    // Pending until the release of that event, complete right after it
+    do begin
+      @(negedge clk);
+      if (!switch_pending) begin
+        errors++;
+        $error("switch taken by slot %0d ended at cycle %0d, before its release", event_slot,
+               cycle);
+        break;
+      end
+    end while (!(sched.emit && int'(sched.emit_slot) == event_slot));
+    @(negedge clk);
+    if (switch_pending || bank_active == old_active) begin
+      errors++;
+      $error("switch taken at read-out: pending %b, active %b after the release of slot %0d",
+             switch_pending, bank_active, event_slot);
+    end
+    write_reg(AddrCtrl, 0);
+    wait_idle();
+    sync_on = 1'b0;
+    $display("tb_ym_ctrl: switch taken in the read-out cycle completes at its release");
+  endtask
+
   // Counters with several reports in one cycle, saturation and clear
   task automatic check_counters();
     logic [31:0] data;
@@ -1899,6 +1942,7 @@ module tb_ym_ctrl;
     check_watchdog_disabled();
     check_watchdog_switch();
     check_watchdog_irq();
+    check_take_at_readout();
 
     if (errors != 0) $fatal(1, "tb_ym_ctrl: %0d errors", errors);
     $display("PASS tb_ym_ctrl");
