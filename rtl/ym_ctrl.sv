@@ -140,48 +140,54 @@ module ym_ctrl
 
   // Map a byte address to a register
   function automatic ym_reg_e decode(input logic [11:2] addr);
-    if (addr[11:10] == 2'b10) return RegWtable;
-    if (addr[11:10] == 2'b01) return (addr[9:6] < 4'(NumLinks)) ? RegDrops : RegNone;
-    case ({
-      addr, 2'b00
-    })
-      12'h000: return RegId;
-      12'h004: return RegCtrl;
-      12'h008: return RegStatus;
-      12'h00C: return RegIrqStatus;
-      12'h010: return RegIrqMask;
-      12'h014: return RegCounterClear;
-      12'h020: return RegLatency;
-      12'h024: return RegLinkEnable;
-      12'h028: return RegLinkId;
-      12'h02C: return RegChainPos;
-      12'h030: return RegRelock;
-      12'h034: return RegTimeout;
-      12'h038: return RegSatPolicy;
-      12'h03C: return RegCascadeWindow;
-      12'h040: return RegDefaultZ0;
-      12'h050: return RegSlotCount;
-      12'h054: return RegSyncErrors;
-      12'h058: return RegRecordDrops;
-      12'h05C: return RegRecordCuts;
-      12'h060: return RegCascadeDiscards;
-      12'h064: return RegWatchdogCount;
-      12'h100: return RegTrkCut;
-      12'h104: return RegCluCut;
-      12'h108: return RegMuCut;
-      12'h10C: return RegZ0Range;
-      12'h110: return RegLinkDr2;
-      12'h114: return RegEnergyMargin;
-      12'h118: return RegMuonDr2;
-      12'h11C: return RegPvDz;
-      12'h120: return RegConeDr2;
-      12'h124: return RegMinDr2;
-      12'h128: return RegZoneEta01;
-      12'h12C: return RegZoneEta2;
-      12'h130: return RegLogOffset;
-      12'h140: return RegCommit;
-      default: return RegNone;
-    endcase
+    ym_reg_e decoded;
+    if (addr[11:10] == 2'b10) begin
+      decoded = RegWtable;
+    end else if (addr[11:10] == 2'b01) begin
+      decoded = (addr[9:6] < 4'(NumLinks)) ? RegDrops : RegNone;
+    end else begin
+      case ({
+        addr, 2'b00
+      })
+        12'h000: decoded = RegId;
+        12'h004: decoded = RegCtrl;
+        12'h008: decoded = RegStatus;
+        12'h00C: decoded = RegIrqStatus;
+        12'h010: decoded = RegIrqMask;
+        12'h014: decoded = RegCounterClear;
+        12'h020: decoded = RegLatency;
+        12'h024: decoded = RegLinkEnable;
+        12'h028: decoded = RegLinkId;
+        12'h02C: decoded = RegChainPos;
+        12'h030: decoded = RegRelock;
+        12'h034: decoded = RegTimeout;
+        12'h038: decoded = RegSatPolicy;
+        12'h03C: decoded = RegCascadeWindow;
+        12'h040: decoded = RegDefaultZ0;
+        12'h050: decoded = RegSlotCount;
+        12'h054: decoded = RegSyncErrors;
+        12'h058: decoded = RegRecordDrops;
+        12'h05C: decoded = RegRecordCuts;
+        12'h060: decoded = RegCascadeDiscards;
+        12'h064: decoded = RegWatchdogCount;
+        12'h100: decoded = RegTrkCut;
+        12'h104: decoded = RegCluCut;
+        12'h108: decoded = RegMuCut;
+        12'h10C: decoded = RegZ0Range;
+        12'h110: decoded = RegLinkDr2;
+        12'h114: decoded = RegEnergyMargin;
+        12'h118: decoded = RegMuonDr2;
+        12'h11C: decoded = RegPvDz;
+        12'h120: decoded = RegConeDr2;
+        12'h124: decoded = RegMinDr2;
+        12'h128: decoded = RegZoneEta01;
+        12'h12C: decoded = RegZoneEta2;
+        12'h130: decoded = RegLogOffset;
+        12'h140: decoded = RegCommit;
+        default: decoded = RegNone;
+      endcase
+    end
+    return decoded;
   endfunction
 
   function automatic logic is_static(input ym_reg_e register);
@@ -214,37 +220,41 @@ module ym_ctrl
   // Register contents as seen on the bus
   function automatic logic [DataW-1:0] static_word(input ym_reg_e register,
                                                    input ym_static_t settings);
+    logic [DataW-1:0] word;
     case (register)
-      RegLatency: return DataW'(settings.latency);
-      RegLinkEnable: return DataW'(settings.link_enable);
-      RegLinkId: return DataW'(settings.link_id);
-      RegChainPos: return DataW'(settings.chain_pos);
-      RegRelock: return DataW'(settings.relock);
-      RegTimeout: return DataW'(settings.timeout);
-      RegSatPolicy: return DataW'(settings.sat_drop);
-      RegCascadeWindow: return DataW'(settings.cascade_window);
-      RegDefaultZ0: return DataW'(unsigned'(settings.default_z0));
-      default: return '0;
+      RegLatency: word = DataW'(settings.latency);
+      RegLinkEnable: word = DataW'(settings.link_enable);
+      RegLinkId: word = DataW'(settings.link_id);
+      RegChainPos: word = DataW'(settings.chain_pos);
+      RegRelock: word = DataW'(settings.relock);
+      RegTimeout: word = DataW'(settings.timeout);
+      RegSatPolicy: word = DataW'(settings.sat_drop);
+      RegCascadeWindow: word = DataW'(settings.cascade_window);
+      RegDefaultZ0: word = DataW'(unsigned'(settings.default_z0));
+      default: word = '0;
     endcase
+    return word;
   endfunction
 
   function automatic logic [DataW-1:0] bank_word(input ym_reg_e register, input ym_bank_t bank);
+    logic [DataW-1:0] word;
     case (register)
-      RegTrkCut: return cut_word(bank.trk);
-      RegCluCut: return cut_word(bank.clu);
-      RegMuCut: return cut_word(bank.mu);
-      RegZ0Range: return {6'd0, bank.z0_max, 6'd0, bank.z0_min};
-      RegLinkDr2: return DataW'(bank.link_dr2);
-      RegEnergyMargin: return DataW'(bank.energy_margin);
-      RegMuonDr2: return DataW'(bank.muon_dr2);
-      RegPvDz: return DataW'(bank.pv_dz);
-      RegConeDr2: return DataW'(bank.cone_dr2);
-      RegMinDr2: return DataW'(bank.min_dr2);
-      RegZoneEta01: return {5'd0, bank.zone_eta[1], 5'd0, bank.zone_eta[0]};
-      RegZoneEta2: return DataW'(bank.zone_eta[2]);
-      RegLogOffset: return DataW'(bank.log_offset);
-      default: return '0;
+      RegTrkCut: word = cut_word(bank.trk);
+      RegCluCut: word = cut_word(bank.clu);
+      RegMuCut: word = cut_word(bank.mu);
+      RegZ0Range: word = {6'd0, bank.z0_max, 6'd0, bank.z0_min};
+      RegLinkDr2: word = DataW'(bank.link_dr2);
+      RegEnergyMargin: word = DataW'(bank.energy_margin);
+      RegMuonDr2: word = DataW'(bank.muon_dr2);
+      RegPvDz: word = DataW'(bank.pv_dz);
+      RegConeDr2: word = DataW'(bank.cone_dr2);
+      RegMinDr2: word = DataW'(bank.min_dr2);
+      RegZoneEta01: word = {5'd0, bank.zone_eta[1], 5'd0, bank.zone_eta[0]};
+      RegZoneEta2: word = DataW'(bank.zone_eta[2]);
+      RegLogOffset: word = DataW'(bank.log_offset);
+      default: word = '0;
     endcase
+    return word;
   endfunction
 
   // verilator lint_off UNUSEDSIGNAL
@@ -298,12 +308,14 @@ module ym_ctrl
 
   // A static value outside its stated range is refused
   function automatic logic in_range(input ym_reg_e register, input logic [DataW-1:0] word);
+    logic valid;
     case (register)
-      RegLatency: return (word[LatencyW-1:0] >= LatencyLow) && (word[LatencyW-1:0] <= LatencyHigh);
-      RegRelock, RegTimeout: return word[7:0] != '0;
-      RegCascadeWindow: return word[5:0] <= CascadeWindowHigh;
-      default: return 1'b1;
+      RegLatency: valid = (word[LatencyW-1:0] >= LatencyLow) && (word[LatencyW-1:0] <= LatencyHigh);
+      RegRelock, RegTimeout: valid = word[7:0] != '0;
+      RegCascadeWindow: valid = word[5:0] <= CascadeWindowHigh;
+      default: valid = 1'b1;
     endcase
+    return valid;
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL

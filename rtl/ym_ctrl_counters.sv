@@ -35,19 +35,23 @@ module ym_ctrl_counters
   // Only the unit that decides a reason reports it, so each counter adds the
   // ports of that unit alone
   function automatic int unsigned first_port(input ym_reason_e reason);
+    int unsigned port;
     case (reason)
-      ReasonRange, ReasonCut, ReasonSaturated: return FirstUnpackPort;
-      ReasonCap: return FirstStorePort;
-      default: return 0;
+      ReasonRange, ReasonCut, ReasonSaturated: port = FirstUnpackPort;
+      ReasonCap: port = FirstStorePort;
+      default: port = 0;
     endcase
+    return port;
   endfunction
 
   function automatic int unsigned port_count(input ym_reason_e reason);
+    int unsigned port;
     case (reason)
-      ReasonRange, ReasonCut, ReasonSaturated: return NumUnpackDrops;
-      ReasonCap: return NumStoreDrops;
-      default: return NumAlignDrops;
+      ReasonRange, ReasonCut, ReasonSaturated: port = NumUnpackDrops;
+      ReasonCap: port = NumStoreDrops;
+      default: port = NumAlignDrops;
     endcase
+    return port;
   endfunction
 
   function automatic logic reported_by(input ym_reason_e reason, input int unsigned port);
