@@ -145,8 +145,9 @@ clusters, 2 muons per event) through `rtl/ym_top_pnr.sv`.
 | Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 124.2 ps before buffering at 18 endpoints (pile-up reciprocal product, `pt2_mant_c_q` to `product_d_q`), and meets by 8.7 ps by the layout estimate and by 120.1 ps after routing. The full design has no negative path before buffering. |
 | Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. |
 | Static write right after the last trailer | The model lets a static register write through in the two cycles after the last trailer, while `STATUS.busy` still reads set and the block refuses it. No test writes in those cycles. |
+| The `ym_ctrl` unit test's carry check depends on its stimulus | The check of the carry across two clears also requires that every link lost objects in the cleared events, so that a zero carry cannot pass unnoticed. With another random stream it can stop on a zero count without a design fault. |
 | Coverage leaves out the chain and reduced tests | `make coverage` measures the unit tests and the full-configuration top-level tests only. |
-| Two files below 90% on their own | In `make coverage` the total passes, but `rtl/ym_ctrl.sv` reaches 72.8% of lines and 57.3% of branches and `rtl/ym_ctrl_counters.sv` 70.0% of branches. The uncovered lines are listed in `build/coverage/report.txt`; they were not yet examined. |
+| Two files below 90% on their own | In `make coverage` the total passes, but `rtl/ym_ctrl.sv` and `rtl/ym_ctrl_counters.sv` stay below 90% of lines and branches on their own (figures above). Every line and branch still missed there is a case item that returns from a function (the register decode, the read words, the range check, the counter port map). The coverage tool does not count such items although the tests run them: the `ID` read that returns 0x594D0100 shows 0 hits on its decode line. Rewriting those functions with one return would make them countable; it was not done. |
 
 The tool versions and the steps each tool runs are in
 [tools/README.rst](tools/README.rst).
