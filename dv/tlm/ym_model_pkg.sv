@@ -790,6 +790,7 @@ package ym_model_pkg;
     longint               first_start;
     int                   outstanding;
     bit                   busy_previous;
+    bit                   busy_status;
     longint               sync_error_cycles    [       $];
     int                   sync_errors;
 
@@ -891,6 +892,7 @@ package ym_model_pkg;
       setup_pending = 0;
       running = 0;
       busy_previous = 0;
+      busy_status = 0;
       phase = 0;
       slot = -1;
       slot_active.delete();
@@ -988,6 +990,9 @@ package ym_model_pkg;
         end
       end
       step_cascade(in.cascade);
+
+      // STATUS.busy still reads set in the cycle of the last trailer and the one after it
+      busy_status = busy() || was_busy || busy_previous;
 
       // A transfer whose setup phase fell in reset waits one cycle
       if (in.psel && in.penable && setup_in_reset) begin
@@ -2156,7 +2161,7 @@ package ym_model_pkg;
     function ym_apb_expect_t apb(ym_sample_t in, bit apply = 1);
       ym_apb_expect_t response = '{default: 0};
       bit [11:0] address = {in.paddr[11:2], 2'b00};
-      bit static_open = !enable && !busy();
+      bit static_open = !enable && !busy_status;
       bit pending = switch_pending || setup_pending;
       bit [31:0] value;
       int bank_reg;
@@ -2220,7 +2225,7 @@ package ym_model_pkg;
                         address == AddrLinkId || address == AddrChainPos ||
                         address == AddrRelock || address == AddrTimeout ||
                         address == AddrSatPolicy || address == AddrCascadeWindow ||
-                        address == AddrDefaultZ0) && !enable && busy())
+                        address == AddrDefaultZ0) && !enable && busy_status)
         cover_now[CovR23StaticWriteBusy] = 1;
 
       case (address)
