@@ -414,6 +414,14 @@ file.
        stalls of ``backpressure_cut``, with an upset while the consumer stalls
        and a record is being cut
      - Clear, cut and drop rules together, one record per slot
+   * - ``regs_busy_edge``
+     - No stalls. Thirteen runs of 6 slots, each disabled in its
+       last slot, with one ``TIMEOUT`` write per run whose access phase falls
+       6 cycles before to 6 cycles after the last trailer, a read-back and a
+       ``STATUS`` read. Then 20 events as in the other tests
+     - Static writes refused while ``STATUS.busy`` reads set and accepted
+       from the second cycle after the last trailer, ``STATUS.busy`` at the
+       edge, a restart after each disable
 
 Reduced configuration
 =====================
@@ -678,7 +686,9 @@ named above.
    * - ``c_r2_3_static_write_busy``
      - A static register write refused while the block is disabled and busy
        (R2-3)
-     - Every top-level test at its end, units ``ym_ctrl`` and ``ym_top_regs``
+     - Every top-level test at its end, ``regs_busy_edge`` also in the cycle
+       of the last trailer and the one after it, units ``ym_ctrl`` and
+       ``ym_top_regs``
    * - ``c_r2_4_commit_unread_event``
      - A switch named while busy for an event that no read-out takes completes
        when the block stops being busy (R2-4)

@@ -10,6 +10,8 @@ module tb_top #(
 
   localparam int unsigned SyncBase = 40;
   localparam longint CycleLimitPerEvent = 400;
+  localparam int BusyEdgeReach = 6;
+  localparam int BusyEdgeSlots = 6;
 
   // APB request
   typedef struct {
@@ -1018,6 +1020,78 @@ module tb_top #(
     $display("tb_top: commit for event %0d, which is never read out", event_of(target));
   endtask
 
+  // Static writes around the cycle STATUS.busy clears, one offset per disable
+  task automatic busy_edge_sweep();
+    bit [31:0] rdata;
+    bit err;
+    bit status_err;
+    bit expect_err;
+    bit [7:0] held;
+    bit [7:0] value;
+    longint predicted, trailer, write_cycle, status_cycle, limit;
+    bit [31:0] status;
+    int offset;
+    bit covered[int];
+    held = 8'(timeout_cycles);
+    for (int round = 0; round <= 2 * BusyEdgeReach; round++) begin
+      offset = round - BusyEdgeReach;
+      run_slots(0, BusyEdgeSlots, 1);
+
+      // Place the access phase at the offset from the expected last trailer
+      predicted = slot_start(BusyEdgeSlots - 1) + latency + RecordBeats - 1;
+      value = held == 8'(timeout_cycles) ? 8'(timeout_cycles + 4) : 8'(timeout_cycles);
+      apb_access(1, AddrTimeout, 32'(value), 4'hF, predicted + offset - 1, rdata, err, write_cycle);
+      apb_read(AddrTimeout, rdata);
+      apb_access(0, AddrStatus, 0, 4'h0, 0, status, status_err, status_cycle);
+
+      // Find the real last trailer once every record of the round has left
+      limit = predicted + 8 * SlotCycles;
+      while ((model.records.size() > 0 || model.busy()) && model.cycle < limit) @(negedge clk);
+      wait_cycle(model.cycle + 4);
+      if (model.records.size() > 0 || model.busy()) begin
+        board.error($sformatf("round %0d still owes records at cycle %0d", round, model.cycle));
+        return;
+      end
+      trailer = board.last_done;
+      covered[int'(write_cycle - trailer)] = 1;
+      $display("tb_top: round %0d, last trailer at %0d (predicted %0d), write %0d cycles after it",
+               round, trailer, predicted, write_cycle - trailer);
+
+      // Check the write, its read-back and STATUS.busy against the trailer cycle
+      expect_err = write_cycle < trailer + 2;
+      if (err != expect_err)
+        board.error($sformatf(
+                    "TIMEOUT write %0d cycles after the last trailer returned pslverr %b",
+                    write_cycle - trailer,
+                    err
+                    ));
+      if (!err) held = value;
+      if (rdata != 32'(held))
+        board.error($sformatf(
+                    "TIMEOUT reads %0d after a write %0d cycles after the last trailer, expected %0d",
+                    rdata,
+                    write_cycle - trailer,
+                    held
+                    ));
+      if (status[2] != (status_cycle < trailer + 2))
+        board.error($sformatf(
+                    "STATUS.busy %b %0d cycles after the last trailer",
+                    status[2],
+                    status_cycle - trailer
+                    ));
+
+      // Start the next run, whose events continue the numbers
+      first_event = event_of(BusyEdgeSlots);
+      enable_block();
+      $display("tb_top: enabled again, first slot starts at cycle %0d", first_start);
+    end
+
+    // Require a write in every cycle of the sweep
+    for (int gap = -BusyEdgeReach; gap <= BusyEdgeReach; gap++)
+      if (!covered.exists(gap))
+        board.error($sformatf("no static write %0d cycles after the last trailer", gap));
+  endtask
+
   function automatic int current_slot();
     return int'((model.cycle - first_start) / SlotCycles);
   endfunction
@@ -1137,6 +1211,10 @@ module tb_top #(
           "fault_lock_majority", "fault_overcap", "cascade_chain", "commit_slot",
           "watchdog_lost_token", "watchdog_extra_token", "watchdog_repeat", "watchdog_switch":
       num_events = 80;
+      "regs_busy_edge": begin
+        num_events = 20;
+        stall_permille = 0;
+      end
       "empty": begin
         num_events = 40;
         chain_pos  = 0;
@@ -1301,6 +1379,8 @@ module tb_top #(
       first_event = first_event + 16'd1000;
       start_run();
     end
+
+    if (test_name == "regs_busy_edge") busy_edge_sweep();
 
     fork
       run_slots(0, num_events, 1);

@@ -13,6 +13,7 @@ TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mi
   fault_duplicate fault_lock_majority fault_overcap fault_saturated cascade_chain \
   commit_slot backpressure_cut throughput watchdog_lost_token watchdog_extra_token \
   watchdog_repeat watchdog_switch watchdog_backpressure
+TOP_TESTS += regs_busy_edge
 
 # Fixed seed per test
 TOP_SEED_clean_full := 101
@@ -41,6 +42,7 @@ TOP_SEED_watchdog_extra_token := 123
 TOP_SEED_watchdog_repeat := 124
 TOP_SEED_watchdog_switch := 125
 TOP_SEED_watchdog_backpressure := 126
+TOP_SEED_regs_busy_edge := 129
 
 .PHONY: top-build throughput $(addprefix top-,$(TOP_TESTS))
 
