@@ -145,7 +145,6 @@ clusters, 2 muons per event) through `rtl/ym_top_pnr.sv`.
 | Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 124.2 ps before buffering at 18 endpoints (pile-up reciprocal product, `pt2_mant_c_q` to `product_d_q`), and meets by 8.7 ps by the layout estimate and by 120.1 ps after routing. The full design has no negative path before buffering. |
 | Spurious watchdog tokens at the top level | `watchdog_extra_token` adds spurious tokens at the release step only. Spurious tokens at the other steps are tested in the `ym_ctrl` unit test. |
 | Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. |
-| Static write right after the last trailer | The model lets a static register write through in the two cycles after the last trailer, while `STATUS.busy` still reads set and the block refuses it. No test writes in those cycles. |
 | Chain tests at one latency | Every member of `tb_chain` runs the same L, so a partial never arrives before its window opens in the chain tests (`cascade_chain` and the `ym_sum_tree` unit test cover that case). |
 | Coverage leaves out the chain and reduced tests | `make coverage` measures the unit tests and the full-configuration top-level tests only. |
 | Two files below 90% on their own | In `make coverage` the total passes, but `rtl/ym_ctrl.sv` reaches 72.8% of lines and 57.3% of branches and `rtl/ym_ctrl_counters.sv` 70.0% of branches. The uncovered lines are listed in `build/coverage/report.txt`; they were not yet examined. |
