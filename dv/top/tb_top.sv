@@ -1053,7 +1053,7 @@ module tb_top #(
         return;
       end
       trailer = board.last_done;
-      covered[int'(write_cycle - trailer)] = 1;
+      covered[int'(write_cycle-trailer)] = 1;
       $display("tb_top: round %0d, last trailer at %0d (predicted %0d), write %0d cycles after it",
                round, trailer, predicted, write_cycle - trailer);
 
@@ -1074,11 +1074,9 @@ module tb_top #(
                     held
                     ));
       if (status[2] != (status_cycle < trailer + 2))
-        board.error($sformatf(
-                    "STATUS.busy %b %0d cycles after the last trailer",
-                    status[2],
-                    status_cycle - trailer
-                    ));
+        board.error(
+            $sformatf(
+            "STATUS.busy %b %0d cycles after the last trailer", status[2], status_cycle - trailer));
 
       // Start the next run, whose events continue the numbers
       first_event = event_of(BusyEdgeSlots);
