@@ -939,7 +939,11 @@ The APB4 port has no wait states: ``pready_o`` is high in the access phase of
 every transfer out of reset, except the one wait state of a transfer whose
 setup phase fell in reset. A write with ``pstrb_i`` not all ones writes only
 the enabled bytes, and a range check applies to the value after the bytes are
-merged. ``paddr_i[1:0]`` is ignored. An access to an unmapped address reads
+merged. A read returns the register as it stood in the setup phase of the
+transfer, and a write is checked and takes effect in its access phase. So a
+read of ``STATUS`` with its setup phase in the cycle before a static write's
+access phase can still show ``busy`` set although the write is accepted.
+``paddr_i[1:0]`` is ignored. An access to an unmapped address reads
 zero and returns ``pslverr_o`` for a write. A write to a read-only register
 returns ``pslverr_o`` and changes nothing. A read of a write-only register
 returns zero without an error. Reserved bits read as zero and are ignored on
@@ -1172,14 +1176,14 @@ and one that lands after applies to the next event, flagged late. Unlocked
 events use the active bank and never take a switch.
 
 The switch stays pending until the record of the switching event has been
-released. A ``COMMIT`` written while the block is not busy completes at once,
+released. A ``COMMIT`` whose access phase falls while ``STATUS.busy`` is clear completes at once,
 and the staging bank becomes active in the next cycle. A write is refused when
 a switch is pending in either the setup or the access phase of the transfer. While it is pending, a write to a banked register, to the weight
 table or to ``COMMIT`` returns ``pslverr_o`` and changes nothing, and a read
 of the weight table returns zero with ``pslverr_o``. Clearing ``CTRL.enable``
 does not cancel a pending switch; the switch completes when the switching
-event's record leaves or, if no further event is read out, when the block
-stops being busy, at which point the staging bank becomes active.
+event's record leaves or, if no further event is read out, when
+``STATUS.busy`` clears, at which point the staging bank becomes active.
 
 Counters
 ========
