@@ -33,6 +33,8 @@ package ym_model_pkg;
     bit         check_err;
     bit [31:0]  rdata;
     bit         err;
+    longint     setup_cycle;
+    bit [31:0]  state;
   } ym_apb_expect_t;
 
   typedef struct {
@@ -827,6 +829,9 @@ package ym_model_pkg;
     // APB transfer phases
     bit                   setup_in_reset;
     bit                   setup_pending;
+    longint               setup_cycle;
+    bit            [31:0] setup_rdata;
+    bit            [31:0] setup_state;
 
     // Cover points hit in the current step, and the previous read-out
     ym_cover_t            cover_now;
@@ -866,6 +871,9 @@ package ym_model_pkg;
       reset_history = '0;
       verbose = 0;
       setup_in_reset = 0;
+      setup_cycle = 0;
+      setup_rdata = 0;
+      setup_state = 0;
       do_reset();
     endfunction
 
@@ -994,16 +1002,23 @@ package ym_model_pkg;
       // STATUS.busy still reads set in the cycle of the last trailer and the one after it
       busy_status = busy() || was_busy || busy_previous;
 
-      // A transfer whose setup phase fell in reset waits one cycle
+      // A transfer whose setup phase fell in reset waits one cycle and reads the reset values
       if (in.psel && in.penable && setup_in_reset) begin
         response.access = 1;
         response.wait_state = 1;
         setup_in_reset = 0;
+        take_read(in);
       end else if (in.psel && in.penable) begin
         response = apb(in);
+        response.setup_cycle = setup_cycle;
+        if (!in.pwrite) begin
+          response.rdata = setup_rdata;
+          response.state = setup_state;
+        end
       end else if (in.psel) begin
         setup_in_reset = 0;
         setup_pending  = switch_pending;
+        take_read(in);
       end
       // STATUS.busy clears two cycles after the last trailer, and the timer runs up to then
       if (running && !enable && !busy_previous) running = 0;
@@ -1012,8 +1027,8 @@ package ym_model_pkg;
       // The aligner unlocks when the timer stops
       if (!running) locked = 0;
 
-      // A switch that no read-out took completes while the block is not busy
-      if (!busy() && switch_pending && !switch_taken) begin
+      // A switch that no read-out took completes in a cycle STATUS.busy reads clear
+      if (!busy_status && switch_pending && !switch_taken) begin
         if (commit_while_busy) cover_now[CovR24CommitUnreadEvent] = 1;
         active_bank = !active_bank;
         switch_pending = 0;
@@ -2152,6 +2167,29 @@ package ym_model_pkg;
     endfunction
 
     // Register access
+
+    // Take a read's value in its setup phase
+    function void take_read(ym_sample_t in);
+      ym_apb_expect_t response;
+      setup_cycle = cycle;
+      if (in.pwrite) return;
+      response = apb(in, 0);
+      setup_rdata = response.rdata;
+      setup_state = model_state({in.paddr[11:2], 2'b00});
+    endfunction
+
+    // Register bits the model knows but does not check on every read
+    function bit [31:0] model_state(bit [11:0] address);
+      case (address)
+        AddrStatus: return {27'b0, switch_pending, active_bank, busy_status, 2'b00};
+        AddrSlotCount: return 32'(16'(slot));
+        12'h054: return 32'(sync_errors);
+        12'h060: return 32'(cascade_discards);
+        AddrWatchdogCount: return 32'(watchdog_count);
+        default: return 0;
+      endcase
+    endfunction
+
     function bit [31:0] merge_bytes(bit [31:0] old_value, bit [31:0] data, bit [3:0] strobe);
       bit [31:0] value = old_value;
       for (int lane = 0; lane < 4; lane++) if (strobe[lane]) value[8*lane+:8] = data[8*lane+:8];
@@ -2168,14 +2206,14 @@ package ym_model_pkg;
       response.access = 1;
       response.check_err = 1;
       response.check_rdata = !in.pwrite;
-      setup_pending = 0;
+      if (apply) setup_pending = 0;
 
       if (address >= AddrWtable && address < 12'hC00) begin
         int index = int'((address - AddrWtable) >> 2);
         if (pending) begin
-          response.err = 1;
+          response.err   = 1;
           response.rdata = 0;
-          cover_now[CovDr11BankWritePending] = 1;
+          if (apply) cover_now[CovDr11BankWritePending] = 1;
         end else if (in.pwrite) begin
           if (apply)
             bank[!active_bank].wtable[index] = merge_bytes(
@@ -2272,7 +2310,7 @@ package ym_model_pkg;
               value = merge_bytes(32'(commit_event), in.pwdata, in.pstrb);
               commit_event = value[15:0];
               commit_cycle = cycle;
-              commit_while_busy = busy();
+              commit_while_busy = busy_status;
               switch_pending = 1;
               switch_taken = 0;
             end
