@@ -129,6 +129,8 @@ module tb_top #(
   bit            [31:0] apb_rdata        [int];
   bit                   apb_err          [int];
   longint               apb_cycle        [int];
+  longint               apb_setup        [int];
+  bit            [31:0] apb_state_word   [int];
 
   // Clock, with its first edge after the reset has fallen
   initial begin
@@ -210,11 +212,12 @@ module tb_top #(
 `endif
 
       // Interrupt line on every change and every slot, IRQ_STATUS on every read
-      if (irq_o !== irq_last || now % SlotCycles == 0) board.irq_sample(0, 32'(irq_o === 1'b1));
+      if (irq_o !== irq_last || now % SlotCycles == 0)
+        board.irq_sample(0, 32'(irq_o === 1'b1), now);
       irq_last = irq_o === 1'b1;
       if (expect_apb.access && !expect_apb.wait_state && !pwrite_i &&
           {paddr_i[11:2], 2'b00} == AddrIrqStatus)
-        board.irq_sample(1, prdata_o);
+        board.irq_sample(1, prdata_o, expect_apb.setup_cycle);
     end
     cover_hit <= model.cover_now;
     for (int point = 0; point < NumCover; point++) if (model.cover_now[point]) cover_count[point]++;
@@ -242,8 +245,10 @@ module tb_top #(
     // APB master
     if (apb_state == 2 && pready_o === 1'b1) begin
       apb_rdata[apb_done] = prdata_o;
-      apb_err[apb_done]   = pslverr_o;
+      apb_err[apb_done] = pslverr_o;
       apb_cycle[apb_done] = now;
+      apb_setup[apb_done] = expect_apb.setup_cycle;
+      apb_state_word[apb_done] = expect_apb.state;
       apb_done++;
       apb_state = 0;
       psel_i <= 1'b0;
@@ -416,26 +421,53 @@ module tb_top #(
     while (model.cycle < target) @(negedge clk);
   endtask
 
-  task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
-                            longint setup_cycle, output bit [31:0] rdata, output bit err,
-                            output longint done_cycle);
+  // Queue a transfer without waiting, so several can run back to back
+  function automatic int apb_post(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
+                                  longint setup_cycle);
     apb_req_t request;
-    int ticket;
     request.write = write;
     request.addr = addr;
     request.data = data;
     request.strb = strb;
     request.setup_cycle = setup_cycle;
-    ticket = apb_issued;
-    apb_issued++;
     apb_queue.push_back(request);
+    apb_issued++;
+    return apb_issued - 1;
+  endfunction
+
+  // Collect a transfer, with the model's own view of the register at its setup phase
+  task automatic apb_collect(int ticket, output bit [31:0] rdata, output bit err,
+                             output longint done_cycle, output bit [31:0] model_word,
+                             output longint setup);
     while (apb_done <= ticket) @(negedge clk);
     rdata = apb_rdata[ticket];
     err = apb_err[ticket];
     done_cycle = apb_cycle[ticket];
+    model_word = apb_state_word[ticket];
+    setup = apb_setup[ticket];
     apb_rdata.delete(ticket);
     apb_err.delete(ticket);
     apb_cycle.delete(ticket);
+    apb_state_word.delete(ticket);
+    apb_setup.delete(ticket);
+  endtask
+
+  task automatic apb_access(bit write, bit [11:0] addr, bit [31:0] data, bit [3:0] strb,
+                            longint setup_cycle, output bit [31:0] rdata, output bit err,
+                            output longint done_cycle);
+    bit [31:0] model_word;
+    longint setup;
+    int ticket = apb_post(write, addr, data, strb, setup_cycle);
+    apb_collect(ticket, rdata, err, done_cycle, model_word, setup);
+  endtask
+
+  // Read a register whose value the model gives only at the setup phase
+  task automatic apb_read_model(bit [11:0] addr, output bit [31:0] rdata,
+                                output bit [31:0] model_word, output longint setup);
+    bit err;
+    longint done_cycle;
+    int ticket = apb_post(0, addr, 0, 4'h0, 0);
+    apb_collect(ticket, rdata, err, done_cycle, model_word, setup);
   endtask
 
   task automatic apb_write(bit [11:0] addr, bit [31:0] data, bit expect_err = 0);
@@ -898,7 +930,7 @@ module tb_top #(
   task automatic after_clear();
     while (model.miss_pending) @(negedge clk);
     wait_cycle(model.cycle + 8);
-    check_counter(AddrWatchdogCount, model.watchdog_count, "WATCHDOG_COUNT");
+    check_model_counter(AddrWatchdogCount, "WATCHDOG_COUNT");
     service_irq();
   endtask
 
@@ -954,6 +986,8 @@ module tb_top #(
   // Switching events lost to a clear, named in time and late
   task automatic switch_sequence();
     bit [31:0] rdata;
+    bit [31:0] expected;
+    longint setup;
     int target;
     wait (banks_ready);
     wait_pending_clear();
@@ -967,17 +1001,16 @@ module tb_top #(
 
     // The switch stays pending until the empty record of the switching event is released
     apb_write(AddrTrkCut, 0, 1);
-    apb_read(AddrStatus, rdata);
-    if (!rdata[4] || !model.switch_pending)
+    apb_read_model(AddrStatus, rdata, expected, setup);
+    if (!rdata[4] || !expected[4])
       board.error($sformatf("STATUS 0x%0h before the switching event's release", rdata));
     wait_cycle(slot_start(target) + latency + 8);
-    apb_read(AddrStatus, rdata);
-    if (rdata[4] || model.switch_pending || rdata[3] != model.active_bank)
-      board.error($sformatf(
-                  "STATUS 0x%0h after the switching event's release, bank %0d expected",
-                  rdata,
-                  model.active_bank
-                  ));
+    apb_read_model(AddrStatus, rdata, expected, setup);
+    if (rdata[4] || expected[4] || rdata[3] != expected[3])
+      board.error(
+          $sformatf(
+          "STATUS 0x%0h after the switching event's release, bank %0d expected", rdata, expected[3]
+          ));
 
     write_bank(0);
     target = current_slot() + 3;
@@ -1024,17 +1057,18 @@ module tb_top #(
   task automatic busy_edge_sweep();
     bit [31:0] rdata;
     bit err;
-    bit status_err;
     bit expect_err;
     bit [7:0] held;
     bit [7:0] value;
-    longint predicted, trailer, write_cycle, status_cycle, limit;
+    longint predicted, trailer, write_cycle, status_setup, limit;
     bit [31:0] status;
+    bit [31:0] status_model;
     int offset;
     bit covered[int];
     held = 8'(timeout_cycles);
     for (int round = 0; round <= 2 * BusyEdgeReach; round++) begin
       offset = round - BusyEdgeReach;
+      if (!model.enable) restart_block();
       run_slots(0, BusyEdgeSlots, 1);
 
       // Place the access phase at the offset from the expected last trailer
@@ -1042,7 +1076,7 @@ module tb_top #(
       value = held == 8'(timeout_cycles) ? 8'(timeout_cycles + 4) : 8'(timeout_cycles);
       apb_access(1, AddrTimeout, 32'(value), 4'hF, predicted + offset - 1, rdata, err, write_cycle);
       apb_read(AddrTimeout, rdata);
-      apb_access(0, AddrStatus, 0, 4'h0, 0, status, status_err, status_cycle);
+      apb_read_model(AddrStatus, status, status_model, status_setup);
 
       // Find the real last trailer once every record of the round has left
       limit = predicted + 8 * SlotCycles;
@@ -1073,21 +1107,119 @@ module tb_top #(
                     write_cycle - trailer,
                     held
                     ));
-      if (status[2] != (status_cycle < trailer + 2))
-        board.error(
-            $sformatf(
-            "STATUS.busy %b %0d cycles after the last trailer", status[2], status_cycle - trailer));
 
-      // Start the next run, whose events continue the numbers
-      first_event = event_of(BusyEdgeSlots);
-      enable_block();
-      $display("tb_top: enabled again, first slot starts at cycle %0d", first_start);
+      // A read shows STATUS as it stood in its setup phase
+      if (status[2] != (status_setup < trailer + 2) || status_model[2] != status[2])
+        board.error($sformatf(
+                    "STATUS.busy %b with the setup phase %0d cycles after the last trailer",
+                    status[2],
+                    status_setup - trailer
+                    ));
     end
 
     // Require a write in every cycle of the sweep
     for (int gap = -BusyEdgeReach; gap <= BusyEdgeReach; gap++)
       if (!covered.exists(gap))
         board.error($sformatf("no static write %0d cycles after the last trailer", gap));
+  endtask
+
+  // Start the next run, whose events continue the numbers
+  task automatic restart_block();
+    first_event = event_of(BusyEdgeSlots);
+    enable_block();
+    $display("tb_top: enabled again, first slot starts at cycle %0d", first_start);
+  endtask
+
+  // Commits around the cycle STATUS.busy clears, each followed by a banked write and a STATUS read
+  task automatic commit_edge_sweep();
+    bit [31:0] rdata, status, status_model, bank_status, bank_model;
+    bit commit_err, write_err, read_err, expect_err, bank_before;
+    bit expect_pending, expect_flipped;
+    longint predicted, trailer, commit_cycle, write_cycle, done_cycle, status_setup, setup, limit;
+    longint settle;
+    int commit_ticket, write_ticket, status_ticket, offset;
+    bit covered[int];
+
+    // Fill the staging bank while the block is idle, since the weight table is not reset
+    write_bank(1);
+    for (int round = 0; round <= 2 * BusyEdgeReach; round++) begin
+      offset = round - BusyEdgeReach;
+      restart_block();
+      apb_read_model(AddrStatus, bank_status, bank_model, setup);
+      if (bank_status[4] || bank_status[3] != bank_model[3])
+        board.error($sformatf("STATUS 0x%0h before commit round %0d", bank_status, round));
+      bank_before = bank_status[3];
+      run_slots(0, BusyEdgeSlots, 1);
+
+      // Queue the commit at the offset and the two transfers right behind it
+      predicted = slot_start(BusyEdgeSlots - 1) + latency + RecordBeats - 1;
+      commit_ticket = apb_post(1, AddrCommit, 32'(event_of(BusyEdgeSlots) + 16'd20000), 4'hF,
+                               predicted + offset - 1);
+      write_ticket = apb_post(1, AddrLogOffset, 32'(round + 1), 4'hF, 0);
+      status_ticket = apb_post(0, AddrStatus, 0, 4'h0, 0);
+      apb_collect(commit_ticket, rdata, commit_err, commit_cycle, status_model, setup);
+      apb_collect(write_ticket, rdata, write_err, write_cycle, status_model, setup);
+      apb_collect(status_ticket, status, read_err, done_cycle, status_model, status_setup);
+
+      // Find the real last trailer once every record of the round has left
+      limit = predicted + 8 * SlotCycles;
+      while ((model.records.size() > 0 || model.busy()) && model.cycle < limit) @(negedge clk);
+      wait_cycle(model.cycle + 4);
+      if (model.records.size() > 0 || model.busy()) begin
+        board.error($sformatf("commit round %0d still owes records at cycle %0d", round, model.cycle
+                    ));
+        return;
+      end
+      trailer = board.last_done;
+      covered[int'(commit_cycle-trailer)] = 1;
+      $display("tb_top: commit round %0d, last trailer at %0d, commit %0d cycles after it", round,
+               trailer, commit_cycle - trailer);
+      $display("tb_top: LOG_OFFSET write at %0d pslverr %b, STATUS 0x%0h read from %0d",
+               write_cycle, write_err, status, status_setup);
+
+      // The switch completes in the first cycle from the commit on in which STATUS.busy reads
+      // clear, and the bank reads switched from the next cycle
+      settle = commit_cycle >= trailer + 2 ? commit_cycle : trailer + 2;
+      if (commit_err)
+        board.error(
+            $sformatf(
+            "COMMIT %0d cycles after the last trailer returned pslverr", commit_cycle - trailer));
+      expect_err = settle >= write_cycle - 1;
+      if (write_err != expect_err)
+        board.error($sformatf(
+                    "LOG_OFFSET write after a commit %0d cycles after the last trailer returned pslverr %b",
+                    commit_cycle - trailer,
+                    write_err
+                    ));
+      expect_pending = status_setup > commit_cycle && status_setup <= settle;
+      expect_flipped = status_setup > settle;
+      if (status[4] != expect_pending || status[4] != status_model[4] ||
+          status[3] != (bank_before ^ expect_flipped) || status[3] != status_model[3] ||
+          status[2] != (status_setup < trailer + 2) || status[2] != status_model[2])
+        board.error($sformatf(
+                    "STATUS 0x%0h read %0d cycles after a commit %0d cycles after the trailer, model 0x%0h",
+                    status,
+                    status_setup - commit_cycle,
+                    commit_cycle - trailer,
+                    status_model
+                    ));
+
+      // Check the settled bank and the staging copy of the banked register
+      apb_read_model(AddrStatus, status, status_model, setup);
+      if (status[4] || status[3] == bank_before || status[3] != status_model[3])
+        board.error(
+            $sformatf(
+            "STATUS 0x%0h after commit round %0d, bank %0d expected", status, round, !bank_before));
+      apb_read(AddrLogOffset, rdata);
+
+      // Restore the staging copy, so a disputed write does not spread into later records
+      apb_write(AddrLogOffset, 180);
+    end
+
+    // Require a commit in every cycle of the sweep
+    for (int gap = -BusyEdgeReach; gap <= BusyEdgeReach; gap++)
+      if (!covered.exists(gap))
+        board.error($sformatf("no commit %0d cycles after the last trailer", gap));
   endtask
 
   function automatic int current_slot();
@@ -1110,25 +1242,27 @@ module tb_top #(
   // Let every owed record leave, then compare the counters
   task automatic drain();
     bit [31:0] rdata;
+    bit [31:0] expected;
+    longint setup;
     longint limit = model.cycle + latency + 8 * SlotCycles + 600;
     while (model.records.size() > 0 && model.cycle < limit) @(negedge clk);
     wait_cycle(model.cycle + 200);
-    apb_read(AddrStatus, rdata);
-    if (rdata[2] || rdata[0])
+    apb_read_model(AddrStatus, rdata, expected, setup);
+    if (rdata[2] || rdata[0] || expected[2])
       board.error($sformatf(
                   "STATUS 0x%0h after the last record, expected not running or busy", rdata));
-    if (rdata[4] || rdata[3] != model.active_bank)
+    if (rdata[4] || expected[4] || rdata[3] != expected[3])
       board.error($sformatf(
                   "STATUS 0x%0h after the last record, expected bank %0d active and no switch",
                   rdata,
-                  model.active_bank
+                  expected[3]
                   ));
-    check_counter(AddrSlotCount, int'(16'(model.slot)), "SLOT_COUNT");
-    check_counter(AddrWatchdogCount, model.watchdog_count, "WATCHDOG_COUNT");
-    check_counter(12'h054, model.sync_errors, "SYNC_ERRORS");
+    check_model_counter(AddrSlotCount, "SLOT_COUNT");
+    check_model_counter(AddrWatchdogCount, "WATCHDOG_COUNT");
+    check_model_counter(12'h054, "SYNC_ERRORS");
     check_counter(12'h05C, board.cuts_since_reset, "RECORD_CUTS");
     check_counter(12'h058, board.drops_since_reset, "RECORD_DROPS");
-    check_counter(12'h060, model.cascade_discards, "CASCADE_DISCARDS");
+    check_model_counter(12'h060, "CASCADE_DISCARDS");
     if (board.cuts_since_reset == 0 && board.drops_since_reset == 0) begin
       for (int link = 0; link < NumLinks; link++) begin
         longint total = 0;
@@ -1185,6 +1319,16 @@ module tb_top #(
     apb_read(addr, rdata);
     $display("tb_top: %s = %0d", name, rdata);
     if (rdata != expected) board.error($sformatf("%s is %0d, expected %0d", name, rdata, expected));
+  endtask
+
+  task automatic check_model_counter(bit [11:0] addr, string name);
+    bit [31:0] rdata;
+    bit [31:0] expected;
+    longint setup;
+    apb_read_model(addr, rdata, expected, setup);
+    $display("tb_top: %s = %0d", name, rdata);
+    if (rdata != expected)
+      board.error($sformatf("%s is %0d, expected %0d at %0d", name, rdata, expected, setup));
   endtask
 
   task automatic set_defaults();
@@ -1347,6 +1491,7 @@ module tb_top #(
     first_event = 16'($urandom_range(65535, 0));
     if (test_name == "clean_random") first_event = 16'hFFC0;
     cycle_limit = 20000 + CycleLimitPerEvent * num_events;
+    if (test_name == "regs_busy_edge") cycle_limit += 2 * (2 * BusyEdgeReach + 1) * 1200;
     $display("tb_top: test %s, %0d events, L = %0d, chain position %0d, first event %0d",
              test_name, num_events, latency, chain_pos, first_event);
     $display("tb_top: caps of %0d tracks, %0d clusters and %0d muons, link caps %0d, %0d and %0d",
@@ -1378,7 +1523,11 @@ module tb_top #(
       start_run();
     end
 
-    if (test_name == "regs_busy_edge") busy_edge_sweep();
+    if (test_name == "regs_busy_edge") begin
+      busy_edge_sweep();
+      commit_edge_sweep();
+      restart_block();
+    end
 
     fork
       run_slots(0, num_events, 1);

@@ -581,10 +581,10 @@ package ym_env_pkg;
       end
     endfunction
 
-    // Interrupt line and IRQ_STATUS reads against the sets and clears of the model
-    function void irq_sample(bit status, bit [31:0] value);
-      if (model.verbose && status) $display("tb_top: IRQ_STATUS 0x%02h at %0d", value, model.cycle);
-      irq_cycle.push_back(model.cycle);
+    // Interrupt line samples, and IRQ_STATUS reads at their setup phase, against the model
+    function void irq_sample(bit status, bit [31:0] value, longint at);
+      if (model.verbose && status) $display("tb_top: IRQ_STATUS 0x%02h at %0d", value, at);
+      irq_cycle.push_back(at);
       irq_status.push_back(status);
       irq_value.push_back(value);
     endfunction
