@@ -258,7 +258,11 @@ windows. At each read-out it computes the event in one call (decode, cuts,
 collections, linking, weights, momenta, sums and MET) and files the expected
 record, which takes its send-time fields when the port sends it. It returns
 the expected response of each APB access phase, and predicts ``IRQ_STATUS``
-and ``irq_o``. A test can file a token upset with the model (the token, the
+and ``irq_o``. The value a read is expected to return is taken in its setup
+phase, and a write is checked in its access phase. For ``STATUS`` (the
+``busy``, ``active_bank`` and ``switch_pending`` bits) and the counters it
+counts itself, the model gives its setup-phase value to the test, which
+compares it where it reads them. A test can file a token upset with the model (the token, the
 cycle, removed or spurious). The model then predicts the miss, the clear, the
 lost slots and their empty records, the records whose sums are lost, the
 objects carried into the next event, the ``STALE`` counts and
@@ -272,7 +276,8 @@ every test.
 
 * Outputs are low in reset, ``link_tready_o`` is high out of reset, and
   ``pready_o`` is high in every access phase.
-* ``prdata_o`` and ``pslverr_o`` match the model in each access phase.
+* ``prdata_o`` and ``pslverr_o`` match the model in each access phase, the
+  read data as the register stood in the setup phase.
 * A record beat stays on the bus, unchanged, until it is accepted.
 * Each record belongs to the next expected slot. Records left out before it
   must have been due for a drop.
@@ -418,10 +423,16 @@ file.
      - No stalls. Thirteen runs of 6 slots, each disabled in its
        last slot, with one ``TIMEOUT`` write per run whose access phase falls
        6 cycles before to 6 cycles after the last trailer, a read-back and a
-       ``STATUS`` read. Then 20 events as in the other tests
+       ``STATUS`` read. Then thirteen more runs with a ``COMMIT`` at the same
+       offsets, followed at once by a ``LOG_OFFSET`` write and a ``STATUS``
+       read. Then 20 events as in the other tests
      - Static writes refused while ``STATUS.busy`` reads set and accepted
-       from the second cycle after the last trailer, ``STATUS.busy`` at the
-       edge, a restart after each disable
+       from the second cycle after the last trailer, ``STATUS.busy`` as it
+       stood in the read's setup phase. A commit written while
+       ``STATUS.busy`` reads set stays pending, refuses the banked write and
+       completes in the cycle ``STATUS.busy`` first reads clear, with the
+       bank switched from the next cycle. A commit written later completes at
+       once. A restart after each disable
 
 Reduced configuration
 =====================
@@ -691,7 +702,7 @@ named above.
        ``ym_top_regs``
    * - ``c_r2_4_commit_unread_event``
      - A switch named while busy for an event that no read-out takes completes
-       when the block stops being busy (R2-4)
+       when ``STATUS.busy`` clears (R2-4)
      - Top-level ``commit_slot`` (its last commit), units ``ym_event_align``
        and ``ym_ctrl``
    * - ``c_r2_5_late_objects``
