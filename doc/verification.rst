@@ -262,8 +262,8 @@ and ``irq_o``. The value a read is expected to return is taken in its setup
 phase, and a write is checked in its access phase. For ``STATUS`` (the
 ``busy``, ``active_bank`` and ``switch_pending`` bits) and the counters it
 counts itself, the model gives its setup-phase value to the test, which
-compares it where it reads them. A test can file a token upset with the model (the token, the
-cycle, removed or spurious). The model then predicts the miss, the clear, the
+compares it where it reads them. A test can file a token upset with the
+model (the token, the cycle, removed or spurious). The model then predicts the miss, the clear, the
 lost slots and their empty records, the records whose sums are lost, the
 objects carried into the next event, the ``STALE`` counts and
 ``WATCHDOG_COUNT``.
