@@ -1176,14 +1176,21 @@ and one that lands after applies to the next event, flagged late. Unlocked
 events use the active bank and never take a switch.
 
 The switch stays pending until the record of the switching event has been
-released. A ``COMMIT`` whose access phase falls while ``STATUS.busy`` is clear completes at once,
-and the staging bank becomes active in the next cycle. A write is refused when
-a switch is pending in either the setup or the access phase of the transfer. While it is pending, a write to a banked register, to the weight
-table or to ``COMMIT`` returns ``pslverr_o`` and changes nothing, and a read
-of the weight table returns zero with ``pslverr_o``. Clearing ``CTRL.enable``
-does not cancel a pending switch; the switch completes when the switching
-event's record leaves or, if no further event is read out, when
-``STATUS.busy`` clears, at which point the staging bank becomes active.
+released. A write is refused when a switch is pending in either the setup or
+the access phase of the transfer. While it is pending, a write to a banked
+register, to the weight table or to ``COMMIT`` returns ``pslverr_o`` and
+changes nothing, and a read of the weight table returns zero with
+``pslverr_o``.
+
+A ``COMMIT`` whose access phase falls in a cycle c in which ``STATUS.busy``
+is clear completes without waiting for an event. The switch is pending in
+cycle c + 1 only, and the staging bank is active from cycle c + 2. A banked
+write whose setup phase is in cycle c + 1 is therefore refused, and one whose
+setup phase is in cycle c + 2 or later goes to the new staging bank. Clearing
+``CTRL.enable`` does not cancel a pending switch. The switch completes when
+the switching event's record leaves or, if no further event is read out, in
+the first cycle in which ``STATUS.busy`` reads clear, and the staging bank is
+active from the cycle after.
 
 Counters
 ========
@@ -1400,6 +1407,8 @@ Requests that meet
      - The current slot stays active; later slots are not
    * - Static register write while busy
      - Refused with ``pslverr_o``
+   * - Banked write with its setup phase in the cycle after a ``COMMIT`` taken while ``STATUS.busy`` is clear
+     - Refused with ``pslverr_o``, because the switch is pending in that cycle
    * - ``COUNTER_CLEAR`` in the cycle a counter increments
      - The counter reads the increment afterwards, so no drop goes uncounted
    * - A watchdog miss while ``CTRL.enable`` is being cleared
