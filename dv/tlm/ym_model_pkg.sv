@@ -1027,8 +1027,11 @@ package ym_model_pkg;
       // The aligner unlocks when the timer stops
       if (!running) locked = 0;
 
-      // A switch that no read-out took completes in a cycle STATUS.busy reads clear
-      if (!busy_status && switch_pending && !switch_taken) begin
+      // Complete a switch that no read-out took, but never in the cycle of its COMMIT, because a
+      // transfer whose setup phase is in the next cycle must still see it pending. A COMMIT taken
+      // while STATUS.busy read clear completes in that next cycle whatever STATUS.busy shows.
+      if (switch_pending && !switch_taken && cycle > commit_cycle &&
+          (!busy_status || !commit_while_busy)) begin
         if (commit_while_busy) cover_now[CovR24CommitUnreadEvent] = 1;
         active_bank = !active_bank;
         switch_pending = 0;
@@ -1678,9 +1681,9 @@ package ym_model_pkg;
       // Bank of the event
       bank_index = active_bank;
       late = 0;
-      if (event_locked && switch_pending && !switch_taken && event_at_or_after(
-              expected, commit_event
-          )) begin
+      // A COMMIT taken while STATUS.busy read clear completes on its own and is never taken here
+      if (event_locked && switch_pending && !switch_taken && commit_while_busy &&
+          event_at_or_after(expected, commit_event)) begin
         bank_index = !active_bank;
         active_bank = !active_bank;
         switch_taken = 1;

@@ -1177,9 +1177,9 @@ module tb_top #(
       $display("tb_top: LOG_OFFSET write at %0d pslverr %b, STATUS 0x%0h read from %0d",
                write_cycle, write_err, status, status_setup);
 
-      // The switch completes in the first cycle from the commit on in which STATUS.busy reads
-      // clear, and the bank reads switched from the next cycle
-      settle = commit_cycle >= trailer + 2 ? commit_cycle : trailer + 2;
+      // Find the cycle the switch completes in, the first after the commit in which STATUS.busy
+      // reads clear. The switch still reads pending in it, and the bank is switched from the next.
+      settle = commit_cycle + 1 >= trailer + 2 ? commit_cycle + 1 : trailer + 2;
       if (commit_err)
         board.error(
             $sformatf(
