@@ -431,8 +431,10 @@ file.
        stood in the read's setup phase. A commit written while
        ``STATUS.busy`` reads set stays pending, refuses the banked write and
        completes in the cycle ``STATUS.busy`` first reads clear, with the
-       bank switched from the next cycle. A commit written later completes at
-       once. A restart after each disable
+       bank switched from the next cycle. A commit written later is pending
+       in the next cycle only, so the banked write right behind it is refused,
+       and the bank is switched from the cycle after. A restart after each
+       disable
 
 Reduced configuration
 =====================
