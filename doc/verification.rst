@@ -267,8 +267,12 @@ windows. At each read-out it computes the event in one call (decode, cuts,
 collections, linking, weights, momenta, sums and MET) and files the expected
 record, which takes its send-time fields when the port sends it. It returns
 the expected response of each APB access phase, and predicts ``IRQ_STATUS``
-and ``irq_o``. A test can file a token upset with the model (the token, the
-cycle, removed or spurious). The model then predicts the miss, the clear, the
+and ``irq_o``. The value a read is expected to return is taken in its setup
+phase, and a write is checked in its access phase. For ``STATUS`` (the
+``busy``, ``active_bank`` and ``switch_pending`` bits) and the counters it
+counts itself, the model gives its setup-phase value to the test, which
+compares it where it reads them. A test can file a token upset with the
+model (the token, the cycle, removed or spurious). The model then predicts the miss, the clear, the
 lost slots and their empty records, the records whose sums are lost, the
 objects carried into the next event, the ``STALE`` counts and
 ``WATCHDOG_COUNT``.
@@ -281,7 +285,8 @@ every test.
 
 * Outputs are low in reset, ``link_tready_o`` is high out of reset, and
   ``pready_o`` is high in every access phase.
-* ``prdata_o`` and ``pslverr_o`` match the model in each access phase.
+* ``prdata_o`` and ``pslverr_o`` match the model in each access phase, the
+  read data as the register stood in the setup phase.
 * A record beat stays on the bus, unchanged, until it is accepted.
 * Each record belongs to the next expected slot. Records left out before it
   must have been due for a drop.
@@ -432,6 +437,22 @@ file.
        stalls of ``backpressure_cut``, with an upset while the consumer stalls
        and a record is being cut
      - Clear, cut and drop rules together, one record per slot
+   * - ``regs_busy_edge``
+     - No stalls. Thirteen runs of 6 slots, each disabled in its
+       last slot, with one ``TIMEOUT`` write per run whose access phase falls
+       6 cycles before to 6 cycles after the last trailer, a read-back and a
+       ``STATUS`` read. Then thirteen more runs with a ``COMMIT`` at the same
+       offsets, followed at once by a ``LOG_OFFSET`` write and a ``STATUS``
+       read. Then 20 events as in the other tests
+     - Static writes refused while ``STATUS.busy`` reads set and accepted
+       from the second cycle after the last trailer, ``STATUS.busy`` as it
+       stood in the read's setup phase. A commit written while
+       ``STATUS.busy`` reads set stays pending, refuses the banked write and
+       completes in the cycle ``STATUS.busy`` first reads clear, with the
+       bank switched from the next cycle. A commit written later is pending
+       in the next cycle only, so the banked write right behind it is refused,
+       and the bank is switched from the cycle after. A restart after each
+       disable
 
 Reduced configuration
 =====================
@@ -724,10 +745,12 @@ named above.
    * - ``c_r2_3_static_write_busy``
      - A static register write refused while the block is disabled and busy
        (R2-3)
-     - Every top-level test at its end, units ``ym_ctrl`` and ``ym_top_regs``
+     - Every top-level test at its end, ``regs_busy_edge`` also in the cycle
+       of the last trailer and the one after it, units ``ym_ctrl`` and
+       ``ym_top_regs``
    * - ``c_r2_4_commit_unread_event``
      - A switch named while busy for an event that no read-out takes completes
-       when the block stops being busy (R2-4)
+       when ``STATUS.busy`` clears (R2-4)
      - Top-level ``commit_slot`` (its last commit), units ``ym_event_align``
        and ``ym_ctrl``
    * - ``c_r2_5_late_objects``

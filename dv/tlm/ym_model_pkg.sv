@@ -33,6 +33,8 @@ package ym_model_pkg;
     bit         check_err;
     bit [31:0]  rdata;
     bit         err;
+    longint     setup_cycle;
+    bit [31:0]  state;
   } ym_apb_expect_t;
 
   typedef struct {
@@ -802,6 +804,7 @@ package ym_model_pkg;
     longint               first_start;
     int                   outstanding;
     bit                   busy_previous;
+    bit                   busy_status;
     longint               sync_error_cycles    [       $];
     int                   sync_errors;
 
@@ -838,6 +841,9 @@ package ym_model_pkg;
     // APB transfer phases
     bit                   setup_in_reset;
     bit                   setup_pending;
+    longint               setup_cycle;
+    bit            [31:0] setup_rdata;
+    bit            [31:0] setup_state;
 
     // Cover points hit in the current step, and the previous read-out
     ym_cover_t            cover_now;
@@ -882,6 +888,9 @@ package ym_model_pkg;
       reset_history = '0;
       verbose = 0;
       setup_in_reset = 0;
+      setup_cycle = 0;
+      setup_rdata = 0;
+      setup_state = 0;
       do_reset();
     endfunction
 
@@ -908,6 +917,7 @@ package ym_model_pkg;
       setup_pending = 0;
       running = 0;
       busy_previous = 0;
+      busy_status = 0;
       phase = 0;
       slot = -1;
       slot_active.delete();
@@ -1010,16 +1020,26 @@ package ym_model_pkg;
       end
       step_cascade(in.cascade);
 
-      // A transfer whose setup phase fell in reset waits one cycle
+      // STATUS.busy still reads set in the cycle of the last trailer and the one after it
+      busy_status = busy() || was_busy || busy_previous;
+
+      // A transfer whose setup phase fell in reset waits one cycle and reads the reset values
       if (in.psel && in.penable && setup_in_reset) begin
         response.access = 1;
         response.wait_state = 1;
         setup_in_reset = 0;
+        take_read(in);
       end else if (in.psel && in.penable) begin
         response = apb(in);
+        response.setup_cycle = setup_cycle;
+        if (!in.pwrite) begin
+          response.rdata = setup_rdata;
+          response.state = setup_state;
+        end
       end else if (in.psel) begin
         setup_in_reset = 0;
         setup_pending  = switch_pending;
+        take_read(in);
       end
       // STATUS.busy clears two cycles after the last trailer, and the timer runs up to then
       if (running && !enable && !busy_previous) running = 0;
@@ -1028,8 +1048,11 @@ package ym_model_pkg;
       // The aligner unlocks when the timer stops
       if (!running) locked = 0;
 
-      // A switch that no read-out took completes while the block is not busy
-      if (!busy() && switch_pending && !switch_taken) begin
+      // Complete a switch that no read-out took, but never in the cycle of its COMMIT, because a
+      // transfer whose setup phase is in the next cycle must still see it pending. A COMMIT taken
+      // while STATUS.busy read clear completes in that next cycle whatever STATUS.busy shows.
+      if (switch_pending && !switch_taken && cycle > commit_cycle &&
+          (!busy_status || !commit_while_busy)) begin
         if (commit_while_busy) cover_now[CovR24CommitUnreadEvent] = 1;
         active_bank = !active_bank;
         switch_pending = 0;
@@ -1697,9 +1720,9 @@ package ym_model_pkg;
       // Bank of the event
       bank_index = active_bank;
       late = 0;
-      if (event_locked && switch_pending && !switch_taken && event_at_or_after(
-              expected, commit_event
-          )) begin
+      // A COMMIT taken while STATUS.busy read clear completes on its own and is never taken here
+      if (event_locked && switch_pending && !switch_taken && commit_while_busy &&
+          event_at_or_after(expected, commit_event)) begin
         bank_index = !active_bank;
         active_bank = !active_bank;
         switch_taken = 1;
@@ -2186,6 +2209,29 @@ package ym_model_pkg;
     endfunction
 
     // Register access
+
+    // Take a read's value in its setup phase
+    function void take_read(ym_sample_t in);
+      ym_apb_expect_t response;
+      setup_cycle = cycle;
+      if (in.pwrite) return;
+      response = apb(in, 0);
+      setup_rdata = response.rdata;
+      setup_state = model_state({in.paddr[11:2], 2'b00});
+    endfunction
+
+    // Register bits the model knows but does not check on every read
+    function bit [31:0] model_state(bit [11:0] address);
+      case (address)
+        AddrStatus: return {27'b0, switch_pending, active_bank, busy_status, 2'b00};
+        AddrSlotCount: return 32'(16'(slot));
+        12'h054: return 32'(sync_errors);
+        12'h060: return 32'(cascade_discards);
+        AddrWatchdogCount: return 32'(watchdog_count);
+        default: return 0;
+      endcase
+    endfunction
+
     function bit [31:0] merge_bytes(bit [31:0] old_value, bit [31:0] data, bit [3:0] strobe);
       bit [31:0] value = old_value;
       for (int lane = 0; lane < 4; lane++) if (strobe[lane]) value[8*lane+:8] = data[8*lane+:8];
@@ -2195,21 +2241,21 @@ package ym_model_pkg;
     function ym_apb_expect_t apb(ym_sample_t in, bit apply = 1);
       ym_apb_expect_t response = '{default: 0};
       bit [11:0] address = {in.paddr[11:2], 2'b00};
-      bit static_open = !enable && !busy();
+      bit static_open = !enable && !busy_status;
       bit pending = switch_pending || setup_pending;
       bit [31:0] value;
       int bank_reg;
       response.access = 1;
       response.check_err = 1;
       response.check_rdata = !in.pwrite;
-      setup_pending = 0;
+      if (apply) setup_pending = 0;
 
       if (address >= AddrWtable && address < 12'hC00) begin
         int index = int'((address - AddrWtable) >> 2);
         if (pending) begin
-          response.err = 1;
+          response.err   = 1;
           response.rdata = 0;
-          cover_now[CovDr11BankWritePending] = 1;
+          if (apply) cover_now[CovDr11BankWritePending] = 1;
         end else if (in.pwrite) begin
           if (apply)
             bank[!active_bank].wtable[index] = merge_bytes(
@@ -2259,7 +2305,7 @@ package ym_model_pkg;
                         address == AddrLinkId || address == AddrChainPos ||
                         address == AddrRelock || address == AddrTimeout ||
                         address == AddrSatPolicy || address == AddrCascadeWindow ||
-                        address == AddrDefaultZ0) && !enable && busy())
+                        address == AddrDefaultZ0) && !enable && busy_status)
         cover_now[CovR23StaticWriteBusy] = 1;
 
       case (address)
@@ -2310,7 +2356,7 @@ package ym_model_pkg;
               value = merge_bytes(32'(commit_event), in.pwdata, in.pstrb);
               commit_event = value[15:0];
               commit_cycle = cycle;
-              commit_while_busy = busy();
+              commit_while_busy = busy_status;
               switch_pending = 1;
               switch_taken = 0;
             end
