@@ -1721,8 +1721,9 @@ package ym_model_pkg;
       bank_index = active_bank;
       late = 0;
       // A COMMIT taken while STATUS.busy read clear completes on its own and is never taken here
-      if (event_locked && switch_pending && !switch_taken && commit_while_busy &&
-          event_at_or_after(expected, commit_event)) begin
+      if (event_locked && switch_pending && !switch_taken && commit_while_busy && event_at_or_after(
+              expected, commit_event
+          )) begin
         bank_index = !active_bank;
         active_bank = !active_bank;
         switch_taken = 1;
