@@ -789,7 +789,8 @@ The watchdog is ``ym_ctrl_watchdog``. It tracks the last five read-outs with
 their age and slot, which predicts the fixed-offset tokens (aligner, decode,
 store, linker, weights, rotation and release) and opens the sum tree window of
 each event from C + 2 to close + 2. The MET token is checked against a 22-cycle
-delay line fed by every sum tree token. Any mismatch sets a pending flag, and
+delay line fed by every sum tree token, and the end of that line
+(``met_due_o``) also tells the record packer in which cycle to take a MET. Any mismatch sets a pending flag, and
 the clear is a one-cycle pulse from a flop at the next phase 0, or in the next
 cycle when the timer is stopped. The timer reports ahead of time whether the
 next cycle is phase 0 or stopped, so the pulse needs no decode of its own. At
