@@ -746,8 +746,8 @@ named above.
      - A static register write refused while the block is disabled and busy
        (R2-3)
      - Every top-level test at its end, ``regs_busy_edge`` also in the cycle
-       of the last trailer and the one after it, units ``ym_ctrl`` and
-       ``ym_top_regs``
+       of the last trailer and the one after it, and the units ``ym_ctrl``
+       and ``ym_top_regs``
    * - ``c_r2_4_commit_unread_event``
      - A switch named while busy for an event that no read-out takes completes
        when ``STATUS.busy`` clears (R2-4)
