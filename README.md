@@ -99,27 +99,29 @@ The site tools and how they are called are described in
 
 ## Measured results
 
-Every figure below names the make target that measured it. The figures come
-from the RTL of this version: `make lint`, `make elab` and `make test` from one
-run of `.ci/run` on a clean clone, the formal, coverage and mutation figures
-from the working tree, and the layout, equivalence, netlist and synthesis
-figures from a separate checkout of the same RTL.
+Every figure below names the make target that measured it. All of them come
+from one run on a clean clone of this version on an 8-core machine: `.ci/run`
+(`make lint elab test formal coverage mutants` with an empty home folder),
+with `make synth`, `make pnr`, `make eq`, `make gls` and `make throughput`
+run in the same clone beside it. The first start of `make throughput` built
+the top-level testbench in the same folder at the same time as `make test` and
+its compiler crashed, so it was started again once `make test` had finished.
 
 | Target | Requirement | Result |
 |---|---|---|
-| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator (110 runs) | 107 passed in the clean-clone run. `ym_ctrl` failed in both simulators on a fault of its own test model, which was corrected, and then passed in both. `throughput` in Verilator hit the 900 s wall-clock limit there while layout and mutation runs shared the machine; it passed in 322 s in an earlier run of the same RTL |
-| `make test` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record bit-identical to the model, 5% random stalls |
-| `make test` (every top-level test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 324, 384, 446 and 480, in every fault and watchdog test |
+| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator (116 runs) | 116 passed, 0 failed |
+| `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record bit-identical to the model, 5% random stalls |
+| `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 324, 384, 446 and 480, in every fault and watchdog test, and at each member's own L (324 to 480) in `chain_mixed_latency` |
 | `make test` (`throughput`, four-state run, record check) | Candidate px, py within 2 LSB of floating point | worst 0.556 LSB |
 | `make test` (`throughput`, four-state run, record check) | MET angle within 2 LSB of atan2 | worst 0.517 LSB |
 | `make test` (`throughput`, four-state run, record check) | MET magnitude within the bound 1.27% of hypot + 1 LSB | worst 0.990 of the bound |
 | `make gls` (record check) | The same bounds on the reduced netlist | worst 0.524 LSB, 0.500 LSB and 0.887 of the bound |
 | `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum 12,582,144 (8 x 96 x 16383) in 24 bits, no `saturated` flag |
 | `make formal` | Proofs of the slot timer, record packer, aligner and sum tree, with the watchdog clear left free | 4 of 4 proved by induction (unbounded), each with its cover task |
-| `make coverage` | 90% of lines and branches, every cover point of the plan | 97.3% of lines, 93.7% of branches after exclusions; 44 of 44 cover points hit |
-| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 27 killed, 3 survivors proved equivalent (M10, M31, M33), 0 unexplained |
-| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 529,324 cells, 102,839 registers, 81,095 um2; worst setup slack +35.1 ps before buffering and +18.8 ps by the layout estimate, 0 failing endpoints |
-| `make pnr` | Reduced build (`ym_top_pnr`), both corners, every net routed, no DRC, no negative slack | 186,481 cells; 269,285 of 269,285 nets routed, 0 DRC; setup +120.1 ps WC, +781.3 ps BC; hold +43.3 ps WC, +4.8 ps BC |
+| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.6% of lines, 98.8% of branches after exclusions, every RTL file at 90% or more on its own; 44 of 44 cover points hit |
+| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 27 killed, 3 survivors (M10, M31, M33) that `dv/mutants_survivors.tsv` records as proved equivalent, 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants` |
+| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 528,501 cells, 102,767 registers, 81,036 um2; worst setup slack +0.7 ps before buffering (aligner, `cut_region_q` to `token_q`) and +7.0 ps by the layout estimate, 0 failing endpoints |
+| `make pnr` | Reduced build (`ym_top_pnr`), both corners, every net routed, no DRC, no negative slack | 187,041 cells; 269,469 of 269,469 nets routed, 0 DRC; setup +142.6 ps WC, +801.1 ps BC; hold +38.0 ps WC, +6.7 ps BC |
 | `make eq` | Routed reduced netlist equal to its RTL | equivalent |
 | `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records bit-identical to the model, 0 of 7,285 cycles with an unknown control output |
 
@@ -128,11 +130,11 @@ each combinational cell counts for the unit of the first register it feeds):
 
 | Unit | Cells | Registers |
 |---|---|---|
-| `u_obj_store` | 236,883 | 40,591 |
-| `u_pu_weight` | 130,661 | 22,316 |
-| `u_pf_link` | 55,309 | 15,545 |
-| `u_ctrl` | 24,481 | 4,738 |
-| `u_cordic_xy` | 24,447 | 7,091 |
+| `u_obj_store` | 236,830 | 40,519 |
+| `u_pu_weight` | 130,761 | 22,316 |
+| `u_pf_link` | 55,307 | 15,545 |
+| `u_cordic_xy` | 24,422 | 7,091 |
+| `u_ctrl` | 23,815 | 4,738 |
 
 The layout runs the reduced configuration of `rtl/ym_pkg.sv` (8 tracks, 8
 clusters, 2 muons per event) through `rtl/ym_top_pnr.sv`.
@@ -141,12 +143,11 @@ clusters, 2 muons per event) through `rtl/ym_top_pnr.sv`.
 
 | Item | Reason |
 |---|---|
-| Reduced layout build is above 40,000 cells | 186,481 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 17 minutes on 8 busy cores. The full design is synthesized and timed (`make synth`) but not laid out. |
-| Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 124.2 ps before buffering at 18 endpoints (pile-up reciprocal product, `pt2_mant_c_q` to `product_d_q`), and meets by 8.7 ps by the layout estimate and by 120.1 ps after routing. The full design has no negative path before buffering. |
+| Reduced layout build is above 40,000 cells | 187,041 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 14 minutes on 8 busy cores. The full design is synthesized and timed (`make synth`) but not laid out. |
+| Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 75.5 ps before buffering at 16 endpoints of the pile-up reciprocal product (`pt2_mant_c_q` to `product_d_q`), and meets by 7.0 ps by the layout estimate and by 142.6 ps after routing. The worst path starts in the copy of pT^2 of one cluster lane and ends in the product of another, so synthesis merges the per-lane copies that are there to split the fan-out. The full design has no negative path before buffering, but its margin there is only 0.7 ps. |
 | Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. |
 | The `ym_ctrl` unit test's carry check depends on its stimulus | The check of the carry across two clears also requires that every link lost objects in the cleared events, so that a zero carry cannot pass unnoticed. With another random stream it can stop on a zero count without a design fault. |
 | Coverage leaves out the chain and reduced tests | `make coverage` measures the unit tests and the full-configuration top-level tests only. |
-| Two files below 90% on their own | In `make coverage` the total passes, but `rtl/ym_ctrl.sv` and `rtl/ym_ctrl_counters.sv` stay below 90% of lines and branches on their own (figures above). Every line and branch still missed there is a case item that returns from a function (the register decode, the read words, the range check, the counter port map). The coverage tool does not count such items although the tests run them: the `ID` read that returns 0x594D0100 shows 0 hits on its decode line. Rewriting those functions with one return would make them countable; it was not done. |
 
 The tool versions and the steps each tool runs are in
 [tools/README.rst](tools/README.rst).
