@@ -252,6 +252,10 @@ package ym_model_pkg;
   localparam bit [11:0] AddrCascadeWindow = 12'h03C;
   localparam bit [11:0] AddrDefaultZ0 = 12'h040;
   localparam bit [11:0] AddrSlotCount = 12'h050;
+  localparam bit [11:0] AddrSyncErrors = 12'h054;
+  localparam bit [11:0] AddrRecordDrops = 12'h058;
+  localparam bit [11:0] AddrRecordCuts = 12'h05C;
+  localparam bit [11:0] AddrCascadeDiscards = 12'h060;
   localparam bit [11:0] AddrWatchdogCount = 12'h064;
   localparam bit [11:0] AddrBankFirst = 12'h100;
   localparam bit [11:0] AddrTrkCut = 12'h100;
@@ -2226,8 +2230,8 @@ package ym_model_pkg;
       case (address)
         AddrStatus: return {27'b0, switch_pending, active_bank, busy_status, 2'b00};
         AddrSlotCount: return 32'(16'(slot));
-        12'h054: return 32'(sync_errors);
-        12'h060: return 32'(cascade_discards);
+        AddrSyncErrors: return 32'(sync_errors);
+        AddrCascadeDiscards: return 32'(cascade_discards);
         AddrWatchdogCount: return 32'(watchdog_count);
         default: return 0;
       endcase

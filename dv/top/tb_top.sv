@@ -1318,10 +1318,10 @@ module tb_top #(
                   ));
     check_model_counter(AddrSlotCount, "SLOT_COUNT");
     check_model_counter(AddrWatchdogCount, "WATCHDOG_COUNT");
-    check_model_counter(12'h054, "SYNC_ERRORS");
-    check_counter(12'h05C, board.cuts_since_reset, "RECORD_CUTS");
-    check_counter(12'h058, board.drops_since_reset, "RECORD_DROPS");
-    check_model_counter(12'h060, "CASCADE_DISCARDS");
+    check_model_counter(AddrSyncErrors, "SYNC_ERRORS");
+    check_counter(AddrRecordCuts, board.cuts_since_reset, "RECORD_CUTS");
+    check_counter(AddrRecordDrops, board.drops_since_reset, "RECORD_DROPS");
+    check_model_counter(AddrCascadeDiscards, "CASCADE_DISCARDS");
     if (board.cuts_since_reset == 0 && board.drops_since_reset == 0) begin
       for (int link = 0; link < NumLinks; link++) begin
         longint total = 0;
