@@ -4,10 +4,11 @@ yurt-met interface
 
 yurt-met is one phi-sector instance of a Level-1 particle-flow and pile-up
 correlator. It takes six 64-bit AXI4-Stream input links, accepts one event per
-slot of 64 cycles, and sends exactly one 52-beat record per slot at a fixed
+slot of 64 cycles, and sends exactly one 54-beat record per slot at a fixed
 latency L after the slot starts. Each record holds up to 96 weighted
 candidates, the local and chained transverse-momentum sums, the missing
-transverse energy (MET) and the per-link status of the event. A cascade port
+transverse energy (MET), the per-link status of the event and up to eight
+seeded-cone jets. A cascade port
 pair chains the partial sums of the instances of one chip.
 
 This document specifies what you see at the ports and registers, completely
@@ -590,6 +591,67 @@ minus infinity):
 An empty candidate has p = 0 and so px = py = 0. Against p cos(2pi phi/4096)
 and p sin(2pi phi/4096) the result is within 2 LSB for every p and phi.
 
+Jets
+====
+
+The jets of an event are clustered from its 96 candidate slots, as they appear
+in the record. Candidate slot 2k is charged slot k (the lower half of
+candidate beat k) and slot 2k + 1 is the upper half of beat k. Each slot
+supplies its weighted ``pt``, ``eta``, ``phi``, ``px``, ``py`` and ``sat``.
+The settings ``JET_SEED_PT`` and ``JET_CONE_DR2`` come from the event's bank.
+
+For a seed s and a candidate c:
+
+* deta = eta_c - eta_s, a 13-bit signed difference;
+* dphi = (phi_c - phi_s) mod 4096, taken as a 12-bit signed value, so the
+  difference wraps at the phi seam;
+* each of \|deta\| and \|dphi\| is clamped to 511, and dR2 = deta^2 + dphi^2.
+
+Because ``JET_CONE_DR2`` is at most 261121 (511^2), a clamped difference never
+passes the cone test, and the cone is exact for every pair.
+
+Every slot starts unclaimed. The jets are formed one at a time, at most eight:
+
+#. The seed is the unclaimed slot with the highest ``pt`` among those with
+   ``pt`` >= ``JET_SEED_PT``. Ties go to the lower slot number. If there is
+   none, clustering stops.
+#. The seed joins the jet and is claimed.
+#. Every other unclaimed slot with ``pt`` > 0 and dR2 < ``JET_CONE_DR2`` joins
+   the jet and is claimed.
+
+A jet's exact pT, px and py are the sums of the ``pt``, ``px`` and ``py`` of its
+members, its member count is their number, and its ``sat`` flag is set when
+any member has ``sat`` set. Its eta and phi are the seed's. The record carries
+the jets in descending exact pT, ties to the jet formed first, followed by
+all-zero entries up to eight. An unlocked event, an empty record and an
+event lost to a watchdog clear have no jets. A candidate whose ``pt`` is 0
+never joins a jet.
+
+.. list-table:: Jet (64 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - ``pt``
+     - Exact pT, 0.25 GeV, saturated at 65535
+   * - 27:16
+     - ``eta``
+     - Seed eta, signed, pi/2048
+   * - 39:28
+     - ``phi``
+     - Seed phi, binary angle
+   * - 46:40
+     - ``members``
+     - Number of member slots, 1 to 96
+   * - 47
+     - ``sat``
+     - A member has ``sat`` set
+   * - 48
+     - ``pt_ovf``
+     - The exact pT exceeded 65535
+
 Sums and cascade
 ================
 
@@ -673,8 +735,8 @@ The result is within 2 LSB of atan2.
 Record format
 =============
 
-A record is 52 beats of 256 bits, in this order: a header beat, 48 candidate
-beats, a sums beat, a status beat and a trailer beat. ``rec_tlast_o`` is set on
+A record is 54 beats of 256 bits, in this order: a header beat, 48 candidate
+beats, a sums beat, a status beat, two jet beats and a trailer beat. ``rec_tlast_o`` is set on
 the trailer. Reserved bits are zero.
 
 .. list-table:: Header beat (beat 0)
@@ -716,7 +778,7 @@ the trailer. Reserved bits are zero.
    * - 63:56
      - ``version``
      - Release version of the record format, major in [7:4] and minor in
-       [3:0], ``0x10`` for 1.0
+       [3:0], ``0x11`` for 1.1
    * - 73:64
      - ``vtx_z0``
      - Vertex z0 used by the event
@@ -880,7 +942,11 @@ The fault bits of a link, from bit 0: ``crc``, ``short``, ``long``,
 ``incomplete``. They describe the link's contribution to this event and are
 zero for a used contribution and for a disabled link.
 
-.. list-table:: Trailer beat (beat 51)
+Jet beat 51 carries jets 0 to 3 and jet beat 52 jets 4 to 7, jet j in bits
+64(j mod 4) + 63 to 64(j mod 4) of its beat, in the order of the Jets
+section. Both jet beats are zero in an empty record.
+
+.. list-table:: Trailer beat (beat 53)
    :header-rows: 1
 
    * - Bits
@@ -903,11 +969,17 @@ Backpressure
 ------------
 
 The block keeps three records. A record is assembled while the two before it
-wait. The consumer may stall (hold ``rec_tready_i`` low while ``rec_tvalid_o``
-is high) for at most 12 cycles per slot in the long run and 36 cycles in a
-burst: no record is cut while every record finishes within 88 cycles of its
-release time. When the block needs the storage of a record that has not
-finished 88 cycles after its release time:
+wait. The storage of the record of slot s is written from R + 160, and the
+record of slot s + 3 writes the same storage from R + 3 x 64 + 160, which is
+96 cycles after the release of slot s. A cut decided 88 cycles after the
+release leaves the cut and its trailer inside that margin. A record of 54 beats
+sent within 88 cycles of its release therefore allows 88 - 54 = 34 stall
+cycles in a burst, and 64 - 54 = 10 stall cycles per slot in the long run. The
+consumer may stall (hold ``rec_tready_i`` low while ``rec_tvalid_o`` is high)
+for at most 10 cycles per slot in the long run and 34 cycles in a burst. No
+record is cut while every record finishes within 88 cycles of its release
+time. When the block needs the storage of a record that has not finished 88
+cycles after its release time:
 
 * a record that has started is cut: the beat on the bus stays until it is
   accepted, then a trailer with ``truncated`` set, the CRC of the beats sent and
@@ -925,8 +997,8 @@ The fields of a record that depend on when it is sent (``sync_error``,
 ``dropped_records``, ``prev_truncated``) are taken in the cycle the record
 starts: the cycle of its first offer on an idle bus, or the cycle the previous
 trailer is accepted. Events in that same cycle count toward the next record.
-An empty record has all-zero candidate and sums beats, and its status beat
-carries only ``prev_truncated``. A pending ``sync_error`` is kept for the next
+An empty record has all-zero candidate, sums and jet beats, and its status
+beat carries only ``prev_truncated``. A pending ``sync_error`` is kept for the next
 record that is not empty.
 
 Records are never reordered or duplicated. ``rec_tvalid_o`` stays high and the
@@ -965,9 +1037,9 @@ are written to and read from the staging bank.
    * - 0x000
      - ``ID``
      - RO
-     - 0x594D0100
+     - 0x594D0101
      - [31:16] block identifier 0x594D, [15:8] major and [7:0] minor release
-       version (1.0)
+       version (1.1)
    * - 0x004
      - ``CTRL``
      - RW
@@ -1133,6 +1205,16 @@ are written to and read from the staging bank.
      - banked
      - 0
      - [9:0]
+   * - 0x134
+     - ``JET_SEED_PT``
+     - banked
+     - 20
+     - [13:0] minimum seed pT, 1 to 16383
+   * - 0x138
+     - ``JET_CONE_DR2``
+     - banked
+     - 65536
+     - [17:0] cone dR2 bound, 1 to 261121
    * - 0x140
      - ``COMMIT``
      - WO
@@ -1295,6 +1377,9 @@ predicted are both misses.
    * - Momentum rotation
      - first candidate beat with px and py
      - R + 160
+   * - Jets
+     - finished jets of the event
+     - R + 248
    * - Sum tree
      - merged sums of the event's slot
      - once, from C + 2 to close + 2 (see Cascade merge)
@@ -1452,6 +1537,10 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - 160 + k
    * - Local sums complete (C)
      - 212
+   * - Jet loop, seed j
+     - 184 + 6j, j = 0 to 7
+   * - Jets complete
+     - 248
    * - Cascade window close
      - C, or C + W + 3k for k >= 1
    * - MET complete
@@ -1460,6 +1549,8 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - P = 256
    * - Sums beat offered, earliest
      - 305
+   * - Jet beats offered, earliest
+     - 307 and 308
 
 Every resource is free for the next event 64 cycles after it took the last
 one, or within its own reuse interval:
@@ -1499,6 +1590,15 @@ one, or within its own reuse interval:
      - 64
    * - Sum accumulators
      - 160 to 212
+     - 64
+   * - Jet capture (double)
+     - 136 to 247
+     - 128
+   * - Jet loop (claim mask, seed select, distance units)
+     - 184 to 231
+     - 64
+   * - Jet member sums and sort
+     - 208 to 248
      - 64
    * - Cascade window and merged sums
      - 212 to 304

@@ -135,7 +135,9 @@ module ym_ctrl
       cone_dr2: 17'd16384,
       min_dr2: 17'd16,
       zone_eta: '1,
-      log_offset: '0
+      log_offset: '0,
+      jet_seed_pt: PtW'(JetSeedPtDefault),
+      jet_cone_dr2: JetDr2W'(JetConeDefault)
   };
 
   // Map a byte address to a register

@@ -78,14 +78,30 @@ package ym_pkg;
 
   // Record
   localparam int unsigned RecordW = 256;
-  localparam int unsigned RecordBeats = 52;
+  localparam int unsigned RecordBeats = 54;
   localparam int unsigned CandBeats = 48;
   localparam int unsigned CandW = 128;
   localparam int unsigned BeatHeader = 0;
   localparam int unsigned BeatSums = 49;
   localparam int unsigned BeatStatus = 50;
-  localparam int unsigned BeatTrailer = 51;
-  localparam logic [7:0] RecordVersion = 8'h10;
+  localparam int unsigned BeatJets = 51;
+  localparam int unsigned JetBeats = 2;
+  localparam int unsigned BeatTrailer = 53;
+  localparam logic [7:0] RecordVersion = 8'h11;
+
+  // Jets
+  localparam int unsigned NumJets = 8;
+  localparam int unsigned JetsPerBeat = 4;
+  localparam int unsigned JetW = 64;
+  localparam int unsigned JetPtW = 16;
+  localparam int unsigned JetExactPtW = 21;
+  localparam int unsigned JetExactXyW = 23;
+  localparam int unsigned JetMembersW = 7;
+  localparam int unsigned JetDeltaClamp = 511;
+  localparam int unsigned JetDr2W = 18;
+  localparam int unsigned JetConeMax = JetDeltaClamp * JetDeltaClamp;
+  localparam int unsigned JetSeedPtDefault = 20;
+  localparam int unsigned JetConeDefault = 65536;
 
   // Schedule
   localparam int unsigned SlotCycles = 64;
@@ -109,6 +125,9 @@ package ym_pkg;
   localparam int unsigned OffCandIn = 136;
   localparam int unsigned OffCandOut = 160;
   localparam int unsigned OffLocalSums = 212;
+  localparam int unsigned OffJetLoop = 184;
+  localparam int unsigned JetLoopCycles = 6;
+  localparam int unsigned OffJets = 248;
   localparam int unsigned OffUnpackToken = 36;
   localparam int unsigned MetLatency = 24;
   localparam int unsigned MergeLatency = 2;
@@ -280,6 +299,37 @@ package ym_pkg;
     ym_cand_t   lower;
   } ym_cand_beat_t;
 
+  // Candidate slot numbers: 2k for charged slot k, 2k + 1 for the upper half of beat k
+  localparam int unsigned NumCandSlots = 2 * CandBeats;
+  localparam int unsigned CandSlotW = $clog2(NumCandSlots);
+  localparam int unsigned CandMuonBeat = 40;
+
+  // Jet of a record beat
+  typedef struct packed {
+    logic [14:0]              reserved;
+    logic                     pt_ovf;
+    logic                     sat;
+    logic [JetMembersW-1:0]   members;
+    logic [AngleW-1:0]        phi;
+    logic signed [AngleW-1:0] eta;
+    logic [JetPtW-1:0]        pt;
+  } ym_jet_t;
+
+  // Exact jet momentum, kept inside for the HT and MHT
+  typedef struct packed {
+    logic [JetExactPtW-1:0]        pt;
+    logic signed [JetExactXyW-1:0] px;
+    logic signed [JetExactXyW-1:0] py;
+  } ym_jet_exact_t;
+
+  // Finished jets of one event, in record order
+  typedef struct packed {
+    logic                        valid;
+    logic [SlotW-1:0]            slot;
+    ym_jet_t [NumJets-1:0]       jet;
+    ym_jet_exact_t [NumJets-1:0] exact;
+  } ym_jets_t;
+
   // Sums
   typedef struct packed {
     logic signed [SumXyW-1:0] px;
@@ -375,6 +425,7 @@ package ym_pkg;
     logic link;
     logic weight;
     logic cand;
+    logic jet;
     logic met;
     logic release_full;
   } ym_watch_t;
@@ -429,6 +480,8 @@ package ym_pkg;
     logic [Dr2W-1:0]        min_dr2;
     logic [2:0][AngleW-2:0] zone_eta;
     logic [9:0]             log_offset;
+    logic [PtW-1:0]         jet_seed_pt;
+    logic [JetDr2W-1:0]     jet_cone_dr2;
   } ym_bank_t;
 
   // Neutral weight table word, one byte per eta zone
@@ -456,6 +509,33 @@ package ym_pkg;
       22'd20
   };
   localparam logic [15:0] CordicGain = 16'd39797;
+
+  // Number of candidate slots that a configuration can fill
+  function automatic int unsigned jet_slots(input ym_cfg_t cfg);
+    return cfg.trk_cap + cfg.clu_cap + cfg.mu_cap;
+  endfunction
+
+  // A candidate slot that the configuration can fill
+  function automatic logic jet_slot_filled(input ym_cfg_t cfg, input int unsigned slot);
+    int unsigned beat;
+    beat = slot / 2;
+    if (slot % 2 == 0) return beat < cfg.trk_cap;
+    if (beat < CandMuonBeat) return beat < cfg.clu_cap;
+    return beat - CandMuonBeat < cfg.mu_cap;
+  endfunction
+
+  // Candidate slot of capture entry e, the entries taken in slot order
+  function automatic int unsigned jet_slot_of(input ym_cfg_t cfg, input int unsigned entry);
+    int unsigned seen;
+    seen = 0;
+    for (int unsigned slot = 0; slot < NumCandSlots; slot++) begin
+      if (jet_slot_filled(cfg, slot)) begin
+        if (seen == entry) return slot;
+        seen++;
+      end
+    end
+    return NumCandSlots;
+  endfunction
 
   // Checks between units
   function automatic logic [EventW-1:0] next_event(input logic [EventW-1:0] event_num);

@@ -348,6 +348,7 @@ module ym_top
           link: link_token_valid,
           weight: weight_token_valid,
           cand: cand_token_valid,
+          jet: 1'b0,
           met: met.valid,
           release_full: release_full
       };
