@@ -1434,6 +1434,8 @@ released at or before T are not emptied by the clear, and the backpressure
 rules (cut and drop) apply to them as before. If the sums of such a record had
 not reached the packer by T (a MET that arrives in cycle T has), its sums
 beat is all zero except ``sums_lost``.
+If the jets of a released record never reached the packer, because an upset
+removed their token, both of its jet beats are zero.
 The first event read out at T - 1 or later is processed normally, and its
 record is released P - 1 to P + 62 cycles after T. A spurious token can make
 the unit that receives it work on whatever its inputs hold until the clear,
