@@ -7,7 +7,9 @@ had only the requirements and the plan. They worked concrete cases through
 the plan and reported each fault with its failing case. A second review of the
 same plan added cases R2-1 to R2-5, and a review of the watchdog's clear rules,
 with the requirements and the interface specification only, added R3-1 to
-R3-8. The table gives each case, its severity,
+R3-8. The plan of the later features (jets, HT and MHT, track-only MET) was
+reviewed in the same way and added DR-15 to DR-20. The table gives each case,
+its severity,
 the fix that the specification now carries, and the test or run that covers
 it. A test is named by its folder under ``dv/units/`` or by its top-level test
 name (``make test`` runs both), and a proof by its folder under ``formal/``
@@ -207,3 +209,53 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - minor
      - The specification gives P - 1 to P + 62 cycles.
      - ``watchdog_extra_token`` (L = 446), ``watchdog_lost_token``
+   * - DR-15
+     - A 55-beat record is held in its storage slot from R + 160 to about
+       P + 91, past the 192-cycle reuse of three slots, so a 10% random
+       consumer would cut records.
+     - serious
+     - Release 1.1 records have 54 beats, which three slots still hold with
+       P = 256 (the specification's Backpressure section gives the
+       arithmetic). The fourth slot comes with the event-sums beat.
+     - ``throughput``, ``backpressure_cut`` (54-beat records); the fourth
+       slot is covered when the HT and MHT land
+   * - DR-16
+     - A jet with pT, eta, phi, count, flags, px and py needs about 93 bits
+       and does not fit a 64-bit record jet.
+     - serious
+     - The record jet carries pT (saturating, with ``pt_ovf``), seed eta and
+       phi, member count and the saturated-member flag. The exact pT, px and
+       py stay on an internal port.
+     - ``ym_jet_cluster`` (exact port, saturation), ``jets_saturated``
+   * - DR-17
+     - The jet loop starts at R + 184, before the px and py of beat 47 arrive
+       at R + 207, so sums taken as each mask is ready would read capture
+       entries of an older event.
+     - serious
+     - The eight claim masks are held and the px and py sums start after the
+       last capture write, with an assertion.
+     - ``ym_jet_cluster`` (assertion, back-to-back events), ``jets_random``
+   * - DR-18
+     - Moving P to 288 drops 352 to 355 from the legal latency range and
+       needs a 10-bit ``LATENCY``.
+     - minor
+     - P stays at most 284 and ``LATENCY`` stays 9 bits. Release 1.1 keeps
+       P = 256.
+     - ``latency_min``, ``latency_max`` (P unchanged); the bound on P is
+       covered when the HT and MHT land
+   * - DR-19
+     - A track outside the vertex window that claims a muon would add a
+       pile-up track to the track-only MET.
+     - minor
+     - The candidate carries the track's window bit to the sum tree.
+     - Covered when the track-only MET lands
+   * - DR-20
+     - If the jet token came when the loop stops, its cycle would vary with
+       the data. A seed setting or cone of 0 lets a seed that never claims
+       itself be picked eight times.
+     - minor
+     - The loop always runs eight iterations and the jets leave at R + 248.
+       The seed always joins and is claimed, and both settings are at
+       least 1.
+     - ``ym_jet_cluster`` (token offset, extreme settings),
+       ``jets_settings`` (range refusal), formal ``jet_cluster``
