@@ -28,5 +28,10 @@ rtl/ym_ctrl_timer.sv
 rtl/ym_ctrl_counters.sv
 rtl/ym_ctrl_watchdog.sv
 rtl/ym_ctrl.sv
+rtl/ym_jet_add_tree.sv
+rtl/ym_jet_capture.sv
+rtl/ym_jet_seed.sv
+rtl/ym_jet_cone.sv
+rtl/ym_jet_cluster.sv
 rtl/ym_top.sv
 rtl/ym_top_pnr.sv

@@ -1,0 +1,587 @@
+// Seeded-cone jets
+
+module ym_jet_cluster
+  import ym_pkg::*;
+#(
+    parameter ym_cfg_t Cfg = YmCfgFull,
+    parameter type cand_beat_t = ym_pkg::ym_cand_beat_t,
+    parameter type token_t = ym_pkg::ym_token_t,
+    parameter type jets_t = ym_pkg::ym_jets_t
+) (
+    input  logic             clk_i,
+    input  logic             rst_ni,
+    input  logic             pipe_clear_i,
+    input  ym_bank_t   [1:0] bank_i,
+    input  cand_beat_t       weight_beat_i,
+    input  logic             weight_token_valid_i,
+    input  token_t           weight_token_i,
+    input  cand_beat_t       cand_beat_i,
+    input  logic             cand_token_valid_i,
+    input  token_t           cand_token_i,
+    output jets_t            jets_o
+);
+
+  localparam int unsigned Entries = jet_slots(Cfg);
+  localparam int unsigned JetIndexW = $clog2(NumJets);
+  localparam int unsigned StepW = $clog2(JetLoopCycles);
+  localparam int unsigned LastJet = NumJets - 1;
+  localparam int unsigned LastStep = JetLoopCycles - 1;
+  localparam int unsigned LoopCycles = JetLoopCycles * NumJets;
+
+  // Latencies of the seed tree, the distance stages, the sums and the sort
+  localparam int unsigned SeedLatency = 3;
+  localparam int unsigned ConeLatency = 2;
+  localparam int unsigned SumLatency = 4;
+  localparam int unsigned SortLayersPerStage = 2;
+  localparam int unsigned SortLatency = 3;
+
+  // Sums start in the cycle after the last px and py write, counted from the loop start
+  localparam int unsigned SumStart = OffCandOut + CandBeats - OffJetLoop;
+  localparam int unsigned SumBeginJet = (SumStart - 1) / JetLoopCycles;
+  localparam int unsigned SumBeginStep = (SumStart - 1) % JetLoopCycles;
+  localparam int unsigned BackCycles = OffJets - OffJetLoop - SumStart;
+  localparam int unsigned BackW = $clog2(BackCycles);
+  localparam int unsigned LastIssueAge = LoopCycles - SumStart;
+  localparam int unsigned OutLatency = OffJets - OffCandIn;
+  localparam int unsigned CandDelay = OffCandOut - OffCandIn;
+
+  localparam logic [JetExactPtW-1:0] JetPtMax = JetExactPtW'(2 ** JetPtW - 1);
+
+  typedef struct packed {
+    logic              found;
+    logic [AngleW-1:0] eta;
+    logic [AngleW-1:0] phi;
+  } seed_rec_t;
+
+  typedef struct packed {
+    logic [JetExactPtW-1:0]        pt;
+    logic signed [JetExactXyW-1:0] px;
+    logic signed [JetExactXyW-1:0] py;
+    logic [JetMembersW-1:0]        members;
+    logic                          sat;
+  } sum_rec_t;
+
+  // Larger pT first, then the jet formed first
+  typedef struct packed {
+    logic [JetExactPtW-1:0] pt;
+    logic [JetIndexW-1:0]   order;
+  } sort_key_t;
+
+  // Event and settings
+  logic event_take;
+  logic [SlotW-1:0] fill_slot_q;
+  logic [JetDr2W-1:0] fill_cone_q;
+
+  // Capture
+  logic pt_half;
+  logic pt_last;
+  logic xy_write;
+  logic xy_half;
+  logic xy_last;
+  logic [Entries-1:0][PtW-1:0] entry_pt;
+  logic [Entries-1:0][AngleW-1:0] entry_eta;
+  logic [Entries-1:0][AngleW-1:0] entry_phi;
+  logic [Entries-1:0] entry_sat;
+  logic [Entries-1:0] entry_seed;
+  logic [Entries-1:0][PxW-1:0] entry_px;
+  logic [Entries-1:0][PxW-1:0] entry_py;
+
+  // Loop
+  logic loop_q;
+  logic [StepW-1:0] loop_step_q;
+  logic [JetIndexW-1:0] loop_jet_q;
+  logic read_half_q;
+  logic [SlotW-1:0] loop_slot_q;
+  logic [JetDr2W-1:0] loop_cone_q;
+  logic [Entries-1:0] claim_q;
+  logic seed_start;
+  logic seed_valid;
+  logic seed_found;
+  logic [CandSlotW-1:0] seed_slot;
+  logic [PtW-1:0] seed_pt;
+  logic [AngleW-1:0] seed_eta;
+  logic [AngleW-1:0] seed_phi;
+  logic member_valid;
+  logic [JetIndexW-1:0] member_tag;
+  logic [Entries-1:0] member;
+  seed_rec_t jet_seed_q[NumJets];
+
+  // Held masks and sums
+  logic [NumJets-1:0] held_q;
+  logic [Entries-1:0] held_mask_q[NumJets];
+  logic sum_begin;
+  logic sum_q;
+  logic [JetIndexW-1:0] sum_jet_q;
+  logic sum_issue;
+  logic sum_valid;
+  logic [JetIndexW-1:0] sum_tag;
+  sum_rec_t sum_result;
+  sum_rec_t jet_sum_q[NumJets];
+
+  // Sort and output
+  logic back_q;
+  logic [BackW-1:0] back_age_q;
+  logic sort_start_q;
+  sort_key_t [NumJets-1:0] sort_in;
+  logic sort_valid;
+  sort_key_t [NumJets-1:0] sorted;
+  logic out_load;
+  logic out_valid_q;
+  logic [SlotW-1:0] out_slot_q;
+  ym_jet_t [NumJets-1:0] out_jet_d;
+  ym_jet_exact_t [NumJets-1:0] out_exact_d;
+  ym_jet_t [NumJets-1:0] out_jet_q;
+  ym_jet_exact_t [NumJets-1:0] out_exact_q;
+
+  // Take a weight token unless a clear discards it
+  assign event_take = weight_token_valid_i && !pipe_clear_i;
+
+  always_ff @(posedge clk_i) begin
+    if (event_take) begin
+      fill_slot_q <= weight_token_i.slot;
+      fill_cone_q <= bank_i[weight_token_i.bank].jet_cone_dr2;
+    end
+  end
+
+  // Capture both streams into the event's half
+  ym_jet_capture #(
+      .Cfg        (Cfg),
+      .cand_beat_t(cand_beat_t)
+  ) u_capture (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (pipe_clear_i),
+      .pt_start_i (weight_token_valid_i),
+      .locked_i   (weight_token_i.locked),
+      .seed_pt_i  (bank_i[weight_token_i.bank].jet_seed_pt),
+      .pt_beat_i  (weight_beat_i),
+      .pt_half_o  (pt_half),
+      .pt_last_o  (pt_last),
+      .xy_token_i (cand_token_valid_i),
+      .xy_beat_i  (cand_beat_i),
+      .xy_write_o (xy_write),
+      .xy_half_o  (xy_half),
+      .xy_last_o  (xy_last),
+      .read_half_i(read_half_q),
+      .pt_o       (entry_pt),
+      .eta_o      (entry_eta),
+      .phi_o      (entry_phi),
+      .sat_o      (entry_sat),
+      .seed_o     (entry_seed),
+      .px_o       (entry_px),
+      .py_o       (entry_py)
+  );
+
+  // Run eight iterations from the cycle after the last pT, whatever the data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_q      <= 1'b0;
+      loop_step_q <= '0;
+      loop_jet_q  <= '0;
+      read_half_q <= 1'b0;
+    end else if (pipe_clear_i) begin
+      loop_q      <= 1'b0;
+      loop_step_q <= '0;
+      loop_jet_q  <= '0;
+      read_half_q <= 1'b0;
+    end else if (pt_last) begin
+      loop_q      <= 1'b1;
+      loop_step_q <= '0;
+      loop_jet_q  <= '0;
+      read_half_q <= pt_half;
+    end else if (loop_q) begin
+      if (loop_step_q == StepW'(LastStep)) begin
+        loop_q      <= loop_jet_q != JetIndexW'(LastJet);
+        loop_step_q <= '0;
+        loop_jet_q  <= loop_jet_q + 1'b1;
+      end else begin
+        loop_step_q <= loop_step_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pt_last) begin
+      loop_slot_q <= fill_slot_q;
+      loop_cone_q <= fill_cone_q;
+    end
+  end
+
+  // Select the seed at the first step of each iteration
+  assign seed_start = loop_q && loop_step_q == '0;
+
+  ym_jet_seed #(
+      .Cfg(Cfg)
+  ) u_seed (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(pipe_clear_i),
+      .valid_i(seed_start),
+      .pt_i   (entry_pt),
+      .eta_i  (entry_eta),
+      .phi_i  (entry_phi),
+      .seed_i (entry_seed),
+      .claim_i(claim_q),
+      .valid_o(seed_valid),
+      .found_o(seed_found),
+      .slot_o (seed_slot),
+      .pt_o   (seed_pt),
+      .eta_o  (seed_eta),
+      .phi_o  (seed_phi)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (seed_valid) begin
+      jet_seed_q[loop_jet_q] <= '{
+          found: seed_found,
+          eta: seed_found ? seed_eta : '0,
+          phi: seed_found ? seed_phi : '0
+      };
+    end
+  end
+
+  // Test every entry against the seed's cone and sum the held masks
+  ym_jet_cone #(
+      .Cfg (Cfg),
+      .TagW(JetIndexW)
+  ) u_cone (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (pipe_clear_i),
+      .pt_i          (entry_pt),
+      .eta_i         (entry_eta),
+      .phi_i         (entry_phi),
+      .sat_i         (entry_sat),
+      .px_i          (entry_px),
+      .py_i          (entry_py),
+      .seed_valid_i  (seed_valid),
+      .seed_found_i  (seed_found),
+      .seed_slot_i   (seed_slot),
+      .seed_eta_i    (seed_eta),
+      .seed_phi_i    (seed_phi),
+      .cone_dr2_i    (loop_cone_q),
+      .seed_tag_i    (loop_jet_q),
+      .exclude_i     (claim_q),
+      .member_valid_o(member_valid),
+      .member_tag_o  (member_tag),
+      .member_o      (member),
+      .sum_valid_i   (sum_issue),
+      .sum_tag_i     (sum_jet_q),
+      .sum_mask_i    (held_mask_q[sum_jet_q]),
+      .sum_valid_o   (sum_valid),
+      .sum_tag_o     (sum_tag),
+      .sum_pt_o      (sum_result.pt),
+      .sum_px_o      (sum_result.px),
+      .sum_py_o      (sum_result.py),
+      .sum_members_o (sum_result.members),
+      .sum_sat_o     (sum_result.sat)
+  );
+
+  // Claim the members and hold each jet's mask until its px and py exist
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      claim_q <= '0;
+      held_q  <= '0;
+    end else if (pipe_clear_i) begin
+      claim_q <= '0;
+      held_q  <= '0;
+    end else if (pt_last) begin
+      claim_q <= '0;
+      held_q  <= '0;
+    end else if (member_valid) begin
+      claim_q <= claim_q | member;
+      held_q[member_tag] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (member_valid) begin
+      held_mask_q[member_tag] <= member;
+    end
+  end
+
+  // Sum the held masks in jet order, each once it is held
+  assign sum_begin = loop_q && loop_jet_q == JetIndexW'(SumBeginJet) &&
+      loop_step_q == StepW'(SumBeginStep);
+  assign sum_issue = sum_q && held_q[sum_jet_q];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_q     <= 1'b0;
+      sum_jet_q <= '0;
+    end else if (pipe_clear_i) begin
+      sum_q     <= 1'b0;
+      sum_jet_q <= '0;
+    end else if (sum_begin) begin
+      sum_q     <= 1'b1;
+      sum_jet_q <= '0;
+    end else if (sum_issue) begin
+      sum_q     <= sum_jet_q != JetIndexW'(LastJet);
+      sum_jet_q <= sum_jet_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid) begin
+      jet_sum_q[sum_tag] <= sum_result;
+    end
+  end
+
+  // Count the cycles from the first sum to the output
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      back_q       <= 1'b0;
+      back_age_q   <= '0;
+      sort_start_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+    end else if (pipe_clear_i) begin
+      back_q       <= 1'b0;
+      back_age_q   <= '0;
+      sort_start_q <= 1'b0;
+      out_valid_q  <= 1'b0;
+    end else begin
+      if (sum_begin) begin
+        back_q     <= 1'b1;
+        back_age_q <= '0;
+      end else if (back_q) begin
+        back_q     <= !out_load;
+        back_age_q <= back_age_q + 1'b1;
+      end
+      sort_start_q <= sum_valid && sum_tag == JetIndexW'(LastJet);
+      out_valid_q  <= out_load;
+    end
+  end
+
+  // Sort the eight jets once the last sum is in
+  always_comb begin
+    for (int unsigned j = 0; j < NumJets; j++) begin
+      sort_in[j] = '{pt: jet_sum_q[j].pt, order: ~JetIndexW'(j)};
+    end
+  end
+
+  ym_bitonic_sorter #(
+      .entry_t       (sort_key_t),
+      .N             (NumJets),
+      .LayersPerStage(SortLayersPerStage)
+  ) u_sort (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (pipe_clear_i),
+      .in_valid_i (sort_start_q),
+      .in_i       (sort_in),
+      .out_valid_o(sort_valid),
+      .out_o      (sorted)
+  );
+
+  // Gather each sorted jet, saturate its record pT and zero the jets never formed
+  always_comb begin
+    for (int unsigned i = 0; i < NumJets; i++) begin
+      logic [JetIndexW-1:0] jet;
+      jet            = ~sorted[i].order;
+      out_jet_d[i]   = '0;
+      out_exact_d[i] = '0;
+      if (jet_seed_q[jet].found) begin
+        out_jet_d[i].pt = (jet_sum_q[jet].pt > JetPtMax) ? '1 : JetPtW'(jet_sum_q[jet].pt);
+        out_jet_d[i].eta = jet_seed_q[jet].eta;
+        out_jet_d[i].phi = jet_seed_q[jet].phi;
+        out_jet_d[i].members = jet_sum_q[jet].members;
+        out_jet_d[i].sat = jet_sum_q[jet].sat;
+        out_jet_d[i].pt_ovf = jet_sum_q[jet].pt > JetPtMax;
+        out_exact_d[i].pt = jet_sum_q[jet].pt;
+        out_exact_d[i].px = jet_sum_q[jet].px;
+        out_exact_d[i].py = jet_sum_q[jet].py;
+      end
+    end
+  end
+
+  // Drive the jets at their fixed offset
+  assign out_load = back_q && back_age_q == BackW'(BackCycles - 1);
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) begin
+      out_slot_q  <= loop_slot_q;
+      out_jet_q   <= out_jet_d;
+      out_exact_q <= out_exact_d;
+    end
+  end
+
+  // A clear in the cycle of the jets loses them with their event
+  always_comb begin
+    jets_o       = '0;
+    jets_o.valid = out_valid_q && !pipe_clear_i;
+    jets_o.slot  = out_slot_q;
+    jets_o.jet   = out_jet_q;
+    jets_o.exact = out_exact_q;
+  end
+
+  // Fields the jets do not use
+  logic unused_inputs;
+  assign unused_inputs = ^{weight_token_i, cand_token_i, bank_i, seed_pt, xy_write, xy_half, xy_last};
+
+  // Checks
+  if (OffJetLoop != OffCandIn + CandBeats) begin : g_bad_loop_start
+    $error("ym_jet_cluster: the loop must start in the cycle after the last pT");
+  end
+
+  if (SeedLatency + ConeLatency + 1 != JetLoopCycles) begin : g_bad_loop
+    $error("ym_jet_cluster: seed select and cone test do not fill %0d cycles", JetLoopCycles);
+  end
+
+  if (SumStart == 0 || SumStart >= LoopCycles) begin : g_bad_sum_start
+    $error("ym_jet_cluster: the sums must start inside the loop");
+  end
+
+  if (LastIssueAge + SumLatency + 1 + SortLatency > BackCycles - 1) begin : g_bad_schedule
+    $error("ym_jet_cluster: the sort ends after the jets are due at %0d", OffJets);
+  end
+
+`ifndef SYNTHESIS
+  localparam int unsigned AgeW = $clog2(OutLatency + 2);
+
+  logic orphan;
+  logic [AgeW-1:0] clear_age;
+  logic [AgeW-1:0] take_age;
+  logic xy_done_q;
+  logic sorted_q;
+  logic [OutLatency:1] taken_q;
+
+  // Mark the streams of a discarded event and age the clear and the last weight token
+  ym_clear_track #(
+      .AgeW(AgeW)
+  ) u_clear_track (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (pipe_clear_i),
+      .start_i    (weight_token_valid_i),
+      .take_i     (event_take),
+      .orphan_o   (orphan),
+      .clear_age_o(clear_age),
+      .take_age_o (take_age)
+  );
+
+  // Note the last px and py write of the event in the loop, and its sort
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xy_done_q <= 1'b0;
+      sorted_q  <= 1'b0;
+    end else if (pipe_clear_i) begin
+      xy_done_q <= 1'b0;
+      sorted_q  <= 1'b0;
+    end else begin
+      if (pt_last) xy_done_q <= 1'b0;
+      else if (xy_last && xy_half == read_half_q) xy_done_q <= 1'b1;
+      if (out_load) sorted_q <= 1'b0;
+      else if (sort_valid) sorted_q <= 1'b1;
+    end
+  end
+
+  // Keep the weight tokens of the last OutLatency cycles that no clear has lost
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else if (pipe_clear_i) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= OutLatency'({taken_q, event_take});
+    end
+  end
+
+  function automatic logic masks_disjoint(input logic [NumJets-1:0] held,
+                                          input logic [Entries-1:0] masks[NumJets]);
+    logic [Entries-1:0] seen;
+    seen = '0;
+    for (int unsigned j = 0; j < NumJets; j++) begin
+      if (held[j]) begin
+        if ((seen & masks[j]) != '0) return 1'b0;
+        seen |= masks[j];
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic zero_after_missing(input ym_jet_t [NumJets-1:0] jet,
+                                              input ym_jet_exact_t [NumJets-1:0] exact);
+    logic missing;
+    missing = 1'b0;
+    for (int unsigned i = 0; i < NumJets; i++) begin
+      if ((jet[i] == '0) != (exact[i] == '0)) return 1'b0;
+      if (missing && jet[i] != '0) return 1'b0;
+      if (jet[i] == '0) missing = 1'b1;
+    end
+    return 1'b1;
+  endfunction
+
+  a_controls_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {pipe_clear_i, weight_token_valid_i, cand_token_valid_i}
+  ));
+
+  a_token_with_first_beat :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    weight_token_valid_i |-> weight_beat_i.valid && weight_beat_i.first);
+
+  a_cand_token_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cand_token_valid_i && !orphan && !pipe_clear_i && clear_age > AgeW'(CandDelay) |->
+      take_age == AgeW'(CandDelay) && cand_token_i.slot == fill_slot_q);
+
+  a_loop_idle_at_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pt_last |-> !loop_q && !sum_q);
+
+  a_member_on_last_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    member_valid |-> loop_q && loop_step_q == StepW'(LastStep) && member_tag == loop_jet_q);
+
+  a_seed_in_step :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seed_valid |-> loop_q && loop_step_q == StepW'(SeedLatency));
+
+  a_claims_grow :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    loop_q && !pipe_clear_i |=> (claim_q & $past(
+      claim_q
+  )) == $past(
+      claim_q
+  ));
+
+  a_member_unclaimed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) member_valid |-> (member & claim_q) == '0);
+
+  a_no_member_after_stop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seed_valid && loop_jet_q != '0 && !jet_seed_q[loop_jet_q-1'b1].found |-> !seed_found);
+
+  a_masks_disjoint :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sum_issue |-> masks_disjoint(
+      held_q, held_mask_q
+  ));
+
+  a_sum_after_last_xy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sum_issue |-> xy_done_q && !(xy_write && xy_half == read_half_q));
+
+  a_no_pt_write_while_read :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    event_take |-> !loop_q && !sum_q || pt_half == read_half_q);
+
+  a_sorted_before_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_load |-> sorted_q);
+
+  a_jets_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jets_o.valid == (taken_q[OutLatency] && !pipe_clear_i));
+
+  a_missing_jets_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jets_o.valid |-> zero_after_missing(
+      jets_o.jet, jets_o.exact
+  ));
+
+  a_idle_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    pipe_clear_i |=> !loop_q && loop_step_q == '0 && loop_jet_q == '0 && !read_half_q &&
+      claim_q == '0 && held_q == '0 && !sum_q && sum_jet_q == '0 && !back_q &&
+      back_age_q == '0 && !sort_start_q && !out_valid_q && !seed_valid && !member_valid &&
+      !sum_valid);
+`endif
+
+endmodule

@@ -1,0 +1,281 @@
+// Jet cone distances and member sums
+
+module ym_jet_cone
+  import ym_pkg::*;
+#(
+    parameter ym_cfg_t Cfg = YmCfgFull,
+    parameter int unsigned TagW = 3,
+    localparam int unsigned Entries = jet_slots(Cfg),
+    localparam int unsigned ConeLatency = 2,
+    localparam int unsigned SumLatency = 4
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Entries
+    input logic [Entries-1:0][   PtW-1:0] pt_i,
+    input logic [Entries-1:0][AngleW-1:0] eta_i,
+    input logic [Entries-1:0][AngleW-1:0] phi_i,
+    input logic [Entries-1:0]             sat_i,
+    input logic [Entries-1:0][   PxW-1:0] px_i,
+    input logic [Entries-1:0][   PxW-1:0] py_i,
+
+    // Seeds, one per cycle
+    input logic                 seed_valid_i,
+    input logic                 seed_found_i,
+    input logic [CandSlotW-1:0] seed_slot_i,
+    input logic [   AngleW-1:0] seed_eta_i,
+    input logic [   AngleW-1:0] seed_phi_i,
+    input logic [  JetDr2W-1:0] cone_dr2_i,
+    input logic [     TagW-1:0] seed_tag_i,
+
+    // Members, ConeLatency cycles after the seed, against the slots excluded then
+    input  logic [Entries-1:0] exclude_i,
+    output logic               member_valid_o,
+    output logic [   TagW-1:0] member_tag_o,
+    output logic [Entries-1:0] member_o,
+
+    // Sums of a member mask, SumLatency cycles after it
+    input  logic                          sum_valid_i,
+    input  logic        [       TagW-1:0] sum_tag_i,
+    input  logic        [    Entries-1:0] sum_mask_i,
+    output logic                          sum_valid_o,
+    output logic        [       TagW-1:0] sum_tag_o,
+    output logic        [JetExactPtW-1:0] sum_pt_o,
+    output logic signed [JetExactXyW-1:0] sum_px_o,
+    output logic signed [JetExactXyW-1:0] sum_py_o,
+    output logic        [JetMembersW-1:0] sum_members_o,
+    output logic                          sum_sat_o
+);
+
+  localparam int unsigned DeltaW = $clog2(JetDeltaClamp + 1);
+  localparam int unsigned EtaDiffW = AngleW + 1;
+  localparam int unsigned SquareW = 2 * DeltaW;
+  localparam int unsigned ConeW = SquareW + 1;
+  localparam logic [DeltaW-1:0] DeltaMax = DeltaW'(JetDeltaClamp);
+
+  // Seed fields beside the distance stages
+  typedef struct packed {
+    logic                 found;
+    logic [CandSlotW-1:0] slot;
+    logic [JetDr2W-1:0]   cone_dr2;
+    logic [TagW-1:0]      tag;
+  } seed_t;
+
+  logic [ConeLatency-1:0] cone_valid_q;
+  seed_t cone_seed_q[ConeLatency];
+
+  logic [SumLatency-1:0] sum_valid_q;
+  logic [TagW-1:0] sum_tag_q[SumLatency];
+  logic [SumLatency-1:0] sum_sat_q;
+  logic [SumLatency-1:0] sum_load;
+  logic [Entries-1:0] member_sat;
+  logic [Entries-1:0] one;
+
+  // Carry the seed through the distance stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cone_valid_q <= '0;
+    end else if (clear_i) begin
+      cone_valid_q <= '0;
+    end else begin
+      cone_valid_q <= ConeLatency'({cone_valid_q, seed_valid_i});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (seed_valid_i) begin
+      cone_seed_q[0] <= '{
+          found: seed_found_i,
+          slot: seed_slot_i,
+          cone_dr2: cone_dr2_i,
+          tag: seed_tag_i
+      };
+    end
+    for (int unsigned s = 1; s < ConeLatency; s++) begin
+      if (cone_valid_q[s-1]) cone_seed_q[s] <= cone_seed_q[s-1];
+    end
+  end
+
+  // One distance unit per entry
+  for (genvar e = 0; e < Entries; e++) begin : g_entry
+    localparam logic [CandSlotW-1:0] Slot = CandSlotW'(jet_slot_of(Cfg, e));
+
+    logic signed [EtaDiffW-1:0] deta;
+    logic signed [EtaDiffW-1:0] deta_neg;
+    logic [EtaDiffW-1:0] deta_abs;
+    logic [AngleW-1:0] dphi;
+    logic [AngleW-1:0] dphi_neg;
+    logic [AngleW-1:0] dphi_abs;
+    logic [DeltaW-1:0] deta_q;
+    logic [DeltaW-1:0] dphi_q;
+    logic [SquareW-1:0] deta2_q;
+    logic [SquareW-1:0] dphi2_q;
+    logic [ConeW-1:0] dr2;
+    logic in_cone;
+
+    // Subtract both ways and keep the positive one, clamped
+    assign deta = EtaDiffW'($signed(eta_i[e])) - EtaDiffW'($signed(seed_eta_i));
+    assign deta_neg = EtaDiffW'($signed(seed_eta_i)) - EtaDiffW'($signed(eta_i[e]));
+    assign deta_abs = deta[EtaDiffW-1] ? deta_neg : deta;
+    assign dphi = phi_i[e] - seed_phi_i;
+    assign dphi_neg = seed_phi_i - phi_i[e];
+    assign dphi_abs = dphi[AngleW-1] ? dphi_neg : dphi;
+
+    always_ff @(posedge clk_i) begin
+      if (seed_valid_i) begin
+        deta_q <= (deta_abs > EtaDiffW'(JetDeltaClamp)) ? DeltaMax : DeltaW'(deta_abs);
+        dphi_q <= (dphi_abs > AngleW'(JetDeltaClamp)) ? DeltaMax : DeltaW'(dphi_abs);
+      end
+    end
+
+    // Square each difference
+    always_ff @(posedge clk_i) begin
+      if (cone_valid_q[0]) begin
+        deta2_q <= deta_q * deta_q;
+        dphi2_q <= dphi_q * dphi_q;
+      end
+    end
+
+    // Add and test against the cone; the seed is always a member
+    assign dr2 = ConeW'(deta2_q) + ConeW'(dphi2_q);
+    assign in_cone = dr2 < ConeW'(cone_seed_q[ConeLatency-1].cone_dr2);
+
+    assign member_o[e] = cone_valid_q[ConeLatency-1] && cone_seed_q[ConeLatency-1].found &&
+        ((!exclude_i[e] && pt_i[e] != '0 && in_cone) || cone_seed_q[ConeLatency-1].slot == Slot);
+  end
+
+  assign member_valid_o = cone_valid_q[ConeLatency-1];
+  assign member_tag_o   = cone_seed_q[ConeLatency-1].tag;
+
+  // Carry the tag and sat beside the sums
+  assign sum_load       = SumLatency'({sum_valid_q, sum_valid_i});
+  assign member_sat     = sum_mask_i & sat_i;
+  assign one            = '1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sum_valid_q <= '0;
+    end else if (clear_i) begin
+      sum_valid_q <= '0;
+    end else begin
+      sum_valid_q <= SumLatency'({sum_valid_q, sum_valid_i});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sum_valid_i) begin
+      sum_tag_q[0] <= sum_tag_i;
+      sum_sat_q[0] <= member_sat != '0;
+    end
+    for (int unsigned s = 1; s < SumLatency; s++) begin
+      if (sum_valid_q[s-1]) begin
+        sum_tag_q[s] <= sum_tag_q[s-1];
+        sum_sat_q[s] <= sum_sat_q[s-1];
+      end
+    end
+  end
+
+  // Sum the members' pT, px, py and count
+  ym_jet_add_tree #(
+      .Inputs(Entries),
+      .InW   (PtW),
+      .OutW  (JetExactPtW),
+      .Signed(1'b0)
+  ) u_pt_tree (
+      .clk_i  (clk_i),
+      .load_i (sum_load),
+      .mask_i (sum_mask_i),
+      .value_i(pt_i),
+      .sum_o  (sum_pt_o)
+  );
+
+  ym_jet_add_tree #(
+      .Inputs(Entries),
+      .InW   (PxW),
+      .OutW  (JetExactXyW),
+      .Signed(1'b1)
+  ) u_px_tree (
+      .clk_i  (clk_i),
+      .load_i (sum_load),
+      .mask_i (sum_mask_i),
+      .value_i(px_i),
+      .sum_o  (sum_px_o)
+  );
+
+  ym_jet_add_tree #(
+      .Inputs(Entries),
+      .InW   (PxW),
+      .OutW  (JetExactXyW),
+      .Signed(1'b1)
+  ) u_py_tree (
+      .clk_i  (clk_i),
+      .load_i (sum_load),
+      .mask_i (sum_mask_i),
+      .value_i(py_i),
+      .sum_o  (sum_py_o)
+  );
+
+  ym_jet_add_tree #(
+      .Inputs(Entries),
+      .InW   (1),
+      .OutW  (JetMembersW),
+      .Signed(1'b0)
+  ) u_count_tree (
+      .clk_i  (clk_i),
+      .load_i (sum_load),
+      .mask_i (sum_mask_i),
+      .value_i(one),
+      .sum_o  (sum_members_o)
+  );
+
+  assign sum_valid_o = sum_valid_q[SumLatency-1];
+  assign sum_tag_o   = sum_tag_q[SumLatency-1];
+  assign sum_sat_o   = sum_sat_q[SumLatency-1];
+
+  // Checks
+  if (JetConeMax >= 2 ** JetDr2W || JetDr2W > ConeW) begin : g_bad_cone
+    $error("ym_jet_cone: a cone bound of %0d bits does not fit the test", JetDr2W);
+  end
+
+  if (Entries >= 2 ** JetMembersW) begin : g_bad_count
+    $error("ym_jet_cone: %0d entries overflow the member count", Entries);
+  end
+
+`ifndef SYNTHESIS
+  logic [Entries-1:0] seed_hit;
+
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      seed_hit[e] = cone_seed_q[ConeLatency-1].slot == CandSlotW'(jet_slot_of(Cfg, e));
+    end
+  end
+
+  a_controls_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {clear_i, seed_valid_i, sum_valid_i}
+  ));
+
+  a_seed_is_member :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    member_valid_o && cone_seed_q[ConeLatency-1].found |-> $onehot(
+      seed_hit
+  ) && (member_o & seed_hit) == seed_hit);
+
+  a_no_member_without_seed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(member_valid_o && cone_seed_q[ConeLatency-1].found) |-> member_o == '0);
+
+  a_member_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sum_valid_i ##1 !clear_i [* SumLatency] |-> sum_valid_o && sum_members_o == JetMembersW'($past(
+      $countones(sum_mask_i), SumLatency
+  )));
+
+  a_members_not_excluded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    member_valid_o |-> (member_o & ~seed_hit & exclude_i) == '0);
+`endif
+
+endmodule
