@@ -269,7 +269,7 @@ module ym_jet_cone
 
   a_member_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sum_valid_i ##1 !clear_i [* SumLatency] |-> sum_valid_o && sum_members_o == JetMembersW'($past(
+    sum_valid_i && !clear_i ##1 !clear_i [* SumLatency - 1] |=> sum_valid_o && sum_members_o == JetMembersW'($past(
       $countones(sum_mask_i), SumLatency
   )));
 

@@ -195,17 +195,17 @@ module ym_jet_seed
 
   a_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_i ##1 !clear_i [* Latency] |-> valid_o);
+    valid_i && !clear_i ##1 !clear_i [* Latency - 1] |=> valid_o);
 
   a_highest :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_i ##1 !clear_i [* Latency] |-> g_level[Levels-1].data[0] == $past(
+    valid_i && !clear_i ##1 !clear_i [* Latency - 1] |=> g_level[Levels-1].data[0] == $past(
       highest(leaf), Latency
   ));
 
   a_seed_unclaimed :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_i ##1 !clear_i [* Latency] |-> !found_o || $past(
+    valid_i && !clear_i ##1 !clear_i [* Latency - 1] |=> !found_o || $past(
       seed_i & ~claim_i, Latency
   ) != '0);
 `endif
