@@ -604,6 +604,172 @@ The assertions check the latency, that both lanes stay in step, that the token
 comes with beat 0 and stays stable, and that no output exceeds the range of
 pT.
 
+ym_jet_cluster
+--------------
+
+The jet unit clusters the candidate slots of an event into up to eight
+seeded-cone jets and hands them to the record packer as one ``ym_jets_t`` at
+R + 248. It takes the candidate beats twice: from the weight unit, for pT,
+eta, phi and sat, and from the rotation, 24 cycles later, for px and py. The
+unit is built from five modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``ym_jet_capture``
+     - The double-buffered entry store and the sequencers of both streams
+   * - ``ym_jet_seed``
+     - The pipelined max tree that selects a seed
+   * - ``ym_jet_cone``
+     - One distance unit per entry and the member sums, a datapath that takes
+       a new seed and a new mask in every cycle
+   * - ``ym_jet_add_tree``
+     - A masked adder tree of four stages, used for pT, px, py and the member
+       count
+   * - ``ym_jet_cluster``
+     - The loop, the claim mask, the held masks, the sort and the output
+
+The store holds one entry for each slot that the configuration fills
+(``jet_slots``, 96 in the full and 18 in the reduced configuration), in slot
+order as ``jet_slot_of`` gives them. An entry holds pT, eta, phi, sat, px, py
+and a seed flag, which is set at the write when the event is locked and the pT
+is nonzero and at least ``JET_SEED_PT``. An unlocked event therefore has no
+seed and gives eight zero jets. The half of an event is picked at its weight
+token, and the rotation's token is taken only 24 cycles after it.
+
+.. list-table:: Jet schedule
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cycle
+     - Step
+   * - R + 136 + k
+     - Write pT, eta, phi, sat and the seed flag of the slots of beat k
+   * - R + 160 + k
+     - Write px and py of the slots of beat k
+   * - R + 184 + 6j
+     - Mask the claimed and non-seed entries to pT 0, first tree level
+       (96 to 24)
+   * - R + 185 + 6j
+     - Second tree level (24 to 6)
+   * - R + 186 + 6j
+     - Third and fourth tree levels (6 to 2 to 1), register seed j
+   * - R + 187 + 6j
+     - Broadcast the seed, subtract eta and phi both ways, keep the positive
+       difference and clamp it to 511
+   * - R + 188 + 6j
+     - Square both differences
+   * - R + 189 + 6j
+     - Add, compare with ``JET_CONE_DR2``, form the member mask, add it to the
+       claim mask and hold it as jet j
+   * - R + 208 to R + 211
+     - Sum the held masks of jets 0 to 3
+   * - R + 190 + 6j, j = 4 to 7
+     - Sum the mask of jet j in the cycle after it is held
+   * - R + 237 to R + 239
+     - Sort the eight jets
+   * - R + 247
+     - Saturate the record pT, zero the jets never formed, load the output
+   * - R + 248
+     - ``jets_o.valid`` for one cycle
+
+The loop runs all eight iterations for every event. When no unclaimed entry
+has its seed flag set, the tree returns pT 0, the iteration forms no jet and
+its mask is empty, so an early stop only idles. The claim mask is the only
+state carried from one iteration to the next. It is read by the masking in
+the first cycle and by the member test in the sixth, and the member test
+writes it at the end of that cycle, in time for the next seed.
+
+A tree node compares four inputs pairwise (six compares at once), so one
+level costs one 14-bit compare and a one-hot select. A tie goes to the lower
+input, and because the leaves are in slot order that is the lower slot. The
+compares are written as trees of greater and equal bits, for the same reason
+as in ``ym_bitonic_sorter``. The node carries eta, phi and the candidate slot
+number with the pT. The distance stages keep each square in a stage of its
+own. The last stage adds the two 18-bit squares and compares the 19-bit sum
+with the 18-bit bound. A member is an entry that is not claimed, has nonzero
+pT and lies inside the cone, or is the seed itself.
+
+The px and py of beat 47 are written at R + 207, so every mask is held and
+no sum starts before R + 208. Summing earlier would read entries that still
+hold the px and py of the event before. Each adder tree adds groups of four
+per stage (two adder levels), four stages in both configurations, so a sum
+comes out four cycles after its mask. The member count uses the same tree on
+one-bit inputs, and sat is an OR carried beside it. The exact pT is 21 bits,
+px and py are 23 bits signed.
+
+The jets are sorted by ``ym_bitonic_sorter`` on a key of the exact pT and the
+inverted jet index, so equal pT puts the jet formed first ahead. The sorted
+index then selects the seed and the sums of each jet. A jet that was never
+formed has its seed flag clear and is driven as zero in both ``jet`` and
+``exact``. The record pT saturates at 65535 and sets ``pt_ovf``. The output
+registers hold their value until the next event.
+
+Every stage fits the 2604 ps period at the slow corner with at most two
+compare or add levels. The first tree level also takes the half select of the
+store and the claim mask, and the fan-out of the seed to 96 distance units
+sits in the subtract stage, which has one add level.
+
+.. list-table:: Resources and their hold
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Resource
+     - Holds event s (after R)
+     - Reuse interval
+   * - Entry store (two halves)
+     - 136 to 232
+     - 128
+   * - Claim mask, seed tree, distance units
+     - 184 to 231
+     - 64
+   * - Held masks and seeds of the eight jets
+     - 187 to 247
+     - 64
+   * - Adder trees
+     - 208 to 235
+     - 64
+   * - Sorter and output registers
+     - 237 to 248
+     - 64
+
+The unit holds about 26,000 flops. Over half of them are the store
+(2 x 96 x 72 bits), and the distance units take about 5,200. There is no
+RAM.
+
+A watchdog clear (``pipe_clear_i``) discards the weight token of its cycle
+and returns the stream sequencers, the half select, the loop counters, the
+claim mask, the held flags, the sum and output sequencers and the valid
+stages of the tree, the distance units, the adder trees and the sorter to
+their reset values. The rotation's token is then ignored until 24 cycles
+after the next weight token, so the rest of a lost event never reaches the
+store. The valid output is gated by the clear, so jets due in the cycle of
+the clear are lost with their event. The store, the held masks and the jet
+records are data and are rewritten by every event before they are read.
+
+The assertions check the following:
+
+* beats arrive on the schedule of their tokens, and the rotation's token
+  comes 24 cycles after the weight token with the same slot;
+* a seed and a member mask come at their step of the loop, and no jet is
+  formed after an iteration that found no seed;
+* within an event the claim mask only grows, no member was claimed before,
+  the held masks are disjoint, and every seed is a member of its own jet;
+* no mask is summed before the last px and py write of its event, and no
+  px or py is written into the half being summed;
+* the seed tree returns the highest unclaimed seed, and the sums count the
+  members of their mask;
+* ``jets_o.valid`` comes exactly 112 cycles after every weight token that no
+  clear discarded, and never otherwise, with the missing jets last and zero;
+* the unit is idle in the cycle after a clear.
+
+Elaboration fails if the loop start is not the cycle after the last pT, if
+seed select and cone test do not fill six cycles, or if the sort cannot end
+before R + 248.
+
 ym_sum_tree
 -----------
 
