@@ -1,0 +1,579 @@
+#!/usr/bin/env python3
+"""Events and expected jets for the seeded-cone jet unit."""
+
+import sys
+from pathlib import Path
+
+import numpy as np
+
+SEED = 11
+SLOTS = 96
+BEATS = 48
+MUON_BEAT = 40
+NUM_JETS = 8
+PT_MAX = (1 << 14) - 1
+JET_PT_MAX = (1 << 16) - 1
+CLAMP = 511
+CONE_MAX = CLAMP * CLAMP
+SLOT_CYCLES = 64
+CAND_DELAY = 24
+JETS_DELAY = 112
+CHARGED, NEUTRAL, MUON = 1, 2, 3
+
+CONFIGS = {
+    "full": {"trk_cap": 48, "clu_cap": 40, "mu_cap": 8},
+    "reduced": {"trk_cap": 8, "clu_cap": 8, "mu_cap": 2},
+}
+
+RANDOM_FULL = 140
+RANDOM_GAPS = 60
+CLEAR_OFFSETS = range(JETS_DELAY + 1)
+
+
+def slot_filled(cfg, slot):
+    beat = slot // 2
+    if slot % 2 == 0:
+        return beat < cfg["trk_cap"]
+    if beat < MUON_BEAT:
+        return beat < cfg["clu_cap"]
+    return beat - MUON_BEAT < cfg["mu_cap"]
+
+
+FILLED = {name: np.array([slot_filled(cfg, s) for s in range(SLOTS)]) for name, cfg in CONFIGS.items()}
+REDUCED_SLOTS = [int(s) for s in np.flatnonzero(FILLED["reduced"])]
+ALL_SLOTS = list(range(SLOTS))
+
+
+def slot_kind(slot):
+    if slot % 2 == 0:
+        return CHARGED
+    return NEUTRAL if slot // 2 < MUON_BEAT else MUON
+
+
+class Coverage:
+    def __init__(self):
+        self.counts = {}
+
+    def hit(self, name, cond=True):
+        if cond:
+            self.counts[name] = self.counts.get(name, 0) + 1
+
+    def require(self, names, label):
+        for name in names:
+            print(f"gen {label}: {name:36s} {self.counts.get(name, 0)}")
+        missing = [n for n in names if self.counts.get(n, 0) == 0]
+        if missing:
+            sys.exit(f"gen {label}: cases not reached: {', '.join(missing)}")
+
+
+# Reference
+
+def distances(eta, phi):
+    """dR2 between every seed (row) and candidate (column), deltas clamped to 511."""
+    deta = eta[None, :] - eta[:, None]
+    dphi = (phi[None, :] - phi[:, None]) % 4096
+    dphi = np.where(dphi >= 2048, dphi - 4096, dphi)
+    a = np.minimum(np.abs(deta), CLAMP)
+    b = np.minimum(np.abs(dphi), CLAMP)
+    return a * a + b * b, np.abs(phi[None, :] - phi[:, None]) > 2048
+
+
+def cluster(ev, filled, cov):
+    """Jets of one event in record order, each as a tuple of the jet and exact fields."""
+    zero = (0,) * 9
+    if not ev["locked"]:
+        cov.hit("unlocked event")
+        return [zero] * NUM_JETS
+    pt = np.where(filled, ev["pt"], 0)
+    seed_pt, cone = ev["seed"], ev["cone"]
+    dr2, seam = distances(ev["eta"], ev["phi"])
+    claimed = np.zeros(SLOTS, dtype=bool)
+    jets = []
+    while len(jets) < NUM_JETS:
+        open_seeds = ~claimed & (pt >= seed_pt)
+        if not open_seeds.any():
+            break
+        s = int(np.argmax(np.where(open_seeds, pt, -1)))
+        cov.hit("seed tie to the lower slot", np.count_nonzero(open_seeds & (pt == pt[s])) > 1)
+        cov.hit("seed at exactly JET_SEED_PT", pt[s] == seed_pt)
+        free = ~claimed & (pt > 0)
+        free[s] = False
+        members = free & (dr2[s] < cone)
+        cov.hit("member at dR2 = cone - 1", np.any(free & (dr2[s] == cone - 1)))
+        cov.hit("outsider at dR2 = cone", np.any(free & (dr2[s] == cone)))
+        cov.hit("member across the phi seam", np.any(members & seam[s]))
+        cov.hit("clamped delta outside", np.any(free & (dr2[s] >= CONE_MAX) & (dr2[s] >= cone)))
+        cov.hit("pt 0 inside the cone", np.any(~claimed & (pt == 0) & filled & (dr2[s] < cone)))
+        cov.hit("claimed slot inside a later cone",
+                len(jets) > 0 and np.any(claimed & (pt > 0) & (dr2[s] < cone)))
+        cov.hit("member below JET_SEED_PT", np.any(members & (pt < seed_pt)))
+        members[s] = True
+        claimed |= members
+        exact_pt = int(pt[members].sum())
+        exact_px = int(ev["px"][members].sum())
+        exact_py = int(ev["py"][members].sum())
+        sat = int(np.any(ev["sat"][members]))
+        ovf = int(exact_pt > JET_PT_MAX)
+        cov.hit("pt_ovf", ovf)
+        cov.hit("exact pT 65535 without pt_ovf", exact_pt == JET_PT_MAX)
+        cov.hit("sat member", sat)
+        cov.hit("96 members", np.count_nonzero(members) == SLOTS)
+        jets.append((min(exact_pt, JET_PT_MAX), int(ev["eta"][s]), int(ev["phi"][s]),
+                     int(np.count_nonzero(members)), sat, ovf, exact_pt, exact_px, exact_py))
+    left = np.count_nonzero(~claimed & (pt >= seed_pt))
+    cov.hit("seeds left after eight jets", len(jets) == NUM_JETS and left > 0)
+    cov.hit("eight jets", len(jets) == NUM_JETS)
+    cov.hit("no jet", len(jets) == 0)
+    order = sorted(range(len(jets)), key=lambda j: -jets[j][6])
+    exact = [jets[j][6] for j in order]
+    cov.hit("sort tie", len(set(exact)) < len(exact))
+    cov.hit("sort reorders", order != sorted(order))
+    cov.hit("JET_SEED_PT 1", seed_pt == 1)
+    cov.hit("JET_SEED_PT 16383", seed_pt == PT_MAX)
+    cov.hit("JET_CONE_DR2 1", cone == 1)
+    cov.hit("JET_CONE_DR2 261121", cone == CONE_MAX)
+    cov.hit(f"bank {ev['bank']}")
+    return [jets[j] for j in order] + [zero] * (NUM_JETS - len(jets))
+
+
+# Events
+
+def blank():
+    ev = {key: np.zeros(SLOTS, dtype=np.int64) for key in ("pt", "eta", "phi", "sat", "px", "py", "ctype")}
+    ev["locked"] = 1
+    ev["kind"] = "directed"
+    return ev
+
+
+def put(ev, rng, slot, pt, eta, phi, sat=0):
+    ev["pt"][slot] = pt
+    ev["eta"][slot] = eta
+    ev["phi"][slot] = phi % 4096
+    ev["sat"][slot] = sat
+    ev["ctype"][slot] = slot_kind(slot)
+    ev["px"][slot] = rng.integers(-32768, 32768)
+    ev["py"][slot] = rng.integers(-32768, 32768)
+
+
+def two_squares(value):
+    pairs = []
+    for a in range(min(CLAMP, int(np.sqrt(value))) + 1):
+        b = int(round(np.sqrt(value - a * a)))
+        if b <= CLAMP and a * a + b * b == value:
+            pairs.append((a, b))
+    return pairs
+
+
+def edge_cone(rng, low, high):
+    """A cone for which both cone - 1 and cone are sums of two squares."""
+    while True:
+        cone = int(rng.integers(low, high + 1))
+        if two_squares(cone - 1) and two_squares(cone):
+            return cone
+
+
+def random_settings(rng):
+    seed = int(rng.choice([rng.integers(1, 40), rng.integers(20, 400), rng.integers(100, 3000),
+                           rng.integers(1, PT_MAX + 1)]))
+    cone = int(rng.choice([rng.integers(1, 200), rng.integers(200, 20000), rng.integers(5000, 100000),
+                           rng.integers(1, CONE_MAX + 1)]))
+    if rng.random() < 0.3:
+        cone = edge_cone(rng, 50, 150000)
+    return seed, cone
+
+
+def fill_random(ev, rng, slots, settings):
+    """Candidates around a few centres, with ties, empty slots and cone edges."""
+    seed, cone = settings
+    ev["kind"] = "random"
+    radius = max(1.0, np.sqrt(cone))
+    centres = [(int(rng.integers(-2048, 2048)), int(rng.integers(0, 4096)))
+               for _ in range(int(rng.integers(0, 10)))]
+    if centres and rng.random() < 0.3:
+        centres[0] = (centres[0][0], int(rng.choice([0, 4095, 4090, 5])))
+    fill = rng.choice([0.2, 0.6, 1.0])
+    tie_heavy = rng.random() < 0.25
+    levels = np.array([0, seed // 2, seed, seed, 2 * seed, 3 * seed]).clip(0, PT_MAX)
+    for slot in slots:
+        if rng.random() > fill:
+            if rng.random() < 0.3:
+                put(ev, rng, slot, 0, rng.integers(-2048, 2048), rng.integers(0, 4096))
+            continue
+        if tie_heavy:
+            pt = int(rng.choice(levels))
+        else:
+            pt = int(rng.choice([0, rng.integers(1, 50), rng.integers(1, 2 * seed + 2),
+                                 rng.integers(1, 3000), rng.integers(1, PT_MAX + 1), PT_MAX, seed]))
+        pt = min(max(pt, 0), PT_MAX)
+        if centres and rng.random() < 0.8:
+            eta0, phi0 = centres[int(rng.integers(len(centres)))]
+            spread = radius * rng.uniform(0.2, 1.3)
+            eta = int(np.clip(eta0 + rng.normal(0, spread), -2048, 2047))
+            phi = int(phi0 + rng.normal(0, spread))
+        else:
+            eta, phi = int(rng.integers(-2048, 2048)), int(rng.integers(0, 4096))
+        sat = int(pt == PT_MAX or rng.random() < 0.05)
+        put(ev, rng, slot, pt, eta, phi, sat)
+    # A pair at each side of the cone edge from the hardest candidate
+    hard = max(slots, key=lambda s: ev["pt"][s])
+    if ev["pt"][hard] and rng.random() < 0.5:
+        free = [s for s in slots if s != hard]
+        for value, slot in zip((cone - 1, cone), rng.choice(free, 2, replace=False)):
+            pairs = two_squares(value)
+            if pairs:
+                a, b = pairs[int(rng.integers(len(pairs)))]
+                a, b = (a, b) if rng.random() < 0.5 else (b, a)
+                eta = ev["eta"][hard] + a * rng.choice([-1, 1])
+                if -2048 <= eta <= 2047:
+                    put(ev, rng, int(slot), int(rng.integers(1, PT_MAX + 1)), eta,
+                        ev["phi"][hard] + b * rng.choice([-1, 1]))
+    return ev
+
+
+def spaced(rng, slots, count):
+    return [slots[i] for i in sorted(rng.choice(len(slots), count, replace=False))]
+
+
+def ev_ties(rng, slots):
+    """Seed ties, a candidate in two cones, and exact pT ties sorted by formation."""
+    ev = blank()
+    s = spaced(rng, slots, 12)
+    put(ev, rng, s[2], 300, 0, 100)
+    put(ev, rng, s[1], 300, 0, 140)
+    put(ev, rng, s[0], 40, 0, 120)
+    put(ev, rng, s[4], 200, 800, 1000)
+    put(ev, rng, s[5], 100, 810, 1000)
+    put(ev, rng, s[3], 250, -800, 2000)
+    put(ev, rng, s[6], 50, -800, 2010)
+    put(ev, rng, s[7], 150, 1500, 3000)
+    put(ev, rng, s[8], 150, -1500, 3000)
+    put(ev, rng, s[9], 0, 0, 125, sat=1)
+    put(ev, rng, s[10], 49, 1500, 3015)
+    put(ev, rng, s[11], 49, 1500, 3100)
+    return ev, (50, 1000)
+
+
+def ev_adjacent_tie(rng, slots):
+    """Equal seeds in the two halves of one beat and across two beats."""
+    ev = blank()
+    pairs = [(a, b) for a, b in zip(slots, slots[1:]) if b == a + 1]
+    first = pairs[int(rng.integers(len(pairs)))]
+    put(ev, rng, first[1], 700, -200, 50)
+    put(ev, rng, first[0], 700, 200, 50)
+    rest = [s for s in slots if s not in first]
+    put(ev, rng, rest[0], 700, 1000, 2050)
+    put(ev, rng, rest[-1], 700, 1000, 2070)
+    return ev, (100, 900)
+
+
+def ev_seam(rng, slots):
+    ev = blank()
+    s = spaced(rng, slots, 10)
+    put(ev, rng, s[5], 900, 10, 4090)
+    put(ev, rng, s[0], 30, 12, 5)
+    put(ev, rng, s[1], 31, 8, 0)
+    put(ev, rng, s[2], 32, 10, 4095)
+    put(ev, rng, s[3], 800, -500, 3)
+    put(ev, rng, s[4], 33, -505, 4085)
+    put(ev, rng, s[6], 34, -500, 4095 - 40)
+    put(ev, rng, s[7], 600, 1200, 2048)
+    put(ev, rng, s[8], 35, 1200, 2048 + 2048)
+    put(ev, rng, s[9], 36, 1200, 2048 - 2047)
+    return ev, (20, 2000)
+
+
+def ev_cone_edge(rng, slots, cone):
+    """Members at dR2 = cone - 1 and outsiders at dR2 = cone, in every quadrant."""
+    ev = blank()
+    s = list(spaced(rng, slots, min(len(slots), 17)))
+    seed_slot = s.pop(int(rng.integers(len(s))))
+    eta0, phi0 = int(rng.integers(-1000, 1000)), int(rng.choice([0, 4095, int(rng.integers(0, 4096))]))
+    put(ev, rng, seed_slot, 5000, eta0, phi0)
+    i = 0
+    for value in (cone - 1, cone):
+        pairs = two_squares(value)
+        for sign_eta, sign_phi, swap in ((1, 1, 0), (-1, 1, 1), (1, -1, 0), (-1, -1, 1)):
+            if i >= len(s) or not pairs:
+                break
+            a, b = pairs[i % len(pairs)]
+            if swap:
+                a, b = b, a
+            put(ev, rng, s[i], int(rng.integers(1, 4000)), eta0 + sign_eta * a, phi0 + sign_phi * b)
+            i += 1
+    return ev, (4000, cone)
+
+
+def ev_many_seeds(rng, slots, count=12):
+    ev = blank()
+    s = spaced(rng, slots, count + 2)
+    for i, slot in enumerate(s[:count]):
+        put(ev, rng, slot, 1000 + 37 * ((i * 7) % count), -1800 + 300 * i, 300 * i)
+    put(ev, rng, s[count], 999, -1800, 20)
+    put(ev, rng, s[count + 1], 10, 1500, 3500)
+    return ev, (500, 400)
+
+
+def ev_saturated(rng, slots, together):
+    ev = blank()
+    for slot in slots:
+        if together:
+            put(ev, rng, slot, PT_MAX, 100, 4095, sat=1)
+        else:
+            put(ev, rng, slot, PT_MAX, rng.integers(-2048, 2048), rng.integers(0, 4096), sat=1)
+    return ev
+
+
+def ev_overflow_edge(rng, slots):
+    """Jets of exactly 65535 and 65536."""
+    ev = blank()
+    s = spaced(rng, slots, 10)
+    for i in range(4):
+        put(ev, rng, s[i], PT_MAX, 0, 1000 + i)
+    put(ev, rng, s[4], 3, 0, 1010)
+    for i in range(4):
+        put(ev, rng, s[5 + i], PT_MAX, 1000, 3000 + i)
+    put(ev, rng, s[9], 4, 1000, 3010)
+    return ev, (PT_MAX, 400)
+
+
+def ev_extremes(rng, slots, seed, cone):
+    """Candidates at the eta ends, on one spot, and at clamped distances."""
+    ev = blank()
+    s = spaced(rng, slots, min(len(slots), 14))
+    put(ev, rng, s[0], 16000, -2048, 0)
+    put(ev, rng, s[1], 7, 2047, 0)
+    put(ev, rng, s[2], 8, -2048 + 510, 22)
+    put(ev, rng, s[3], 9, -2048 + 511, 0)
+    put(ev, rng, s[4], 10, -2048, 2048)
+    put(ev, rng, s[5], 11, -2048, 511)
+    put(ev, rng, s[6], 12, -2048, 4096 - 510)
+    put(ev, rng, s[7], 1, 600, 600)
+    put(ev, rng, s[8], 1, 600, 600)
+    put(ev, rng, s[9], 1, 601, 600)
+    put(ev, rng, s[10], PT_MAX, -100, 3000, sat=1)
+    put(ev, rng, s[11], PT_MAX - 1, -100, 3001)
+    put(ev, rng, s[12 % len(s)], 2, -100, 3000)
+    put(ev, rng, s[13 % len(s)], 0, -100, 3000, sat=1)
+    return ev, (seed, cone)
+
+
+def ev_seed_threshold(rng, slots):
+    """pT at JET_SEED_PT seeds, one below only joins, zero never joins."""
+    ev = blank()
+    s = spaced(rng, slots, 7)
+    put(ev, rng, s[3], 120, 0, 0)
+    put(ev, rng, s[0], 119, 5, 5)
+    put(ev, rng, s[1], 0, 3, 3, sat=1)
+    put(ev, rng, s[2], 119, -900, 2000)
+    put(ev, rng, s[4], 120, 900, 2000)
+    put(ev, rng, s[5], 121, 900, 2100)
+    put(ev, rng, s[6], 119, 900, 2030, sat=1)
+    return ev, (120, 1000)
+
+
+def directed(rng):
+    """Each case as (event, settings, label); the reduced slots get their own copy of most."""
+    cases = []
+    for slots, where in ((ALL_SLOTS, "full"), (REDUCED_SLOTS, "reduced")):
+        cases.append((*ev_ties(rng, slots), f"ties, {where} slots"))
+        cases.append((*ev_adjacent_tie(rng, slots), f"adjacent seed ties, {where} slots"))
+        cases.append((*ev_seam(rng, slots), f"phi seam, {where} slots"))
+        for cone in (edge_cone(rng, 2, 200), edge_cone(rng, 1000, 70000), edge_cone(rng, 150000, CONE_MAX), 1):
+            cases.append((*ev_cone_edge(rng, slots, cone), f"cone edge {cone}, {where} slots"))
+        cases.append((*ev_many_seeds(rng, slots), f"twelve seeds, {where} slots"))
+        cases.append((*ev_overflow_edge(rng, slots), f"pT 65535 and 65536, {where} slots"))
+        cases.append((*ev_seed_threshold(rng, slots), f"seed threshold, {where} slots"))
+        for seed, cone in ((1, 1), (1, CONE_MAX), (PT_MAX, 1), (PT_MAX, CONE_MAX), (1, 2), (2, 200)):
+            cases.append((*ev_extremes(rng, slots, seed, cone), f"settings {seed} {cone}, {where} slots"))
+    for seed, cone in ((PT_MAX, CONE_MAX), (PT_MAX, 1), (1, 65536), (PT_MAX, 20000)):
+        for together in (True, False):
+            place = "on one spot" if together else "spread"
+            cases.append((ev_saturated(rng, ALL_SLOTS, together), (seed, cone),
+                          f"saturated {place}, settings {seed} {cone}"))
+    cases.append((blank(), (1, CONE_MAX), "empty event"))
+    return cases
+
+
+def unlocked(rng, settings, empty):
+    ev = blank() if empty else fill_random(blank(), rng, ALL_SLOTS, settings)
+    ev["locked"] = 0
+    ev["kind"] = "unlocked, empty" if empty else "unlocked"
+    return ev
+
+
+# Schedule
+
+class Plan:
+    def __init__(self, rng):
+        self.rng = rng
+        self.events = []
+        self.clears = []
+        self.resets = []
+        self.slot = int(rng.integers(0, 1 << 16))
+        self.event_num = int(rng.integers(0, 1 << 16))
+        self.last_settings = [random_settings(rng), random_settings(rng)]
+
+    def in_flight(self, t, bank):
+        return [e for e in self.events[-4:] if e["bank"] == bank and e["t"] <= t <= e["t"] + JETS_DELAY]
+
+    def add(self, t, build, settings=None, label=None, locked=1):
+        """Place an event at cycle t on a bank whose settings do not change under another event."""
+        rng = self.rng
+        banks = [0, 1] if rng.random() < 0.5 else [1, 0]
+        bank = None
+        if settings is not None:
+            for b in banks:
+                if all((e["seed"], e["cone"]) == settings for e in self.in_flight(t, b)):
+                    bank = b
+                    break
+            if bank is None:
+                sys.exit(f"gen: no bank free for '{label}' at cycle {t}")
+        else:
+            bank = banks[0]
+            busy = self.in_flight(t, bank)
+            if busy:
+                settings = (busy[0]["seed"], busy[0]["cone"])
+            elif rng.random() < 0.4:
+                settings = self.last_settings[bank]
+            else:
+                settings = random_settings(rng)
+        self.last_settings[bank] = settings
+        ev = build(settings)
+        ev.update(t=t, bank=bank, seed=settings[0], cone=settings[1], slot=self.slot,
+                  event_num=self.event_num, lost=0, orphan=0, cut=0)
+        if label:
+            ev["kind"] = label
+        if not locked:
+            ev["locked"] = 0
+        self.slot = (self.slot + 1 + int(rng.random() < 0.1)) % (1 << 16)
+        self.event_num = (self.event_num + 1) % (1 << 16)
+        self.events.append(ev)
+        return ev
+
+    def random_event(self, t, slots=ALL_SLOTS):
+        return self.add(t, lambda st: fill_random(blank(), self.rng, slots, st))
+
+    def clear(self, cycle, orphan):
+        self.clears.append(cycle)
+        for ev in self.events:
+            if not ev["lost"] and ev["t"] <= cycle <= ev["t"] + JETS_DELAY:
+                ev.update(lost=1, cut=cycle, orphan=orphan)
+
+    def reset(self, start, length):
+        self.resets.append((start, start + length))
+        for ev in self.events:
+            if not ev["lost"] and ev["t"] < start <= ev["t"] + JETS_DELAY:
+                ev.update(lost=1, cut=start - 1, orphan=0)
+        return start + length
+
+
+def build_plan(rng):
+    plan = Plan(rng)
+    t = 0
+
+    # Directed cases, mostly back to back
+    for ev, settings, label in directed(rng):
+        plan.add(t, lambda st, e=ev: e, settings=settings, label=label)
+        t += SLOT_CYCLES if rng.random() < 0.8 else SLOT_CYCLES + int(rng.integers(1, 70))
+    for empty in (False, True, False):
+        plan.add(t, lambda st, e=empty: unlocked(rng, st, e), locked=0)
+        t += SLOT_CYCLES
+    print(f"gen: {len(plan.events)} directed events")
+
+    # Random events at full occupancy, on the reduced slots too
+    for i in range(RANDOM_FULL):
+        plan.random_event(t, REDUCED_SLOTS if i % 5 == 4 else ALL_SLOTS)
+        t += SLOT_CYCLES
+    # Random events with gaps, some unlocked
+    for i in range(RANDOM_GAPS):
+        if i % 10 == 3:
+            plan.add(t, lambda st: unlocked(rng, st, False), locked=0)
+        else:
+            plan.random_event(t)
+        t += SLOT_CYCLES + int(rng.choice([1, 2, 17, 47, 48, 49, 64, 100, 200]))
+    print(f"gen: {len(plan.events)} events before the clears")
+
+    # A clear at every offset of an event. In the regular form the next events keep the slot
+    # pattern; in the tight form the next token comes in the cycle after the clear, or a slot
+    # after the last lost token if that is later.
+    variants = [(d, "regular") for d in CLEAR_OFFSETS]
+    variants += [(d, "tight") for d in CLEAR_OFFSETS if d >= SLOT_CYCLES - 1]
+    for n, (offset, form) in enumerate(variants):
+        target = plan.random_event(t)
+        clear = t + offset
+        if form == "regular":
+            t += SLOT_CYCLES
+            while t <= clear:
+                plan.random_event(t)
+                t += SLOT_CYCLES
+        else:
+            t = max(clear + 1, t + SLOT_CYCLES)
+        plan.clear(clear, orphan=int(n % 3 == 1))
+        target["kind"] = f"random, clear at +{offset} ({form})"
+        follower = plan.random_event(t)
+        follower["kind"] = f"random, first after a clear at +{offset} ({form})"
+        t += SLOT_CYCLES
+        plan.random_event(t)
+        t += SLOT_CYCLES
+    print(f"gen: {len(plan.clears)} clears")
+
+    # Resets in mid-traffic, counted from the second of two events, each followed by a token in
+    # the first cycle after it
+    for offset, length in ((10, 7), (54, 1), (70, 4)):
+        plan.random_event(t)
+        plan.random_event(t + SLOT_CYCLES)
+        t = plan.reset(t + SLOT_CYCLES + offset, length)
+        plan.random_event(t)["kind"] = "random, first after a reset"
+        t += SLOT_CYCLES
+        plan.random_event(t)
+        t += SLOT_CYCLES
+    return plan
+
+
+# Files
+
+def write(outdir, plan):
+    cov = {name: Coverage() for name in CONFIGS}
+    rng = plan.rng
+    lines = [f"{len(plan.events)} {len(plan.clears)} {len(plan.resets)}"]
+    lines += [f"C {c}" for c in plan.clears]
+    lines += [f"R {s} {e}" for s, e in plan.resets]
+    lost = 0
+    for ev in plan.events:
+        lost += ev["lost"]
+        lines.append(f"E {ev['t']} {ev['slot']} {ev['event_num']} {ev['locked']} {ev['bank']} {ev['seed']} "
+                     f"{ev['cone']} {ev['lost']} {ev['orphan']} {ev['cut']} {ev['kind']}")
+        for k in range(BEATS):
+            halves = []
+            for slot in (2 * k, 2 * k + 1):
+                halves += [rng.bytes(16).hex()] + [int(ev[key][slot]) for key in
+                                                   ("ctype", "pt", "eta", "phi", "sat", "px", "py")]
+            lines.append("B " + " ".join(str(v) for v in halves))
+        for name, tag in (("full", "J"), ("reduced", "K")):
+            seen = Coverage() if ev["lost"] else cov[name]
+            for jet in cluster(ev, FILLED[name], seen):
+                lines.append(f"{tag} " + " ".join(str(v) for v in jet))
+    with open(outdir / "events.txt", "w") as out:
+        out.write("\n".join(lines) + "\n")
+
+    required = ["seed tie to the lower slot", "seed at exactly JET_SEED_PT", "member at dR2 = cone - 1",
+                "outsider at dR2 = cone", "member across the phi seam", "clamped delta outside",
+                "pt 0 inside the cone", "claimed slot inside a later cone", "member below JET_SEED_PT", "pt_ovf",
+                "exact pT 65535 without pt_ovf", "sat member", "seeds left after eight jets", "eight jets",
+                "no jet", "sort tie", "sort reorders", "JET_SEED_PT 1", "JET_SEED_PT 16383", "JET_CONE_DR2 1",
+                "JET_CONE_DR2 261121", "bank 0", "bank 1", "unlocked event"]
+    for name in CONFIGS:
+        cov[name].require(required + (["96 members"] if name == "full" else []), name)
+    span = plan.events[-1]["t"] + JETS_DELAY + 1
+    print(f"gen: {len(plan.events)} events, {lost} lost to a clear or reset, over {span} cycles")
+
+
+def main():
+    outdir = Path(sys.argv[1])
+    outdir.mkdir(parents=True, exist_ok=True)
+    rng = np.random.default_rng(SEED)
+    write(outdir, build_plan(rng))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,490 @@
+// Seeded-cone jet unit test
+
+module tb_ym_jet_cluster;
+
+  import ym_pkg::*;
+
+  localparam int unsigned NumConfigs = 2;
+  localparam int unsigned CandDelay = OffCandOut - OffCandIn;
+  localparam int unsigned JetsDelay = OffJets - OffCandIn;
+  localparam int unsigned ResetCycles = 5;
+  localparam int unsigned IdleTail = 200;
+  localparam int unsigned MaxErrors = 20;
+  localparam int unsigned Progress = 100;
+  localparam int unsigned RandomW = 256;
+  localparam int unsigned CheckDelay = 2;
+  localparam string ConfigName[NumConfigs] = '{"full", "reduced"};
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #5 clk = !clk;
+
+  // Units under test, the full and the reduced configuration on the same inputs
+  logic pipe_clear;
+  ym_bank_t [1:0] bank;
+  ym_cand_beat_t weight_beat;
+  logic weight_token_valid;
+  ym_token_t weight_token;
+  ym_cand_beat_t cand_beat;
+  logic cand_token_valid;
+  ym_token_t cand_token;
+  ym_jets_t jets[NumConfigs];
+
+  ym_jet_cluster #(
+      .Cfg(YmCfgFull)
+  ) u_full (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .pipe_clear_i        (pipe_clear),
+      .bank_i              (bank),
+      .weight_beat_i       (weight_beat),
+      .weight_token_valid_i(weight_token_valid),
+      .weight_token_i      (weight_token),
+      .cand_beat_i         (cand_beat),
+      .cand_token_valid_i  (cand_token_valid),
+      .cand_token_i        (cand_token),
+      .jets_o              (jets[0])
+  );
+
+  ym_jet_cluster #(
+      .Cfg(YmCfgReduced)
+  ) u_reduced (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .pipe_clear_i        (pipe_clear),
+      .bank_i              (bank),
+      .weight_beat_i       (weight_beat),
+      .weight_token_valid_i(weight_token_valid),
+      .weight_token_i      (weight_token),
+      .cand_beat_i         (cand_beat),
+      .cand_token_valid_i  (cand_token_valid),
+      .cand_token_i        (cand_token),
+      .jets_o              (jets[1])
+  );
+
+  // Cases
+  int unsigned event_start[$];
+  string event_kind[$];
+  ym_token_t event_token[$];
+  logic [PtW-1:0] event_seed[$];
+  logic [JetDr2W-1:0] event_cone[$];
+  bit event_lost[$];
+  bit event_orphan[$];
+  int unsigned event_cut[$];
+  ym_cand_beat_t weight_beats[$];
+  ym_cand_beat_t cand_beats[$];
+  ym_jets_t expected[NumConfigs][$];
+  bit clear_at[int unsigned];
+  bit reset_at[int unsigned];
+  int unsigned release_at[$];
+
+  // Schedule by cycle
+  int unsigned weight_event[int unsigned];
+  int unsigned cand_event[int unsigned];
+  int unsigned due_event[int unsigned];
+  int unsigned lost_event[int unsigned];
+
+  int unsigned errors = 0;
+  int unsigned checked[NumConfigs];
+
+  function automatic logic [RandomW-1:0] random_bits();
+    logic [RandomW-1:0] bits;
+    for (int unsigned i = 0; i < RandomW / 32; i++) bits[i*32+:32] = $urandom;
+    return bits;
+  endfunction
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("tb_ym_jet_cluster: %s", message);
+    if (errors >= MaxErrors) $fatal(1, "tb_ym_jet_cluster: too many errors");
+  endfunction
+
+  function automatic int read_int(input int fd, input string what);
+    int value;
+    if ($fscanf(fd, "%d", value) != 1) $fatal(1, "tb_ym_jet_cluster: cannot read %s", what);
+    return value;
+  endfunction
+
+  function automatic void read_tag(input int fd, input string expected_tag);
+    string tag;
+    if ($fscanf(fd, "%s", tag) != 1 || tag != expected_tag) begin
+      $fatal(1, "tb_ym_jet_cluster: expected a %s line, found '%s'", expected_tag, tag);
+    end
+  endfunction
+
+  // Read one candidate into both streams: px and py only after the rotation
+  task automatic read_cand(input int fd, output ym_cand_t weighted, output ym_cand_t rotated);
+    logic [CandW-1:0] noise;
+    if ($fscanf(fd, "%h", noise) != 1) $fatal(1, "tb_ym_jet_cluster: cannot read a candidate");
+    weighted          = ym_cand_t'(noise);
+    weighted.reserved = '0;
+    weighted.ctype    = ym_ctype_e'(read_int(fd, "ctype"));
+    weighted.pt       = PtW'(read_int(fd, "pt"));
+    weighted.eta      = AngleW'(read_int(fd, "eta"));
+    weighted.phi      = AngleW'(read_int(fd, "phi"));
+    weighted.sat      = 1'(read_int(fd, "sat"));
+    weighted.px       = '0;
+    weighted.py       = '0;
+    rotated           = weighted;
+    rotated.px        = PxW'(read_int(fd, "px"));
+    rotated.py        = PxW'(read_int(fd, "py"));
+  endtask
+
+  function automatic ym_jets_t read_jets(input int fd, input string tag, input ym_token_t token);
+    ym_jets_t want;
+    want       = '0;
+    want.valid = 1'b1;
+    want.slot  = token.slot;
+    for (int unsigned j = 0; j < NumJets; j++) begin
+      read_tag(fd, tag);
+      want.jet[j].pt      = JetPtW'(read_int(fd, "jet pt"));
+      want.jet[j].eta     = AngleW'(read_int(fd, "jet eta"));
+      want.jet[j].phi     = AngleW'(read_int(fd, "jet phi"));
+      want.jet[j].members = JetMembersW'(read_int(fd, "members"));
+      want.jet[j].sat     = 1'(read_int(fd, "jet sat"));
+      want.jet[j].pt_ovf  = 1'(read_int(fd, "pt_ovf"));
+      want.exact[j].pt    = JetExactPtW'(read_int(fd, "exact pt"));
+      want.exact[j].px    = JetExactXyW'(read_int(fd, "exact px"));
+      want.exact[j].py    = JetExactXyW'(read_int(fd, "exact py"));
+    end
+    return want;
+  endfunction
+
+  task automatic load_cases(input string dir);
+    int fd;
+    int unsigned events;
+    int unsigned clears;
+    int unsigned resets;
+    string tag;
+    string kind;
+
+    fd = $fopen({dir, "/events.txt"}, "r");
+    if (fd == 0) $fatal(1, "tb_ym_jet_cluster: no events file in %s", dir);
+    events = read_int(fd, "event count");
+    clears = read_int(fd, "clear count");
+    resets = read_int(fd, "reset count");
+
+    for (int unsigned n = 0; n < clears; n++) begin
+      read_tag(fd, "C");
+      clear_at[read_int(fd, "clear")] = 1'b1;
+    end
+
+    for (int unsigned n = 0; n < resets; n++) begin
+      int unsigned first;
+      int unsigned last;
+      read_tag(fd, "R");
+      first = read_int(fd, "reset start");
+      last  = read_int(fd, "reset end");
+      for (int unsigned c = first; c < last; c++) reset_at[c] = 1'b1;
+      release_at.push_back(last);
+    end
+
+    for (int unsigned e = 0; e < events; e++) begin
+      ym_token_t token;
+      read_tag(fd, "E");
+      event_start.push_back(read_int(fd, "start"));
+      token           = ym_token_t'(random_bits());
+      token.slot      = SlotW'(read_int(fd, "slot"));
+      token.event_num = EventW'(read_int(fd, "event"));
+      token.locked    = 1'(read_int(fd, "locked"));
+      token.bank      = 1'(read_int(fd, "bank"));
+      event_token.push_back(token);
+      event_seed.push_back(PtW'(read_int(fd, "seed")));
+      event_cone.push_back(JetDr2W'(read_int(fd, "cone")));
+      event_lost.push_back(1'(read_int(fd, "lost")));
+      event_orphan.push_back(1'(read_int(fd, "orphan")));
+      event_cut.push_back(read_int(fd, "cut"));
+      if ($fgets(kind, fd) == 0) $fatal(1, "tb_ym_jet_cluster: no kind for event %0d", e);
+      event_kind.push_back(kind.substr(1, kind.len() - 2));
+
+      for (int unsigned k = 0; k < CandBeats; k++) begin
+        ym_cand_beat_t weighted;
+        ym_cand_beat_t rotated;
+        read_tag(fd, "B");
+        weighted       = '0;
+        weighted.valid = 1'b1;
+        weighted.first = k == 0;
+        weighted.beat  = 6'(k);
+        rotated        = weighted;
+        read_cand(fd, weighted.lower, rotated.lower);
+        read_cand(fd, weighted.upper, rotated.upper);
+        weight_beats.push_back(weighted);
+        cand_beats.push_back(rotated);
+      end
+
+      expected[0].push_back(read_jets(fd, "J", token));
+      expected[1].push_back(read_jets(fd, "K", token));
+    end
+    if ($fscanf(fd, "%s", tag) == 1) $fatal(1, "tb_ym_jet_cluster: events file too long");
+    $fclose(fd);
+    if (events == 0) $fatal(1, "tb_ym_jet_cluster: no events");
+    $display("tb_ym_jet_cluster: %0d events, %0d clears, %0d resets read", events, clears, resets);
+  endtask
+
+  // A beat is driven before its event's cut, and after it only as an orphan
+  function automatic bit beat_driven(input int unsigned e, input int unsigned cycle);
+    return !event_lost[e] || cycle <= event_cut[e] || event_orphan[e];
+  endfunction
+
+  // Lay out the streams and the expected jets by cycle
+  task automatic plan_cycles(output int unsigned last_cycle);
+    int unsigned lost = 0;
+    last_cycle = 0;
+    foreach (event_start[e]) begin
+      int unsigned start;
+      start = event_start[e];
+      for (int unsigned k = 0; k < CandBeats; k++) begin
+        if (beat_driven(e, start + k)) begin
+          if (weight_event.exists(start + k)) begin
+            $fatal(1, "tb_ym_jet_cluster: weight beats of events %0d and %0d meet",
+                   weight_event[start+k], e);
+          end
+          weight_event[start+k] = e;
+        end
+        if (beat_driven(e, start + CandDelay + k)) begin
+          if (cand_event.exists(start + CandDelay + k)) begin
+            $fatal(1, "tb_ym_jet_cluster: candidate beats of events %0d and %0d meet",
+                   cand_event[start+CandDelay+k], e);
+          end
+          cand_event[start+CandDelay+k] = e;
+        end
+      end
+      if (event_lost[e]) begin
+        lost_event[start+JetsDelay] = e;
+        lost++;
+      end else begin
+        due_event[start+JetsDelay] = e;
+      end
+      if (start + JetsDelay > last_cycle) last_cycle = start + JetsDelay;
+    end
+    last_cycle += IdleTail;
+    $display("tb_ym_jet_cluster: %0d events expected, %0d lost, %0d cycles", due_event.size(),
+             lost, last_cycle);
+  endtask
+
+  function automatic string jet_text(input ym_jet_t jet, input ym_jet_exact_t exact);
+    int fields[10];
+    fields = '{
+        int'(jet.pt),
+        int'(jet.eta),
+        int'(jet.phi),
+        int'(jet.members),
+        int'(jet.sat),
+        int'(jet.pt_ovf),
+        int'(jet.reserved),
+        int'(exact.pt),
+        int'(exact.px),
+        int'(exact.py)
+    };
+    return $sformatf(
+        "pt %0d eta %0d phi %0d members %0d sat %0d ovf %0d reserved %0h exact %0d %0d %0d",
+        fields[0],
+        fields[1],
+        fields[2],
+        fields[3],
+        fields[4],
+        fields[5],
+        fields[6],
+        fields[7],
+        fields[8],
+        fields[9]
+    );
+  endfunction
+
+  function automatic void compare(input int unsigned unit, input int unsigned e,
+                                  input int unsigned cycle);
+    ym_jets_t got;
+    ym_jets_t want;
+    string text;
+    got  = jets[unit];
+    want = expected[unit][e];
+    if (got === want) return;
+    text = $sformatf(
+        "%s: event %0d (%s, slot %0d, bank %0d, seed %0d, cone %0d) jets differ at cycle %0d",
+        ConfigName[unit],
+        e,
+        event_kind[e],
+        want.slot,
+        event_token[e].bank,
+        event_seed[e],
+        event_cone[e],
+        cycle
+    );
+    if (got.slot !== want.slot)
+      text = {text, $sformatf("\n  slot %0d, expected %0d", got.slot, want.slot)};
+    for (int unsigned j = 0; j < NumJets; j++) begin
+      if (got.jet[j] !== want.jet[j] || got.exact[j] !== want.exact[j]) begin
+        text = {
+          text,
+          $sformatf(
+              "\n  jet %0d %s\n  want  %s",
+              j,
+              jet_text(
+                  got.jet[j], got.exact[j]
+              ),
+              jet_text(
+                  want.jet[j], want.exact[j]
+              )
+          )
+        };
+      end
+    end
+    fail(text);
+  endfunction
+
+  // Check both units in one cycle, after the inputs of the cycle have settled
+  function automatic void check_outputs(input int unsigned cycle);
+    for (int unsigned unit = 0; unit < NumConfigs; unit++) begin
+      if (due_event.exists(cycle)) begin
+        if (jets[unit].valid !== 1'b1) begin
+          fail($sformatf(
+               "%s: no jets for event %0d (%s) at cycle %0d",
+               ConfigName[unit],
+               due_event[cycle],
+               event_kind[due_event[cycle]],
+               cycle
+               ));
+        end else begin
+          compare(unit, due_event[cycle], cycle);
+          checked[unit]++;
+          if (checked[unit] % Progress == 0) begin
+            $display("tb_ym_jet_cluster: %s: %0d of %0d events checked", ConfigName[unit],
+                     checked[unit], due_event.size());
+          end
+        end
+      end else if (jets[unit].valid !== 1'b0 && lost_event.exists(cycle)) begin
+        fail($sformatf(
+             "%s: jets valid %b at cycle %0d for event %0d (%s), lost at cycle %0d",
+             ConfigName[unit],
+             jets[unit].valid,
+             cycle,
+             lost_event[cycle],
+             event_kind[lost_event[cycle]],
+             event_cut[lost_event[cycle]]
+             ));
+      end else if (jets[unit].valid !== 1'b0) begin
+        fail($sformatf(
+             "%s: jets valid %b at cycle %0d, when none are due",
+             ConfigName[unit],
+             jets[unit].valid,
+             cycle
+             ));
+      end
+    end
+  endfunction
+
+  // Put noise on every input that carries nothing this cycle
+  function automatic void drive_idle();
+    weight_beat        = ym_cand_beat_t'(random_bits());
+    weight_beat.valid  = 1'b0;
+    weight_beat.first  = 1'b0;
+    weight_token_valid = 1'b0;
+    weight_token       = ym_token_t'(random_bits());
+    cand_beat          = ym_cand_beat_t'(random_bits());
+    cand_beat.valid    = 1'b0;
+    cand_beat.first    = 1'b0;
+    cand_token_valid   = 1'b0;
+    cand_token         = ym_token_t'(random_bits());
+  endfunction
+
+  // Hold each event's settings on its bank from its token to its jets, noise otherwise
+  function automatic void drive_banks(input int unsigned cycle, inout int unsigned first_open);
+    bank[0] = ym_bank_t'(random_bits());
+    bank[1] = ym_bank_t'(random_bits());
+    while (first_open < event_start.size() && event_start[first_open] + JetsDelay < cycle) begin
+      first_open++;
+    end
+    for (int unsigned e = first_open; e < event_start.size() && event_start[e] <= cycle; e++) begin
+      bank[event_token[e].bank].jet_seed_pt  = event_seed[e];
+      bank[event_token[e].bank].jet_cone_dr2 = event_cone[e];
+    end
+  endfunction
+
+  function automatic void drive_streams(input int unsigned cycle);
+    if (weight_event.exists(cycle)) begin
+      int unsigned e;
+      int unsigned k;
+      e = weight_event[cycle];
+      k = cycle - event_start[e];
+      weight_beat = weight_beats[e*CandBeats+k];
+      if (cycle > event_cut[e] && event_lost[e]) begin
+        weight_beat.first = 1'b0;
+      end else if (k == 0) begin
+        weight_token_valid = 1'b1;
+        weight_token       = event_token[e];
+      end
+    end
+    if (cand_event.exists(cycle)) begin
+      int unsigned e;
+      int unsigned k;
+      e = cand_event[cycle];
+      k = cycle - event_start[e] - CandDelay;
+      cand_beat = cand_beats[e*CandBeats+k];
+      if (cycle > event_cut[e] && event_lost[e]) begin
+        cand_beat.first = 1'b0;
+      end else if (k == 0) begin
+        cand_token_valid = 1'b1;
+        cand_token       = event_token[e];
+      end
+    end
+  endfunction
+
+  task automatic run(input int unsigned last_cycle);
+    int unsigned first_open = 0;
+    int unsigned released = 0;
+    int unsigned tokens_at_release = 0;
+    for (int unsigned cycle = 0; cycle <= last_cycle; cycle++) begin
+      @(negedge clk);
+      rst_n = !reset_at.exists(cycle);
+      if (!rst_n && !reset_at.exists(cycle - 1)) begin
+        $display("tb_ym_jet_cluster: reset from cycle %0d", cycle);
+      end
+      if (released < release_at.size() && release_at[released] == cycle) begin
+        released++;
+        if (weight_event.exists(cycle) && event_start[weight_event[cycle]] == cycle) begin
+          tokens_at_release++;
+        end
+      end
+      pipe_clear = clear_at.exists(cycle);
+      drive_idle();
+      drive_banks(cycle, first_open);
+      drive_streams(cycle);
+      #(CheckDelay);
+      check_outputs(cycle);
+    end
+    if (tokens_at_release != release_at.size()) begin
+      fail($sformatf("%0d of %0d resets end with a token", tokens_at_release, release_at.size()));
+    end
+  endtask
+
+  initial begin
+    string dir;
+    int unsigned last_cycle;
+
+    pipe_clear = 1'b0;
+    bank       = '0;
+    drive_idle();
+    foreach (checked[c]) checked[c] = 0;
+
+    if (!$value$plusargs("cases=%s", dir)) $fatal(1, "tb_ym_jet_cluster: +cases=DIR is missing");
+    load_cases(dir);
+    plan_cycles(last_cycle);
+
+    // The first token comes in the cycle that reset ends
+    repeat (ResetCycles) @(negedge clk);
+    run(last_cycle);
+
+    for (int unsigned unit = 0; unit < NumConfigs; unit++) begin
+      $display("tb_ym_jet_cluster: %s: %0d events checked", ConfigName[unit], checked[unit]);
+      if (checked[unit] != due_event.size()) begin
+        fail($sformatf(
+             "%s: %0d of %0d events checked", ConfigName[unit], checked[unit], due_event.size()));
+      end
+    end
+    if (errors != 0) $fatal(1, "tb_ym_jet_cluster: %0d errors", errors);
+    $display("PASS tb_ym_jet_cluster");
+    $finish;
+  end
+
+endmodule
