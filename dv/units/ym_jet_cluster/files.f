@@ -1,4 +1,6 @@
 rtl/ym_pkg.sv
+rtl/ym_clear_track.sv
+rtl/ym_bitonic_sorter.sv
 rtl/ym_jet_add_tree.sv
 rtl/ym_jet_capture.sv
 rtl/ym_jet_seed.sv
