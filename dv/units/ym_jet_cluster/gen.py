@@ -16,7 +16,6 @@ JET_PT_MAX = (1 << 16) - 1
 CLAMP = 511
 CONE_MAX = CLAMP * CLAMP
 SLOT_CYCLES = 64
-CAND_DELAY = 24
 JETS_DELAY = 112
 CHARGED, NEUTRAL, MUON = 1, 2, 3
 
@@ -519,7 +518,7 @@ def build_plan(rng):
 
     # Resets in mid-traffic, counted from the second of two events, each followed by a token in
     # the first cycle after it
-    for offset, length in ((10, 7), (54, 1), (70, 4)):
+    for offset, length in ((10, 7), (54, 1), (70, 4), (JETS_DELAY - 1, 2)):
         plan.random_event(t)
         plan.random_event(t + SLOT_CYCLES)
         t = plan.reset(t + SLOT_CYCLES + offset, length)
