@@ -1,0 +1,355 @@
+// Jet clustering proof harness
+
+module jet_cluster_fv
+  import ym_pkg::*;
+(
+    input logic                clk_i,
+    input logic                rst_ni,
+    input logic                pipe_clear_i,
+    input ym_bank_t      [1:0] bank_i,
+    input ym_cand_beat_t       weight_beat_i,
+    input logic                weight_token_valid_i,
+    input ym_token_t           weight_token_i,
+    input ym_cand_beat_t       cand_beat_i,
+    input logic                cand_token_valid_i,
+    input ym_token_t           cand_token_i
+);
+
+  // Four entries, in candidate slots 0, 1, 2 and 81
+  localparam ym_cfg_t JetCfg = '{
+      trk_cap: 2,
+      clu_cap: 1,
+      mu_cap: 1,
+      trk_link_cap: 8,
+      clu_link_cap: 8,
+      mu_link_cap: 4,
+      trk_sort: 16,
+      clu_sort: 16,
+      mu_sort: 4
+  };
+
+  localparam int unsigned Entries = jet_slots(JetCfg);
+  localparam int unsigned JetIndexW = $clog2(NumJets);
+  localparam int unsigned StepW = $clog2(JetLoopCycles);
+  localparam int unsigned AgeW = 7;
+  localparam logic [AgeW-1:0] AgeMax = '1;
+  localparam int unsigned LastBeat = CandBeats - 1;
+  localparam int unsigned CandDelay = OffCandOut - OffCandIn;
+  localparam int unsigned LoopCycles = JetLoopCycles * NumJets;
+  localparam int unsigned SeedStep = 3;
+  localparam int unsigned MemberStep = JetLoopCycles - 1;
+
+  // Loop cycles that the loop of one event is ahead of the next event's fill
+  localparam int unsigned FillGap = SlotCycles - CandBeats + 1;
+
+  typedef logic [Entries-1:0] mask_t;
+
+  function automatic logic [Entries-1:0][CandSlotW-1:0] entry_slots();
+    for (int unsigned e = 0; e < Entries; e++) begin
+      entry_slots[e] = CandSlotW'(jet_slot_of(JetCfg, e));
+    end
+  endfunction
+
+  localparam logic [Entries-1:0][CandSlotW-1:0] EntrySlot = entry_slots();
+
+  // Entry of a candidate slot, as a one-hot mask
+  function automatic mask_t entry_hit(input logic [CandSlotW-1:0] slot);
+    for (int unsigned e = 0; e < Entries; e++) begin
+      entry_hit[e] = slot == EntrySlot[e];
+    end
+  endfunction
+
+  function automatic logic one_entry(input mask_t mask);
+    return mask != '0 && (mask & (mask - 1'b1)) == '0;
+  endfunction
+
+  // A seed node of pT 0 loses, any other must be an unclaimed entry
+  function automatic logic node_unclaimed(input logic [PtW-1:0] pt,
+                                          input logic [CandSlotW-1:0] slot, input mask_t claim);
+    return pt == '0 || (one_entry(entry_hit(slot)) && (entry_hit(slot) & claim) == '0);
+  endfunction
+
+  ym_jets_t                 jets;
+
+  logic                     init_q = 1'b1;
+  logic                     event_take;
+  logic                     cand_take;
+  logic                     quiet_q;
+  logic                     cand_quiet_q;
+  logic     [     AgeW-1:0] since_token_q;
+  logic     [     AgeW-1:0] since_cand_q;
+  logic     [    SlotW-1:0] event_slot_q;
+  logic     [          5:0] fill_q;
+  logic                     loop_start;
+  logic     [          5:0] loop_age_q;
+  logic                     loop_run;
+  logic     [JetIndexW-1:0] loop_jet;
+  logic     [    StepW-1:0] loop_step;
+  logic     [  NumJets-1:0] seed_found_q;
+  mask_t    [  NumJets-1:0] seed_mask_q;
+  mask_t                    held_union;
+  logic                     jets_overlap;
+  logic     [  NumJets-1:0] seed_kept;
+  logic                     seed_outside;
+
+  ym_jet_cluster #(
+      .Cfg(JetCfg)
+  ) u_jet (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .pipe_clear_i        (pipe_clear_i),
+      .bank_i              (bank_i),
+      .weight_beat_i       (weight_beat_i),
+      .weight_token_valid_i(weight_token_valid_i),
+      .weight_token_i      (weight_token_i),
+      .cand_beat_i         (cand_beat_i),
+      .cand_token_valid_i  (cand_token_valid_i),
+      .cand_token_i        (cand_token_i),
+      .jets_o              (jets)
+  );
+
+  always_ff @(posedge clk_i) begin
+    init_q <= 1'b0;
+  end
+
+  // Count cycles since each token. A clear does not move the tokens, but the
+  // streams of the event it loses are no longer bound to them.
+  assign event_take = weight_token_valid_i && !pipe_clear_i;
+  assign cand_take  = cand_token_valid_i && !pipe_clear_i;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_token_q <= AgeMax;
+      since_cand_q  <= AgeMax;
+      quiet_q       <= 1'b0;
+      cand_quiet_q  <= 1'b0;
+      event_slot_q  <= '0;
+    end else begin
+      if (weight_token_valid_i) begin
+        since_token_q <= AgeW'(1);
+        event_slot_q  <= weight_token_i.slot;
+      end else if (since_token_q != AgeMax) begin
+        since_token_q <= since_token_q + 1'b1;
+      end
+      if (cand_token_valid_i) begin
+        since_cand_q <= AgeW'(1);
+      end else if (since_cand_q != AgeMax) begin
+        since_cand_q <= since_cand_q + 1'b1;
+      end
+      quiet_q      <= pipe_clear_i || (quiet_q && !event_take);
+      cand_quiet_q <= pipe_clear_i || (cand_quiet_q && !cand_take);
+    end
+  end
+
+  // Follow the fill of the taken event, then its loop of eight six-cycle iterations
+  assign loop_start = fill_q == 6'(LastBeat) && !pipe_clear_i;
+  assign loop_run   = loop_age_q != '0;
+  assign loop_jet   = JetIndexW'((loop_age_q - 6'd1) / 6'(JetLoopCycles));
+  assign loop_step  = StepW'((loop_age_q - 6'd1) % 6'(JetLoopCycles));
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || pipe_clear_i) begin
+      fill_q     <= '0;
+      loop_age_q <= '0;
+    end else begin
+      if (event_take) begin
+        fill_q <= 6'd1;
+      end else if (fill_q != '0) begin
+        fill_q <= (fill_q == 6'(LastBeat)) ? '0 : fill_q + 1'b1;
+      end
+      if (loop_start) begin
+        loop_age_q <= 6'd1;
+      end else if (loop_run) begin
+        loop_age_q <= (loop_age_q == 6'(LoopCycles)) ? '0 : loop_age_q + 1'b1;
+      end
+    end
+  end
+
+  // Note each jet's seed as the seed select delivers it
+  always_ff @(posedge clk_i) begin
+    if (loop_run && loop_step == StepW'(SeedStep)) begin
+      seed_found_q[loop_jet] <= u_jet.seed_found;
+      seed_mask_q[loop_jet]  <= u_jet.seed_found ? entry_hit(u_jet.seed_slot) : '0;
+    end
+  end
+
+  // Find a slot held by two jets, and a jet without its own seed
+  always_comb begin
+    held_union   = '0;
+    jets_overlap = 1'b0;
+    seed_outside = 1'b0;
+    for (int unsigned j = 0; j < NumJets; j++) begin
+      seed_kept[j] = one_entry(seed_mask_q[j]) && (u_jet.held_mask_q[j] & seed_mask_q[j]) != '0;
+      if (u_jet.held_q[j]) begin
+        if ((held_union & u_jet.held_mask_q[j]) != '0) begin
+          jets_overlap = 1'b1;
+        end
+        held_union |= u_jet.held_mask_q[j];
+        if (seed_found_q[j] && !seed_kept[j]) begin
+          seed_outside = 1'b1;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  mask_t cone_claimed;
+
+  // Hold reset in the first cycle only
+  always_comb begin
+    if (init_q) begin
+      assume (!rst_ni);
+    end else begin
+      assume (rst_ni);
+    end
+  end
+
+  // Send one weight token per slot with its 48 beats, and the rotation's token
+  // with its own 48 beats 24 cycles later. After a clear, the streams of the lost
+  // event may still come or stop.
+  always_comb begin
+    if (weight_token_valid_i) begin
+      assume (since_token_q >= AgeW'(SlotCycles));
+      assume (weight_beat_i.valid && weight_beat_i.first && weight_beat_i.beat == '0);
+    end else if (!quiet_q && since_token_q <= AgeW'(LastBeat)) begin
+      assume (weight_beat_i.valid && !weight_beat_i.first);
+      assume (weight_beat_i.beat == 6'(since_token_q));
+    end else if (!quiet_q) begin
+      assume (!weight_beat_i.valid);
+    end
+
+    if (!quiet_q) begin
+      assume (cand_token_valid_i == (since_token_q == AgeW'(CandDelay)));
+    end else if (cand_token_valid_i) begin
+      assume (since_token_q == AgeW'(CandDelay));
+    end
+
+    if (cand_token_valid_i) begin
+      assume (cand_token_i.slot == event_slot_q);
+      assume (cand_beat_i.valid && cand_beat_i.first && cand_beat_i.beat == '0);
+    end else if (!cand_quiet_q && since_cand_q <= AgeW'(LastBeat)) begin
+      assume (cand_beat_i.valid && !cand_beat_i.first);
+      assume (cand_beat_i.beat == 6'(since_cand_q));
+    end else if (!cand_quiet_q) begin
+      assume (!cand_beat_i.valid);
+    end
+  end
+
+  // No slot in two jets, and every jet holds its own seed
+  always_comb begin
+    if (rst_ni) begin
+      assert (!jets_overlap);
+      assert (!seed_outside);
+    end
+  end
+
+  // Reach a slot of the first jet inside the second jet's cone, and a clear in the loop
+  for (genvar e = 0; e < Entries; e++) begin : g_reach
+    assign cone_claimed[e] = u_jet.claim_q[e] && u_jet.u_cone.g_entry[e].in_cone &&
+        u_jet.entry_pt[e] != '0;
+  end
+
+  always_comb begin
+    if (rst_ni && loop_run && loop_jet == 1 && loop_step == StepW'(MemberStep)) begin
+      cover (seed_found_q[1] && cone_claimed != '0);
+    end
+    if (rst_ni) begin
+      cover (loop_run && u_jet.held_q[0] && pipe_clear_i);
+    end
+  end
+
+  // Schedule of the fill and the loop, for the induction
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      assert (fill_q <= 6'(LastBeat));
+      assert (u_jet.u_capture.pt_run_q == (fill_q != '0));
+      if (fill_q != '0) begin
+        assert (u_jet.u_capture.pt_beat_q == fill_q);
+        assert (since_token_q == AgeW'(fill_q));
+        assert (!quiet_q);
+      end
+      assert (u_jet.loop_q == loop_run);
+      assert (u_jet.loop_step_q == (loop_run ? loop_step : '0));
+      assert (u_jet.loop_jet_q == (loop_run ? loop_jet : '0));
+      if (loop_run && fill_q != '0) begin
+        assert (loop_age_q >= fill_q + 6'(FillGap));
+      end
+      if (loop_run && fill_q == '0) begin
+        assert (since_token_q == AgeW'(loop_age_q) + AgeW'(LastBeat));
+      end
+      assert (loop_age_q <= 6'(LoopCycles));
+    end
+  end
+
+  // Seed select and cone stages, for the induction
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      assert (u_jet.u_seed.g_level[0].g_stage.valid_q == (loop_run && loop_step == 1));
+      assert (u_jet.u_seed.g_level[1].g_stage.valid_q == (loop_run && loop_step == 2));
+      assert (u_jet.u_seed.g_level[3].g_stage.valid_q == (loop_run && loop_step == 3));
+      assert (u_jet.u_cone.cone_valid_q[0] == (loop_run && loop_step == 4));
+      assert (u_jet.u_cone.cone_valid_q[1] == (loop_run && loop_step == 5));
+      assert (!u_jet.u_seed.g_level[0].g_stage.valid_q || node_unclaimed(
+          u_jet.u_seed.g_level[0].g_stage.data_q[0].pt,
+          u_jet.u_seed.g_level[0].g_stage.data_q[0].slot,
+          u_jet.claim_q
+      ));
+      assert (!u_jet.u_seed.g_level[1].g_stage.valid_q || node_unclaimed(
+          u_jet.u_seed.g_level[1].g_stage.data_q[0].pt,
+          u_jet.u_seed.g_level[1].g_stage.data_q[0].slot,
+          u_jet.claim_q
+      ));
+      assert (!u_jet.u_seed.g_level[3].g_stage.valid_q || node_unclaimed(
+          u_jet.u_seed.g_level[3].g_stage.data_q[0].pt,
+          u_jet.u_seed.g_level[3].g_stage.data_q[0].slot,
+          u_jet.claim_q
+      ));
+      for (int unsigned s = 0; s < 2; s++) begin
+        if (u_jet.u_cone.cone_valid_q[s]) begin
+          assert (u_jet.u_cone.cone_seed_q[s].tag == loop_jet);
+          assert (u_jet.u_cone.cone_seed_q[s].found == seed_found_q[loop_jet]);
+          if (seed_found_q[loop_jet]) begin
+            assert (entry_hit(u_jet.u_cone.cone_seed_q[s].slot) == seed_mask_q[loop_jet]);
+            assert (one_entry(seed_mask_q[loop_jet]));
+            assert ((seed_mask_q[loop_jet] & u_jet.claim_q) == '0);
+          end
+        end
+      end
+    end
+  end
+
+  // Held jets and claims, for the induction
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      for (int unsigned j = 0; j < NumJets; j++) begin
+        if (loop_run) begin
+          assert (u_jet.held_q[j] == (j < loop_jet));
+        end
+      end
+      if (!loop_run) begin
+        assert (u_jet.held_q == '0 || u_jet.held_q == '1);
+      end
+      assert (u_jet.claim_q == held_union);
+    end
+  end
+`else
+  // Same checks in concurrent form for simulation
+  for (genvar i = 0; i < NumJets; i++) begin : g_jet
+    for (genvar j = i + 1; j < NumJets; j++) begin : g_other
+      a_jets_disjoint :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          u_jet.held_q[i] && u_jet.held_q[j] |->
+          (u_jet.held_mask_q[i] & u_jet.held_mask_q[j]) == '0);
+    end
+
+    a_seed_in_own_jet :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        u_jet.held_q[i] && seed_found_q[i] |-> seed_kept[i]);
+  end
+`endif
+
+  // Outputs the checks do not use
+  logic unused_jets;
+  assign unused_jets = ^jets;
+
+endmodule
