@@ -2,10 +2,10 @@
 Formal proofs
 =============
 
-Four units of yurt-met have formal proofs: the slot timer, the record packer,
-the event aligner and the sum tree. Each proof lives in its own folder under
-``formal/``. The harness module ``<name>_fv.sv`` instantiates the unit,
-constrains its inputs and holds the checks, and ``<name>.sby`` tells
+Five units of yurt-met have formal proofs: the slot timer, the record packer,
+the event aligner, the sum tree and the jet unit. Each proof lives in its own
+folder under ``formal/``. The harness module ``<name>_fv.sv`` instantiates the
+unit, constrains its inputs and holds the checks, and ``<name>.sby`` tells
 SymbiYosys how to run it.
 
 Running the proofs
@@ -42,7 +42,7 @@ stops the proof at elaboration and fails it.
 Results
 =======
 
-All four proofs are complete, which means that the checks hold in every
+All five proofs are complete, which means that the checks hold in every
 reachable state and not only for a bounded number of cycles. The run times
 were measured on 8 cores, with both tasks of a file running at once.
 
@@ -75,6 +75,11 @@ were measured on 8 cores, with both tasks of a file running at once.
      - smtbmc with yices, k-induction, depth 4
      - 3 s
      - 16 s (depth 60)
+   * - ``jet_cluster``
+     - ``ym_jet_cluster`` and its parts
+     - smtbmc with yices, k-induction, depth 3
+     - 4 s
+     - 110 s to 140 s (depth 70, boolector)
 
 Slot timer
 ==========
@@ -164,6 +169,32 @@ Each token comes with the first of 48 consecutive beats, tokens are at least
 64 cycles apart, ``CASCADE_WINDOW`` is at most 47 and the static settings are
 constant. The cascade input is free.
 
+Jet unit
+========
+
+The proof shows that no candidate slot is a member of two jets of one event,
+and that every jet that found a seed holds that seed's slot among its own
+members. The members are the held masks, which the unit keeps for the member
+sums from the cone test of each iteration until the next event's loop starts
+or a clear comes. The harness notes each jet's seed in the cycle in which the
+seed select delivers it.
+
+The unit runs with four capture entries (``trk_cap`` 2, ``clu_cap`` 1 and
+``mu_cap`` 1, in candidate slots 0, 1, 2 and 81) and the other sizes of the
+reduced configuration. The loop, the seed select and the cone test keep their
+full schedule of eight iterations, and only the number of entries is smaller.
+
+The candidate fields, both banks of settings, the token fields and the
+pipeline clear are free. Each weight token comes at least 64 cycles after the
+one before, with its 48 beats in order. The rotation's token comes 24 cycles
+after its weight token, with its own 48 beats, unless a clear has lost the
+event. After a clear, beats and tokens of the lost event may still come.
+
+The cover task reaches a slot of the first jet that lies inside the cone of
+the second, where the claim keeps it out, and a clear in the middle of the
+loop. It runs on boolector, which needs about a third of the time that yices
+takes for it.
+
 What is not proven
 ==================
 
@@ -177,3 +208,6 @@ What is not proven
   accounting and the bank switch are not checked.
 * The sum tree's merged sums, cascade forwarding, saturation and discards are
   not proven here. The unit's own assertions check them in simulation.
+* The jet proof does not check that the seed has the highest pT, that the cone
+  test takes the right slots, or the sums, the sort and the timing of the
+  jets. It is proven at four capture entries, not at 96.

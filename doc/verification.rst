@@ -765,7 +765,7 @@ Case R2-2 is reached by ``watchdog_repeat`` and counted by the cover point
 Formal proofs
 =============
 
-``make formal`` runs four SymbiYosys proofs, each with a harness that
+``make formal`` runs five SymbiYosys proofs, each with a harness that
 constrains the inputs the way the rest of the block drives them. Each is a
 full proof (k-induction or PDR), and each has a cover task that shows its main
 check can be reached. The Formal proofs document gives their properties,
@@ -791,6 +791,9 @@ engines and what they leave out.
        accepted header per link per window
    * - ``formal/sum_tree``
      - The local sums equal the exact sum of the event's candidates
+   * - ``formal/jet_cluster``
+     - No candidate slot is claimed by two jets, and every jet holds its own
+       seed (at four capture entries)
 
 Mutants
 =======
