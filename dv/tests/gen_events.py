@@ -147,6 +147,252 @@ class Generator:
         return links
 
 
+    def jets(self):
+        """A full event of many narrow jets, each with a hard core and soft members."""
+        counts = self.caps if self.rng.random() < 0.8 else [
+            int(self.rng.integers(cap // 2, cap + 1)) for cap in self.caps]
+        count = int(self.rng.integers(6, 15))
+        eta_axis = self.rng.integers(-1500, 1500, count)
+        phi_axis = self.rng.integers(0, 4096, count)
+        vertex_z0 = int(self.rng.integers(-300, 300))
+        links = []
+        for link, size in enumerate(counts):
+            if link == 5:
+                links.append([pack(0, 0, 0, vertex_z0, 0, 5)][:size])
+                continue
+            pick = self.rng.integers(0, count, size)
+            eta = eta_axis[pick] + self.rng.normal(0, 70, size).astype(int)
+            phi = phi_axis[pick] + self.rng.normal(0, 70, size).astype(int)
+            stray = self.rng.random(size) < 0.15
+            eta = np.where(stray, self.rng.integers(-1700, 1700, size), eta)
+            phi = np.where(stray, self.rng.integers(0, 4096, size), phi)
+            pt = self.pt(25, size)
+
+            # Give most axes a hard object on each link, the seed of its jet
+            for axis in range(count):
+                members = np.flatnonzero((pick == axis) & ~stray)
+                if members.size and self.rng.random() < 0.7:
+                    pt[members[0]] = int(self.rng.integers(80, 3000))
+            z0 = np.zeros(size, int)
+            charge = np.zeros(size, int)
+            if link < 2:
+                pileup = self.rng.random(size) < 0.15
+                z0 = np.where(pileup, self.rng.integers(-400, 400, size),
+                              vertex_z0 + self.rng.normal(0, 12, size).astype(int))
+                z0 = np.clip(z0, -512, 511)
+                charge = self.rng.integers(0, 2, size)
+            quality = np.where(self.rng.random(size) < 0.03, 0, self.rng.integers(2, 8, size))
+            links.append([pack(*fields) for fields in
+                          zip(pt, np.clip(eta, -1700, 1700), phi % 4096, z0, charge, quality)])
+        return links
+
+    def jets_seam(self, number):
+        """Jets whose cones cross the phi seam, seeded on either side of it."""
+        vertex_z0 = int(self.rng.integers(-100, 100))
+        side = 1 if number % 2 else -1
+        seed_phi = (int(self.rng.integers(0, 50)) if side > 0 else
+                    4095 - int(self.rng.integers(0, 50)))
+        seed_eta = int(self.rng.integers(-1000, 1000))
+        links = [[] for _ in range(5)] + [[pack(0, 0, 0, vertex_z0, 0, 5)]]
+
+        def track(pt, eta, phi):
+            z0 = vertex_z0 + int(self.rng.integers(-10, 11))
+            links[int(self.rng.integers(0, 2))].append(
+                pack(pt, eta, phi % 4096, z0, int(self.rng.integers(0, 2)), 6))
+
+        # Seed, soft members spread across the seam, and objects at phi 0 and 4095
+        track(int(self.rng.integers(400, 2000)), seed_eta, seed_phi)
+        for _ in range(int(self.rng.integers(10, 24))):
+            track(int(self.rng.integers(1, 19)), seed_eta + int(self.rng.integers(-150, 151)),
+                  seed_phi + int(self.rng.integers(-220, 221)))
+        track(12, seed_eta + 3, 0)
+        track(13, seed_eta - 3, 4095)
+
+        # Members at the cone edge across the seam: dphi 255 joins, dphi 256 stays out
+        track(9, seed_eta, seed_phi - 255 * side)
+        track(8, seed_eta, seed_phi - 256 * side)
+        track(7, seed_eta + 180, seed_phi - 181 * side)
+
+        # A second jet seeded on the other side of the seam
+        other_phi = seed_phi - side * int(self.rng.integers(260, 420))
+        other_eta = seed_eta + int(self.rng.integers(-100, 101))
+        track(int(self.rng.integers(100, 390)), other_eta, other_phi)
+        for _ in range(int(self.rng.integers(3, 9))):
+            track(int(self.rng.integers(1, 19)), other_eta + int(self.rng.integers(-120, 121)),
+                  other_phi + int(self.rng.integers(-200, 201)))
+
+        # Clusters and muons near the seam
+        for link in (2, 3):
+            for _ in range(int(self.rng.integers(4, 12))):
+                eta = seed_eta + int(self.rng.integers(-200, 201))
+                phi = seed_phi + int(self.rng.integers(-250, 251))
+                links[link].append(pack(int(self.rng.integers(4, 400)), eta, phi % 4096, 0, 0, 4))
+        for _ in range(int(self.rng.integers(1, 5))):
+            eta = seed_eta + int(self.rng.integers(-200, 201))
+            phi = seed_phi + int(self.rng.integers(-250, 251))
+            links[4].append(pack(int(self.rng.integers(10, 600)), eta, phi % 4096, 0, 0, 6))
+        for link in range(2):
+            links[link] = links[link][:self.caps[link]]
+        return links
+
+    def jets_saturated(self):
+        """Every object at the saturated code, bunched so that jets take many members."""
+        counts = self.caps if self.rng.random() < 0.5 else [
+            int(self.rng.integers(1, cap + 1)) for cap in self.caps]
+        count = int(self.rng.integers(2, 6))
+        eta_axis = self.rng.integers(-1400, 1400, count)
+        phi_axis = self.rng.integers(0, 4096, count)
+        vertex_z0 = int(self.rng.integers(-200, 200))
+        links = []
+        for link, size in enumerate(counts):
+            if link == 5:
+                links.append([pack(0, 0, 0, vertex_z0, 0, 5)][:size])
+                continue
+            pick = self.rng.integers(0, count, size)
+            eta = np.clip(eta_axis[pick] + self.rng.normal(0, 60, size).astype(int), -1650, 1650)
+            phi = (phi_axis[pick] + self.rng.normal(0, 60, size).astype(int)) % 4096
+            z0 = np.zeros(size, int)
+            if link < 2:
+                pileup = self.rng.random(size) < 0.1
+                z0 = np.where(pileup, 300, vertex_z0 + self.rng.integers(-20, 21, size))
+            words = [pack(SATURATED, e, p, z, 0, 7) for e, p, z in zip(eta, phi, z0)]
+            links.append(words)
+        return links
+
+    def jets_ties(self, number):
+        """Seed, jet and cone ties at candidate level, for the settings of jets_ties."""
+        return JetTies(self.rng, number).event()
+
+
+# Banked settings of the jets_ties test (bank variant 0 of the testbench)
+TIES_SEED_PT = 50
+TIES_CONE_DR2 = 10001
+TIES_VERTEX_Z0 = 0
+
+
+def neutral_raw_pt(weighted, weight):
+    """Smallest raw cluster pT whose weighted pT is the given value."""
+    for raw in range(1, SATURATED):
+        if (raw * weight + 64) >> 7 == weighted:
+            return raw
+    raise ValueError(f"no raw pT gives {weighted} at weight {weight}")
+
+
+class JetTies:
+    """One event of the ties test.
+
+    Tracks sit at |eta| 1100 or below with z0 at the vertex (weight 128),
+    clusters at eta 1550 to 1850 (zone 3, weight 111 with an empty pile-up
+    sum) and muons at eta 1300, so no track links to a cluster, adds to its
+    pile-up sum or claims a muon, and every candidate's weighted pT is known.
+    """
+
+    ZONE3_WEIGHT = 111
+
+    def __init__(self, rng, number):
+        self.rng = rng
+        self.number = number
+        self.words = [[] for _ in range(5)] + [[pack(0, 0, 0, TIES_VERTEX_Z0, 0, 7)]]
+        self.phi_base = int(rng.integers(0, 4096))
+
+    def track(self, pt, eta, phi, link=None, z0=None):
+        link = int(self.rng.integers(0, 2)) if link is None else link
+        z0 = TIES_VERTEX_Z0 + int(self.rng.integers(-8, 9)) if z0 is None else z0
+        self.words[link].append(pack(pt, eta, (self.phi_base + phi) % 4096, z0, 0, 7))
+
+    def cluster(self, weighted, eta, phi):
+        raw = neutral_raw_pt(weighted, self.ZONE3_WEIGHT)
+        link = 2 + int(self.rng.integers(0, 2))
+        self.words[link].append(pack(raw, eta, (self.phi_base + phi) % 4096, 0, 0, 7))
+
+    def muon(self, pt, eta, phi):
+        self.words[4].append(pack(pt, eta, (self.phi_base + phi) % 4096, 0, 0, 7))
+
+    def event(self):
+        [self.halves, self.cone_edges, self.many_seeds, self.threshold][self.number % 4]()
+        return self.words
+
+    def halves(self):
+        """Seed ties across the two halves of a beat, and jets of equal pT."""
+        self.track(900 + int(self.rng.integers(0, 50)), -1000, 0)
+
+        # Neutral slot 1 against charged slot 2 at equal pT: the neutral seeds first
+        tie = 220 + int(self.rng.integers(0, 60))
+        self.cluster(tie, 1600, 600)
+        self.track(tie, -300, 1200)
+
+        # A later jet of higher pT, with a member at dR2 JET_CONE_DR2 - 1
+        self.track(200, 500, 1800)
+        self.track(150, 500, 1900)
+
+        # Charged slot 8 against muon slot 81 at equal pT: the charged slot seeds first
+        low = 100 + int(self.rng.integers(0, 40))
+        self.track(low, -700, 2400)
+        self.muon(low, 1300, 3000)
+
+        # Equal jet pT, the first formed from a harder seed without members
+        self.track(80, 900, 3500)
+        self.track(60, 900, 3700)
+        self.track(20, 900, 3760)
+
+    def cone_edges(self):
+        """Candidates at dR2 JET_CONE_DR2 - 1, which join, and at JET_CONE_DR2, which do not."""
+        inside = [[(0, 100), (28, 96)], [(60, 80), (80, -60)], [(-96, -28), (-100, 0)]]
+        outside = [[(1, 100)], [(65, -76), (-76, 65)], [(-100, -1)]]
+        sites = [(-1000, 0), (-400, 700), (200, 1400)]
+        for site, (eta, phi) in enumerate(sites):
+            self.track(600 - 50 * site, eta, phi)
+            for deta, dphi in inside[site]:
+                self.track(20 + site, eta + deta, phi + dphi)
+            for deta, dphi in outside[site]:
+                self.track(30 + site, eta + deta, phi + dphi)
+
+        # Equal seed pT on both track links: the lower key takes the lower slot
+        self.track(350, -1000, 2800, link=1)
+        self.track(350, 400, 2800, link=0)
+
+        # Overlapping cones: the first jet keeps what it claimed
+        self.track(500, 0, 3400)
+        self.track(40, 0, 3490)
+        self.track(300, 0, 3580)
+        self.track(30, 0, 3650)
+
+        # A cluster pair at the cone edge, in zone 3
+        self.cluster(200, 1600, 2800)
+        self.cluster(20, 1700, 2800)
+        self.cluster(21, 1601, 2900)
+
+    def many_seeds(self):
+        """More than eight isolated seeds, so clustering stops at eight jets."""
+        for site in range(12):
+            eta = -1050 + 190 * site
+            phi = 330 * site
+            self.track(int(self.rng.integers(60, 600)), eta, phi)
+            self.track(int(self.rng.integers(1, 40)), eta + 30, phi - 40)
+        self.muon(int(self.rng.integers(60, 600)), 1300, 2000)
+        self.cluster(int(self.rng.integers(60, 300)), 1600, 100)
+
+    def threshold(self):
+        """Seeds at JET_SEED_PT and just below it, and candidates of zero pT in a cone."""
+        self.track(TIES_SEED_PT, -900, 0)
+        self.track(TIES_SEED_PT - 1, -300, 600)
+        self.track(TIES_SEED_PT - 1, 300, 1200)
+        self.track(400, 900, 1800)
+
+        # Pile-up tracks have weight 0: one inside that cone, and the hardest track of the event
+        self.track(300, 900, 1850, z0=TIES_VERTEX_Z0 + 200)
+        self.track(2000, 0, 2600, z0=TIES_VERTEX_Z0 - 300)
+
+        # A candidate just below the threshold joins the cone of a harder seed
+        self.track(100, -600, 3000)
+        self.track(TIES_SEED_PT - 1, -600, 3060)
+
+        # Three seeds at the threshold: cluster slot 1, a charged slot and muon slot 81
+        self.cluster(TIES_SEED_PT, 1600, 3400)
+        self.cluster(TIES_SEED_PT - 1, 1600, 3700)
+        self.muon(TIES_SEED_PT, 1300, 2200)
+
+
 def write(path, mode, seed, events):
     # The first line names the generator and seed, then "events N" and six
     # lines per event, one per link: "L <count> <word> ...", words in hex
@@ -167,6 +413,10 @@ MODES = {
     "seam": ("seam", 14, 36, "YmCfgFull"),
     "reduced_full": ("full", 15, 40, "YmCfgReduced"),
     "reduced_random": ("random", 16, 80, "YmCfgReduced"),
+    "jets": ("jets", 17, 60, "YmCfgFull"),
+    "jets_seam": ("jets_seam", 18, 60, "YmCfgFull"),
+    "jets_ties": ("jets_ties", 19, 24, "YmCfgFull"),
+    "jets_saturated": ("jets_saturated", 20, 30, "YmCfgFull"),
 }
 
 
@@ -178,10 +428,8 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     for name, (mode, seed, count, config) in MODES.items():
         generator = Generator(seed, link_caps(config))
-        if mode == "seam":
-            events = [generator.seam(number) for number in range(count)]
-        elif mode == "saturated":
-            events = [generator.saturated(number) for number in range(count)]
+        if mode in ("seam", "saturated", "jets_seam", "jets_ties"):
+            events = [getattr(generator, mode)(number) for number in range(count)]
         else:
             events = [getattr(generator, mode)() for _ in range(count)]
         write(out / f"{name}.txt", name, seed, events)
