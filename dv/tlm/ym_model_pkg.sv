@@ -149,6 +149,7 @@ package ym_model_pkg;
     StageLink,
     StageWeight,
     StageCand,
+    StageJet,
     StageMerge,
     StageMet,
     StageRelease,
@@ -162,13 +163,14 @@ package ym_model_pkg;
       "link",
       "weight",
       "cand",
+      "jet",
       "merge",
       "met",
       "release_full"
   };
 
   // Token cycles after the read-out start; the sum tree and MET tokens follow the close
-  localparam int StageOffset[NumStages] = '{2, 36, 68, 76, 136, 160, -1, -1, 256};
+  localparam int StageOffset[NumStages] = '{2, 36, 68, 76, 136, 160, OffJets, -1, -1, 256};
   localparam int OffCapDecided = 47;
   localparam int WatchdogCountMax = 65535;
 
@@ -271,11 +273,13 @@ package ym_model_pkg;
   localparam bit [11:0] AddrZoneEta01 = 12'h128;
   localparam bit [11:0] AddrZoneEta2 = 12'h12C;
   localparam bit [11:0] AddrLogOffset = 12'h130;
+  localparam bit [11:0] AddrJetSeedPt = 12'h134;
+  localparam bit [11:0] AddrJetConeDr2 = 12'h138;
   localparam bit [11:0] AddrCommit = 12'h140;
   localparam bit [11:0] AddrWtable = 12'h800;
-  localparam int unsigned NumBankRegs = 13;
-  localparam bit [31:0] IdValue = 32'h594D_0100;
-  localparam bit [7:0] RecordVersionValue = 8'h10;
+  localparam int unsigned NumBankRegs = 15;
+  localparam bit [31:0] IdValue = 32'h594D_0101;
+  localparam bit [7:0] RecordVersionValue = 8'h11;
 
   localparam bit [31:0] BankMask[NumBankRegs] = '{
       32'h7FF7_3FFF,
@@ -290,7 +294,9 @@ package ym_model_pkg;
       32'h0001_FFFF,
       32'h07FF_07FF,
       32'h0000_07FF,
-      32'h0000_03FF
+      32'h0000_03FF,
+      32'h0000_3FFF,
+      32'h0003_FFFF
   };
 
   localparam bit [31:0] BankReset[NumBankRegs] = '{
@@ -306,7 +312,9 @@ package ym_model_pkg;
       32'd16,
       32'h07FF_07FF,
       32'h0000_07FF,
-      32'd0
+      32'd0,
+      32'(JetSeedPtDefault),
+      32'(JetConeDefault)
   };
 
   localparam int AtanTable[CordicStages] = '{
@@ -573,6 +581,137 @@ package ym_model_pkg;
     return value;
   endfunction
 
+  // Jet with its exact sums, and the candidate slot of its seed
+  typedef struct {
+    int pt;
+    int px;
+    int py;
+    int eta;
+    int phi;
+    int members;
+    bit sat;
+    int seed;
+  } ym_mjet_t;
+
+  // Seed to candidate distance, each difference clamped to 511
+  function automatic int jet_dr2(int eta_seed, int phi_seed, int eta, int phi);
+    int deta, dphi;
+    deta = abs_int(sext(longint'(eta - eta_seed), 13));
+    dphi = abs_int(sext(longint'((phi - phi_seed) & 4095), 12));
+    if (deta > int'(JetDeltaClamp)) deta = int'(JetDeltaClamp);
+    if (dphi > int'(JetDeltaClamp)) dphi = int'(JetDeltaClamp);
+    return deta * deta + dphi * dphi;
+  endfunction
+
+  // Candidate of slot 2k (lower half of beat k) or 2k + 1 (upper half), from record beats
+  function automatic bit [127:0] cand_of_slot(ym_beat_t beats[$], int slot);
+    return beats[1+slot/2][128*(slot%2)+:128];
+  endfunction
+
+  // Seeded-cone jets of a record's candidate beats, in record order
+  function automatic void cluster_jets(input ym_beat_t beats[$], input int seed_pt,
+                                       input int cone_dr2, ref ym_mjet_t jets[$]);
+    int pt[NumCandSlots], eta[NumCandSlots], phi[NumCandSlots];
+    int px[NumCandSlots], py[NumCandSlots];
+    bit sat[NumCandSlots], claimed[NumCandSlots];
+    ym_mjet_t formed[$];
+    ym_mjet_t jet;
+    int seed;
+
+    // Slot fields
+    for (int slot = 0; slot < NumCandSlots; slot++) begin
+      bit [127:0] cand = cand_of_slot(beats, slot);
+      pt[slot] = int'(cand[15:2]);
+      eta[slot] = sext(longint'(cand[27:16]), 12);
+      phi[slot] = int'(cand[39:28]);
+      px[slot] = sext(longint'(cand[74:59]), 16);
+      py[slot] = sext(longint'(cand[90:75]), 16);
+      sat[slot] = cand[99];
+      claimed[slot] = 0;
+    end
+
+    // Form the jets hardest seed first
+    for (int count = 0; count < NumJets; count++) begin
+      seed = -1;
+      for (int slot = 0; slot < NumCandSlots; slot++) begin
+        if (claimed[slot] || pt[slot] < seed_pt) continue;
+        if (seed < 0 || pt[slot] > pt[seed]) seed = slot;
+      end
+      if (seed < 0) break;
+      claimed[seed] = 1;
+      jet = '{
+          pt: pt[seed],
+          px: px[seed],
+          py: py[seed],
+          eta: eta[seed],
+          phi: phi[seed],
+          members: 1,
+          sat: sat[seed],
+          seed: seed
+      };
+      for (int slot = 0; slot < NumCandSlots; slot++) begin
+        if (claimed[slot] || pt[slot] == 0) continue;
+        if (jet_dr2(eta[seed], phi[seed], eta[slot], phi[slot]) >= cone_dr2) continue;
+        claimed[slot] = 1;
+        jet.pt += pt[slot];
+        jet.px += px[slot];
+        jet.py += py[slot];
+        jet.members++;
+        jet.sat |= sat[slot];
+      end
+      formed.push_back(jet);
+    end
+
+    // Sort by exact pT, ties to the jet formed first
+    jets.delete();
+    foreach (formed[index]) begin
+      int position = jets.size();
+      for (int other = 0; other < jets.size(); other++) begin
+        if (formed[index].pt > jets[other].pt) begin
+          position = other;
+          break;
+        end
+      end
+      jets.insert(position, formed[index]);
+    end
+  endfunction
+
+  // Jet as the record carries it
+  function automatic bit [JetW-1:0] pack_jet(ym_mjet_t jet);
+    bit [JetW-1:0] value = '0;
+    value[15:0]  = jet.pt > 65535 ? 16'hFFFF : 16'(jet.pt);
+    value[27:16] = 12'(jet.eta);
+    value[39:28] = 12'(jet.phi);
+    value[46:40] = 7'(jet.members);
+    value[47]    = jet.sat;
+    value[48]    = jet.pt > 65535;
+    return value;
+  endfunction
+
+  // Jet beat 0 (jets 0 to 3) or 1 (jets 4 to 7), zero past the last jet
+  function automatic ym_beat_t jet_beat(ym_mjet_t jets[$], int beat_index);
+    ym_beat_t beat = '0;
+    for (int entry = 0; entry < JetsPerBeat; entry++) begin
+      int index = JetsPerBeat * beat_index + entry;
+      if (index < jets.size()) beat[JetW*entry+:JetW] = pack_jet(jets[index]);
+    end
+    return beat;
+  endfunction
+
+  // Jet output of the jet unit: jet[j] and exact[j] hold record jet j
+  function automatic ym_jets_t jets_value(ym_mjet_t jets[$], longint slot);
+    ym_jets_t value = '0;
+    value.valid = 1;
+    value.slot  = 16'(slot);
+    foreach (jets[index]) begin
+      value.jet[index] = ym_jet_t'(pack_jet(jets[index]));
+      value.exact[index].pt = JetExactPtW'(jets[index].pt);
+      value.exact[index].px = JetExactXyW'(jets[index].px);
+      value.exact[index].py = JetExactXyW'(jets[index].py);
+    end
+    return value;
+  endfunction
+
   // Settings bank
   class ym_bank;
     bit [31:0] regs[NumBankRegs];
@@ -631,7 +770,22 @@ package ym_model_pkg;
     function int log_offset();
       return int'(regs[12][9:0]);
     endfunction
+    function int jet_seed_pt();
+      return int'(regs[13][13:0]);
+    endfunction
+    function int jet_cone_dr2();
+      return int'(regs[14][17:0]);
+    endfunction
   endclass
+
+  // Range of a banked register's value, where it has one
+  function automatic bit bank_value_ok(int bank_reg, bit [31:0] value);
+    case (bank_reg)
+      13: return value[13:0] != 0;
+      14: return value[17:0] != 0 && value[17:0] <= JetConeMax;
+      default: return 1;
+    endcase
+  endfunction
 
   // One received frame
   class ym_frame;
@@ -673,6 +827,10 @@ package ym_model_pkg;
     bit       empty;
     bit       sums_lost;
     bit       sums_missing;
+    bit       jets_lost;
+    int       jet_seed_pt;
+    int       jet_cone_dr2;
+    ym_mjet_t jets          [          $];
     longint   sums_cycle;
     bit       irq_pending;
     longint   merge_first;
@@ -685,6 +843,9 @@ package ym_model_pkg;
       empty = 0;
       sums_lost = 0;
       sums_missing = 0;
+      jets_lost = 0;
+      jet_seed_pt = JetSeedPtDefault;
+      jet_cone_dr2 = JetConeDefault;
       sums_cycle = -1;
       irq_pending = 0;
       merge_first = -1;
@@ -732,8 +893,16 @@ package ym_model_pkg;
       beats[BeatHeader][63:56] = RecordVersionValue;
       empty = 1;
       ready = 1;
+      jets.delete();
       foreach (token_cycle[stage]) token_cycle[stage] = -1;
       merge_first = -1;
+    endfunction
+
+    // Jets that never reached the packer leave both jet beats zero
+    function void lose_jets();
+      for (int beat = 0; beat < JetBeats; beat++) beats[BeatJets+beat] = '0;
+      jets.delete();
+      jets_lost = 1;
     endfunction
 
     function void lose_sums();
@@ -1147,20 +1316,26 @@ package ym_model_pkg;
       foreach (readouts[index]) begin
         record = readouts[index];
         if (record.token_cycle[stage] != cycle) continue;
-        if (!record.cut || stage < record.cut_stage) begin
-          record.cut = 1;
-          record.cut_stage = stage;
-        end
         record.token_cycle[stage] = -1;
-        if (stage <= StageMet) record.sums_missing = 1;
-        if (stage <= StageMerge) record.merge_first = -1;
 
-        // Sums that can no longer reach the packer are sent as lost, whether or not a clear
-        // comes before the sums beat
-        if (stage == StageMerge || stage == StageMet) record.lose_sums();
-        for (int later = stage + 1; later < NumStages; later++) begin
-          if (stage <= StageCand || (stage == StageMerge && later == StageMet))
-            record.token_cycle[later] = -1;
+        // The jet unit feeds only the packer, which then leaves the jet beats zero
+        if (stage == StageJet) begin
+          record.lose_jets();
+        end else begin
+          if (!record.cut || stage < record.cut_stage) begin
+            record.cut = 1;
+            record.cut_stage = stage;
+          end
+          if (stage <= StageMet) record.sums_missing = 1;
+          if (stage <= StageMerge) record.merge_first = -1;
+
+          // Sums that can no longer reach the packer are sent as lost, whether or not a clear
+          // comes before the sums beat
+          if (stage == StageMerge || stage == StageMet) record.lose_sums();
+          for (int later = stage + 1; later < NumStages; later++) begin
+            if (stage <= StageCand || (stage == StageMerge && later == StageMet))
+              record.token_cycle[later] = -1;
+          end
         end
         if (verbose)
           $display(
@@ -1259,6 +1434,17 @@ package ym_model_pkg;
       foreach (readouts[index])
       if (readouts[index].slot == record_slot) return readouts[index].token_cycle[stage];
       return -1;
+    endfunction
+
+    // Expected jets of a slot's record, false if the slot has no recent read-out
+    function bit jets_of_slot(longint record_slot, ref ym_mjet_t jets[$]);
+      jets.delete();
+      foreach (readouts[index]) begin
+        if (readouts[index].slot != record_slot) continue;
+        jets = readouts[index].jets;
+        return 1;
+      end
+      return 0;
     endfunction
 
     // Tokens expected on the nets in this cycle, and the stages that can be checked. The sum
@@ -2033,6 +2219,18 @@ package ym_model_pkg;
         end
       end
       record.beats[BeatSums][73:0] = pack_sums(sum_px, sum_py, sum_pt);
+
+      // Jets from the record's own candidates, with the event's bank
+      record.jet_seed_pt = settings.jet_seed_pt();
+      record.jet_cone_dr2 = settings.jet_cone_dr2();
+      record.jets.delete();
+      if (event_locked) begin
+        ym_beat_t cand_beats[$];
+        foreach (record.beats[index]) cand_beats.push_back(record.beats[index]);
+        cluster_jets(cand_beats, record.jet_seed_pt, record.jet_cone_dr2, record.jets);
+      end
+      for (int beat = 0; beat < JetBeats; beat++)
+      record.beats[BeatJets+beat] = jet_beat(record.jets, beat);
     endfunction
 
     // Drop decided after the read-out, kept if the event is lost after it
@@ -2274,13 +2472,16 @@ package ym_model_pkg;
 
       if (address >= AddrBankFirst && address < AddrBankFirst + 4 * NumBankRegs) begin
         bank_reg = int'((address - AddrBankFirst) >> 2);
+        value = merge_bytes(bank[!active_bank].regs[bank_reg], in.pwdata, in.pstrb) &
+            BankMask[bank_reg];
         if (in.pwrite) begin
           if (pending) begin
             response.err = 1;
             cover_now[CovDr11BankWritePending] = 1;
+          end else if (!bank_value_ok(bank_reg, value)) begin
+            response.err = 1;
           end else if (apply) begin
-            bank[!active_bank].regs[bank_reg] = merge_bytes(
-                bank[!active_bank].regs[bank_reg], in.pwdata, in.pstrb) & BankMask[bank_reg];
+            bank[!active_bank].regs[bank_reg] = value;
           end
         end else begin
           response.rdata = bank[!active_bank].regs[bank_reg];
