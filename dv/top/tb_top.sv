@@ -13,6 +13,60 @@ module tb_top #(
   localparam int BusyEdgeReach = 6;
   localparam int BusyEdgeSlots = 6;
 
+  // Jet cases of the test plan, set from checked records and from the stimulus
+  typedef enum int {
+    JetCovEight,
+    JetCovMoreSeeds,
+    JetCovSeedTie,
+    JetCovSeedTieChargedFirst,
+    JetCovSeedTieUpperFirst,
+    JetCovPtTie,
+    JetCovSortReordered,
+    JetCovConeInside,
+    JetCovConeOutside,
+    JetCovConeClamp,
+    JetCovSeam,
+    JetCovSeedThreshold,
+    JetCovZeroPtInCone,
+    JetCovNeutralMember,
+    JetCovMuonMember,
+    JetCovPtOverflow,
+    JetCovSatMember,
+    JetCovSettingsSwitch,
+    JetCovRangeRefused,
+    JetCovCommitAtReadout,
+    JetCovTokenLost,
+    JetCovTokenSpurious,
+    NumJetCover
+  } jet_cover_e;
+
+  typedef bit [NumJetCover-1:0] jet_cover_t;
+
+  localparam string JetCoverNames[NumJetCover] = '{
+      "c_jet_eight",
+      "c_jet_more_seeds",
+      "c_jet_seed_tie",
+      "c_jet_seed_tie_charged_first",
+      "c_jet_seed_tie_upper_first",
+      "c_jet_pt_tie",
+      "c_jet_sort_reordered",
+      "c_jet_cone_inside",
+      "c_jet_cone_outside",
+      "c_jet_cone_clamp",
+      "c_jet_seam",
+      "c_jet_seed_threshold",
+      "c_jet_zero_pt_in_cone",
+      "c_jet_neutral_member",
+      "c_jet_muon_member",
+      "c_jet_pt_overflow",
+      "c_jet_sat_member",
+      "c_jet_settings_switch",
+      "c_jet_range_refused",
+      "c_jet_commit_at_readout",
+      "c_jet_token_lost",
+      "c_jet_token_spurious"
+  };
+
   // APB request
   typedef struct {
     bit        write;
@@ -81,7 +135,7 @@ module tb_top #(
   // Environment
   ym_model              model;
   ym_scoreboard         board;
-  ym_link_tx            tx               [NumLinks];
+  ym_link_tx            tx               [   NumLinks];
   ym_cascade_src        upstream;
   ym_case_file          cases;
 
@@ -114,15 +168,29 @@ module tb_top #(
   // Token upsets and the interrupt line
   ym_merge_t            merge_forced;
   ym_met_t              met_forced;
+  ym_jets_t             jets_forced;
   bit                   irq_last;
   longint               asserts_resume;
 
+  // Slots whose events are named by the commits at the read-out edge
+  int                   edge_on_time;
+  int                   edge_late;
+
   // Cover points of the current cycle
   ym_cover_t            cover_hit;
-  int                   cover_count      [NumCover];
+  int                   cover_count      [   NumCover];
+  jet_cover_t           jet_cover_now;
+  jet_cover_t           jet_cover_hit;
+  int                   jet_cover_count  [NumJetCover];
+
+  // Record beats as accepted, and the headers of the records checked so far
+  ym_beat_t             record_beats     [          $];
+  bit            [63:0] checked_header   [int];
+  int                   prev_seed_pt;
+  int                   prev_cone_dr2;
 
   // APB master state
-  apb_req_t             apb_queue        [       $];
+  apb_req_t             apb_queue        [          $];
   int                   apb_state;
   int                   apb_issued;
   int                   apb_done;
@@ -186,6 +254,7 @@ module tb_top #(
         board.error("outputs not low in reset");
       if (!rst_ni) reset_seen = 1;
       board.restart();
+      record_beats.delete();
     end else begin
       if (link_tready_o !== '1) board.error("link_tready_o low out of reset");
       if (rec_tvalid_o === 1'bx || cascade_o.valid === 1'bx) board.error("valid is unknown");
@@ -205,7 +274,7 @@ module tb_top #(
               $sformatf(
               "prdata_o 0x%08h at 0x%03h, expected 0x%08h", prdata_o, paddr_i, expect_apb.rdata));
       end
-      board.record_port(rec_tvalid_o === 1'b1, rec_tready_i, rec_tdata_o, rec_tlast_o === 1'b1);
+      record_accept(rec_tvalid_o === 1'b1, rec_tready_i, rec_tdata_o, rec_tlast_o === 1'b1);
       board.cascade_port(cascade_o);
 `ifndef YM_NETLIST
       check_tokens();
@@ -221,6 +290,10 @@ module tb_top #(
     end
     cover_hit <= model.cover_now;
     for (int point = 0; point < NumCover; point++) if (model.cover_now[point]) cover_count[point]++;
+    jet_cover_hit <= jet_cover_now;
+    for (int point = 0; point < NumJetCover; point++)
+    if (jet_cover_now[point]) jet_cover_count[point]++;
+    jet_cover_now = '0;
 
     // Slot sync source
     slot_sync_i <= sync_running && (now + 1 == extra_sync ||
@@ -293,6 +366,7 @@ module tb_top #(
     seen[StageLink]    = u_dut.link_token_valid === 1'b1;
     seen[StageWeight]  = u_dut.weight_token_valid === 1'b1;
     seen[StageCand]    = u_dut.cand_token_valid === 1'b1;
+    seen[StageJet]     = u_dut.jets.valid === 1'b1;
     seen[StageMerge]   = u_dut.merge.valid === 1'b1;
     seen[StageMet]     = u_dut.met.valid === 1'b1;
     seen[StageRelease] = u_dut.release_full === 1'b1;
@@ -316,6 +390,181 @@ module tb_top #(
     end
   endfunction
 `endif
+
+  // Record port, then the jets of each whole record that the scoreboard found correct
+  function automatic void record_accept(bit valid, bit ready, ym_beat_t data, bit last);
+    int errors_before = board.errors;
+    bit done = valid && ready && last;
+    bit found = 0;
+    bit jets_lost = 0;
+    int seed_pt, cone_dr2;
+    if (valid && ready) record_beats.push_back(data);
+
+    // Take the record's jet settings before the scoreboard retires it
+    if (done) begin
+      for (int index = 0; index < model.records.size() && index < 8; index++) begin
+        if (16'(model.records[index].slot) == record_beats[0][31:16]) begin
+          found = 1;
+          seed_pt = model.records[index].jet_seed_pt;
+          cone_dr2 = model.records[index].jet_cone_dr2;
+          jets_lost = model.records[index].jets_lost;
+          break;
+        end
+      end
+    end
+    board.record_port(valid, ready, data, last);
+    if (!done) return;
+
+    if (found && board.errors == errors_before) begin
+      checked_header[int'(record_beats[0][31:16])] = record_beats[0][63:0];
+      if (record_beats.size() == RecordBeats && !record_beats[BeatHeader][33] &&
+          record_beats[BeatHeader][32]) begin
+        if (jets_lost) jet_cover_now[JetCovTokenLost] = 1;
+        else check_jets(record_beats, seed_pt, cone_dr2);
+        if (prev_seed_pt >= 0 && seed_pt != prev_seed_pt && cone_dr2 != prev_cone_dr2)
+          jet_cover_now[JetCovSettingsSwitch] = 1;
+        prev_seed_pt  = seed_pt;
+        prev_cone_dr2 = cone_dr2;
+      end
+    end
+    record_beats.delete();
+  endfunction
+
+  // Seed to candidate distance, with the seam wrap and the clamp noted
+  function automatic int jet_distance(int eta_seed, int phi_seed, int eta, int phi,
+                                      output bit wrapped, output bit clamped);
+    int deta = eta - eta_seed;
+    int dphi = phi - phi_seed;
+    wrapped = dphi > 2047 || dphi < -2048;
+    if (dphi > 2047) dphi -= 4096;
+    if (dphi < -2048) dphi += 4096;
+    if (deta < 0) deta = -deta;
+    if (dphi < 0) dphi = -dphi;
+    clamped = deta > int'(JetDeltaClamp) || dphi > int'(JetDeltaClamp);
+    if (deta > int'(JetDeltaClamp)) deta = int'(JetDeltaClamp);
+    if (dphi > int'(JetDeltaClamp)) dphi = int'(JetDeltaClamp);
+    return deta * deta + dphi * dphi;
+  endfunction
+
+  // Cluster the record's candidate slots, note the jet cases, and compare with its jet beats
+  function automatic void check_jets(ym_beat_t beats[$], int seed_pt, int cone_dr2);
+    int pt[NumCandSlots], eta[NumCandSlots], phi[NumCandSlots], kind[NumCandSlots];
+    bit sat[NumCandSlots], claimed[NumCandSlots];
+    int jet_pt[$], jet_seed[$], jet_members[$], order[$];
+    bit jet_sat[$];
+    bit [15:0] slot16 = beats[BeatHeader][31:16];
+
+    // Slot fields
+    for (int slot = 0; slot < NumCandSlots; slot++) begin
+      bit [127:0] cand = beats[1+slot/2][128*(slot%2)+:128];
+      pt[slot] = int'(cand[15:2]);
+      eta[slot] = int'($signed(cand[27:16]));
+      phi[slot] = int'(cand[39:28]);
+      kind[slot] = int'(cand[1:0]);
+      sat[slot] = cand[99];
+      claimed[slot] = 0;
+    end
+
+    // Form the jets hardest seed first
+    for (int count = 0; count < NumJets; count++) begin
+      int seed = -1;
+      int tied = -1;
+      int total, members;
+      bit any_sat;
+      for (int slot = 0; slot < NumCandSlots; slot++) begin
+        if (claimed[slot] || pt[slot] < seed_pt) continue;
+        if (seed < 0 || pt[slot] > pt[seed]) begin
+          seed = slot;
+          tied = -1;
+        end else if (pt[slot] == pt[seed] && tied < 0) begin
+          tied = slot;
+        end
+      end
+      if (seed < 0) break;
+      if (tied >= 0) jet_cover_now[JetCovSeedTie] = 1;
+      if (tied >= 0 && seed % 2 == 0 && tied % 2 == 1) jet_cover_now[JetCovSeedTieChargedFirst] = 1;
+      if (tied >= 0 && seed % 2 == 1 && tied % 2 == 0) jet_cover_now[JetCovSeedTieUpperFirst] = 1;
+      if (pt[seed] == seed_pt) jet_cover_now[JetCovSeedThreshold] = 1;
+      claimed[seed] = 1;
+      total = pt[seed];
+      members = 1;
+      any_sat = sat[seed];
+      if (kind[seed] == CandNeutral) jet_cover_now[JetCovNeutralMember] = 1;
+      if (kind[seed] == CandMuon) jet_cover_now[JetCovMuonMember] = 1;
+
+      // Members inside the cone
+      for (int slot = 0; slot < NumCandSlots; slot++) begin
+        bit wrapped, clamped;
+        int distance;
+        if (claimed[slot]) continue;
+        distance = jet_distance(eta[seed], phi[seed], eta[slot], phi[slot], wrapped, clamped);
+        if (pt[slot] == 0) begin
+          if (distance < cone_dr2 && kind[slot] != CandEmpty) jet_cover_now[JetCovZeroPtInCone] = 1;
+          continue;
+        end
+        if (distance == cone_dr2 - 1) jet_cover_now[JetCovConeInside] = 1;
+        if (distance == cone_dr2) jet_cover_now[JetCovConeOutside] = 1;
+        if (clamped && cone_dr2 == int'(JetConeMax)) jet_cover_now[JetCovConeClamp] = 1;
+        if (distance >= cone_dr2) continue;
+        claimed[slot] = 1;
+        total += pt[slot];
+        members++;
+        any_sat |= sat[slot];
+        if (wrapped) jet_cover_now[JetCovSeam] = 1;
+        if (kind[slot] == CandNeutral) jet_cover_now[JetCovNeutralMember] = 1;
+        if (kind[slot] == CandMuon) jet_cover_now[JetCovMuonMember] = 1;
+      end
+      if (total > 65535) jet_cover_now[JetCovPtOverflow] = 1;
+      if (any_sat) jet_cover_now[JetCovSatMember] = 1;
+      jet_pt.push_back(total);
+      jet_seed.push_back(seed);
+      jet_members.push_back(members);
+      jet_sat.push_back(any_sat);
+    end
+    if (jet_pt.size() == NumJets) begin
+      jet_cover_now[JetCovEight] = 1;
+      for (int slot = 0; slot < NumCandSlots; slot++)
+      if (!claimed[slot] && pt[slot] >= seed_pt) jet_cover_now[JetCovMoreSeeds] = 1;
+    end
+
+    // Record order: descending exact pT, ties to the jet formed first
+    foreach (jet_pt[index]) begin
+      int position = order.size();
+      for (int other = 0; other < order.size(); other++) begin
+        if (jet_pt[index] > jet_pt[order[other]]) begin
+          position = other;
+          break;
+        end
+      end
+      if (position < order.size()) jet_cover_now[JetCovSortReordered] = 1;
+      foreach (order[other])
+      if (jet_pt[order[other]] == jet_pt[index]) jet_cover_now[JetCovPtTie] = 1;
+      order.insert(position, index);
+    end
+
+    // Jet beats
+    for (int index = 0; index < NumJets; index++) begin
+      bit [JetW-1:0] seen = beats[BeatJets+index/JetsPerBeat][JetW*(index%JetsPerBeat)+:JetW];
+      bit [JetW-1:0] expected = '0;
+      if (index < order.size()) begin
+        int jet = order[index];
+        expected[15:0] = jet_pt[jet] > 65535 ? 16'hFFFF : 16'(jet_pt[jet]);
+        expected[27:16] = 12'(eta[jet_seed[jet]]);
+        expected[39:28] = 12'(phi[jet_seed[jet]]);
+        expected[46:40] = 7'(jet_members[jet]);
+        expected[47] = jet_sat[jet];
+        expected[48] = jet_pt[jet] > 65535;
+      end
+      if (seen != expected)
+        board.error($sformatf(
+                    "slot %0d jet %0d is %h, the seeded-cone jets of its candidates give %h",
+                    slot16,
+                    index,
+                    seen,
+                    expected
+                    ));
+    end
+  endfunction
 
   // Cover points, set by the model and the scoreboard one cycle earlier
 
@@ -415,6 +664,52 @@ module tb_top #(
   c_r2_5_late_objects :
   cover property (@(posedge clk) cover_hit[CovR25LateObjects]);
 
+  // Jets
+  c_jet_eight :
+  cover property (@(posedge clk) jet_cover_hit[JetCovEight]);
+  c_jet_more_seeds :
+  cover property (@(posedge clk) jet_cover_hit[JetCovMoreSeeds]);
+  c_jet_seed_tie :
+  cover property (@(posedge clk) jet_cover_hit[JetCovSeedTie]);
+  c_jet_seed_tie_charged_first :
+  cover property (@(posedge clk) jet_cover_hit[JetCovSeedTieChargedFirst]);
+  c_jet_seed_tie_upper_first :
+  cover property (@(posedge clk) jet_cover_hit[JetCovSeedTieUpperFirst]);
+  c_jet_pt_tie :
+  cover property (@(posedge clk) jet_cover_hit[JetCovPtTie]);
+  c_jet_sort_reordered :
+  cover property (@(posedge clk) jet_cover_hit[JetCovSortReordered]);
+  c_jet_cone_inside :
+  cover property (@(posedge clk) jet_cover_hit[JetCovConeInside]);
+  c_jet_cone_outside :
+  cover property (@(posedge clk) jet_cover_hit[JetCovConeOutside]);
+  c_jet_cone_clamp :
+  cover property (@(posedge clk) jet_cover_hit[JetCovConeClamp]);
+  c_jet_seam :
+  cover property (@(posedge clk) jet_cover_hit[JetCovSeam]);
+  c_jet_seed_threshold :
+  cover property (@(posedge clk) jet_cover_hit[JetCovSeedThreshold]);
+  c_jet_zero_pt_in_cone :
+  cover property (@(posedge clk) jet_cover_hit[JetCovZeroPtInCone]);
+  c_jet_neutral_member :
+  cover property (@(posedge clk) jet_cover_hit[JetCovNeutralMember]);
+  c_jet_muon_member :
+  cover property (@(posedge clk) jet_cover_hit[JetCovMuonMember]);
+  c_jet_pt_overflow :
+  cover property (@(posedge clk) jet_cover_hit[JetCovPtOverflow]);
+  c_jet_sat_member :
+  cover property (@(posedge clk) jet_cover_hit[JetCovSatMember]);
+  c_jet_settings_switch :
+  cover property (@(posedge clk) jet_cover_hit[JetCovSettingsSwitch]);
+  c_jet_range_refused :
+  cover property (@(posedge clk) jet_cover_hit[JetCovRangeRefused]);
+  c_jet_commit_at_readout :
+  cover property (@(posedge clk) jet_cover_hit[JetCovCommitAtReadout]);
+  c_jet_token_lost :
+  cover property (@(posedge clk) jet_cover_hit[JetCovTokenLost]);
+  c_jet_token_spurious :
+  cover property (@(posedge clk) jet_cover_hit[JetCovTokenSpurious]);
+
   // Test thread helpers, run on the falling edge
 
   task automatic wait_cycle(longint target);
@@ -495,9 +790,37 @@ module tb_top #(
     return word;
   endfunction
 
+  // Jet settings of a bank variant. The ties events of gen_events.py are built for those of
+  // jets_ties.
+  function automatic void jet_settings(int variant, output int seed_pt, output int cone_dr2);
+    seed_pt  = JetSeedPtDefault;
+    cone_dr2 = JetConeDefault;
+    if (test_name == "jets_ties") begin
+      seed_pt  = 50;
+      cone_dr2 = 10001;
+    end else if (test_name != "jets_seam" && test_name != "jets_saturated") begin
+      case (variant)
+        0: ;
+        1: begin
+          seed_pt  = test_name == "jets_settings" ? 120 : 40;
+          cone_dr2 = test_name == "jets_settings" ? 10001 : 40000;
+        end
+        2: begin
+          seed_pt  = 1;
+          cone_dr2 = JetConeMax;
+        end
+        default: begin
+          seed_pt  = 150;
+          cone_dr2 = 10001;
+        end
+      endcase
+    end
+  endfunction
+
   // Banked settings of the tests
   task automatic write_bank(int variant);
     bit [31:0] cut_trk, cut_clu, cut_mu;
+    int seed_pt, cone_dr2;
     cut_trk = variant == 0 ? {1'b0, 11'd1800, 1'b0, 3'd1, 2'b0, 14'd4} :
         {1'b0, 11'd1500, 1'b0, 3'd2, 2'b0, 14'd10};
     cut_clu = variant == 0 ? {1'b0, 11'd1900, 1'b0, 3'd0, 2'b0, 14'd4} :
@@ -517,6 +840,9 @@ module tb_top #(
     apb_write(AddrZoneEta01, {5'b0, 11'd1000, 5'b0, 11'd500});
     apb_write(AddrZoneEta2, 1500);
     apb_write(AddrLogOffset, variant == 0 ? 200 : 180);
+    jet_settings(variant, seed_pt, cone_dr2);
+    apb_write(AddrJetSeedPt, seed_pt);
+    apb_write(AddrJetConeDr2, cone_dr2);
     for (int index = 0; index < 256; index++)
       apb_write(12'(AddrWtable + 4 * index), weight_word(index, variant));
   endtask
@@ -747,8 +1073,8 @@ module tb_top #(
                                                  slot == 6 + 8 * StageMet))
         mode = 6;
       if (test_name == "watchdog_backpressure" && slot == 43) mode = 6;
-      // The sums of slot 86 are due after the clear that its spurious MET token causes
-      if (test_name == "watchdog_extra_every" && slot == 86) mode = 6;
+      // The sums of slot 94 are due after the clear that its spurious MET token causes
+      if (test_name == "watchdog_extra_every" && slot == 94) mode = 6;
     end
     case (mode)
       7: upstream.push(complete + SlotCycles, value);
@@ -805,6 +1131,11 @@ module tb_top #(
       "commit_slot": begin
         if (slot == 4) commit_sequence();
       end
+      "jets_random": begin
+        if (slot == 30) switch_jet_bank(2);
+        if (slot == 70) switch_jet_bank(3);
+      end
+      "jets_settings": if (slot == 4) jet_settings_sequence();
       "fault_silent": if (slot == 20) extra_sync = slot_start(20) + 20;
       "watchdog_lost_token", "watchdog_extra_token", "watchdog_repeat", "watchdog_switch":
       if (slot == 2) watchdog_sequence();
@@ -854,6 +1185,7 @@ module tb_top #(
     end
     if (spurious) force_token(stage, 1'b1);
     else force_token(stage, 1'b0);
+    if (stage == StageJet && spurious) jet_cover_now[JetCovTokenSpurious] = 1;
 
     // Release before the drivers update, since a forced flop would otherwise skip its next value
     @(posedge clk);
@@ -870,6 +1202,7 @@ module tb_top #(
       StageLink:   release u_dut.link_token_valid;
       StageWeight: release u_dut.weight_token_valid;
       StageCand:   release u_dut.cand_token_valid;
+      StageJet:    release u_dut.jets;
       StageMerge:  release u_dut.merge;
       StageMet:    release u_dut.met;
       default:     release u_dut.release_full;
@@ -899,6 +1232,11 @@ module tb_top #(
       StageCand:
       if (value) force u_dut.cand_token_valid = 1'b1;
       else force u_dut.cand_token_valid = 1'b0;
+      StageJet: begin
+        jets_forced = u_dut.jets;
+        jets_forced.valid = value;
+        force u_dut.jets = jets_forced;
+      end
       StageMerge: begin
         merge_forced = u_dut.merge;
         merge_forced.valid = value;
@@ -1006,10 +1344,10 @@ module tb_top #(
 
         // Hit the record released two cycles before the clear while it is being sent, and
         // while it waits for sums that the clear will drop
-        add_token(78, StageCand, 1);
+        add_token(86, StageCand, 1);
         after_clear();
         check_stale();
-        add_token(86, StageMet, 1);
+        add_token(94, StageMet, 1);
         after_clear();
         check_stale();
       end
@@ -1111,6 +1449,152 @@ module tb_top #(
     apb_write(12'(AddrWtable + 4), 0, 1);
     $display("tb_top: commit for event %0d, which is never read out", event_of(target));
   endtask
+
+  // Switch to another pair of jet settings at a later event
+  task automatic switch_jet_bank(int variant);
+    int target;
+    int seed_pt, cone_dr2;
+    wait (banks_ready);
+    wait_pending_clear();
+    write_bank(variant);
+    target = current_slot() + 3;
+    wait_cycle(slot_start(target) + 5);
+    apb_write(AddrCommit, event_of(target));
+    jet_settings(variant, seed_pt, cone_dr2);
+    $display("tb_top: event %0d takes JET_SEED_PT %0d and JET_CONE_DR2 %0d", event_of(target),
+             seed_pt, cone_dr2);
+  endtask
+
+  // Jet settings outside their ranges, at their limits and after a byte merge
+  task automatic jet_range_probes();
+    bit [31:0] rdata;
+    bit err;
+    bit refused = 1;
+    longint done_cycle;
+    bit [11:0] addr[4] = '{AddrJetSeedPt, AddrJetSeedPt, AddrJetConeDr2, AddrJetConeDr2};
+    bit [31:0] value[4] = '{0, 16384, 0, 261122};
+
+    // Refuse each value outside the range
+    foreach (addr[index]) begin
+      apb_access(1, addr[index], value[index], 4'hF, 0, rdata, err, done_cycle);
+      if (!err) begin
+        board.error($sformatf("write of %0d to 0x%03h was taken", value[index], addr[index]));
+        refused = 0;
+      end
+    end
+    apb_read(AddrJetSeedPt, rdata);
+    apb_read(AddrJetConeDr2, rdata);
+    if (refused) jet_cover_now[JetCovRangeRefused] = 1;
+
+    // Take both limits
+    apb_write(AddrJetSeedPt, 16383);
+    apb_write(AddrJetSeedPt, 1);
+    apb_write(AddrJetConeDr2, JetConeMax);
+    apb_write(AddrJetConeDr2, 1);
+    apb_read(AddrJetSeedPt, rdata);
+
+    // Check the range after the byte merge: 0xFFFF with 3 in byte 2 is above 261121
+    apb_write(AddrJetConeDr2, 32'hFFFF);
+    apb_access(1, AddrJetConeDr2, 32'h0003_0000, 4'b0100, 0, rdata, err, done_cycle);
+    if (!err) board.error("JET_CONE_DR2 took 0x3FFFF after the byte merge");
+    apb_access(1, AddrJetConeDr2, 32'h0002_0000, 4'b0100, 0, rdata, err, done_cycle);
+    apb_read(AddrJetConeDr2, rdata);
+    $display("tb_top: jet setting range probes done at cycle %0d", model.cycle);
+  endtask
+
+  // Commit for the event of a slot with its access phase in the given cycle
+  task automatic commit_at(int target, longint access);
+    bit [31:0] rdata;
+    bit err;
+    longint done_cycle;
+    wait_cycle(access - 4);
+    apb_access(1, AddrCommit, 32'(event_of(target)), 4'hF, access - 1, rdata, err, done_cycle);
+    if (err || done_cycle != access)
+      board.error($sformatf(
+                  "commit for slot %0d taken at %0d with pslverr %b, planned at %0d",
+                  target,
+                  done_cycle,
+                  err,
+                  access
+                  ));
+    $display("tb_top: commit for event %0d at cycle %0d, %0d cycles from its read-out", event_of(
+             target), done_cycle, done_cycle - (slot_start(target) + latency - PipeDepth));
+  endtask
+
+  // Jet settings switched by commits before, after and at the edge of the named read-out
+  task automatic jet_settings_sequence();
+    int target;
+    longint readout;
+    wait (banks_ready);
+    wait_pending_clear();
+    jet_range_probes();
+
+    // In the named slot before its read-out, then after the read-out
+    write_bank(1);
+    target = current_slot() + 3;
+    wait_cycle(slot_start(target) + 5);
+    apb_write(AddrCommit, event_of(target));
+    $display("tb_top: commit for event %0d written in its own slot", event_of(target));
+    wait_pending_clear();
+    write_bank(0);
+    target = current_slot() + 3;
+    wait_cycle(slot_start(target) + (latency - PipeDepth) + 6);
+    apb_write(AddrCommit, event_of(target));
+    $display("tb_top: commit for event %0d written after its read-out", event_of(target));
+
+    // Access phase in the cycle before the read-out starts, which is in time
+    wait_pending_clear();
+    write_bank(2);
+    edge_on_time = current_slot() + 3;
+    readout = slot_start(edge_on_time) + (latency - PipeDepth);
+    commit_at(edge_on_time, readout - 1);
+
+    // Access phase in the read-out's first cycle, which is late
+    wait_pending_clear();
+    write_bank(1);
+    edge_late = current_slot() + 3;
+    readout   = slot_start(edge_late) + (latency - PipeDepth);
+    commit_at(edge_late, readout);
+    wait_pending_clear();
+    jet_range_probes();
+  endtask
+
+  // Banks of the records named by the edge commits, from the headers that the scoreboard passed
+  function automatic void check_commit_edges();
+    int slots[5] = '{edge_on_time - 1, edge_on_time, edge_late - 1, edge_late, edge_late + 1};
+    bit on_time, late;
+    if (edge_on_time < 0 || edge_late < 0) begin
+      board.error("the commits at the read-out edge did not run");
+      return;
+    end
+    foreach (slots[index]) begin
+      if (!checked_header.exists(slots[index])) begin
+        board.error($sformatf(
+                    "no correct record of slot %0d for the commit edge check", slots[index]));
+        return;
+      end
+    end
+
+    // Bank bit 34, late_commit bit 35
+    on_time = checked_header[edge_on_time][34] != checked_header[edge_on_time-1][34] &&
+        !checked_header[edge_on_time][35];
+    late = checked_header[edge_late][34] == checked_header[edge_late-1][34] &&
+        checked_header[edge_late+1][34] != checked_header[edge_late][34] &&
+        checked_header[edge_late+1][35];
+    if (!on_time)
+      board.error($sformatf(
+                  "event of slot %0d did not take the commit written the cycle before its read-out",
+                  edge_on_time
+                  ));
+    if (!late)
+      board.error($sformatf(
+                  "commit written in the read-out cycle of slot %0d did not pass late to the next",
+                  edge_late
+                  ));
+    if (on_time && late) jet_cover_now[JetCovCommitAtReadout] = 1;
+    $display("tb_top: commit at the read-out edge, in time for slot %0d %0d, late for slot %0d %0d",
+             edge_on_time, on_time, edge_late, late);
+  endfunction
 
   // Static writes around the cycle STATUS.busy clears, one offset per disable
   task automatic busy_edge_sweep();
@@ -1416,9 +1900,10 @@ module tb_top #(
       "clean_random", "random_init", "reset_mid", "fault_crc", "fault_short",
           "fault_lost_trailer", "fault_silent", "fault_skew", "fault_duplicate",
           "fault_lock_majority", "fault_overcap", "cascade_chain", "commit_slot",
-          "watchdog_lost_token", "watchdog_extra_token", "watchdog_repeat", "watchdog_switch":
+          "watchdog_extra_token", "watchdog_repeat", "watchdog_switch", "jets_settings":
       num_events = 80;
-      "watchdog_extra_every": num_events = 96;
+      "watchdog_lost_token": num_events = 88;
+      "watchdog_extra_every": num_events = 104;
       "regs_busy_edge": begin
         num_events = 20;
         stall_permille = 0;
@@ -1439,6 +1924,13 @@ module tb_top #(
         cascade_window = CascadeWindowMax;
       end
       "seam": num_events = 36;
+      "jets_random": num_events = 120;
+      "jets_ties": num_events = 48;
+      "jets_saturated": num_events = 60;
+      "jets_seam": begin
+        num_events = 60;
+        phi_step   = 0;
+      end
       "fault_saturated": begin
         num_events = 60;
         sat_policy = 6'b010101;
@@ -1478,6 +1970,10 @@ module tb_top #(
           "fault_skew", "backpressure_cut", "watchdog_backpressure":
       return {case_dir, prefix, "full.txt"};
       "seam": return {case_dir, prefix, "seam.txt"};
+      "jets_random", "jets_settings": return {case_dir, prefix, "jets.txt"};
+      "jets_seam": return {case_dir, prefix, "jets_seam.txt"};
+      "jets_ties": return {case_dir, prefix, "jets_ties.txt"};
+      "jets_saturated": return {case_dir, prefix, "jets_saturated.txt"};
       "fault_saturated": return {case_dir, prefix, "saturated.txt"};
       default: return {case_dir, prefix, "random.txt"};
     endcase
@@ -1532,6 +2028,10 @@ module tb_top #(
     apb_state = 0;
     apb_issued = 0;
     apb_done = 0;
+    prev_seed_pt = -1;
+    prev_cone_dr2 = -1;
+    edge_on_time = -1;
+    edge_late = -1;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "clean_full";
     void'($value$plusargs("debug=%d", debug_cycles));
@@ -1601,6 +2101,8 @@ module tb_top #(
       finish_banks();
     join
     drain();
+    if (test_name == "jets_settings") check_commit_edges();
+    repeat (2) @(negedge clk);
     board.final_checks();
     if (board.dump_fd != 0) $fclose(board.dump_fd);
 
@@ -1608,6 +2110,9 @@ module tb_top #(
     foreach (cover_count[point])
     if (cover_count[point] > 0)
       $display("tb_top: cover %s hit %0d times", CoverNames[point], cover_count[point]);
+    foreach (jet_cover_count[point])
+    if (jet_cover_count[point] > 0)
+      $display("tb_top: cover %s hit %0d times", JetCoverNames[point], jet_cover_count[point]);
 
     $display("tb_top: %0d interrupt bits and line samples checked, %0d watchdog clears",
              board.irq_checked, model.watchdog_count);
