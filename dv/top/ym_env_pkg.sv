@@ -247,6 +247,8 @@ package ym_env_pkg;
     int       records_cut;
     int       records_dropped;
     int       cascade_seen;
+    int       jets_seen;
+    int       jets_lost;
     int       dump_fd;
     int       progress_every;
 
@@ -284,6 +286,8 @@ package ym_env_pkg;
       records_cut = 0;
       records_dropped = 0;
       cascade_seen = 0;
+      jets_seen = 0;
+      jets_lost = 0;
       dump_fd = 0;
       progress_every = 100;
       irq_checked = 0;
@@ -475,17 +479,25 @@ package ym_env_pkg;
       structure_checks(slot16, beats_sent);
       check_recovery(expected);
 
+      // The event's jet settings, and whether its jets were lost, go ahead of its beats
+      if (!expected.empty) begin
+        jets_seen += expected.jets.size();
+        if (expected.jets_lost) jets_lost++;
+      end
       if (dump_fd != 0) begin
+        $fwrite(dump_fd, "J %0d %0d %0d\n", expected.jet_seed_pt, expected.jet_cone_dr2,
+                expected.jets_lost);
         $fwrite(dump_fd, "R %0d %0d\n", slot16, beats.size());
         foreach (beats[index]) $fwrite(dump_fd, "%h\n", beats[index]);
       end
       records_seen++;
       if (records_seen % progress_every == 0)
         $display(
-            "tb_top: %0d records checked, %0d cut, %0d dropped, %0d errors at cycle %0d",
+            "tb_top: %0d records checked, %0d cut, %0d dropped, %0d jets, %0d errors at cycle %0d",
             records_seen,
             records_cut,
             records_dropped,
+            jets_seen,
             errors,
             model.cycle
         );
@@ -621,6 +633,29 @@ package ym_env_pkg;
       irq_cycle.delete();
       irq_status.delete();
       irq_value.delete();
+    endfunction
+
+    // Expected jets of a slot's record, in record order
+    function bit expected_jets(longint slot, ref ym_mjet_t jets[$]);
+      return model.jets_of_slot(slot, jets);
+    endfunction
+
+    // Output of the jet unit against the model, in a cycle where its token is set
+    function void check_jets(ym_jets_t seen);
+      ym_mjet_t jets[$];
+      ym_jets_t expected;
+      longint slot = -1;
+      if (!seen.valid) return;
+      foreach (model.readouts[index])
+      if (16'(model.readouts[index].slot) == seen.slot) slot = model.readouts[index].slot;
+      if (slot < 0 || !model.jets_of_slot(slot, jets)) begin
+        error($sformatf("jets of slot %0d not expected", seen.slot));
+        return;
+      end
+      expected = jets_value(jets, slot);
+      if (seen != expected)
+        error($sformatf(
+              "jets of slot %0d differ\n  seen     %h\n  expected %h", seen.slot, seen, expected));
     endfunction
 
     // Cascade output, sampled every cycle out of reset
