@@ -1,5 +1,14 @@
 #!/usr/bin/env python3
-"""Independent record checks with floating point and zlib."""
+"""Independent record checks with floating point, NumPy and zlib.
+
+The dump holds one record after another. A record is a line "R <slot> <beats>"
+followed by one line per beat in hexadecimal, the trailer last. A line
+"J <jet_seed_pt> <jet_cone_dr2> <jets_lost>" in decimal may stand before the R
+line and applies to that record only: the JET_SEED_PT and JET_CONE_DR2 of the
+event's bank, and 1 when the testbench removed the event's jet token, so that
+both jet beats must be zero. A record without one is checked with the reset
+values of both settings.
+"""
 
 import argparse
 import math
@@ -8,11 +17,17 @@ import zlib
 
 import numpy as np
 
-RECORD_BEATS = 52
+RECORD_BEATS = 54
 CAND_BEATS = 48
 BEAT_SUMS = 49
 BEAT_STATUS = 50
-RECORD_VERSION = 0x10
+BEAT_JETS = 51
+RECORD_VERSION = 0x11
+
+NUM_JETS = 8
+JETS_PER_BEAT = 4
+JET_DELTA_CLAMP = 511
+JET_SETTINGS_RESET = (20, 65536)
 
 # Header fields an empty record keeps: slot, empty, dropped_records, chain_pos, version
 EMPTY_HEADER_MASK = (0xFFFF << 16) | (1 << 33) | (0xFF << 40) | (0x7 << 48) | (0xFF << 56)
@@ -28,17 +43,107 @@ def field(value, low, width, signed=False):
 
 
 def read_records(path):
+    """Records as (slot, beats, jet settings or None)."""
     records = []
+    settings = None
     with open(path) as handle:
         lines = iter(handle)
         for line in lines:
             parts = line.split()
-            if not parts or parts[0] != "R":
+            if len(parts) == 4 and parts[0] == "J":
+                settings = tuple(int(part) for part in parts[1:])
+                continue
+            if len(parts) != 3 or parts[0] != "R":
                 raise ValueError(f"unexpected line: {line.strip()}")
             count = int(parts[2])
             beats = [int(next(lines), 16) for _ in range(count)]
-            records.append((int(parts[1]), beats))
+            records.append((int(parts[1]), beats, settings))
+            settings = None
     return records
+
+
+def candidate_slots(beats):
+    """Fields of the 96 candidate slots: slot 2k is the lower half of beat k."""
+    names = ("pt", "eta", "phi", "px", "py", "sat")
+    slots = {name: np.zeros(2 * CAND_BEATS, dtype=np.int64) for name in names}
+    for beat_index, beat in enumerate(beats[1:1 + CAND_BEATS]):
+        for half in range(2):
+            cand = field(beat, 128 * half, 128)
+            slot = 2 * beat_index + half
+            slots["pt"][slot] = field(cand, 2, 14)
+            slots["eta"][slot] = field(cand, 16, 12, True)
+            slots["phi"][slot] = field(cand, 28, 12)
+            slots["px"][slot] = field(cand, 59, 16, True)
+            slots["py"][slot] = field(cand, 75, 16, True)
+            slots["sat"][slot] = field(cand, 99, 1)
+    return slots
+
+
+def cluster_jets(slots, seed_pt, cone_dr2):
+    """Seeded-cone jets in record order, each a dict of its exact fields."""
+    pt = slots["pt"]
+    free = np.ones(pt.size, dtype=bool)
+    jets = []
+    while len(jets) < NUM_JETS:
+        seeds = free & (pt >= seed_pt)
+        if not seeds.any():
+            break
+        # argmax takes the first of equal values, so ties go to the lower slot
+        seed = int(np.argmax(np.where(seeds, pt, -1)))
+        deta = np.minimum(np.abs(slots["eta"] - slots["eta"][seed]), JET_DELTA_CLAMP)
+        dphi = (slots["phi"] - slots["phi"][seed] + 2048) % 4096 - 2048
+        dphi = np.minimum(np.abs(dphi), JET_DELTA_CLAMP)
+        members = free & (pt > 0) & (deta * deta + dphi * dphi < cone_dr2)
+        members[seed] = True
+        free &= ~members
+        jets.append({
+            "pt": int(pt[members].sum()),
+            "px": int(slots["px"][members].sum()),
+            "py": int(slots["py"][members].sum()),
+            "eta": int(slots["eta"][seed]),
+            "phi": int(slots["phi"][seed]),
+            "members": int(members.sum()),
+            "sat": int(slots["sat"][members].any()),
+        })
+    # A stable sort keeps the jet formed first ahead on equal pT
+    return sorted(jets, key=lambda jet: -jet["pt"])
+
+
+def record_jets(beats):
+    """Jet fields as the record's jet beats carry them, all eight entries."""
+    jets = []
+    for index in range(NUM_JETS):
+        beat = beats[BEAT_JETS + index // JETS_PER_BEAT]
+        value = field(beat, 64 * (index % JETS_PER_BEAT), 64)
+        jets.append({
+            "pt": field(value, 0, 16),
+            "eta": field(value, 16, 12, True),
+            "phi": field(value, 28, 12),
+            "members": field(value, 40, 7),
+            "sat": field(value, 47, 1),
+            "pt_ovf": field(value, 48, 1),
+            "reserved": field(value, 49, 15),
+        })
+    return jets
+
+
+def check_jets(slot, beats, seed_pt, cone_dr2, lost):
+    """Compare the jet beats with jets formed again from the candidate beats."""
+    locked = field(beats[0], 32, 1)
+    formed = cluster_jets(candidate_slots(beats), seed_pt, cone_dr2) if locked and not lost else []
+    failures = []
+    for index, seen in enumerate(record_jets(beats)):
+        expected = {"pt": 0, "eta": 0, "phi": 0, "members": 0, "sat": 0, "pt_ovf": 0,
+                    "reserved": 0}
+        if index < len(formed):
+            jet = formed[index]
+            expected.update(pt=min(jet["pt"], 65535), eta=jet["eta"], phi=jet["phi"],
+                            members=jet["members"], sat=jet["sat"], pt_ovf=int(jet["pt"] > 65535))
+        for name, value in expected.items():
+            if seen[name] != value:
+                failures.append(f"slot {slot}: jet {index} {name} is {seen[name]}, "
+                                f"expected {value}")
+    return len(formed), failures
 
 
 def angle_error(angle, x, y):
@@ -62,9 +167,9 @@ def check_empty(slot, beats):
 def check(records):
     failures = []
     candidates = 0
-    counts = {"empty": 0, "sums lost": 0}
+    counts = {"empty": 0, "sums lost": 0, "jets": 0, "jets lost": 0, "reset settings": 0}
     worst = {"px, py": 0.0, "angle": 0.0, "magnitude": 0.0}
-    for slot, beats in records:
+    for slot, beats, settings in records:
         sent = len(beats) - 1
         trailer = beats[-1]
         payload = b"".join(beat.to_bytes(32, "little") for beat in beats[:-1])
@@ -82,6 +187,16 @@ def check(records):
                 failures.append(f"slot {slot}: sums beat has fields beside sums_lost")
         if sent != RECORD_BEATS - 1:
             continue
+
+        # Jets formed again from the record's own candidates
+        if settings is None:
+            counts["reset settings"] += 1
+            settings = JET_SETTINGS_RESET + (0,)
+        seed_pt, cone_dr2, lost = settings
+        counts["jets lost"] += lost
+        num_jets, jet_failures = check_jets(slot, beats, seed_pt, cone_dr2, lost)
+        counts["jets"] += num_jets
+        failures += jet_failures
 
         # Candidate momenta against floating point
         for beat in beats[1:1 + CAND_BEATS]:
@@ -143,9 +258,13 @@ def main():
     for failure in failures[:20]:
         print(f"check_records: {failure}")
     status = "FAIL" if failures else "PASS"
+    if counts["reset settings"]:
+        print(f"check_records: {counts['reset settings']} records have no jet settings in the "
+              f"dump, checked with the reset values JET_SEED_PT {JET_SETTINGS_RESET[0]} and "
+              f"JET_CONE_DR2 {JET_SETTINGS_RESET[1]}")
     print(f"check_records: {status} {len(records)} records ({counts['empty']} empty, "
-          f"{counts['sums lost']} with sums lost), {candidates} candidates, "
-          f"{len(failures)} failures")
+          f"{counts['sums lost']} with sums lost, {counts['jets lost']} with jets lost), "
+          f"{candidates} candidates, {counts['jets']} jets, {len(failures)} failures")
     print(f"check_records: worst px, py error {worst['px, py']:.3f} LSB, MET angle error "
           f"{worst['angle']:.3f} LSB, MET magnitude error {worst['magnitude']:.3f} of its bound")
     return 1 if failures else 0
