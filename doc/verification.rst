@@ -260,22 +260,28 @@ Reference model
 ---------------
 
 ``ym_model`` (``dv/tlm/ym_model_pkg.sv``) is a transaction-level model of the
-specification. It steps once per clock edge with the
-sampled inputs and models the timer, the six receivers, the aligner with its
-lock and accounting, the register file with both banks, and the cascade
-windows. At each read-out it computes the event in one call (decode, cuts,
-collections, linking, weights, momenta, sums and MET) and files the expected
-record, which takes its send-time fields when the port sends it. It returns
+specification. It steps once per clock edge with the sampled inputs and models
+the timer, the six receivers, the aligner with its lock and accounting, the
+register file with both banks, and the cascade windows. At each read-out it
+computes the event in one call (decode, cuts, collections, linking, weights,
+momenta, local sums and jets) and files the expected record. The record takes
+its merged sums and MET when the event's cascade window settles, and its
+send-time fields when the port sends it. The jets are formed from the record's
+own candidate beats with the settings of the event's bank, by
+``cluster_jets``, which the tests can also call. ``jets_of_slot`` returns the
+expected jets of a recent slot, and the scoreboard's ``check_jets`` compares
+the jet unit's output with them in a cycle where its token is set. It returns
 the expected response of each APB access phase, and predicts ``IRQ_STATUS``
 and ``irq_o``. The value a read is expected to return is taken in its setup
 phase, and a write is checked in its access phase. For ``STATUS`` (the
 ``busy``, ``active_bank`` and ``switch_pending`` bits) and the counters it
 counts itself, the model gives its setup-phase value to the test, which
-compares it where it reads them. A test can file a token upset with the
-model (the token, the cycle, removed or spurious). The model then predicts the miss, the clear, the
-lost slots and their empty records, the records whose sums are lost, the
-objects carried into the next event, the ``STALE`` counts and
-``WATCHDOG_COUNT``.
+compares it where it reads them. A test can file a token upset with the model
+(the token, the cycle, removed or spurious). The model then predicts the miss,
+the clear, the lost slots and their empty records, the records whose sums are
+lost, the records whose jet token was removed and whose jet beats are
+therefore zero, the objects carried into the next event, the ``STALE`` counts
+and ``WATCHDOG_COUNT``.
 
 Scoreboard
 ----------
@@ -308,7 +314,15 @@ every test.
 ``dv/tests/check_records.py`` then reads the dump and checks, without the
 model, the CRC of each record against zlib, the trailer's count and truncated
 flag, each candidate's px and py within 2 LSB of pT cos(phi) and pT sin(phi),
-and the MET within 2 LSB of atan2 and within 1.27% + 1 of the hypot.
+and the MET within 2 LSB of atan2 and within 1.27% + 1 of the hypot. It also
+forms the jets of every whole, locked record again with NumPy from that
+record's candidate beats and compares every field of the eight jet entries
+with the jet beats. Ahead of each record the scoreboard writes a line
+``J <jet_seed_pt> <jet_cone_dr2> <jets_lost>`` with the event's settings,
+where ``jets_lost`` is 1 for a record whose jet token was removed and whose
+jet beats must then be zero. A record without that line is checked with the
+reset values of both settings, and the script prints how many records it
+checked that way.
 
 Top-level tests
 ===============
