@@ -282,7 +282,7 @@ class JetTies:
     """One event of the ties test.
 
     Tracks sit at |eta| 1100 or below with z0 at the vertex (weight 128),
-    clusters at eta 1550 to 1850 (zone 3, weight 111 with an empty pile-up
+    clusters at eta 1600 to 1700 (zone 3, weight 111 with an empty pile-up
     sum) and muons at eta 1300, so no track links to a cluster, adds to its
     pile-up sum or claims a muon, and every candidate's weighted pT is known.
     """

@@ -135,7 +135,7 @@ module tb_top #(
   // Environment
   ym_model              model;
   ym_scoreboard         board;
-  ym_link_tx            tx               [   NumLinks];
+  ym_link_tx            tx                   [   NumLinks];
   ym_cascade_src        upstream;
   ym_case_file          cases;
 
@@ -169,6 +169,7 @@ module tb_top #(
   ym_merge_t            merge_forced;
   ym_met_t              met_forced;
   ym_jets_t             jets_forced;
+  longint               jet_upset_cycle = -1;
   bit                   irq_last;
   longint               asserts_resume;
 
@@ -178,27 +179,27 @@ module tb_top #(
 
   // Cover points of the current cycle
   ym_cover_t            cover_hit;
-  int                   cover_count      [   NumCover];
+  int                   cover_count          [   NumCover];
   jet_cover_t           jet_cover_now;
   jet_cover_t           jet_cover_hit;
-  int                   jet_cover_count  [NumJetCover];
+  int                   jet_cover_count      [NumJetCover];
 
   // Record beats as accepted, and the headers of the records checked so far
-  ym_beat_t             record_beats     [          $];
-  bit            [63:0] checked_header   [int];
+  ym_beat_t             record_beats         [          $];
+  bit            [63:0] checked_header       [int];
   int                   prev_seed_pt;
   int                   prev_cone_dr2;
 
   // APB master state
-  apb_req_t             apb_queue        [          $];
+  apb_req_t             apb_queue            [          $];
   int                   apb_state;
   int                   apb_issued;
   int                   apb_done;
-  bit            [31:0] apb_rdata        [int];
-  bit                   apb_err          [int];
-  longint               apb_cycle        [int];
-  longint               apb_setup        [int];
-  bit            [31:0] apb_state_word   [int];
+  bit            [31:0] apb_rdata            [int];
+  bit                   apb_err              [int];
+  longint               apb_cycle            [int];
+  longint               apb_setup            [int];
+  bit            [31:0] apb_state_word       [int];
 
   // Clock, with its first edge after the reset has fallen
   initial begin
@@ -388,6 +389,10 @@ module tb_top #(
                     due[stage] ? "one" : "none"
                     ));
     end
+
+    // The jet unit's output against the model's jets, unless the test forced it
+    if (care[StageJet] && due[StageJet] && seen[StageJet] && model.cycle != jet_upset_cycle)
+      board.check_jets(u_dut.jets);
   endfunction
 `endif
 
@@ -420,7 +425,7 @@ module tb_top #(
       if (record_beats.size() == RecordBeats && !record_beats[BeatHeader][33] &&
           record_beats[BeatHeader][32]) begin
         if (jets_lost) jet_cover_now[JetCovTokenLost] = 1;
-        else check_jets(record_beats, seed_pt, cone_dr2);
+        else check_record_jets(record_beats, seed_pt, cone_dr2);
         if (prev_seed_pt >= 0 && seed_pt != prev_seed_pt && cone_dr2 != prev_cone_dr2)
           jet_cover_now[JetCovSettingsSwitch] = 1;
         prev_seed_pt  = seed_pt;
@@ -447,7 +452,7 @@ module tb_top #(
   endfunction
 
   // Cluster the record's candidate slots, note the jet cases, and compare with its jet beats
-  function automatic void check_jets(ym_beat_t beats[$], int seed_pt, int cone_dr2);
+  function automatic void check_record_jets(ym_beat_t beats[$], int seed_pt, int cone_dr2);
     int pt[NumCandSlots], eta[NumCandSlots], phi[NumCandSlots], kind[NumCandSlots];
     bit sat[NumCandSlots], claimed[NumCandSlots];
     int jet_pt[$], jet_seed[$], jet_members[$], order[$];
@@ -1185,6 +1190,7 @@ module tb_top #(
     end
     if (spurious) force_token(stage, 1'b1);
     else force_token(stage, 1'b0);
+    if (stage == StageJet) jet_upset_cycle = at;
     if (stage == StageJet && spurious) jet_cover_now[JetCovTokenSpurious] = 1;
 
     // Release before the drivers update, since a forced flop would otherwise skip its next value
