@@ -240,9 +240,46 @@ a correct CRC. A frame plan adds one fault.
      - A skew that puts the header after phase 31
 
 The objects come from the case files of ``dv/tests/cases``, made by
-``dv/tests/gen_events.py`` (``full``, ``random``, ``seam`` and ``saturated``).
-Each pass through a case file rotates the objects by 409 phi counts, so a long
-test keeps finding new angles.
+``dv/tests/gen_events.py`` (``full``, ``random``, ``seam``, ``saturated`` and
+the four jet files below). Each pass through a case file rotates the objects
+by 409 phi counts, so a long test keeps finding new angles.
+
+The jet files are shaped so that the cases happen among the candidates, which
+is what the jets see, and not only among the objects sent.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case file
+     - Events
+   * - ``jets``
+     - 60 events, most with every link at its cap, of 6 to 14 narrow jets,
+       each with a hard object on most links and soft members within about
+       70 counts, 15% of the objects scattered and 15% of the tracks from
+       pile-up
+   * - ``jets_seam``
+     - 60 events, each with a seed within 50 counts of the seam (below 4096
+       in even events and above 0 in odd ones), soft members up to 220 counts
+       away on both sides, tracks at phi 0 and 4095, tracks 255 and 256 phi
+       counts from the seed across the seam, and a second jet seeded on the
+       far side of the seam
+   * - ``jets_ties``
+     - 24 events in four patterns, built for ``JET_SEED_PT`` 50 and
+       ``JET_CONE_DR2`` 10001: seed ties between neutral slot 1 and charged
+       slot 2 and between a charged slot and muon slot 81, jets of equal pT,
+       members at dR2 10000 and non-members at dR2 10001, tied seeds on both
+       track links, overlapping cones, twelve isolated seeds, seeds at pT 50
+       and 49, and pile-up tracks of zero weight inside a cone
+   * - ``jets_saturated``
+     - 30 events of 2 to 5 bunched jets with every object at pT 0x3FFF, half
+       of them with every link at its cap
+
+In ``jets_ties``, tracks lie at \|eta\| 1100 or below with z0 at the vertex,
+clusters at eta 1600 to 1700 and muons at eta 1300, so no track links to a
+cluster, adds to its pile-up sum or claims a muon. Each track's weighted pT is
+then its own pT, each muon's too, and each cluster's is its pT times 111/128
+(the zone 3 byte of weight table word 0), which the generator solves for.
 
 Upstream neighbour, consumer and APB master
 -------------------------------------------
@@ -301,6 +338,11 @@ every test.
 * A cut comes no earlier than 88 cycles after the release, and a record whose
   storage was needed is not left uncut.
 * Every beat, including the trailer's CRC, equals the model's record.
+* In each whole, locked record that passed, the jet beats equal the jets that
+  the testbench forms again from the record's own candidate slots with the
+  event's settings, and the jet cover points are set on the way. In the
+  cycle of each jet token that the model expects, the jet unit's output equals
+  the model's jets.
 * In each whole record, received equals used plus dropped for each link,
   and the local sums equal the sums of the candidates' px and py.
 * Every ``cascade_o`` transfer comes in the expected cycle with the expected
@@ -332,7 +374,9 @@ as ``make top-NAME`` with its own fixed seed. A test passes when the testbench
 prints ``PASS tb_top NAME`` and ``check_records.py`` passes on its dump.
 Unless the table says otherwise, a test runs 80 events at L = 384, chain
 position 2 with a window of 20, 10% random stalls and the ``random`` case
-file.
+file. Both banks then hold the reset jet settings (``JET_SEED_PT`` 20 and
+``JET_CONE_DR2`` 65536), except the second bank of the commit and watchdog
+switch tests, which holds 40 and 40000.
 
 .. list-table::
    :header-rows: 1
@@ -418,10 +462,11 @@ file.
      - 10000 events of the ``full`` case file with 5% stalls
      - Sustained full rate over a long run
    * - ``watchdog_lost_token``
-     - A token removed at each checked step in turn (aligner, decode, store,
-       linker, weights, rotation, sum tree, MET, release), one step every
-       eight slots
-     - Clears, empty and sums-lost records, the carry into the next event,
+     - 88 events, a token removed at each checked step in turn (aligner,
+       decode, store, linker, weights, rotation, jets, sum tree, MET,
+       release), one step every eight slots
+     - Clears, empty and sums-lost records, a record released in the cycle of
+       the clear with its jet beats zero, the carry into the next event,
        ``STALE`` counts, ``WATCHDOG_COUNT``, ``IRQ_STATUS``, ``irq_o``, and
        normal records again from P to P + 62 cycles after each clear
    * - ``watchdog_extra_token``
@@ -430,9 +475,10 @@ file.
      - A miss at phase 63 clears in the next cycle, ``irq_o`` follows the
        watchdog bit
    * - ``watchdog_extra_every``
-     - 96 events, L = 446, a spurious token added at each checked step in turn
-       (aligner, decode, store, linker, weights, rotation, sum tree, MET,
-       release) between the step's own tokens, one step every eight slots, then
+     - 104 events, L = 446, a spurious token added at each checked step in
+       turn (aligner, decode, store, linker, weights, rotation, jets, sum
+       tree, MET, release) between the step's own tokens, one step every eight
+       slots, then
        a rotation token and a MET token one cycle after a release whose sums
        come after the clear
      - Clears, empty and sums-lost records, ``STALE`` counts after every clear,
@@ -467,6 +513,42 @@ file.
        in the next cycle only, so the banked write right behind it is refused,
        and the bank is switched from the cycle after. A restart after each
        disable
+   * - ``jets_random``
+     - 120 events of the ``jets`` case file. Reset jet settings (20 and
+       65536), then from about slot 41 ``JET_SEED_PT`` 1 with
+       ``JET_CONE_DR2`` 261121, and from about slot 81 150 with 10001
+     - Many jets per event at full occupancy, eight jets with more seeds
+       left, the widest cone and the clamp
+   * - ``jets_seam``
+     - 60 events of the ``jets_seam`` case file, no phi rotation between
+       passes
+     - Cones across the seam from both sides, the cone edge across it
+   * - ``jets_ties``
+     - 48 events of the ``jets_ties`` case file, ``JET_SEED_PT`` 50 and
+       ``JET_CONE_DR2`` 10001 in both banks
+     - Seed ties to the lower slot within and across the halves of a beat,
+       jet pT ties to the jet formed first, both sides of the cone edge, the
+       seed threshold, zero-pT candidates left out, clustering stopped at
+       eight jets
+   * - ``jets_saturated``
+     - 60 events of the ``jets_saturated`` case file, ``SAT_POLICY`` 0
+     - Jet pT saturated at 65535 with ``pt_ovf``, ``sat`` from the members,
+       ties among equal saturated candidates
+   * - ``jets_settings``
+     - 80 events of the ``jets`` case file. Range probes of both jet
+       settings, then four commits, each after the staging bank is rewritten
+       with another pair (120 and 10001, 20 and 65536, 1 and 261121, 120 and
+       10001): in the named slot before its read-out, 6 cycles after the
+       named read-out, with the access phase in the cycle before the named
+       read-out starts, and in the cycle it starts. The range probes again
+       at the end
+     - Values 0 and 16384 of ``JET_SEED_PT`` and 0 and 261122 of
+       ``JET_CONE_DR2`` refused with ``pslverr_o``, both limits taken, the
+       range checked after a byte merge, the jet settings switched with the
+       bank. The record headers show the event named one cycle ahead of its
+       read-out switched without ``late_commit``, and the event named in its
+       read-out cycle unswitched with the next one switched with
+       ``late_commit``
 
 Reduced configuration
 =====================
@@ -775,6 +857,94 @@ named above.
 
 Case R2-2 is reached by ``watchdog_repeat`` and counted by the cover point
 ``c_r2_2_watchdog_recovery``.
+
+The jet cases have cover points of their own. The testbench sets them while it
+forms the jets of each whole, locked record that the scoreboard passed, with
+that event's settings, and from its own commits, range probes and upsets.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Case
+     - Stimulus
+   * - ``c_jet_eight``
+     - An event with eight jets
+     - Top-level ``jets_random``, ``jets_ties`` and ``jets_saturated``
+   * - ``c_jet_more_seeds``
+     - Clustering stops at eight jets while an unclaimed candidate still
+       reaches ``JET_SEED_PT``
+     - Top-level ``jets_ties`` (twelve isolated seeds) and ``jets_random``
+   * - ``c_jet_seed_tie``
+     - Two unclaimed candidates share the highest ``pt`` at a seed choice
+     - Top-level ``jets_ties`` and ``jets_saturated``
+   * - ``c_jet_seed_tie_charged_first``
+     - A seed tie between a charged slot and a higher upper slot goes to the
+       charged slot
+     - Top-level ``jets_ties`` (a track against muon slot 81)
+   * - ``c_jet_seed_tie_upper_first``
+     - A seed tie between an upper slot and a higher charged slot goes to the
+       upper slot
+     - Top-level ``jets_ties`` (neutral slot 1 against charged slot 2)
+   * - ``c_jet_pt_tie``
+     - Two jets of one event with equal exact pT
+     - Top-level ``jets_ties`` and ``jets_saturated``
+   * - ``c_jet_sort_reordered``
+     - A jet placed ahead of a jet formed before it
+     - Top-level ``jets_ties`` and ``jets_random``
+   * - ``c_jet_cone_inside``
+     - A member at dR2 equal to ``JET_CONE_DR2`` - 1
+     - Top-level ``jets_ties`` (dR2 10000)
+   * - ``c_jet_cone_outside``
+     - A candidate with nonzero ``pt`` at dR2 equal to ``JET_CONE_DR2`` from a
+       seed stays out
+     - Top-level ``jets_ties`` (dR2 10001) and ``jets_seam`` (dR2 65536)
+   * - ``c_jet_cone_clamp``
+     - With ``JET_CONE_DR2`` at 261121, a candidate more than 511 counts from
+       the seed in eta or phi stays out
+     - Top-level ``jets_random``
+   * - ``c_jet_seam``
+     - A member whose phi difference from its seed wraps at the seam
+     - Top-level ``jets_seam``
+   * - ``c_jet_seed_threshold``
+     - A seed whose ``pt`` equals ``JET_SEED_PT``
+     - Top-level ``jets_ties``
+   * - ``c_jet_zero_pt_in_cone``
+     - A filled candidate slot with ``pt`` 0 inside a cone stays out
+     - Top-level ``jets_ties`` (pile-up tracks) and every test with neutrals
+       of weight 0
+   * - ``c_jet_neutral_member``
+     - A neutral candidate seeds or joins a jet
+     - Top-level ``jets_random`` and ``jets_ties``
+   * - ``c_jet_muon_member``
+     - A muon candidate seeds or joins a jet
+     - Top-level ``jets_random`` and ``jets_ties``
+   * - ``c_jet_pt_overflow``
+     - A jet whose exact pT exceeds 65535, sent as 65535 with ``pt_ovf``
+     - Top-level ``jets_saturated``
+   * - ``c_jet_sat_member``
+     - A jet with a saturated member carries ``sat``
+     - Top-level ``jets_saturated`` and ``fault_saturated``
+   * - ``c_jet_settings_switch``
+     - A record whose ``JET_SEED_PT`` and ``JET_CONE_DR2`` both differ from
+       those of the record before it
+     - Top-level ``jets_random`` and ``jets_settings``
+   * - ``c_jet_range_refused``
+     - Writes of 0 and 16384 to ``JET_SEED_PT`` and writes of 0 and 261122
+       to ``JET_CONE_DR2``, all refused
+     - Top-level ``jets_settings``
+   * - ``c_jet_commit_at_readout``
+     - A commit one cycle before its event's read-out applies to it, and one
+       in the read-out's first cycle applies late to the next event
+     - Top-level ``jets_settings``
+   * - ``c_jet_token_lost``
+     - A record released at the clear after its jet token was removed, with
+       both jet beats zero
+     - Top-level ``watchdog_lost_token``
+   * - ``c_jet_token_spurious``
+     - A spurious jet token between the jet steps of two events
+     - Top-level ``watchdog_extra_every``
 
 Formal proofs
 =============
