@@ -22,6 +22,7 @@ module ym_ctrl_watchdog
     input  logic                                      counter_clear_i,
     output logic                                      clear_o,
     output logic                                      met_due_o,
+    output logic                                      jet_due_o,
     output logic       [    NumLinks-1:0][StaleW-1:0] stale_o,
     output ym_carry_t                                 carry_o
 );
@@ -38,7 +39,8 @@ module ym_ctrl_watchdog
   localparam int unsigned ReadoutIndexW = $clog2(NumReadouts);
 
   // Tokens at a fixed offset after the read-out
-  localparam int unsigned NumFixed = 7;
+  localparam int unsigned NumFixed = 8;
+  localparam int unsigned FixedJets = 6;
   localparam int unsigned FixedOffset[NumFixed] = '{
       OffAlignOut,
       OffUnpackToken,
@@ -46,6 +48,7 @@ module ym_ctrl_watchdog
       OffTrackResult,
       OffCandIn,
       OffCandOut,
+      OffJets,
       PipeDepth
   };
 
@@ -146,6 +149,7 @@ module ym_ctrl_watchdog
   // Predict the fixed tokens
   assign fixed_seen = {
     watch_i.release_full,
+    watch_i.jet,
     watch_i.cand,
     watch_i.weight,
     watch_i.link,
@@ -241,6 +245,10 @@ module ym_ctrl_watchdog
   end
 
   assign met_due_o   = met_line_q[MetMagLatency-1];
+
+  // Tell the packer when to take jets. Nothing is predicted in the clear cycle,
+  // because the read-outs that could be due then are forgotten in it.
+  assign jet_due_o   = fixed_expected[FixedJets] && !clear_q;
 
   // Take the aligner's counts of a new event in its predicted cycle. The
   // token's fields are read even when its valid bit was lost, so the objects of
