@@ -45,6 +45,7 @@ module ym_ctrl
     input  token_t                           align_token_i,
     output logic                             pipe_clear_o,
     output logic                             met_due_o,
+    output logic                             jet_due_o,
     output ym_carry_t                        clear_carry_o,
     output logic                             irq_o
 );
@@ -53,10 +54,11 @@ module ym_ctrl
   localparam int unsigned StrobeW = DataW / 8;
   localparam int unsigned CounterW = 16;
   localparam int unsigned IrqW = 6;
-  localparam logic [DataW-1:0] BlockId = 32'h594D_0100;
+  localparam logic [DataW-1:0] BlockId = 32'h594D_0101;
   localparam logic [LatencyW-1:0] LatencyLow = LatencyW'(LatencyMin);
   localparam logic [LatencyW-1:0] LatencyHigh = LatencyW'(LatencyMax);
   localparam logic [5:0] CascadeWindowHigh = 6'(CascadeWindowMax);
+  localparam logic [JetDr2W-1:0] JetConeHigh = JetDr2W'(JetConeMax);
 
   // Interrupt bits
   localparam int unsigned IrqSyncError = 0;
@@ -103,6 +105,8 @@ module ym_ctrl
     RegZoneEta01,
     RegZoneEta2,
     RegLogOffset,
+    RegJetSeedPt,
+    RegJetConeDr2,
     RegCommit,
     RegDrops,
     RegWtable
@@ -185,6 +189,8 @@ module ym_ctrl
         12'h128: decoded = RegZoneEta01;
         12'h12C: decoded = RegZoneEta2;
         12'h130: decoded = RegLogOffset;
+        12'h134: decoded = RegJetSeedPt;
+        12'h138: decoded = RegJetConeDr2;
         12'h140: decoded = RegCommit;
         default: decoded = RegNone;
       endcase
@@ -200,7 +206,8 @@ module ym_ctrl
   function automatic logic is_banked(input ym_reg_e register);
     return register inside {RegTrkCut, RegCluCut, RegMuCut, RegZ0Range, RegLinkDr2,
                             RegEnergyMargin, RegMuonDr2, RegPvDz, RegConeDr2, RegMinDr2,
-                            RegZoneEta01, RegZoneEta2, RegLogOffset};
+                            RegZoneEta01, RegZoneEta2, RegLogOffset, RegJetSeedPt,
+                            RegJetConeDr2};
   endfunction
 
   function automatic logic is_read_only(input ym_reg_e register);
@@ -254,6 +261,8 @@ module ym_ctrl
       RegZoneEta01: word = {5'd0, bank.zone_eta[1], 5'd0, bank.zone_eta[0]};
       RegZoneEta2: word = DataW'(bank.zone_eta[2]);
       RegLogOffset: word = DataW'(bank.log_offset);
+      RegJetSeedPt: word = DataW'(bank.jet_seed_pt);
+      RegJetConeDr2: word = DataW'(bank.jet_cone_dr2);
       default: word = '0;
     endcase
     return word;
@@ -303,18 +312,22 @@ module ym_ctrl
       end
       RegZoneEta2: updated.zone_eta[2] = word[10:0];
       RegLogOffset: updated.log_offset = word[9:0];
+      RegJetSeedPt: updated.jet_seed_pt = word[PtW-1:0];
+      RegJetConeDr2: updated.jet_cone_dr2 = word[JetDr2W-1:0];
       default: ;
     endcase
     return updated;
   endfunction
 
-  // A static value outside its stated range is refused
+  // A static or banked value outside its stated range is refused
   function automatic logic in_range(input ym_reg_e register, input logic [DataW-1:0] word);
     logic valid;
     case (register)
       RegLatency: valid = (word[LatencyW-1:0] >= LatencyLow) && (word[LatencyW-1:0] <= LatencyHigh);
       RegRelock, RegTimeout: valid = word[7:0] != '0;
       RegCascadeWindow: valid = word[5:0] <= CascadeWindowHigh;
+      RegJetSeedPt: valid = word[PtW-1:0] != '0;
+      RegJetConeDr2: valid = (word[JetDr2W-1:0] != '0) && (word[JetDr2W-1:0] <= JetConeHigh);
       default: valid = 1'b1;
     endcase
     return valid;
@@ -434,6 +447,7 @@ module ym_ctrl
       .counter_clear_i(counter_clear),
       .clear_o        (pipe_clear),
       .met_due_o      (met_due_o),
+      .jet_due_o      (jet_due_o),
       .stale_o        (stale),
       .carry_o        (clear_carry_o)
   );
@@ -528,7 +542,7 @@ module ym_ctrl
     end else if (is_static(setup_register_q)) begin
       error = pwrite_i && (enable_q || busy || !setup_in_range_q);
     end else if (is_banked(setup_register_q) || setup_register_q == RegCommit) begin
-      error = pwrite_i && (pending_q || setup_pending_q);
+      error = pwrite_i && (pending_q || setup_pending_q || !setup_in_range_q);
     end
   end
 
