@@ -7,7 +7,7 @@
 
 /* Block identification: [31:16] 0x594D, [15:8] major, [7:0] minor release */
 #define YM_ID                      0x000u
-#define YM_ID_VALUE                0x594D0100u
+#define YM_ID_VALUE                0x594D0101u
 
 /* Control and status */
 #define YM_CTRL                    0x004u
@@ -127,6 +127,19 @@
 
 #define YM_LOG_OFFSET              0x130u
 #define YM_LOG_OFFSET_MASK         0x3FFu
+
+/* Seeded-cone jets: a write outside the range is refused */
+#define YM_JET_SEED_PT             0x134u
+#define YM_JET_SEED_PT_MASK        0x3FFFu
+#define YM_JET_SEED_PT_MIN         1u
+#define YM_JET_SEED_PT_MAX         16383u
+#define YM_JET_SEED_PT_RESET       20u
+
+#define YM_JET_CONE_DR2            0x138u
+#define YM_JET_CONE_DR2_MASK       0x3FFFFu
+#define YM_JET_CONE_DR2_MIN        1u
+#define YM_JET_CONE_DR2_MAX        261121u
+#define YM_JET_CONE_DR2_RESET      65536u
 
 /* Write the event number at which the staging bank becomes active */
 #define YM_COMMIT                  0x140u
