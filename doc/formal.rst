@@ -111,12 +111,12 @@ Record packer
 With the consumer always ready and releases at least 64 cycles apart, the
 proof shows that every release offers the header of a record in the release
 cycle, with the released slot in it. ``rec_tvalid_o`` then stays high for
-exactly 52 cycles, the handshake of the ``rec_tlast_o`` beat comes 51 cycles
+exactly 54 cycles, the handshake of the ``rec_tlast_o`` beat comes 53 cycles
 after the release, and no record is cut or dropped. Beyond these, there are no
 ``tlast`` handshakes, so every release ends exactly one record.
 
-Tokens, candidate beats, MET results and the slot fields of the schedule are
-free. The record RAMs are replaced by a stand-in whose read data is free, so
+Tokens, candidate beats, MET results, jets and the slot fields of the schedule
+are free. The record RAMs are replaced by a stand-in whose read data is free, so
 the beat contents are not checked.
 
 Event aligner

@@ -5,7 +5,8 @@ module ym_out_pack
 #(
     parameter type cand_beat_t = ym_pkg::ym_cand_beat_t,
     parameter type token_t     = ym_pkg::ym_token_t,
-    parameter type met_t       = ym_pkg::ym_met_t
+    parameter type met_t       = ym_pkg::ym_met_t,
+    parameter type jets_t      = ym_pkg::ym_jets_t
 ) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
@@ -17,6 +18,8 @@ module ym_out_pack
     input  token_t                   token_i,
     input  met_t                     met_i,
     input  logic                     met_due_i,
+    input  jets_t                    jets_i,
+    input  logic                     jet_due_i,
     input  logic                     sync_error_i,
     output logic       [RecordW-1:0] tdata_o,
     output logic                     tvalid_o,
@@ -40,6 +43,7 @@ module ym_out_pack
   localparam int unsigned CrcW = 32;
   localparam logic [AgeW-1:0] Deadline = AgeW'(DeadlineCycles);
   localparam logic [BeatW-1:0] LastCandBeat = BeatW'(CandBeats);
+  localparam logic [RamAddrW-1:0] JetWord = RamAddrW'(BeatJets - 1);
   localparam logic [CrcW-1:0] CrcInit = '1;
 
   typedef logic [RecordW-1:0] beat_t;
@@ -92,6 +96,16 @@ module ym_out_pack
     endcase
   endfunction
 
+  // Jet beat with its reserved bits cleared
+  function automatic beat_t jet_beat(input ym_jet_t [JetsPerBeat-1:0] jets);
+    ym_jet_t [JetsPerBeat-1:0] fields;
+    fields = jets;
+    for (int unsigned j = 0; j < JetsPerBeat; j++) begin
+      fields[j].reserved = '0;
+    end
+    return beat_t'(fields);
+  endfunction
+
   function automatic beat_t trailer_beat(input logic [CrcW-1:0] crc, input logic truncated,
                                          input logic [BeatW-1:0] beats_sent);
     ym_trailer_beat_t trailer;
@@ -111,6 +125,7 @@ module ym_out_pack
   logic          [NumEntries-1:0]            unreleased_q;
   logic          [NumEntries-1:0]            sums_open_q;
   logic          [NumEntries-1:0]            sums_valid_q;
+  logic          [NumEntries-1:0]            jets_valid_q;
   ym_sums_beat_t [NumEntries-1:0]            sums_q;
   ym_sums_beat_t                             sums_in;
   logic          [NumEntries-1:0][ AgeW-1:0] age_q;
@@ -119,6 +134,10 @@ module ym_out_pack
   logic          [NumEntries-1:0]            clear_free;
   logic                                      prefetch_q;
   label_t                                    prefetch_label_q;
+  logic                                      jet_second_q;
+  logic                                      jet_prefetch_q;
+  label_t                                    jet_label_q;
+  beat_t                                     jet_hold_q;
 
   pending_t      [NumEntries-1:0]            queue_q;
 
@@ -143,6 +162,12 @@ module ym_out_pack
   logic                                      met_store;
   label_t                                    token_label;
   label_t                                    met_label;
+  label_t                                    jet_label;
+  logic                                      jet_open;
+  logic          [     SlotW-1:0]            jet_owner_slot;
+  logic                                      jet_take;
+  logic          [  RamAddrW-1:0]            jet_addr;
+  beat_t                                     jet_wdata;
   label_t                                    emit_label;
   label_t                                    write_label;
   logic                                      emit_empty;
@@ -179,6 +204,7 @@ module ym_out_pack
   logic          [NumEntries-1:0]            ram_read;
   logic          [NumEntries-1:0]            ram_write;
   logic                                      send_read;
+  logic                                      send_jets;
   logic          [  RamAddrW-1:0]            send_addr;
   label_t                                    read_label;
 
@@ -292,6 +318,44 @@ module ym_out_pack
     sums_in.head           = met_i.head;
   end
 
+  // Take jets only in the cycle the watchdog predicts them, and only for a
+  // record that is stored and not yet released
+  assign jet_label = label_of(ref_slot_q, ref_label_q, jets_i.slot[DiffW-1:0]);
+  assign jet_open = flag_of(unreleased_q, jet_label);
+  assign jet_owner_slot = entry_of(entry_q, jet_label).slot;
+  assign jet_take = jets_i.valid && jet_due_i && !pipe_clear_i && jet_open &&
+      (jet_owner_slot == jets_i.slot);
+
+  // Write the two jet beats in consecutive cycles, then read candidate beat 0
+  // again. The RAM has one port, so the read-ahead made after the candidate
+  // beats is repeated once the jet writes are done.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jet_second_q   <= 1'b0;
+      jet_prefetch_q <= 1'b0;
+      jet_label_q    <= '0;
+    end else if (pipe_clear_i) begin
+      jet_second_q   <= 1'b0;
+      jet_prefetch_q <= 1'b0;
+      jet_label_q    <= '0;
+    end else begin
+      jet_second_q   <= jet_take;
+      jet_prefetch_q <= jet_second_q;
+      if (jet_take) begin
+        jet_label_q <= jet_label;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (jet_take) begin
+      jet_hold_q <= jet_beat(jets_i.jet[NumJets-1:JetsPerBeat]);
+    end
+  end
+
+  assign jet_addr  = jet_second_q ? JetWord + 1'b1 : JetWord;
+  assign jet_wdata = jet_second_q ? jet_hold_q : jet_beat(jets_i.jet[JetsPerBeat-1:0]);
+
   // Store the event fields, and the sums when they arrive
   for (genvar e = 0; e < NumEntries; e++) begin : g_entry
     always_ff @(posedge clk_i) begin
@@ -321,12 +385,13 @@ module ym_out_pack
   end
 
   // Note per storage slot whether its record is still to be released and
-  // whether its sums have arrived
+  // whether its sums and jets have arrived
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       unreleased_q <= '0;
       sums_open_q  <= '0;
       sums_valid_q <= '0;
+      jets_valid_q <= '0;
     end else begin
       for (int unsigned e = 0; e < NumEntries; e++) begin
         if (sched_i.emit && emit_label == label_t'(e)) begin
@@ -335,17 +400,22 @@ module ym_out_pack
         if (met_store && met_label == label_t'(e)) begin
           sums_valid_q[e] <= 1'b1;
         end
+        if (jet_take && jet_label == label_t'(e)) begin
+          jets_valid_q[e] <= 1'b1;
+        end
         if (pipe_clear_i) begin
           unreleased_q[e] <= 1'b0;
           sums_open_q[e]  <= 1'b0;
         end
         if (clear_free[e]) begin
           sums_valid_q[e] <= 1'b0;
+          jets_valid_q[e] <= 1'b0;
         end
         if (token_take && token_label == label_t'(e)) begin
           unreleased_q[e] <= 1'b1;
           sums_open_q[e]  <= 1'b1;
           sums_valid_q[e] <= 1'b0;
+          jets_valid_q[e] <= 1'b0;
         end
       end
     end
@@ -525,7 +595,7 @@ module ym_out_pack
     empty      = out_valid_q ? send_empty_q : cand.empty;
     sums       = '0;
     status     = '0;
-    send_read  = 1'b0;
+    send_jets  = flag_of(jets_valid_q, label);
     send_addr  = RamAddrW'(index + 1'b1);
     read_label = label;
 
@@ -546,20 +616,24 @@ module ym_out_pack
     end
     status.prev_truncated = send_prev_cut_q;
 
+    // Word w of the storage holds record beat w + 1, so the word read now is
+    // the beat after next. A record without jets reads no jet words.
+    send_read = accept && !cut && !empty && ((index < BeatW'(CandBeats - 1)) ||
+        (send_jets && (index == BeatW'(BeatSums) || index == BeatW'(BeatStatus))));
+
     next_index = index + 1'b1;
     next_beat = '0;
     if (cut) begin
       next_beat  = trailer_beat(~crc_next, 1'b1, index + 1'b1);
       next_index = BeatW'(BeatTrailer);
-    end else if (index == BeatW'(BeatStatus)) begin
+    end else if (index == BeatW'(BeatTrailer - 1)) begin
       next_beat = trailer_beat(~crc_next, 1'b0, BeatW'(BeatTrailer));
     end else if (index == BeatW'(BeatSums)) begin
       next_beat = beat_t'(status);
     end else if (index == LastCandBeat) begin
       next_beat = beat_t'(sums);
-    end else if (!empty) begin
+    end else if (!empty && (index < LastCandBeat || send_jets)) begin
       next_beat = rdata_of(ram_rdata, label);
-      send_read = accept && (index < BeatW'(CandBeats - 1));
     end
   end
 
@@ -667,13 +741,13 @@ module ym_out_pack
     end
   end
 
-  // Storage is in use from the token until the status beat is accepted, until
-  // the record is cut or dropped, or until a clear before its release. A cut
-  // record frees its storage at the
-  // cut and must not free it again when its last beats are accepted, because
-  // the next event of the label can own the storage by then.
+  // Storage is in use from the token until the last beat before the trailer
+  // is accepted, until the record is cut or dropped, or until a clear before
+  // its release. A cut record frees its storage at the cut and must not free
+  // it again when its last beats are accepted, because the next event of the
+  // label can own the storage by then.
   assign send_free = out_valid_q && !send_empty_q &&
-      (cut_now || (accept && !cut_q && beat_q == BeatW'(BeatStatus)));
+      (cut_now || (accept && !cut_q && beat_q == BeatW'(BeatTrailer - 1)));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -698,15 +772,34 @@ module ym_out_pack
 
   // Record storage, one RAM per label
   for (genvar e = 0; e < NumEntries; e++) begin : g_ram
-    logic                send_here;
-    logic                prefetch_here;
-    logic [RamAddrW-1:0] addr;
+    logic                 send_here;
+    logic                 prefetch_here;
+    logic                 beat_here;
+    logic                 jet_here;
+    logic  [RamAddrW-1:0] addr;
+    beat_t                wdata;
 
-    assign send_here     = send_read && (read_label == label_t'(e));
-    assign prefetch_here = prefetch_q && (prefetch_label_q == label_t'(e));
-    assign ram_write[e]  = beat_take && (write_label == label_t'(e));
-    assign ram_read[e]   = send_here || prefetch_here;
-    assign addr          = ram_write[e] ? beat_i.beat : (send_here ? send_addr : '0);
+    assign send_here = send_read && (read_label == label_t'(e));
+    assign prefetch_here = (prefetch_q && (prefetch_label_q == label_t'(e))) ||
+        (jet_prefetch_q && (jet_label_q == label_t'(e)));
+    assign beat_here = beat_take && (write_label == label_t'(e));
+    assign jet_here = (jet_take && (jet_label == label_t'(e))) ||
+        (jet_second_q && (jet_label_q == label_t'(e)));
+    assign ram_write[e] = beat_here || jet_here;
+    assign ram_read[e] = send_here || prefetch_here;
+    assign wdata = beat_here ? beat_t'({beat_i.upper, beat_i.lower}) : jet_wdata;
+
+    always_comb begin
+      if (beat_here) begin
+        addr = beat_i.beat;
+      end else if (jet_here) begin
+        addr = jet_addr;
+      end else if (send_here) begin
+        addr = send_addr;
+      end else begin
+        addr = '0;
+      end
+    end
 
     ym_ram_1p #(
         .data_t(beat_t),
@@ -717,7 +810,7 @@ module ym_out_pack
         .req_i  (ram_write[e] || ram_read[e]),
         .we_i   (ram_write[e]),
         .addr_i (addr),
-        .wdata_i({beat_i.upper, beat_i.lower}),
+        .wdata_i(wdata),
         .rdata_o(ram_rdata[e])
     );
   end
@@ -793,6 +886,15 @@ module ym_out_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni) drop_now && !drop_empty |-> entry_of(
       entry_q, drop_label
   ).slot == drop_slot);
+
+  for (genvar e = 0; e < NumEntries; e++) begin : g_write_check
+    a_one_writer :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        !(g_ram[e].beat_here && g_ram[e].jet_here));
+  end
+
+  a_jet_writes_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jet_take |-> !jet_second_q);
 
   a_ram_single_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ram_write & ram_read) == '0);

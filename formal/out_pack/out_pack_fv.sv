@@ -13,6 +13,8 @@ module out_pack_fv
     input ym_token_t     token_i,
     input ym_met_t       met_i,
     input logic          met_due_i,
+    input ym_jets_t      jets_i,
+    input logic          jet_due_i,
     input logic          sync_error_i,
     input logic          tready_i
 );
@@ -48,6 +50,8 @@ module out_pack_fv
       .token_i       (token_i),
       .met_i         (met_i),
       .met_due_i     (met_due_i),
+      .jets_i        (jets_i),
+      .jet_due_i     (jet_due_i),
       .sync_error_i  (sync_error_i),
       .tdata_o       (tdata),
       .tvalid_o      (tvalid),
@@ -106,7 +110,7 @@ module out_pack_fv
     end
   end
 
-  // Check one record of 52 beats from each release
+  // Check one record of 54 beats from each release
   always_comb begin
     if (rst_ni && always_ready) begin
       assert (tvalid == in_record);
