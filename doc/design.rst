@@ -3,7 +3,7 @@ yurt-met design guide
 =====================
 
 yurt-met is a fixed-latency pipeline that turns one event per 64-cycle slot
-into one 52-beat record. Six link receivers parse frames into a buffer that
+into one 54-beat record. Six link receivers parse frames into a buffer that
 holds four slots per link. At a programmable delay after each slot starts, the
 aligner reads the slot's frames out as one event and sends it down a static
 pipeline: object decode, collection sort, particle-flow linking, pile-up
@@ -198,7 +198,7 @@ as the hold table in the interface specification, section Schedule, requires.
    * - Cascade contexts
      - 2
      - ``ym_sum_tree``
-   * - Record storage, sums and event fields
+   * - Record storage, sums, jets and event fields
      - 3 (by storage label)
      - ``ym_out_pack``
 
@@ -695,8 +695,8 @@ The record packer stores each event's record and sends it on the record port.
 It keeps three storage slots, selected by a label that counts 0, 1, 2 at each
 slot start. The slot count cannot serve as the index because 2^16 is not a
 multiple of three, and slots 65535 and 0 would share storage at the wrap. Each
-storage slot holds the event fields of the token, the sums beat and the
-candidate beats.
+storage slot holds the event fields of the token, the sums beat, the
+candidate beats and the two jet beats.
 
 .. list-table::
    :header-rows: 1
@@ -709,50 +709,74 @@ candidate beats.
        the token's fields into its registers
    * - R + 208
      - Read candidate beat 0 ahead, so the RAM output holds it
+   * - R + 248
+     - Write jet beat 0 (jets 0 to 3) into word 50 of the storage slot of the
+       jets' label, hold jet beat 1 and mark the jets arrived
+   * - R + 249
+     - Write jet beat 1 (jets 4 to 7) into word 51
+   * - R + 250
+     - Read candidate beat 0 ahead again
    * - Sum tree report + 22
      - Store the MET fields as the sums beat and mark the sums arrived
    * - R + 256 (release)
      - Offer the header, built from the event registers, on an idle bus, or
        queue the record behind the one being sent
    * - Each accepted beat
-     - Drive the next beat (candidate from the RAM, sums, status, trailer) and
-       read the candidate after it
+     - Drive the next beat (candidate or jet beat from the RAM, sums, status,
+       trailer) and read the stored beat after it
 
 The header is driven combinationally from the event registers in the release
 cycle, which is how a record released onto an idle bus is offered at slot
 start + L. The RAM read is always one beat ahead and is issued only when a
-beat is accepted, so a stall leaves the RAM output unchanged. If the sums beat
-is needed in the cycle its MET arrives, the MET bypasses the sums register.
-The record CRC is a 256-bit ``ym_crc32`` over each accepted beat.
+beat is accepted, so a stall leaves the RAM output unchanged. Word w of the
+RAM holds record beat w + 1, so the read address is always the accepted beat
+plus one, and words 48 and 49 (the places of the sums and status beats) are
+not used. If the sums beat is needed in the cycle its MET arrives, the MET
+bypasses the sums register. The record CRC is a 256-bit ``ym_crc32`` over each
+accepted beat.
 
-Beats are written only after the token of their event, so a lost token
-cannot overwrite the storage of a record still waiting for release. In the
-same way a MET is taken only in the cycle that the watchdog predicts from the
-sum tree's report (``met_due_i``), so a spurious MET valid cannot write the
-sums of a record that is released and waiting for them. When the
-sums beat is due and the label's sums never arrived, the beat is sent all
-zero with ``sums_lost``. A watchdog clear frees every storage slot whose
-record has not been released by T, so its release sends an empty record, and
-keeps the records on the bus, in the queue and released in cycle T.
-``release_full_o`` is the packer's watchdog token: a release, at slot start +
-L, of a record that is not empty.
+The jets are kept in the free words of the candidate RAM rather than in three
+register sets of eight jets, which would cost 1176 flops. The RAM has one
+port, so jet beat 1 waits one cycle in a 196-bit register, and the read-ahead
+of candidate beat 0 is repeated after the second jet write, because the jet
+writes come after the first read-ahead. The jet fields are copied with their
+reserved bits cleared.
+
+Beats are written only after the token of their event, so a lost token cannot
+overwrite the storage of a record still waiting for release. In the same way a
+MET is taken only in the cycle that the watchdog predicts from the sum tree's
+report (``met_due_i``), so a spurious MET valid cannot write the sums of a
+record that is released and waiting for them. When the sums beat is due and
+the label's sums never arrived, the beat is sent all zero with ``sums_lost``.
+Jets are taken only when ``jets_i.valid`` and the watchdog's ``jet_due_i`` are
+both high, outside the clear cycle, and only for a storage slot whose record
+is not yet released and whose event has the jets' slot. Jets always arrive
+before the release, so a record whose jets were never taken sends both jet
+beats as zero and reads no jet words. A watchdog clear frees every storage
+slot whose record has not been released by T, so its release sends an empty
+record, and keeps the records on the bus, in the queue and released in cycle
+T. ``release_full_o`` is the packer's watchdog token: a release, at slot
+start + L, of a record that is not empty.
 
 Each record has an age counter from its release. From 88 cycles after the
 release on, once a later active slot owns its label, a record on the bus is
 cut and a waiting record is dropped, at most one per cycle, oldest first.
-Records wait in a three-entry queue in release order. The send-time fields
-(``sync_error``, ``dropped_records``, ``prev_truncated``) are latched when a
-record starts. ``busy_o`` is high while any storage slot is live, a record is
+Records wait in a three-entry queue in release order. A storage slot stays in
+use until the last beat before the trailer is accepted, because the second
+jet beat comes from the RAM. The send-time fields (``sync_error``,
+``dropped_records``, ``prev_truncated``) are latched when a record starts. ``busy_o`` is high while any storage slot is live, a record is
 on the bus or one is queued, and the control unit folds it into
 ``STATUS.busy``.
 
 The candidate beats of each storage slot are a ``ym_ram_1p`` of 64 words of
-256 bits, built from the 64 x 256 RAM macro (48 words are used). The event
-fields and the three sums beats (DR-05) are flops. The assertions check that a
-beat is stable until accepted, that the queue does not overflow, that a token
-finds its storage free, that beats arrive in order, that no RAM is written and
-read in one cycle, that a clear frees every storage slot not yet released,
-and that records start in slot order.
+256 bits, built from the 64 x 256 RAM macro (50 words are used). The event
+fields, the three sums beats (DR-05) and the held jet beat are flops. The
+assertions check that a beat is stable until accepted, that the queue does not
+overflow, that a token finds its storage free, that beats arrive in order, that
+no RAM is written and read in one cycle or written by the candidate beats and
+the jets at once, that the two jet writes of one event are not overlapped by
+another event's, that a clear frees every storage slot not yet released, and
+that records start in slot order.
 
 ym_ctrl
 -------
@@ -766,11 +790,13 @@ counters).
 APB has no wait states out of reset (see Clock and reset). The decode, the
 range check of the merged value, the old register word and the switch-pending
 flag are all registered in the setup phase, so ``pslverr_o`` and the register
-writes of the access phase start from flops. A weight table word is read in
-the setup phase, which returns read data in the access phase and gives a
-partial-strobe write the old word to merge with. A write to the banks is
-refused if a switch was pending in either phase, because the staging bank can
-flip between them.
+writes of the access phase start from flops. The range check covers the static
+registers and the two banked jet settings, ``JET_SEED_PT`` and
+``JET_CONE_DR2``, which are the only banked registers with a range. A weight
+table word is read in the setup phase, which returns read data in the access
+phase and gives a partial-strobe write the old word to merge with. A write to
+the banks is refused if a switch was pending in either phase, because the
+staging bank can flip between them.
 
 The bank switch has three flags. ``COMMIT`` sets the switch pending. The
 aligner takes it at the read-out of the first locked event at or after the
@@ -787,15 +813,18 @@ sticky, and a bit set in the cycle of its clear stays set.
 
 The watchdog is ``ym_ctrl_watchdog``. It tracks the last five read-outs with
 their age and slot, which predicts the fixed-offset tokens (aligner, decode,
-store, linker, weights, rotation and release) and opens the sum tree window of
-each event from C + 2 to close + 2. The MET token is checked against a 22-cycle
+store, linker, weights, rotation, jets and release) and opens the sum tree
+window of each event from C + 2 to close + 2. The prediction of the jet token
+at R + 248 also leaves as ``jet_due_o`` and tells the record packer in which
+cycle to take jets. It is held low in the clear cycle, in which the read-outs
+that could be due are forgotten. The MET token is checked against a 22-cycle
 delay line fed by every sum tree token, and the end of that line
-(``met_due_o``) also tells the record packer in which cycle to take a MET. Any mismatch sets a pending flag, and
-the clear is a one-cycle pulse from a flop at the next phase 0, or in the next
-cycle when the timer is stopped. The timer reports ahead of time whether the
-next cycle is phase 0 or stopped, so the pulse needs no decode of its own. At
-the clear, every read-out older than one cycle is forgotten, so the tokens of
-lost events are never predicted again.
+(``met_due_o``) also tells the record packer in which cycle to take a MET. Any
+mismatch sets a pending flag, and the clear is a one-cycle pulse from a flop
+at the next phase 0, or in the next cycle when the timer is stopped. The timer
+reports ahead of time whether the next cycle is phase 0 or stopped, so the
+pulse needs no decode of its own. At the clear, every read-out older than one
+cycle is forgotten, so the tokens of lost events are never predicted again.
 
 The accounting keeps four events, indexed by slot modulo 4, from the aligner's
 token to the release. Each holds the received count of every link and the
@@ -871,7 +900,7 @@ The simulation models of the macros are in ``rtl/macros``.
      - 2 x 256 x 32
      - ``ym_ram_1p``
      - ``fakeram7_256x32``
-   * - Record candidate beats
+   * - Record candidate and jet beats
      - ``ym_out_pack``
      - 3 x 64 x 256
      - ``ym_ram_1p``
@@ -879,6 +908,11 @@ The simulation models of the macros are in ``rtl/macros``.
    * - Record event fields and sums
      - ``ym_out_pack``
      - 3 x (238 + 181)
+     - none
+     - flops
+   * - Held jet beat
+     - ``ym_out_pack``
+     - 4 x 49
      - none
      - flops
    * - Drop counters
