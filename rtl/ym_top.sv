@@ -53,6 +53,7 @@ module ym_top
   logic late_commit;
   logic pipe_clear;
   logic met_due;
+  logic jet_due;
   ym_carry_t clear_carry;
   ym_watch_t watch;
   logic release_full;
@@ -105,6 +106,7 @@ module ym_top
   ym_merge_t merge;
   logic cascade_discard;
   ym_met_t met;
+  ym_jets_t jets;
 
   logic out_busy;
   logic record_cut;
@@ -314,10 +316,30 @@ module ym_top
       .met_o       (met)
   );
 
+  ym_jet_cluster #(
+      .Cfg(Cfg),
+      .cand_beat_t(ym_cand_beat_t),
+      .token_t(ym_token_t),
+      .jets_t(ym_jets_t)
+  ) u_jet_cluster (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .pipe_clear_i        (pipe_clear),
+      .bank_i              (bank),
+      .weight_beat_i       (weight_beat),
+      .weight_token_valid_i(weight_token_valid),
+      .weight_token_i      (weight_token),
+      .cand_beat_i         (cand_beat),
+      .cand_token_valid_i  (cand_token_valid),
+      .cand_token_i        (cand_token),
+      .jets_o              (jets)
+  );
+
   ym_out_pack #(
       .cand_beat_t(ym_cand_beat_t),
       .token_t(ym_token_t),
-      .met_t(ym_met_t)
+      .met_t(ym_met_t),
+      .jets_t(ym_jets_t)
   ) u_out_pack (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -329,6 +351,8 @@ module ym_top
       .token_i       (cand_token),
       .met_i         (met),
       .met_due_i     (met_due),
+      .jets_i        (jets),
+      .jet_due_i     (jet_due),
       .sync_error_i  (sync_error),
       .tdata_o       (rec_tdata_o),
       .tvalid_o      (rec_tvalid_o),
@@ -348,7 +372,7 @@ module ym_top
           link: link_token_valid,
           weight: weight_token_valid,
           cand: cand_token_valid,
-          jet: 1'b0,
+          jet: jets.valid,
           met: met.valid,
           release_full: release_full
       };
@@ -396,6 +420,7 @@ module ym_top
       .align_token_i    (align_token),
       .pipe_clear_o     (pipe_clear),
       .met_due_o        (met_due),
+      .jet_due_o        (jet_due),
       .clear_carry_o    (clear_carry),
       .irq_o            (irq_o)
   );
