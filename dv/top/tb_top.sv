@@ -1513,6 +1513,7 @@ module tb_top #(
     bit [31:0] rdata;
     bit err;
     longint done_cycle;
+    longint readout = slot_start(target) + longint'(latency) - longint'(PipeDepth);
     wait_cycle(access - 4);
     apb_access(1, AddrCommit, 32'(event_of(target)), 4'hF, access - 1, rdata, err, done_cycle);
     if (err || done_cycle != access)
@@ -1524,7 +1525,7 @@ module tb_top #(
                   access
                   ));
     $display("tb_top: commit for event %0d at cycle %0d, %0d cycles from its read-out", event_of(
-             target), done_cycle, done_cycle - (slot_start(target) + latency - PipeDepth));
+             target), done_cycle, int'(done_cycle - readout));
   endtask
 
   // Jet settings switched by commits before, after and at the edge of the named read-out
@@ -1906,7 +1907,7 @@ module tb_top #(
       "clean_random", "random_init", "reset_mid", "fault_crc", "fault_short",
           "fault_lost_trailer", "fault_silent", "fault_skew", "fault_duplicate",
           "fault_lock_majority", "fault_overcap", "cascade_chain", "commit_slot",
-          "watchdog_extra_token", "watchdog_repeat", "watchdog_switch", "jets_settings":
+          "watchdog_extra_token", "watchdog_repeat", "watchdog_switch":
       num_events = 80;
       "watchdog_lost_token": num_events = 88;
       "watchdog_extra_every": num_events = 104;
@@ -1930,7 +1931,7 @@ module tb_top #(
         cascade_window = CascadeWindowMax;
       end
       "seam": num_events = 36;
-      "jets_random": num_events = 120;
+      "jets_random", "jets_settings": num_events = 120;
       "jets_ties": num_events = 48;
       "jets_saturated": num_events = 60;
       "jets_seam": begin
