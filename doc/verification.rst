@@ -535,7 +535,7 @@ switch tests, which holds 40 and 40000.
      - Jet pT saturated at 65535 with ``pt_ovf``, ``sat`` from the members,
        ties among equal saturated candidates
    * - ``jets_settings``
-     - 80 events of the ``jets`` case file. Range probes of both jet
+     - 120 events of the ``jets`` case file. Range probes of both jet
        settings, then four commits, each after the staging bank is rewritten
        with another pair (120 and 10001, 20 and 65536, 1 and 261121, 120 and
        10001): in the named slot before its read-out, 6 cycles after the
@@ -871,7 +871,7 @@ that event's settings, and from its own commits, range probes and upsets.
      - Stimulus
    * - ``c_jet_eight``
      - An event with eight jets
-     - Top-level ``jets_random``, ``jets_ties`` and ``jets_saturated``
+     - Top-level ``jets_random`` and ``jets_ties``
    * - ``c_jet_more_seeds``
      - Clustering stops at eight jets while an unclaimed candidate still
        reaches ``JET_SEED_PT``
@@ -889,7 +889,7 @@ that event's settings, and from its own commits, range probes and upsets.
      - Top-level ``jets_ties`` (neutral slot 1 against charged slot 2)
    * - ``c_jet_pt_tie``
      - Two jets of one event with equal exact pT
-     - Top-level ``jets_ties`` and ``jets_saturated``
+     - Top-level ``jets_ties``
    * - ``c_jet_sort_reordered``
      - A jet placed ahead of a jet formed before it
      - Top-level ``jets_ties`` and ``jets_random``
