@@ -11,6 +11,10 @@ module tb_ym_out_pack;
   localparam int unsigned GapCycles = 20;
   localparam logic [CrcW-1:0] CrcPoly = 32'hEDB8_8320;
   localparam int unsigned SumsLostBit = 181;
+  localparam int unsigned FormatBeats = 54;
+  localparam int unsigned FormatJetBeat = 51;
+  localparam logic [7:0] FormatVersion = 8'h11;
+  localparam int unsigned StallPhase = 20;
 
   typedef logic [RecordW-1:0] beat_t;
 
@@ -27,9 +31,13 @@ module tb_ym_out_pack;
     int        met_offset;
     int        met_cycle;
     beat_t     header;
-    beat_t     cand        [CandBeats];
+    beat_t     cand         [CandBeats];
     beat_t     sums;
     beat_t     status;
+    ym_jets_t  jets;
+    bit        jets_removed;
+    bit        jets_taken;
+    beat_t     jet_beat     [ JetBeats];
   endclass
 
   logic          clk = 1'b0;
@@ -41,6 +49,8 @@ module tb_ym_out_pack;
   logic          token_valid;
   ym_token_t     token;
   ym_met_t       met;
+  ym_jets_t      jets;
+  logic          jet_due;
   logic          sync_error;
   beat_t         tdata;
   logic          tvalid;
@@ -62,6 +72,8 @@ module tb_ym_out_pack;
       .token_i       (token),
       .met_i         (met),
       .met_due_i     (met.valid),
+      .jets_i        (jets),
+      .jet_due_i     (jet_due),
       .sync_error_i  (sync_error),
       .tdata_o       (tdata),
       .tvalid_o      (tvalid),
@@ -79,25 +91,28 @@ module tb_ym_out_pack;
   string        phase_name;
   int           latency;
   int           num_active;
-  int           missing           [$];
+  int           missing               [$];
   int           stall_permille;
   int           sync_permille;
   int           stall_start;
   int           stall_length;
   int           start_cycle;
   int           slot_base = 0;
-  int           beats_only        [$];
-  int           no_met            [$];
-  int           met_at            [int];
+  int           beats_only            [$];
+  int           no_met                [$];
+  int           no_jets               [$];
+  int           spurious_permille = 0;
+  int           stall_per_slot = 0;
+  int           met_at                [int];
   int           clear_slot = -1;
   int           clear_offset;
   bit           flush_lost = 1'b1;
   int           clear_cycle = -1;
 
   // Reference model state
-  Record        recs              [int];
-  int           waiting           [$];
-  int           release_cycle     [int];
+  Record        recs                  [int];
+  int           waiting               [$];
+  int           release_cycle         [int];
   int           cur;
   int           cur_beat;
   bit           cur_cut;
@@ -125,6 +140,10 @@ module tb_ym_out_pack;
   int           late_sums;
   int           sums_lost_sent;
   int           full_releases;
+  int           jet_records;
+  int           jets_missing_sent;
+  int           cuts_on_jets;
+  int           spurious_jets;
 
   function automatic logic [CrcW-1:0] crc_step(input logic [CrcW-1:0] state, input beat_t data);
     for (int i = 0; i < RecordW; i++) begin
@@ -175,6 +194,28 @@ module tb_ym_out_pack;
     return value;
   endfunction
 
+  // Random jets of one event: up to eight filled entries, then zero entries
+  function automatic ym_jets_t make_jets(input int slot);
+    ym_jets_t value = '0;
+    int count = $urandom_range(NumJets);
+    value.valid = 1'b1;
+    value.slot  = 16'(slot_base + slot);
+    for (int j = 0; j < NumJets; j++) begin
+      value.exact[j].pt = 21'(random32());
+      value.exact[j].px = 23'(random32());
+      value.exact[j].py = 23'(random32());
+      if (j < count) begin
+        value.jet[j].pt      = 16'(random32());
+        value.jet[j].eta     = 12'(random32());
+        value.jet[j].phi     = 12'(random32());
+        value.jet[j].members = 7'($urandom_range(NumCandSlots, 1));
+        value.jet[j].sat     = 1'($urandom_range(1));
+        value.jet[j].pt_ovf  = 1'($urandom_range(1));
+      end
+    end
+    return value;
+  endfunction
+
   // Build one event and its expected beats from the record format
   function automatic Record make_record(input int slot, input bit present, input bit beats_only);
     Record r = new();
@@ -186,6 +227,8 @@ module tb_ym_out_pack;
     r.header     = '0;
     r.sums       = '0;
     r.status     = '0;
+    r.jets       = '0;
+    foreach (r.jet_beat[b]) r.jet_beat[b] = '0;
     if (!present && !beats_only) return r;
 
     r.token.event_num   = 16'(random32());
@@ -243,6 +286,11 @@ module tb_ym_out_pack;
       r.status[32*l+20+:12] = r.token.link[l].dropped;
     end
     r.status[192] = r.token.vtx_missing;
+
+    r.jets = make_jets(slot);
+    for (int j = 0; j < NumJets; j++) begin
+      r.jet_beat[j/JetsPerBeat][JetW*(j%JetsPerBeat)+:JetW] = r.jets.jet[j];
+    end
     return r;
   endfunction
 
@@ -279,6 +327,12 @@ module tb_ym_out_pack;
     return flush_lost && clear_cycle >= 0 && now > clear_cycle && token_cycle(slot) <= clear_cycle;
   endfunction
 
+  // The control unit predicts no jets for a read-out that a clear lost
+  function automatic bit jets_predicted(input int readout_cycle);
+    return !(clear_cycle >= 0 && readout_cycle <= clear_cycle - 2 &&
+             readout_cycle + OffJets > clear_cycle);
+  endfunction
+
   // Index within the phase of a slot count on the bus
   function automatic int slot_index(input logic [SlotW-1:0] slot);
     logic [SlotW-1:0] index;
@@ -313,6 +367,8 @@ module tb_ym_out_pack;
       BeatSums:
       return cur_empty ? '0 : recs[cur].sums_lost ? beat_t'(1) << SumsLostBit : recs[cur].sums;
       BeatStatus: return (cur_empty ? '0 : recs[cur].status) | (beat_t'(cur_prev_cut) << 193);
+      BeatJets, BeatJets + 1:
+      return (cur_empty || !recs[cur].jets_taken) ? '0 : recs[cur].jet_beat[cur_beat-BeatJets];
       BeatTrailer: return cur_trailer;
       default: return cur_empty ? '0 : recs[cur].cand[cur_beat-1];
     endcase
@@ -335,7 +391,7 @@ module tb_ym_out_pack;
     cur_header[31:16] = 16'(slot_base + slot);
     cur_header[47:40] = 8'(dropped);
     cur_header[50:48] = static_cfg.chain_pos;
-    cur_header[63:56] = 8'h10;
+    cur_header[63:56] = FormatVersion;
     if (cur_empty) begin
       cur_header[33] = 1'b1;
       empties++;
@@ -411,6 +467,10 @@ module tb_ym_out_pack;
         try_start(now);
       end else begin
         if (cur_beat == BeatSums && !cur_empty && recs[cur].sums_lost) sums_lost_sent++;
+        if (cur_beat == BeatJets && !cur_empty) begin
+          if (recs[cur].jets_taken) jet_records++;
+          else jets_missing_sent++;
+        end
         if (cur_beat == BeatSums && !cur_empty && recs.exists(
                 cur + 1
             ) && recs[cur+1].present && recs[cur+1].met_cycle < now) begin
@@ -418,9 +478,10 @@ module tb_ym_out_pack;
         end
         crc = crc_step(crc, exp_data);
         if (cur_cut) begin
+          if (cur_beat >= BeatJets) cuts_on_jets++;
           cur_trailer = trailer(crc, 1'b1, cur_beat + 1);
           cur_beat    = BeatTrailer;
-        end else if (cur_beat == BeatStatus) begin
+        end else if (cur_beat == BeatTrailer - 1) begin
           cur_trailer = trailer(crc, 1'b0, BeatTrailer);
           cur_beat    = BeatTrailer;
         end else begin
@@ -446,10 +507,16 @@ module tb_ym_out_pack;
     token_valid = 1'b0;
     token       = '0;
     met         = '0;
+    jets        = '0;
+    jet_due     = 1'b0;
     pipe_clear  = running && (now == clear_cycle);
     sync_error  = running && ($urandom_range(999) < sync_permille);
     tready      = ($urandom_range(999) >= stall_permille);
     if (now >= stall_start && now < stall_start + stall_length) tready = 1'b0;
+    if (rel >= 0 && rel % SlotCycles >= StallPhase &&
+        rel % SlotCycles < StallPhase + stall_per_slot) begin
+      tready = 1'b0;
+    end
     if (!running || rel < 0) return;
 
     sched.running    = 1'b1;
@@ -469,6 +536,16 @@ module tb_ym_out_pack;
         sched.emit      = 1'b1;
         sched.emit_slot = 16'(slot_base + s);
       end
+      if (rel == readout + OffJets) begin
+        jet_due = jets_predicted(start_cycle + readout);
+        if (recs[s].jets_removed) begin
+          jets       = make_jets(s);
+          jets.valid = 1'b0;
+        end else if ((recs[s].present || recs[s].beats_only) && !flushed(s, now)) begin
+          jets = recs[s].jets;
+          recs[s].jets_taken = jet_due;
+        end
+      end
       if (!recs[s].present && !recs[s].beats_only) continue;
       if (flushed(s, now)) continue;
       if (k >= 0 && k < CandBeats) begin
@@ -485,6 +562,12 @@ module tb_ym_out_pack;
         met = recs[s].met;
         recs[s].met_cycle = now;
       end
+    end
+
+    // Add jets that come without jet_due_i
+    if (spurious_permille != 0 && !jet_due && $urandom_range(999) < spurious_permille) begin
+      jets = make_jets($urandom_range(num_active - 1));
+      spurious_jets++;
     end
   endtask
 
@@ -517,6 +600,7 @@ module tb_ym_out_pack;
       end
       recs[s] = make_record(s, present, only_beats);
       foreach (no_met[i]) if (no_met[i] == s) recs[s].met_removed = 1'b1;
+      foreach (no_jets[i]) if (no_jets[i] == s) recs[s].jets_removed = 1'b1;
       if (met_at.exists(s)) recs[s].met_offset = met_at[s];
     end
     clear_cycle = (clear_slot >= 0) ? emit_cycle(clear_slot) + clear_offset : -1;
@@ -532,6 +616,10 @@ module tb_ym_out_pack;
     late_sums         = 0;
     sums_lost_sent    = 0;
     full_releases     = 0;
+    jet_records       = 0;
+    jets_missing_sent = 0;
+    cuts_on_jets      = 0;
+    spurious_jets     = 0;
     last_emit         = start_cycle + SlotCycles * (num_active - 1) + latency;
 
     while (cycle <= last_emit || cur >= 0 || waiting.size() != 0) begin
@@ -559,6 +647,9 @@ module tb_ym_out_pack;
         "tb_ym_out_pack: %s: L %0d, %0d slots, %0d whole, %0d cut, %0d dropped, %0d empty, %0d started at release, %0d sums beats after the next MET, %0d with sums lost",
         name, latency, num_active, whole, cut_records, drop_records, empties, starts_at_emit,
         late_sums, sums_lost_sent);
+    $display(
+        "tb_ym_out_pack: %s: %0d records with jets, %0d without, %0d cut on a jet beat, %0d jets without jet_due_i",
+        name, jet_records, jets_missing_sent, cuts_on_jets, spurious_jets);
   endtask
 
   function automatic void expect_count(input string what, input int actual, input int low,
@@ -574,6 +665,11 @@ module tb_ym_out_pack;
     if (!$value$plusargs("cases=%s", cases)) $fatal(1, "tb_ym_out_pack: +cases=DIR is missing");
     void'($urandom(6));
     check_crc_vectors({cases, "/record_crc.txt"});
+    if (RecordBeats != FormatBeats || BeatJets != FormatJetBeat || JetBeats != 2 ||
+        BeatTrailer != FormatBeats - 1 || RecordVersion != FormatVersion) begin
+      errors++;
+      $error("package record layout differs from the 54-beat format of release 1.1");
+    end
 
     static_cfg           = '0;
     static_cfg.chain_pos = 3'd5;
@@ -689,6 +785,62 @@ module tb_ym_out_pack;
     expect_count("records with sums lost", sums_lost_sent, 1, 1);
     beats_only.delete();
     no_met.delete();
+
+    // Jets without jet_due_i change nothing
+    spurious_permille = 300;
+    run_phase("jets without jet_due", LatencyDefault, 20, 100, 0, 0, 0);
+    expect_count("whole records", whole, 20, 20);
+    expect_count("records with jets", jet_records, 20, 20);
+    expect_count("jets without jet_due_i", spurious_jets, 100, MaxCycles);
+    spurious_permille = 0;
+
+    // jet_due_i without jets gives zero jet beats
+    no_jets = '{2, 5};
+    missing = '{7};
+    run_phase("jet_due without jets", LatencyDefault, 10, 0, 0, 0, 0);
+    expect_count("whole records", whole, 10, 10);
+    expect_count("empty records", empties, 1, 1);
+    expect_count("records without jets", jets_missing_sent, 2, 2);
+    expect_count("records with jets", jet_records, 7, 7);
+    no_jets.delete();
+    missing.delete();
+
+    // A clear after the jets of record 4 empties it. Records 6 and 7 were
+    // read out before the clear and come after it without their jets.
+    clear_slot   = 4;
+    clear_offset = OffJets + 4 - PipeDepth;
+    run_phase("clear after the jets", LatencyDefault, 10, 0, 0, 0, 0);
+    expect_count("whole records", whole, 10, 10);
+    expect_count("empty records", empties, 2, 2);
+    expect_count("records without jets", jets_missing_sent, 2, 2);
+    clear_slot = -1;
+
+    // Record 3 stalls on its first jet beat past the jets of slot 6, which
+    // uses the same storage, and is cut there
+    run_phase("cut on the first jet beat", LatencyDefault, 10, 0, 3, FormatJetBeat, 200);
+    expect_count("cuts on a jet beat", cuts_on_jets, 1, 1);
+    expect_count("dropped records", drop_records, 1, 10);
+    run_phase("cut on the second jet beat", LatencyDefault, 10, 0, 3, FormatJetBeat + 1, 100);
+    expect_count("cuts on a jet beat", cuts_on_jets, 1, 1);
+
+    // Bursts at the budget of 34 stall cycles and past it. After 35 the
+    // trailer is on the bus at the deadline, so only 36 cuts, on beat 52.
+    run_phase("34-cycle burst", LatencyDefault, 12, 0, 4, 10, 34);
+    expect_count("whole records", whole, 12, 12);
+    run_phase("35-cycle burst", LatencyDefault, 12, 0, 4, 10, 35);
+    expect_count("whole records", whole, 12, 12);
+    run_phase("36-cycle burst", LatencyDefault, 12, 0, 4, 10, 36);
+    expect_count("whole records", whole, 11, 11);
+    expect_count("cuts on a jet beat", cuts_on_jets, 1, 1);
+
+    // Ten stall cycles in every slot keep up, eleven fall behind
+    stall_per_slot = 10;
+    run_phase("10 stall cycles per slot", LatencyDefault, 40, 0, 0, 0, 0);
+    expect_count("whole records", whole, 40, 40);
+    stall_per_slot = 11;
+    run_phase("11 stall cycles per slot", LatencyDefault, 40, 0, 0, 0, 0);
+    expect_count("cuts and drops", cut_records + drop_records, 1, 40);
+    stall_per_slot = 0;
 
     // Clears at random points, under random stalls and at each latency
     for (int pass = 0; pass < 6; pass++) begin
