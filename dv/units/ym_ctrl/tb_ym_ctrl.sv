@@ -4,7 +4,7 @@ module tb_ym_ctrl;
   import ym_pkg::*;
 
   localparam int MaxCycles = 900000;
-  localparam int RecordCycles = 52;
+  localparam int RecordCycles = 54;
   localparam int EventBase = 100;
   localparam int SyncOffset = 17;
   localparam int CounterMax = 65535;
@@ -33,6 +33,8 @@ module tb_ym_ctrl;
   localparam logic [11:0] AddrWatchdogCount = 12'h064;
   localparam logic [11:0] AddrTrkCut = 12'h100;
   localparam logic [11:0] AddrZoneEta01 = 12'h128;
+  localparam logic [11:0] AddrJetSeedPt = 12'h134;
+  localparam logic [11:0] AddrJetConeDr2 = 12'h138;
   localparam logic [11:0] AddrCommit = 12'h140;
   localparam logic [11:0] AddrDrops = 12'h400;
   localparam logic [11:0] AddrWtable = 12'h800;
@@ -48,6 +50,10 @@ module tb_ym_ctrl;
   localparam int IrqRecordDrop = 3;
   localparam int IrqCascadeIncomplete = 4;
   localparam int IrqWatchdog = 5;
+
+  localparam logic [31:0] IdValue = 32'h594D_0101;
+  localparam int JetSeedMax = 16383;
+  localparam int JetConeMax = 261121;
 
   typedef enum {
     KindRo,
@@ -65,6 +71,8 @@ module tb_ym_ctrl;
     logic [31:0] reset;
     logic [31:0] mask;
     logic [31:0] legal;
+    int          low;
+    int          high;
   } reg_t;
 
   logic                             clk = 1'b0;
@@ -104,6 +112,7 @@ module tb_ym_ctrl;
   logic                             sync_error;
   logic                             pipe_clear;
   logic                             met_due;
+  logic                             jet_due;
   ym_carry_t                        clear_carry;
   logic                             irq;
 
@@ -158,6 +167,7 @@ module tb_ym_ctrl;
       .align_token_i    (align_token),
       .pipe_clear_o     (pipe_clear),
       .met_due_o        (met_due),
+      .jet_due_o        (jet_due),
       .clear_carry_o    (clear_carry),
       .irq_o            (irq)
   );
@@ -279,9 +289,10 @@ module tb_ym_ctrl;
   // Pipeline stand-in. Each read-out R sends the tokens of the interface
   // specification, section Watchdog: the aligner's at R + 2, decode R + 36,
   // collection store R + 68, linker R + 76, weights R + 136, rotation R + 160,
-  // the sum tree's once in its window from R + 214 and the MET 22 cycles after
-  // it, and the release at R + 256. A clear at T loses the events read out at
-  // T - 2 or earlier, whose later tokens and reports are never sent.
+  // jets R + 248, the sum tree's once in its window from R + 214 and the MET
+  // 22 cycles after it, and the release at R + 256. A clear at T loses the
+  // events read out at T - 2 or earlier, whose later tokens and reports are
+  // never sent.
   typedef enum int {
     TokenAlign,
     TokenUnpack,
@@ -289,13 +300,14 @@ module tb_ym_ctrl;
     TokenLink,
     TokenWeight,
     TokenCand,
+    TokenJet,
     TokenRelease,
     TokenMerge,
     TokenMet
   } token_kind_e;
 
-  localparam int NumFixedKinds = 7;
-  localparam int TokenOffset[NumFixedKinds] = '{2, 36, 68, 76, 136, 160, 256};
+  localparam int NumFixedKinds = 8;
+  localparam int TokenOffset[NumFixedKinds] = '{2, 36, 68, 76, 136, 160, 248, 256};
   localparam int WindowOpen = 214;
   localparam int MetDelay = 22;
   localparam int CarryMax = 4095;
@@ -464,6 +476,7 @@ module tb_ym_ctrl;
           TokenLink: watch_now.link = 1'b1;
           TokenWeight: watch_now.weight = 1'b1;
           TokenCand: watch_now.cand = 1'b1;
+          TokenJet: watch_now.jet = 1'b1;
           TokenRelease: watch_now.release_full = 1'b1;
           TokenMerge: begin
             merge_now.valid = 1'b1;
@@ -541,6 +554,7 @@ module tb_ym_ctrl;
   int             model_watchdog_count = 0;
   bit             model_irq_watchdog = 1'b0;
   int             model_counter_clear_at = -1;
+  int             model_jet_dues = 0;
   int             model_errors = 0;
 
   initial begin
@@ -586,7 +600,8 @@ module tb_ym_ctrl;
     fixed_seen[3] = pipe_watch.link;
     fixed_seen[4] = pipe_watch.weight;
     fixed_seen[5] = pipe_watch.cand;
-    fixed_seen[6] = pipe_watch.release_full;
+    fixed_seen[6] = pipe_watch.jet;
+    fixed_seen[7] = pipe_watch.release_full;
 
     // An event's counts are taken in its predicted aligner cycle, whether or
     // not the token's valid bit arrived
@@ -607,6 +622,8 @@ module tb_ym_ctrl;
         if (model_readouts[i].r <= t - 2) model_readouts.delete(i);
       end
       model_met_due.delete();
+      // Leave jet_due_o unchecked in T as met_due_o. Jets due in T belong to
+      // a read-out at T - 248, which the clear loses, so its record is empty.
     end else begin
       for (int k = 0; k < NumFixedKinds; k++) begin
         bit expected = 1'b0;
@@ -646,6 +663,14 @@ module tb_ym_ctrl;
         end
         if (pipe_watch.met != due) model_miss(due ? "MET missing" : "MET spurious");
         if (met_due != due) model_error($sformatf("met_due_o %b, expected %b", met_due, due));
+      end
+      begin
+        bit due = 1'b0;
+        foreach (model_readouts[i]) begin
+          if (model_readouts[i].r + TokenOffset[TokenJet] == t) due = 1'b1;
+        end
+        if (jet_due !== due) model_error($sformatf("jet_due_o %b, expected %b", jet_due, due));
+        if (due) model_jet_dues++;
       end
     end
     if (sched.readout)
@@ -864,6 +889,8 @@ module tb_ym_ctrl;
       end
       12'h12C: word = 32'(b.zone_eta[2]);
       12'h130: word = 32'(b.log_offset);
+      12'h134: word = 32'(b.jet_seed_pt);
+      12'h138: word = 32'(b.jet_cone_dr2);
       default: word = 'x;
     endcase
     return word;
@@ -871,13 +898,21 @@ module tb_ym_ctrl;
 
   function automatic void add_reg(input logic [11:0] addr, input string name, input kind_e kind,
                                   input logic [31:0] reset, input logic [31:0] mask = '0,
-                                  input logic [31:0] legal = '0);
-    regs.push_back('{addr, name, kind, reset, mask, legal});
+                                  input logic [31:0] legal = '0, input int low = 0,
+                                  input int high = -1);
+    regs.push_back('{addr, name, kind, reset, mask, legal, low, high});
+  endfunction
+
+  // A random banked value within the register's range, reserved bits random
+  function automatic logic [31:0] banked_value(input reg_t r);
+    logic [31:0] value = $urandom();
+    if (r.high < 0) return value;
+    return (value & ~r.mask) | 32'($urandom_range(r.high, r.low));
   endfunction
 
   // The register map
   function automatic void build_map();
-    add_reg(12'h000, "ID", KindRo, 32'h594D_0100);
+    add_reg(12'h000, "ID", KindRo, IdValue);
     add_reg(12'h004, "CTRL", KindRw, 0, 32'h1, 32'h1);
     add_reg(12'h008, "STATUS", KindRo, 0);
     add_reg(12'h00C, "IRQ_STATUS", KindW1c, 0);
@@ -911,6 +946,8 @@ module tb_ym_ctrl;
     add_reg(12'h128, "ZONE_ETA01", KindBanked, 32'h07FF_07FF, 32'h07FF_07FF);
     add_reg(12'h12C, "ZONE_ETA2", KindBanked, 32'h7FF, 32'h7FF);
     add_reg(12'h130, "LOG_OFFSET", KindBanked, 0, 32'h3FF);
+    add_reg(12'h134, "JET_SEED_PT", KindBanked, 20, 32'h3FFF, 0, 1, JetSeedMax);
+    add_reg(12'h138, "JET_CONE_DR2", KindBanked, 65536, 32'h3FFFF, 0, 1, JetConeMax);
     add_reg(12'h140, "COMMIT", KindWo, 0);
   endfunction
 
@@ -924,7 +961,7 @@ module tb_ym_ctrl;
         12'h044,
         12'h068,
         12'h0FC,
-        12'h134,
+        12'h13C,
         12'h144,
         12'h3FC,
         12'h580,
@@ -978,7 +1015,7 @@ module tb_ym_ctrl;
           expect_reg(regs[i].addr, regs[i].reset, {regs[i].name, " restored"});
         end
         KindBanked: begin
-          value = $urandom();
+          value = banked_value(regs[i]);
           write_reg(regs[i].addr, value);
           expect_reg(regs[i].addr, value & regs[i].mask, {regs[i].name, " written"});
           if (bank_word(
@@ -1029,6 +1066,27 @@ module tb_ym_ctrl;
     write_reg(AddrLatency, 32'h0000_01C4, 1'b0, 4'b0001);
     expect_reg(AddrLatency, 32'h1C4, "LATENCY byte 0");
     write_reg(AddrLatency, 384);
+    // Byte writes of the jet settings, range checked after the merge
+    write_reg(AddrJetConeDr2, 32'h0000_0000, 1'b1, 4'b0100);
+    expect_reg(AddrJetConeDr2, 65536, "JET_CONE_DR2 after a refused byte write");
+    write_reg(AddrJetConeDr2, 32'h0000_00FF, 1'b0, 4'b0001);
+    expect_reg(AddrJetConeDr2, 32'h1_00FF, "JET_CONE_DR2 byte 0");
+    write_reg(AddrJetConeDr2, 32'h0007_0000, 1'b0, 4'b0100);
+    expect_reg(AddrJetConeDr2, 32'h3_00FF, "JET_CONE_DR2 byte 2");
+    write_reg(AddrJetConeDr2, 32'h0000_FF00, 1'b1, 4'b0010);
+    expect_reg(AddrJetConeDr2, 32'h3_00FF, "JET_CONE_DR2 after a byte write past 261121");
+    if (bank[!bank_active].jet_cone_dr2 !== 18'h3_00FF) begin
+      errors++;
+      $error("JET_CONE_DR2 byte writes not in the staging bank");
+    end
+    write_reg(AddrJetConeDr2, 65536);
+    write_reg(AddrJetSeedPt, 32'h0000_4000, 1'b0, 4'b0010);
+    expect_reg(AddrJetSeedPt, 20, "JET_SEED_PT after a reserved bit in byte 1");
+    write_reg(AddrJetSeedPt, 32'h0000_0000, 1'b1, 4'b0001);
+    expect_reg(AddrJetSeedPt, 20, "JET_SEED_PT after a refused byte write");
+    write_reg(AddrJetSeedPt, 32'h0000_3F00, 1'b0, 4'b0010);
+    expect_reg(AddrJetSeedPt, 32'h3F14, "JET_SEED_PT byte 1");
+    write_reg(AddrJetSeedPt, 20);
     write_reg(AddrWtable + 12'h014, 32'h1122_3344);
     write_reg(AddrWtable + 12'h014, 32'hAABB_CCDD, 1'b0, 4'b1010);
     expect_reg(AddrWtable + 12'h014, 32'hAA22_CC44, "WTABLE[5] bytes 1 and 3");
@@ -1065,7 +1123,36 @@ module tb_ym_ctrl;
     write_reg(AddrCascadeWindow, 0);
     expect_reg(AddrCascadeWindow, 0, "CASCADE_WINDOW low end");
     write_reg(AddrCascadeWindow, 32);
+    check_banked_edges(AddrJetSeedPt, "JET_SEED_PT", 32'h3FFF, JetSeedMax, 20);
+    check_banked_edges(AddrJetConeDr2, "JET_CONE_DR2", 32'h3FFFF, JetConeMax, 65536);
     $display("tb_ym_ctrl: out-of-range values refused");
+  endtask
+
+  // Range edges of a banked setting, with reserved bits set, in both banks
+  task automatic check_banked_edges(input logic [11:0] addr, input string name,
+                                    input logic [31:0] mask, input int high,
+                                    input logic [31:0] reset);
+    int staging = !bank_active;
+    logic [31:0] held = reset;
+    logic [31:0] values[$] = '{0, 1, high, high + 1, 32'hFFFF_FFFF, (mask + 1) | 5, 2};
+    foreach (values[i]) begin
+      int field = int'(values[i] & mask);
+      bit legal = field >= 1 && field <= high;
+      write_reg(addr, values[i], !legal);
+      if (legal) held = values[i] & mask;
+      expect_reg(addr, held, $sformatf("%s after writing %08h", name, values[i]));
+      if (bank_word(
+              addr, bank[staging]
+          ) !== held || bank_word(
+              addr, bank[!staging]
+          ) !== reset) begin
+        errors++;
+        $error("%s after writing %08h: staging bank %08h, active bank %08h", name, values[i],
+               bank_word(addr, bank[staging]), bank_word(addr, bank[!staging]));
+      end
+    end
+    write_reg(addr, reset);
+    expect_reg(addr, reset, {name, " restored"});
   endtask
 
   // One sync at whatever phase the timer is in
@@ -1170,6 +1257,8 @@ module tb_ym_ctrl;
     // Commit in slot 2 for the event of slot 3, before its read-out
     old_active = bank_active;
     write_reg(AddrTrkCut, 32'h7FF0_0123);
+    write_reg(AddrJetSeedPt, 77);
+    write_reg(AddrJetConeDr2, 1234);
     write_reg(AddrWtable + 12'h020, 32'h5566_7788);
     wait_slot_start(2);
     write_reg(AddrCommit, EventBase + 3);
@@ -1179,6 +1268,9 @@ module tb_ym_ctrl;
       $error("COMMIT did not make a switch pending");
     end
     write_reg(AddrTrkCut, 32'h1, 1'b1);
+    write_reg(AddrJetSeedPt, 99, 1'b1);
+    write_reg(AddrJetConeDr2, 4321, 1'b1);
+    write_reg(AddrJetConeDr2, 0, 1'b1);
     write_reg(AddrCommit, EventBase + 9, 1'b1);
     write_reg(AddrWtable, 32'h1, 1'b1);
     expect_reg(AddrWtable + 12'h020, 0, "WTABLE read while pending", 1'b1);
@@ -1205,9 +1297,19 @@ module tb_ym_ctrl;
       $error("switch still pending after the switching event's release");
     end
     expect_reg(AddrTrkCut, 32'h7FF0_0000, "TRK_CUT of the new staging bank");
+    expect_reg(AddrJetSeedPt, 20, "JET_SEED_PT of the new staging bank");
+    expect_reg(AddrJetConeDr2, 65536, "JET_CONE_DR2 of the new staging bank");
     if (bank[bank_active].trk.pt_min != 14'h123) begin
       errors++;
       $error("new active bank does not hold the staged TRK_CUT");
+    end
+    if (bank[bank_active].jet_seed_pt !== 14'd77 || bank[bank_active].jet_cone_dr2 !== 18'd1234 ||
+        bank[!bank_active].jet_seed_pt !== 14'd20 ||
+        bank[!bank_active].jet_cone_dr2 !== 18'd65536) begin
+      errors++;
+      $error("jet settings after the switch: active %0d %0d, staging %0d %0d",
+             bank[bank_active].jet_seed_pt, bank[bank_active].jet_cone_dr2,
+             bank[!bank_active].jet_seed_pt, bank[!bank_active].jet_cone_dr2);
     end
     expect_reg(AddrIrqStatus, 0, "IRQ_STATUS after a commit in time");
 
@@ -1559,6 +1661,12 @@ module tb_ym_ctrl;
     end
     expect_wd_registers("after the fixed token misses");
     $display("tb_ym_ctrl: missing and spurious fixed tokens cleared at the next phase 0");
+    if (model_jet_dues == 0) begin
+      errors++;
+      $error("no jet_due_o predicted in clean traffic");
+    end
+    $display("tb_ym_ctrl: jet_due_o at R + %0d checked on %0d read-outs", TokenOffset[TokenJet],
+             model_jet_dues);
 
     // Head: the window is C + 2 alone
     wd_merge_fault(FaultMissing, TokenMerge, 0, 0, WindowOpen, "head merge missing");
@@ -1897,7 +2005,7 @@ module tb_ym_ctrl;
     @(posedge clk);
     #1 penable = 1'b1;
     @(negedge clk);
-    if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== 32'h594D_0100) begin
+    if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== IdValue) begin
       errors++;
       $error("access in the first cycle out of reset: ready %b error %b data %08h", pready,
              pslverr, prdata);
