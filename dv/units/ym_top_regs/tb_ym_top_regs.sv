@@ -32,13 +32,19 @@ module tb_ym_top_regs;
   localparam logic [11:0] AddrSyncErrors = 12'h054;
   localparam logic [11:0] AddrTrkCut = 12'h100;
   localparam logic [11:0] AddrZoneEta01 = 12'h128;
+  localparam logic [11:0] AddrJetSeedPt = 12'h134;
+  localparam logic [11:0] AddrJetConeDr2 = 12'h138;
   localparam logic [11:0] AddrCommit = 12'h140;
   localparam logic [11:0] AddrDrops = 12'h400;
   localparam logic [11:0] AddrWtable = 12'h800;
   localparam int WtableWords = 256;
 
-  localparam logic [31:0] IdValue = 32'h594D_0100;
-  localparam logic [7:0] RecordVersionValue = 8'h10;
+  localparam logic [31:0] IdValue = 32'h594D_0101;
+  localparam logic [7:0] RecordVersionValue = 8'h11;
+  localparam int RecordLength = 54;
+  localparam int FirstJetBeat = 51;
+  localparam int JetSeedMax = 16383;
+  localparam int JetConeMax = 261121;
   localparam logic [31:0] LinkIdReset = 32'h0002_C688;
 
   // STATUS bits
@@ -57,6 +63,10 @@ module tb_ym_top_regs;
   localparam int HdrSlotLsb = 16;
   localparam int HdrSyncError = 37;
   localparam int HdrVersionLsb = 56;
+
+  // Trailer beat fields
+  localparam int TrlTruncated = 32;
+  localparam int TrlBeatsLsb = 33;
 
   // Plain registers and their reset values
   localparam int NumPlain = 22;
@@ -160,7 +170,7 @@ module tb_ym_top_regs;
   };
 
   // Banked registers, field masks and reset values
-  localparam int NumBanked = 13;
+  localparam int NumBanked = 15;
   localparam logic [31:0] BankedMask[NumBanked] = '{
       32'h7FF7_3FFF,
       32'h7FF7_3FFF,
@@ -174,7 +184,9 @@ module tb_ym_top_regs;
       32'h0001_FFFF,
       32'h07FF_07FF,
       32'h0000_07FF,
-      32'h0000_03FF
+      32'h0000_03FF,
+      32'h0000_3FFF,
+      32'h0003_FFFF
   };
   localparam logic [31:0] BankedReset[NumBanked] = '{
       32'h7FF0_0000,
@@ -189,11 +201,13 @@ module tb_ym_top_regs;
       32'd16,
       32'h07FF_07FF,
       32'h0000_07FF,
-      32'h0
+      32'h0,
+      32'd20,
+      32'd65536
   };
 
   // Addresses that decode to no register
-  localparam int NumUnmapped = 18;
+  localparam int NumUnmapped = 17;
   localparam logic [11:0] UnmappedAddr[NumUnmapped] = '{
       12'h018,
       12'h01C,
@@ -202,7 +216,6 @@ module tb_ym_top_regs;
       12'h04C,
       12'h068,
       12'h0FC,
-      12'h134,
       12'h13C,
       12'h144,
       12'h200,
@@ -320,10 +333,16 @@ module tb_ym_top_regs;
     $display("tb_ym_top_regs: [cycle %0d] %s", cycle, message);
   endfunction
 
+  // Fold the jet settings into their ranges, which exclude zero
   function automatic logic [31:0] banked_pattern(input int set, input int index);
     logic [31:0] value;
     value = (32'h9E37_79B9 * (index + 1)) ^ (32'h85EB_CA6B * (set + 3)) ^ 32'h0005_A5A5;
-    return value & BankedMask[index];
+    value = value & BankedMask[index];
+    if (banked_addr(index) == AddrJetSeedPt || banked_addr(index) == AddrJetConeDr2) begin
+      if (value > JetConeMax) value = value - JetConeMax;
+      if (value == 0) value = 1;
+    end
+    return value;
   endfunction
 
   function automatic logic [31:0] wtable_pattern(input int set, input int index);
@@ -437,10 +456,15 @@ module tb_ym_top_regs;
         // Check record beats
         if (rec_tvalid === 1'b1 && rec_tready) begin
           if (beat == 0) check_header();
-          if (rec_tlast !== (beat == BeatTrailer)) begin
+          if (rec_tlast !== (beat == RecordLength - 1)) begin
             fail($sformatf("rec_tlast_o %b on beat %0d", rec_tlast, beat));
           end
-          if (beat == BeatTrailer) begin
+          // No record of this test carries a candidate, so none has a jet
+          if ((beat == FirstJetBeat || beat == FirstJetBeat + 1) && rec_tdata !== '0) begin
+            fail($sformatf("jet beat %0d of a record without candidates: %h", beat, rec_tdata));
+          end
+          if (beat == RecordLength - 1) begin
+            check_trailer();
             beat = 0;
             last_tlast_cycle = cycle;
           end else begin
@@ -488,6 +512,19 @@ module tb_ym_top_regs;
     end
     sync_error_flag = 1'b0;
     next_record_slot++;
+  endfunction
+
+  function automatic void check_trailer();
+    logic [5:0] beats_sent;
+    beats_sent = rec_tdata[TrlBeatsLsb+:6];
+    if (rec_tdata[TrlTruncated] !== 1'b0 || beats_sent !== 6'(RecordLength - 1)) begin
+      fail($sformatf(
+           "trailer: truncated %b, beats_sent %0d, expected 0 and %0d",
+           rec_tdata[TrlTruncated],
+           beats_sent,
+           RecordLength - 1
+           ));
+    end
   endfunction
 
   // Send one empty frame on link 0, holding each word until it is taken
@@ -791,7 +828,7 @@ module tb_ym_top_regs;
     expect_reg(AddrCtrl, 32'h0, "CTRL after disable");
     check_slot_count(1);
 
-    deadline = run_start + Slot * last_slot + run_latency + RecordBeats + 4 * Slot;
+    deadline = run_start + Slot * last_slot + run_latency + RecordLength + 4 * Slot;
     done = 1'b0;
     late_reported = 1'b0;
     while (!done) begin
@@ -1032,6 +1069,27 @@ module tb_ym_top_regs;
     write_reg(AddrTimeout, 32'd255, 4'hF, ExpectOk, "TIMEOUT 255");
     expect_reg(AddrTimeout, 32'd255, "TIMEOUT 255");
     write_reg(AddrTimeout, 32'd16, 4'hF, ExpectOk, "TIMEOUT 16");
+    note("jet setting ranges");
+    expect_reg(AddrJetSeedPt, banked_pattern(0, 13), "JET_SEED_PT before the range checks");
+    write_reg(AddrJetSeedPt, 32'd0, 4'hF, ExpectError, "JET_SEED_PT 0");
+    write_reg(AddrJetSeedPt, 32'd16384, 4'hF, ExpectError, "JET_SEED_PT 16384");
+    expect_reg(AddrJetSeedPt, banked_pattern(0, 13), "JET_SEED_PT after 0 and 16384");
+    write_reg(AddrJetSeedPt, 32'd1, 4'hF, ExpectOk, "JET_SEED_PT 1");
+    expect_reg(AddrJetSeedPt, 32'd1, "JET_SEED_PT 1");
+    write_reg(AddrJetSeedPt, JetSeedMax, 4'hF, ExpectOk, "JET_SEED_PT 16383");
+    expect_reg(AddrJetSeedPt, JetSeedMax, "JET_SEED_PT 16383");
+    write_reg(AddrJetSeedPt, 32'h0000_0000, 4'b0001, ExpectOk, "JET_SEED_PT byte 0 giving 16128");
+    expect_reg(AddrJetSeedPt, 32'd16128, "JET_SEED_PT after byte 0");
+    write_reg(AddrJetConeDr2, 32'd0, 4'hF, ExpectError, "JET_CONE_DR2 0");
+    write_reg(AddrJetConeDr2, JetConeMax + 1, 4'hF, ExpectError, "JET_CONE_DR2 261122");
+    expect_reg(AddrJetConeDr2, banked_pattern(0, 14), "JET_CONE_DR2 after 0 and 261122");
+    write_reg(AddrJetConeDr2, 32'd1, 4'hF, ExpectOk, "JET_CONE_DR2 1");
+    expect_reg(AddrJetConeDr2, 32'd1, "JET_CONE_DR2 1");
+    write_reg(AddrJetConeDr2, JetConeMax, 4'hF, ExpectOk, "JET_CONE_DR2 261121");
+    expect_reg(AddrJetConeDr2, JetConeMax, "JET_CONE_DR2 261121");
+    write_reg(AddrJetConeDr2, 32'h0000_FF00, 4'b0010, ExpectError,
+              "JET_CONE_DR2 byte 1 giving 261889");
+    expect_reg(AddrJetConeDr2, JetConeMax, "JET_CONE_DR2 after a refused byte write");
     for (int index = 0; index < NumBanked; index++) begin
       write_reg(banked_addr(index), BankedReset[index], 4'hF, ExpectOk, "banked restore");
     end
@@ -1094,6 +1152,8 @@ module tb_ym_top_regs;
     expect_reg(AddrCommit, 32'h0, "COMMIT is write-only");
     write_reg(AddrTrkCut, 32'h0000_0055, 4'hF, ExpectError, "banked write while pending");
     write_reg(AddrZoneEta01, 32'h0, 4'b0011, ExpectError, "banked byte write while pending");
+    write_reg(AddrJetSeedPt, 32'd300, 4'hF, ExpectError, "JET_SEED_PT write while pending");
+    write_reg(AddrJetConeDr2, 32'd300, 4'hF, ExpectError, "JET_CONE_DR2 write while pending");
     expect_banked(1, "banked read-back after refused writes");
     write_reg(wtable_addr(5), 32'hDEAD_BEEF, 4'hF, ExpectError, "WTABLE write while pending");
     write_reg(wtable_addr(200), 32'h0, 4'b1000, ExpectError, "WTABLE byte write while pending");
