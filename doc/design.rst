@@ -3,7 +3,7 @@ yurt-met design guide
 =====================
 
 yurt-met is a fixed-latency pipeline that turns one event per 64-cycle slot
-into one 52-beat record. Six link receivers parse frames into a buffer that
+into one 54-beat record. Six link receivers parse frames into a buffer that
 holds four slots per link. At a programmable delay after each slot starts, the
 aligner reads the slot's frames out as one event and sends it down a static
 pipeline: object decode, collection sort, particle-flow linking, pile-up
@@ -198,7 +198,7 @@ as the hold table in the interface specification, section Schedule, requires.
    * - Cascade contexts
      - 2
      - ``ym_sum_tree``
-   * - Record storage, sums and event fields
+   * - Record storage, sums, jets and event fields
      - 3 (by storage label)
      - ``ym_out_pack``
 
@@ -604,6 +604,172 @@ The assertions check the latency, that both lanes stay in step, that the token
 comes with beat 0 and stays stable, and that no output exceeds the range of
 pT.
 
+ym_jet_cluster
+--------------
+
+The jet unit clusters the candidate slots of an event into up to eight
+seeded-cone jets and hands them to the record packer as one ``ym_jets_t`` at
+R + 248. It takes the candidate beats twice: from the weight unit, for pT,
+eta, phi and sat, and from the rotation, 24 cycles later, for px and py. The
+unit is built from five modules.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Module
+     - Contents
+   * - ``ym_jet_capture``
+     - The double-buffered entry store and the sequencers of both streams
+   * - ``ym_jet_seed``
+     - The pipelined max tree that selects a seed
+   * - ``ym_jet_cone``
+     - One distance unit per entry and the member sums, a datapath that takes
+       a new seed and a new mask in every cycle
+   * - ``ym_jet_add_tree``
+     - A masked adder tree of four stages, used for pT, px, py and the member
+       count
+   * - ``ym_jet_cluster``
+     - The loop, the claim mask, the held masks, the sort and the output
+
+The store holds one entry for each slot that the configuration fills
+(``jet_slots``, 96 in the full and 18 in the reduced configuration), in slot
+order as ``jet_slot_of`` gives them. An entry holds pT, eta, phi, sat, px, py
+and a seed flag, which is set at the write when the event is locked and the pT
+is nonzero and at least ``JET_SEED_PT``. An unlocked event therefore has no
+seed and gives eight zero jets. The half of an event is picked at its weight
+token, and the rotation's token is taken only 24 cycles after it.
+
+.. list-table:: Jet schedule
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Cycle
+     - Step
+   * - R + 136 + k
+     - Write pT, eta, phi, sat and the seed flag of the slots of beat k
+   * - R + 160 + k
+     - Write px and py of the slots of beat k
+   * - R + 184 + 6j
+     - Mask the claimed and non-seed entries to pT 0, first tree level
+       (96 to 24)
+   * - R + 185 + 6j
+     - Second tree level (24 to 6)
+   * - R + 186 + 6j
+     - Third and fourth tree levels (6 to 2 to 1), register seed j
+   * - R + 187 + 6j
+     - Broadcast the seed, subtract eta and phi both ways, keep the positive
+       difference and clamp it to 511
+   * - R + 188 + 6j
+     - Square both differences
+   * - R + 189 + 6j
+     - Add, compare with ``JET_CONE_DR2``, form the member mask, add it to the
+       claim mask and hold it as jet j
+   * - R + 208 to R + 211
+     - Sum the held masks of jets 0 to 3
+   * - R + 190 + 6j, j = 4 to 7
+     - Sum the mask of jet j in the cycle after it is held
+   * - R + 237 to R + 239
+     - Sort the eight jets
+   * - R + 247
+     - Saturate the record pT, zero the jets never formed, load the output
+   * - R + 248
+     - ``jets_o.valid`` for one cycle
+
+The loop runs all eight iterations for every event. When no unclaimed entry
+has its seed flag set, the tree returns pT 0, the iteration forms no jet and
+its mask is empty, so an early stop only idles. The claim mask is the only
+state carried from one iteration to the next. It is read by the masking in
+the first cycle and by the member test in the sixth, and the member test
+writes it at the end of that cycle, in time for the next seed.
+
+A tree node compares four inputs pairwise (six compares at once), so one
+level costs one 14-bit compare and a one-hot select. A tie goes to the lower
+input, and because the leaves are in slot order that is the lower slot. The
+compares are written as trees of greater and equal bits, for the same reason
+as in ``ym_bitonic_sorter``. The node carries eta, phi and the candidate slot
+number with the pT. The distance stages keep each square in a stage of its
+own. The last stage adds the two 18-bit squares and compares the 19-bit sum
+with the 18-bit bound. A member is an entry that is not claimed, has nonzero
+pT and lies inside the cone, or is the seed itself.
+
+The px and py of beat 47 are written at R + 207, so every mask is held and
+no sum starts before R + 208. Summing earlier would read entries that still
+hold the px and py of the event before. Each adder tree adds groups of four
+per stage (two adder levels), four stages in both configurations, so a sum
+comes out four cycles after its mask. The member count uses the same tree on
+one-bit inputs, and sat is an OR carried beside it. The exact pT is 21 bits,
+px and py are 23 bits signed.
+
+The jets are sorted by ``ym_bitonic_sorter`` on a key of the exact pT and the
+inverted jet index, so equal pT puts the jet formed first ahead. The sorted
+index then selects the seed and the sums of each jet. A jet that was never
+formed has its seed flag clear and is driven as zero in both ``jet`` and
+``exact``. The record pT saturates at 65535 and sets ``pt_ovf``. The output
+registers hold their value until the next event.
+
+Every stage fits the 2604 ps period at the slow corner with at most two
+compare or add levels. The first tree level also takes the half select of the
+store and the claim mask, and the fan-out of the seed to 96 distance units
+sits in the subtract stage, which has one add level.
+
+.. list-table:: Resources and their hold
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Resource
+     - Holds event s (after R)
+     - Reuse interval
+   * - Entry store (two halves)
+     - 136 to 232
+     - 128
+   * - Claim mask, seed tree, distance units
+     - 184 to 231
+     - 64
+   * - Held masks and seeds of the eight jets
+     - 187 to 247
+     - 64
+   * - Adder trees
+     - 208 to 235
+     - 64
+   * - Sorter and output registers
+     - 237 to 248
+     - 64
+
+The unit holds about 26,000 flops. Over half of them are the store
+(2 x 96 x 72 bits), and the distance units take about 5,200. There is no
+RAM.
+
+A watchdog clear (``pipe_clear_i``) discards the weight token of its cycle
+and returns the stream sequencers, the half select, the loop counters, the
+claim mask, the held flags, the sum and output sequencers and the valid
+stages of the tree, the distance units, the adder trees and the sorter to
+their reset values. The rotation's token is then ignored until 24 cycles
+after the next weight token, so the rest of a lost event never reaches the
+store. The valid output is gated by the clear, so jets due in the cycle of
+the clear are lost with their event. The store, the held masks and the jet
+records are data and are rewritten by every event before they are read.
+
+The assertions check the following:
+
+* beats arrive on the schedule of their tokens, and the rotation's token
+  comes 24 cycles after the weight token with the same slot;
+* a seed and a member mask come at their step of the loop, and no jet is
+  formed after an iteration that found no seed;
+* within an event the claim mask only grows, no member was claimed before,
+  the held masks are disjoint, and every seed is a member of its own jet;
+* no mask is summed before the last px and py write of its event, and no
+  px or py is written into the half being summed;
+* the seed tree returns the highest unclaimed seed, and the sums count the
+  members of their mask;
+* ``jets_o.valid`` comes exactly 112 cycles after every weight token that no
+  clear discarded, and never otherwise, with the missing jets last and zero;
+* the unit is idle in the cycle after a clear.
+
+Elaboration fails if the loop start is not the cycle after the last pT, if
+seed select and cone test do not fill six cycles, or if the sort cannot end
+before R + 248.
+
 ym_sum_tree
 -----------
 
@@ -695,8 +861,8 @@ The record packer stores each event's record and sends it on the record port.
 It keeps three storage slots, selected by a label that counts 0, 1, 2 at each
 slot start. The slot count cannot serve as the index because 2^16 is not a
 multiple of three, and slots 65535 and 0 would share storage at the wrap. Each
-storage slot holds the event fields of the token, the sums beat and the
-candidate beats.
+storage slot holds the event fields of the token, the sums beat, the
+candidate beats and the two jet beats.
 
 .. list-table::
    :header-rows: 1
@@ -709,50 +875,74 @@ candidate beats.
        the token's fields into its registers
    * - R + 208
      - Read candidate beat 0 ahead, so the RAM output holds it
+   * - R + 248
+     - Write jet beat 0 (jets 0 to 3) into word 50 of the storage slot of the
+       jets' label, hold jet beat 1 and mark the jets arrived
+   * - R + 249
+     - Write jet beat 1 (jets 4 to 7) into word 51
+   * - R + 250
+     - Read candidate beat 0 ahead again
    * - Sum tree report + 22
      - Store the MET fields as the sums beat and mark the sums arrived
    * - R + 256 (release)
      - Offer the header, built from the event registers, on an idle bus, or
        queue the record behind the one being sent
    * - Each accepted beat
-     - Drive the next beat (candidate from the RAM, sums, status, trailer) and
-       read the candidate after it
+     - Drive the next beat (candidate or jet beat from the RAM, sums, status,
+       trailer) and read the stored beat after it
 
 The header is driven combinationally from the event registers in the release
 cycle, which is how a record released onto an idle bus is offered at slot
 start + L. The RAM read is always one beat ahead and is issued only when a
-beat is accepted, so a stall leaves the RAM output unchanged. If the sums beat
-is needed in the cycle its MET arrives, the MET bypasses the sums register.
-The record CRC is a 256-bit ``ym_crc32`` over each accepted beat.
+beat is accepted, so a stall leaves the RAM output unchanged. Word w of the
+RAM holds record beat w + 1, so the read address is always the accepted beat
+plus one, and words 48 and 49 (the places of the sums and status beats) are
+not used. If the sums beat is needed in the cycle its MET arrives, the MET
+bypasses the sums register. The record CRC is a 256-bit ``ym_crc32`` over each
+accepted beat.
 
-Beats are written only after the token of their event, so a lost token
-cannot overwrite the storage of a record still waiting for release. In the
-same way a MET is taken only in the cycle that the watchdog predicts from the
-sum tree's report (``met_due_i``), so a spurious MET valid cannot write the
-sums of a record that is released and waiting for them. When the
-sums beat is due and the label's sums never arrived, the beat is sent all
-zero with ``sums_lost``. A watchdog clear frees every storage slot whose
-record has not been released by T, so its release sends an empty record, and
-keeps the records on the bus, in the queue and released in cycle T.
-``release_full_o`` is the packer's watchdog token: a release, at slot start +
-L, of a record that is not empty.
+The jets are kept in the free words of the candidate RAM rather than in three
+register sets of eight jets, which would cost 1176 flops. The RAM has one
+port, so jet beat 1 waits one cycle in a 196-bit register, and the read-ahead
+of candidate beat 0 is repeated after the second jet write, because the jet
+writes come after the first read-ahead. The jet fields are copied with their
+reserved bits cleared.
+
+Beats are written only after the token of their event, so a lost token cannot
+overwrite the storage of a record still waiting for release. In the same way a
+MET is taken only in the cycle that the watchdog predicts from the sum tree's
+report (``met_due_i``), so a spurious MET valid cannot write the sums of a
+record that is released and waiting for them. When the sums beat is due and
+the label's sums never arrived, the beat is sent all zero with ``sums_lost``.
+Jets are taken only when ``jets_i.valid`` and the watchdog's ``jet_due_i`` are
+both high, outside the clear cycle, and only for a storage slot whose record
+is not yet released and whose event has the jets' slot. Jets always arrive
+before the release, so a record whose jets were never taken sends both jet
+beats as zero and reads no jet words. A watchdog clear frees every storage
+slot whose record has not been released by T, so its release sends an empty
+record, and keeps the records on the bus, in the queue and released in cycle
+T. ``release_full_o`` is the packer's watchdog token: a release, at slot
+start + L, of a record that is not empty.
 
 Each record has an age counter from its release. From 88 cycles after the
 release on, once a later active slot owns its label, a record on the bus is
 cut and a waiting record is dropped, at most one per cycle, oldest first.
-Records wait in a three-entry queue in release order. The send-time fields
-(``sync_error``, ``dropped_records``, ``prev_truncated``) are latched when a
-record starts. ``busy_o`` is high while any storage slot is live, a record is
+Records wait in a three-entry queue in release order. A storage slot stays in
+use until the last beat before the trailer is accepted, because the second
+jet beat comes from the RAM. The send-time fields (``sync_error``,
+``dropped_records``, ``prev_truncated``) are latched when a record starts. ``busy_o`` is high while any storage slot is live, a record is
 on the bus or one is queued, and the control unit folds it into
 ``STATUS.busy``.
 
 The candidate beats of each storage slot are a ``ym_ram_1p`` of 64 words of
-256 bits, built from the 64 x 256 RAM macro (48 words are used). The event
-fields and the three sums beats (DR-05) are flops. The assertions check that a
-beat is stable until accepted, that the queue does not overflow, that a token
-finds its storage free, that beats arrive in order, that no RAM is written and
-read in one cycle, that a clear frees every storage slot not yet released,
-and that records start in slot order.
+256 bits, built from the 64 x 256 RAM macro (50 words are used). The event
+fields, the three sums beats (DR-05) and the held jet beat are flops. The
+assertions check that a beat is stable until accepted, that the queue does not
+overflow, that a token finds its storage free, that beats arrive in order, that
+no RAM is written and read in one cycle or written by the candidate beats and
+the jets at once, that the two jet writes of one event are not overlapped by
+another event's, that a clear frees every storage slot not yet released, and
+that records start in slot order.
 
 ym_ctrl
 -------
@@ -766,11 +956,13 @@ counters).
 APB has no wait states out of reset (see Clock and reset). The decode, the
 range check of the merged value, the old register word and the switch-pending
 flag are all registered in the setup phase, so ``pslverr_o`` and the register
-writes of the access phase start from flops. A weight table word is read in
-the setup phase, which returns read data in the access phase and gives a
-partial-strobe write the old word to merge with. A write to the banks is
-refused if a switch was pending in either phase, because the staging bank can
-flip between them.
+writes of the access phase start from flops. The range check covers the static
+registers and the two banked jet settings, ``JET_SEED_PT`` and
+``JET_CONE_DR2``, which are the only banked registers with a range. A weight
+table word is read in the setup phase, which returns read data in the access
+phase and gives a partial-strobe write the old word to merge with. A write to
+the banks is refused if a switch was pending in either phase, because the
+staging bank can flip between them.
 
 The bank switch has three flags. ``COMMIT`` sets the switch pending. The
 aligner takes it at the read-out of the first locked event at or after the
@@ -787,15 +979,18 @@ sticky, and a bit set in the cycle of its clear stays set.
 
 The watchdog is ``ym_ctrl_watchdog``. It tracks the last five read-outs with
 their age and slot, which predicts the fixed-offset tokens (aligner, decode,
-store, linker, weights, rotation and release) and opens the sum tree window of
-each event from C + 2 to close + 2. The MET token is checked against a 22-cycle
+store, linker, weights, rotation, jets and release) and opens the sum tree
+window of each event from C + 2 to close + 2. The prediction of the jet token
+at R + 248 also leaves as ``jet_due_o`` and tells the record packer in which
+cycle to take jets. It is held low in the clear cycle, in which the read-outs
+that could be due are forgotten. The MET token is checked against a 22-cycle
 delay line fed by every sum tree token, and the end of that line
-(``met_due_o``) also tells the record packer in which cycle to take a MET. Any mismatch sets a pending flag, and
-the clear is a one-cycle pulse from a flop at the next phase 0, or in the next
-cycle when the timer is stopped. The timer reports ahead of time whether the
-next cycle is phase 0 or stopped, so the pulse needs no decode of its own. At
-the clear, every read-out older than one cycle is forgotten, so the tokens of
-lost events are never predicted again.
+(``met_due_o``) also tells the record packer in which cycle to take a MET. Any
+mismatch sets a pending flag, and the clear is a one-cycle pulse from a flop
+at the next phase 0, or in the next cycle when the timer is stopped. The timer
+reports ahead of time whether the next cycle is phase 0 or stopped, so the
+pulse needs no decode of its own. At the clear, every read-out older than one
+cycle is forgotten, so the tokens of lost events are never predicted again.
 
 The accounting keeps four events, indexed by slot modulo 4, from the aligner's
 token to the release. Each holds the received count of every link and the
@@ -871,7 +1066,7 @@ The simulation models of the macros are in ``rtl/macros``.
      - 2 x 256 x 32
      - ``ym_ram_1p``
      - ``fakeram7_256x32``
-   * - Record candidate beats
+   * - Record candidate and jet beats
      - ``ym_out_pack``
      - 3 x 64 x 256
      - ``ym_ram_1p``
@@ -879,6 +1074,11 @@ The simulation models of the macros are in ``rtl/macros``.
    * - Record event fields and sums
      - ``ym_out_pack``
      - 3 x (238 + 181)
+     - none
+     - flops
+   * - Held jet beat
+     - ``ym_out_pack``
+     - 4 x 49
      - none
      - flops
    * - Drop counters
