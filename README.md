@@ -1,24 +1,26 @@
 # yurt-met
 
-Version 1.0. The `ID` register reads 0x594D0100 and every record carries
-version 0x10.
+Version 1.1. The `ID` register reads 0x594D0101 and every record carries
+version 0x11.
 
 yurt-met is one phi-sector instance of a Level-1 trigger correlator for a
 hadron-collider experiment. It takes six 64-bit AXI4-Stream links (tracks,
 calorimeter clusters, muons and the primary vertex), accepts one event every
 64-cycle slot at 384 MHz, links tracks to clusters, weights every candidate
-against pile-up, and sends one 52-beat record per slot at a fixed latency with
-up to 96 weighted candidates, the chained transverse-momentum sums and the
-missing transverse energy (MET). Instances of one chip chain their partial
-sums through a cascade port.
+against pile-up, and sends one 54-beat record per slot at a fixed latency with
+up to 96 weighted candidates, the chained transverse-momentum sums, the
+missing transverse energy (MET) and up to eight seeded-cone jets. Instances
+of one chip chain their partial sums through a cascade port.
 
 ```
  links 0-5 ─> ym_link_rx x6 ─> ym_event_align ─> ym_unpack ─> ym_obj_store ─> ym_pf_link ─> ym_pu_weight ─> ym_cordic_xy
-                                                                                                                 │
-                                                     candidates  ┌───────────────────────────────────────────────┤
-                                                                 v                                               v
- rec_* <──────────────────────────────────────────────── ym_out_pack <── ym_met_mag <── ym_sum_tree <── cascade_i
-                                                                                            └──> cascade_o
+                                                                                                         │            │
+                                                                                                         v            │
+                                                     jets  ┌──────────────────────────────────────── ym_jet_cluster <───┤
+                                                           │     candidates  ┌────────────────────────────────────────┤
+                                                           v                 v                                        v
+ rec_* <────────────────────────────────────────────── ym_out_pack <── ym_met_mag <── ym_sum_tree <── cascade_i
+                                                                                          └──> cascade_o
  APB4, slot_sync_i ─> ym_ctrl (registers, setting banks, counters, slot timer, watchdog) ─> every unit, irq_o
 ```
 
@@ -41,6 +43,10 @@ sums through a cascade port.
 - Records at exactly the programmed latency (324 to 480 cycles, default 384),
   three record slots against backpressure, a defined cut and drop beyond the
   stall budget, and an empty record for any slot whose event was lost.
+- Seeded-cone jets on the weighted candidates: up to eight per event, seeded
+  from the hardest unclaimed candidate by a pipelined max tree, with one
+  distance unit per candidate slot, exact member sums and a sort by pT, in two
+  record beats.
 - APB4 registers with two setting banks switched at a named event number,
   per-link and per-reason drop counters, and an interrupt.
 - A watchdog that checks every unit's event token against the schedule and,
