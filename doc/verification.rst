@@ -966,7 +966,7 @@ engines and what they leave out.
        release at slot start + L with its slot count, and no other slot gets
        either
    * - ``formal/out_pack``
-     - With a consumer that is always ready, each release sends 52 beats with
+     - With a consumer that is always ready, each release sends 54 beats with
        one ``tlast`` handshake (the record RAMs are replaced by a stub)
    * - ``formal/event_align``
      - One token per read-out; while locked, each token's number is the
