@@ -335,7 +335,8 @@ file.
      - Event numbers and lock across the wrap
    * - ``random_init``
      - Random first event, and ``ym_top`` starting from random two-state
-       values (in Verilator a second build with random initial values)
+       values (in Verilator the same build, run with
+       ``+verilator+rand+reset+2``)
      - Reset brings every register out of an arbitrary state
    * - ``empty``
      - 40 events with no objects, chain position 0

@@ -64,6 +64,9 @@ finish() {
 plusargs+=("+test=$test_name" "+dump=$dump")
 case $simulator in
   verilator)
+    if [[ $test_name == random_init ]]; then
+      plusargs+=(+verilator+rand+reset+2)
+    fi
     timeout "$time_limit" "$build_dir/obj/V$top" "+verilator+seed+$seed" "${plusargs[@]}" \
       >>"$log" 2>&1 || finish FAIL "run exited with $?"
     ;;

@@ -3,7 +3,6 @@
 TOP_BUILD ?= build/top
 TOP_OBJ := $(TOP_BUILD)/obj
 TOP_BIN := $(TOP_OBJ)/Vtb_top
-TOP_TIME_LIMIT ?= 900
 TOP_VERILATOR_FLAGS ?=
 TOP_DV_FILES := dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/top/tb_top.sv
 TOP_CASES := $(wildcard dv/tests/cases/*.txt)
@@ -55,44 +54,12 @@ $(TOP_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_DV_FILES
 	  $(TOP_VERILATOR_FLAGS) --top-module tb_top -f rtl/ym_sim.f $(TOP_DV_FILES) -Mdir $(TOP_OBJ) \
 	  >$(TOP_BUILD)/build.log 2>&1 || { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
 
-# random_init in Verilator runs a second build whose variables start from random values
-TOP_RANDOM_OBJ := $(TOP_BUILD)/obj_random
-TOP_RANDOM_BIN := $(TOP_RANDOM_OBJ)/Vtb_top
-
-$(TOP_RANDOM_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_DV_FILES)
-	@mkdir -p $(TOP_BUILD)
-	@echo "BUILD tb_top with random initial values"
-	@verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style --x-initial unique \
-	  $(TOP_VERILATOR_FLAGS) --top-module tb_top -f rtl/ym_sim.f $(TOP_DV_FILES) -Mdir $(TOP_RANDOM_OBJ) \
-	  >$(TOP_BUILD)/build_random.log 2>&1 || { tail -n 30 $(TOP_BUILD)/build_random.log; exit 1; }
-
 # One result per test and simulator for make test
 TOP_SIMULATORS ?= verilator sim4
 TOP_RESULTS := $(foreach sim,$(TOP_SIMULATORS),$(TOP_TESTS:%=$(BUILD)/results/top.%.$(sim)))
 
 $(BUILD)/results/top.%.verilator: $(TOP_BIN) $(TOP_CASES) FORCE
 	@dv/top/run_top.sh $* verilator $(TOP_SEED_$*) $@
-
-# Same checks as dv/top/run_top.sh, with the random start requested on the command line
-$(BUILD)/results/top.random_init.verilator: $(TOP_RANDOM_BIN) $(TOP_CASES) FORCE
-	@mkdir -p $(TOP_BUILD)/verilator $(@D)
-	@log=$(TOP_BUILD)/verilator/random_init.log; dump=$(TOP_BUILD)/verilator/random_init.rec; \
-	start=$$SECONDS; outcome=PASS; reason=; rm -f $$dump; \
-	timeout $(TOP_TIME_LIMIT) $(TOP_RANDOM_BIN) +verilator+seed+$(TOP_SEED_random_init) \
-	  +verilator+rand+reset+2 +test=random_init +dump=$$dump >$$log 2>&1 || \
-	  { reason="run exited with $$?"; outcome=FAIL; }; \
-	if [[ $$outcome == PASS ]] && ! grep -qE '^PASS tb_top random_init\s*$$' $$log; then \
-	  outcome=FAIL; reason="no PASS tb_top random_init line"; fi; \
-	if [[ $$outcome == PASS ]] && ! python3 dv/tests/check_records.py $$dump >>$$log 2>&1; then \
-	  outcome=FAIL; reason="record check failed"; fi; \
-	echo $$outcome >$@; \
-	if [[ $$outcome == PASS ]]; then \
-	  printf 'PASS  top %-18s %-9s %4ds\n' random_init verilator $$((SECONDS - start)); \
-	else \
-	  printf 'FAIL  top %-18s %-9s %4ds  %s (log %s)\n' random_init verilator \
-	    $$((SECONDS - start)) "$$reason" $$log; \
-	  tail -n 20 $$log | sed 's/^/      | /'; \
-	fi
 
 $(BUILD)/results/top.%.sim4: $(TOP_CASES) FORCE
 	@dv/top/run_top.sh $* sim4 $(TOP_SEED_$*) $@
