@@ -19,8 +19,10 @@ UNITS := $(patsubst dv/units/%/,%,$(sort $(wildcard dv/units/*/)))
 SIMULATORS := verilator sim4
 UNIT_RESULTS := $(foreach sim,$(SIMULATORS),$(UNITS:%=$(BUILD)/results/unit.%.$(sim)))
 
-# Verilator build jobs per test, 0 for one per core
+# Verilator build jobs of a bench built outside make -j, 0 for one per core.
+# Under make -j the builds share make's job slots instead.
 export BUILD_JOBS ?= 0
+BENCH_BUILD := dv/build_bench.sh
 
 SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 FORMAT := verible-verilog-format --flagfile=.verible-format

@@ -24,7 +24,9 @@ Unit tests
 once in each simulator. If the folder has a ``gen.py``, the script writes the
 stimulus and expected values first and passes their folder to the testbench as
 ``+cases``. A test passes only if it prints ``PASS tb_<unit>``. The log of
-each run is ``build/units/<unit>/<simulator>.log``. The testbenches of
+each run is ``build/units/<unit>/<simulator>.log``. The Verilator model of a
+unit test is compiled at ``-O0``, because its build takes minutes and its run
+only seconds. The testbenches of
 ``ym_obj_store``, ``ym_pf_link`` and ``ym_pu_weight`` run the full and the
 reduced configuration side by side. The testbenches of ``ym_obj_store``,
 ``ym_cordic_xy``, ``ym_sum_tree``, ``ym_met_mag`` and ``ym_out_pack`` also
@@ -315,7 +317,11 @@ Top-level tests
 
 ``dv/top/tests.mk`` builds ``tb_top`` once with Verilator and runs each test
 as ``make top-NAME`` with its own fixed seed. A test passes when the testbench
-prints ``PASS tb_top NAME`` and ``check_records.py`` passes on its dump.
+prints ``PASS tb_top NAME`` and ``check_records.py`` passes on its dump. The
+top-level, reduced and chain benches are compiled at ``-O1``. The top-level
+and reduced benches are converted without Verilator's gate optimization
+(``-fno-gate``), which takes about four of the five minutes of their
+conversion, while the model runs only about a tenth slower without it.
 Unless the table says otherwise, a test runs 80 events at L = 384, chain
 position 2 with a window of 20, 10% random stalls and the ``random`` case
 file.

@@ -14,7 +14,6 @@ test_dir=dv/units/$unit
 work_dir=build/units/$unit
 top=tb_$unit
 log=$work_dir/$simulator.log
-build_jobs=${BUILD_JOBS:-0}
 time_limit=${TEST_TIME_LIMIT:-900}
 start=$SECONDS
 
@@ -57,10 +56,8 @@ fi
 case $simulator in
   verilator)
     obj=$work_dir/obj
-    verilator --binary --timing --assert -j "$build_jobs" \
-      -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL \
-      --top-module "$top" -f "$test_dir/files.f" -Mdir "$obj" >>"$log" 2>&1 ||
-      finish FAIL "build failed"
+    dv/build_bench.sh "$top" "$obj" "$log" -Werror-USERERROR -Werror-USERFATAL \
+      -f "$test_dir/files.f" || finish FAIL "build failed"
     timeout "$time_limit" "$obj/V$top" +verilator+seed+1 "${plusargs[@]}" >>"$log" 2>&1 ||
       finish FAIL "run exited with $?"
     ;;

@@ -23,18 +23,21 @@ chain-build: $(CHAIN_BIN)
 # simulator's generated makefile converts a block twice when it runs in parallel, and the second
 # copy can leave the top older than the block, which then rebuilds without end. So the conversion
 # runs as one serial step on a fresh folder, without the outer make's jobs, and only the C++
-# compile runs in parallel.
+# compile runs in parallel, in the outer make's job slots when it has them. A lock keeps a second
+# make from clearing the folder during a build.
 CHAIN_JOBS = $(if $(filter 0,$(BUILD_JOBS)),$(shell nproc),$(BUILD_JOBS))
 CHAIN_SERIAL = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
 
 $(CHAIN_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(CHAIN_DV_FILES) \
   dv/chain/tb_chain.vlt
-	@rm -rf $(CHAIN_OBJ); mkdir -p $(CHAIN_BUILD)
-	@echo "BUILD tb_chain"
-	@{ $(CHAIN_SERIAL) verilator --cc --exe --main --hierarchical --timing --assert -Wno-fatal \
+	@mkdir -p $(CHAIN_BUILD); exec 9>$(CHAIN_OBJ).lock; flock 9; \
+	rm -rf $(CHAIN_OBJ); echo "BUILD tb_chain"; \
+	flags=$${MAKEFLAGS:-}; jobs="-j $(CHAIN_JOBS)"; \
+	if [[ $$flags == *jobserver-auth* ]]; then jobs=; fi; \
+	{ $(CHAIN_SERIAL) verilator --cc --exe --main --hierarchical --timing --assert -Wno-fatal \
 	    -Wno-lint -Wno-style --top-module tb_chain dv/chain/tb_chain.vlt -f rtl/ym_sim.f \
 	    $(CHAIN_DV_FILES) -Mdir $(CHAIN_OBJ) && \
-	  $(CHAIN_SERIAL) make -C $(CHAIN_OBJ) -f Vtb_chain.mk -j $(CHAIN_JOBS); } \
+	  MAKEFLAGS="$${flags%% -- *}" make -C $(CHAIN_OBJ) -f Vtb_chain.mk $$jobs OPT_FAST=-O1; } \
 	  >$(CHAIN_BUILD)/build.log 2>&1 || { tail -n 30 $(CHAIN_BUILD)/build.log; exit 1; }
 
 # One result per test and simulator, counted by make test with the top-level tests

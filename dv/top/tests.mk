@@ -47,12 +47,12 @@ TOP_SEED_regs_busy_edge := 129
 
 top-build: $(TOP_BIN)
 
-$(TOP_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_DV_FILES)
-	@mkdir -p $(TOP_BUILD)
+$(TOP_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_DV_FILES) $(BENCH_BUILD)
+	@mkdir -p $(TOP_BUILD); : >$(TOP_BUILD)/build.log
 	@echo "BUILD tb_top"
-	@verilator --binary --timing --assert -j 0 -Wno-fatal -Wno-lint -Wno-style \
-	  $(TOP_VERILATOR_FLAGS) --top-module tb_top -f rtl/ym_sim.f $(TOP_DV_FILES) -Mdir $(TOP_OBJ) \
-	  >$(TOP_BUILD)/build.log 2>&1 || { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
+	@dv/build_bench.sh --top-level tb_top $(TOP_OBJ) $(TOP_BUILD)/build.log \
+	  $(TOP_VERILATOR_FLAGS) -f rtl/ym_sim.f $(TOP_DV_FILES) || \
+	  { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
 
 # One result per test and simulator for make test
 TOP_SIMULATORS ?= verilator sim4
@@ -81,12 +81,12 @@ TOP_SEED_reduced_latency_min := 136
 TOP_SEED_reduced_latency_max := 137
 TOP_SEED_reduced_fault_short := 138
 
-$(TOP_REDUCED_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_REDUCED_DV_FILES)
-	@mkdir -p $(TOP_REDUCED_BUILD)
+$(TOP_REDUCED_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_REDUCED_DV_FILES) \
+  $(BENCH_BUILD)
+	@mkdir -p $(TOP_REDUCED_BUILD); : >$(TOP_REDUCED_BUILD)/build.log
 	@echo "BUILD tb_top_reduced"
-	@verilator --binary --timing --assert -j $(BUILD_JOBS) -Wno-fatal -Wno-lint -Wno-style \
-	  $(TOP_VERILATOR_FLAGS) --top-module tb_top_reduced -f rtl/ym_sim.f $(TOP_REDUCED_DV_FILES) \
-	  -Mdir $(TOP_REDUCED_OBJ) >$(TOP_REDUCED_BUILD)/build.log 2>&1 || \
+	@dv/build_bench.sh --top-level tb_top_reduced $(TOP_REDUCED_OBJ) $(TOP_REDUCED_BUILD)/build.log \
+	  $(TOP_VERILATOR_FLAGS) -f rtl/ym_sim.f $(TOP_REDUCED_DV_FILES) || \
 	  { tail -n 30 $(TOP_REDUCED_BUILD)/build.log; exit 1; }
 
 TOP_RESULTS += $(foreach sim,$(TOP_SIMULATORS),$(TOP_REDUCED_TESTS:%=$(BUILD)/results/top.reduced_%.$(sim)))

@@ -1,0 +1,45 @@
+#!/usr/bin/env bash
+# Build one Verilator testbench
+
+set -uo pipefail
+
+# Compile a unit bench at -O0, which halves its build. Unit tests run for
+# seconds, so the slower model costs little.
+optimize=(-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
+while [[ ${1:-} == --* ]]; do
+  case $1 in
+    # A top-level bench runs for minutes, so it is compiled at -O1. The gate
+    # optimization is skipped because it takes four of the five minutes of the
+    # conversion, and the model without it runs only about a tenth slower.
+    --top-level) optimize=(-fno-gate -MAKEFLAGS OPT_FAST=-O1) ;;
+    *)
+      echo "build_bench.sh: unknown option $1" >&2
+      exit 2
+      ;;
+  esac
+  shift
+done
+top=${1:?top module}
+obj=${2:?object folder}
+log=${3:?log file}
+shift 3
+
+# Take job slots from the calling make when it shares them, else BUILD_JOBS.
+# Drop the variables set on its command line, so that none of them reaches the
+# model's makefile. Join the C++ files into one per core either way, which
+# compiles in about two thirds of the time of one per file.
+if [[ ${MAKEFLAGS:-} == *jobserver-auth* ]]; then
+  export MAKEFLAGS=${MAKEFLAGS%% -- *}
+  jobs=(--output-groups "$(nproc)")
+else
+  jobs=(-j "${BUILD_JOBS:-0}")
+fi
+
+# Wait for any other build of the same bench, because two compilers writing one
+# folder can crash or leave a broken model
+mkdir -p "$(dirname "$obj")"
+exec 9>"$obj.lock"
+flock 9
+
+verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${optimize[@]}" \
+  "${jobs[@]}" --top-module "$top" -Mdir "$obj" "$@" >>"$log" 2>&1

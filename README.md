@@ -78,7 +78,11 @@ make lint elab test formal coverage mutants
 ```
 
 `make test` alone runs every unit and top-level test and ends with a line
-`N passed, N failed`.
+`N passed, N failed`. Under `make -jN` every Verilator build takes its compile
+jobs from the same N job slots, so `make -j8 test` keeps eight cores busy and
+no more. A build outside `make -j`, such as that of a mutant, uses
+`BUILD_JOBS` compile jobs (one per core by default). Each testbench is built
+once, and a second build of the same testbench waits for the first.
 
 | Target | What it does |
 |---|---|
