@@ -22,7 +22,7 @@ UNIT_RESULTS := $(foreach sim,$(SIMULATORS),$(UNITS:%=$(BUILD)/results/unit.%.$(
 # Verilator build jobs of a bench built outside make -j, 0 for one per core.
 # Under make -j the builds share make's job slots instead.
 export BUILD_JOBS ?= 0
-BENCH_BUILD := dv/build_bench.sh
+BENCH_BUILD := dv/build_bench.sh dv/scripts/coverage.vlt
 
 SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 FORMAT := verible-verilog-format --flagfile=.verible-format
@@ -93,7 +93,7 @@ mutants:
 
 # Line, branch and cover point coverage of every unit and top-level test
 coverage:
-	python3 dv/scripts/coverage.py --build $(BUILD)/coverage
+	python3 dv/scripts/coverage.py --build $(BUILD)/coverage --tests $(BUILD)
 
 # Every proof of formal/, then a count
 PROOFS := $(notdir $(basename $(sort $(wildcard formal/*/*.sby))))

@@ -818,13 +818,18 @@ outcomes of the last run are in ``dv/mutants_results.tsv``.
 Coverage
 ========
 
-``make coverage`` builds every unit test and the top-level bench with line,
-branch and cover-point counting in ``build/coverage``, runs each test with the
-seeds and plusargs of ``make test``, merges the data and reports on the files
-of ``rtl/``. Testbenches and macro models are not measured. The target fails
-when lines or branches of the RTL as a whole fall below 90% after exclusions,
-when a test fails, when a cover point is never hit, or when a cover point named
-in this plan exists nowhere. Data of a failing test is not merged.
+The Verilator builds of the unit tests and of the full-configuration
+top-level bench count lines, branches and cover points, so each Verilator run
+of these tests in ``make test`` leaves its coverage data beside its log
+(``build/units/<unit>/coverage.dat`` and ``build/top/verilator/<test>.dat``).
+``make coverage`` merges the data of the passing runs in ``build/coverage``
+and reports on the files of ``rtl/``. A test whose data is missing, or older
+than a file of ``rtl/`` or ``dv/``, is first run again through make, so
+``make coverage`` also works on its own. Testbenches and macro models are not
+measured (``dv/scripts/coverage.vlt``). The target fails when lines or
+branches of the RTL as a whole fall below 90% after exclusions, when a test
+fails, when a cover point is never hit, or when a cover point named in this
+plan exists nowhere. Data of a failing test is not merged.
 
 A line counts as covered when a statement block that contains it ran. Every
 side of an ``if``, every ``case`` item and both sides of ``?:`` count as

@@ -5,9 +5,11 @@ set -uo pipefail
 
 # Compile a unit bench at -O0, which halves its build. Unit tests run for
 # seconds, so the slower model costs little.
+coverage=()
 optimize=(-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
 while [[ ${1:-} == --* ]]; do
   case $1 in
+    --coverage) coverage=(--coverage-line --coverage-user dv/scripts/coverage.vlt) ;;
     # A top-level bench runs for minutes, so it is compiled at -O1. The gate
     # optimization is skipped because it takes four of the five minutes of the
     # conversion, and the model without it runs only about a tenth slower.
@@ -42,4 +44,4 @@ exec 9>"$obj.lock"
 flock 9
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${optimize[@]}" \
-  "${jobs[@]}" --top-module "$top" -Mdir "$obj" "$@" >>"$log" 2>&1
+  "${coverage[@]}" "${jobs[@]}" --top-module "$top" -Mdir "$obj" "$@" >>"$log" 2>&1

@@ -56,10 +56,12 @@ fi
 case $simulator in
   verilator)
     obj=$work_dir/obj
-    dv/build_bench.sh "$top" "$obj" "$log" -Werror-USERERROR -Werror-USERFATAL \
+    data=$work_dir/coverage.dat
+    rm -f "$data"
+    dv/build_bench.sh --coverage "$top" "$obj" "$log" -Werror-USERERROR -Werror-USERFATAL \
       -f "$test_dir/files.f" || finish FAIL "build failed"
-    timeout "$time_limit" "$obj/V$top" +verilator+seed+1 "${plusargs[@]}" >>"$log" 2>&1 ||
-      finish FAIL "run exited with $?"
+    timeout "$time_limit" "$obj/V$top" +verilator+seed+1 "${plusargs[@]}" \
+      "+verilator+coverage+file+$data" >>"$log" 2>&1 || finish FAIL "run exited with $?"
     ;;
   sim4)
     [[ -n ${SIM4:-} ]] || finish FAIL "SIM4 names no four-state simulator"

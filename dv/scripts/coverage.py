@@ -4,40 +4,24 @@
 import argparse
 import os
 import re
-import resource
 import shlex
 import subprocess
 import sys
-import threading
 import time
 from collections import defaultdict
-from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TOP_FILES = "rtl/ym_sim.f"
 TEST_PLAN = Path("doc/verification.rst")
 
-# Flags of the test builds, with coverage added
-VERILATOR_FLAGS = [
-    "--binary",
-    "--timing",
-    "--assert",
-    "-Wno-fatal",
-    "-Wno-lint",
-    "-Wno-style",
-    "--coverage-line",
-    "--coverage-user",
-]
-UNIT_FLAGS = ["-Werror-USERERROR", "-Werror-USERFATAL"]
+# Where the test runners leave the data of each Verilator run
+UNIT_WORK = Path("build/units")
+TOP_WORK = Path("build/top/verilator")
 
-# Compile the evaluation code at -O1 and the start-up code at -O0. This halves
-# the compile time of the large benches, and the tests run as fast as at -Os.
-COMPILE_FLAGS = ["-MAKEFLAGS", "OPT_FAST=-O1", "-MAKEFLAGS", "OPT_SLOW=-O0"]
-
-# Count no lines in the testbenches, the macro models or the simulator's own
-# library, which only makes the builds larger. Cover points there still count.
-UNMEASURED = ["dv/*", "rtl/macros/*", "*/verilated_std.sv"]
+# Files that no test reads, so that editing them leaves the data of the last
+# make test valid
+NOT_TEST_INPUTS = ["dv/coverage_waivers.txt", "dv/mutants*.tsv", "dv/scripts/coverage.py"]
 
 BRANCH_NAMES = {
     "if": "if branch",
@@ -48,12 +32,9 @@ BRANCH_NAMES = {
     "cond_else": "?: false side",
 }
 
-print_lock = threading.Lock()
-
 
 def say(message):
-    with print_lock:
-        print(message, flush=True)
+    print(message, flush=True)
 
 
 def percent(hit, total):
@@ -74,206 +55,81 @@ def read_file_list(path):
 # Tests
 
 
-class Job:
-    def __init__(self, name, weight, action, after=None):
+class Test:
+    def __init__(self, name, result, data):
         self.name = name
-        self.weight = weight
-        self.action = action
-        self.after = after
-        self.passed = None
-        self.reason = ""
-        self.seconds = 0.0
+        self.result = result
+        self.data = data
+
+    def outcome(self):
+        return self.result.read_text().strip() if self.result.exists() else ""
 
 
-def run_logged(command, log, timeout=None):
-    with open(log, "a") as handle:
-        handle.write("$ " + shlex.join(command) + "\n")
-        handle.flush()
-        try:
-            return subprocess.run(
-                command, stdout=handle, stderr=subprocess.STDOUT, timeout=timeout
-            ).returncode
-        except subprocess.TimeoutExpired:
-            handle.write(f"timed out after {timeout} s\n")
-            return 124
-
-
-def write_config(build):
-    build.mkdir(parents=True, exist_ok=True)
-    config = build / "coverage.vlt"
-    rows = ["`verilator_config"]
-    rows += [f'coverage_off -file "{pattern}"' for pattern in UNMEASURED]
-    config.write_text("\n".join(rows) + "\n")
-    return config
-
-
-def build_action(name, top, sources, obj, jobs, config, extra=()):
-    def action(job):
-        obj.parent.mkdir(parents=True, exist_ok=True)
-        log = obj.parent / "build.log"
-        log.write_text("")
-        start = time.time()
-        say(f"BUILD {name} ({jobs} jobs)")
-        command = ["verilator", *VERILATOR_FLAGS, *COMPILE_FLAGS, *extra]
-        command += ["-j", str(jobs), str(config), "--top-module", top, *sources, "-Mdir", str(obj)]
-        if run_logged(command, log) != 0:
-            say(f"FAIL  build {name:24} {time.time() - start:5.0f}s  (log {log})")
-            return False, f"build failed (log {log})"
-        job.seconds = time.time() - start
-        say(f"BUILT {name:30} {job.seconds:5.0f}s")
-        return True, ""
-
-    return action
-
-
-def run_action(name, command, log, data, timeout, pass_line, before=None, check=None):
-    def action(job):
-        log.write_text("")
-        data.unlink(missing_ok=True)
-        start = time.time()
-        reason = before(log) if before else ""
-        if not reason:
-            status = run_logged(command, log, timeout)
-            text = log.read_text(errors="replace")
-            if status != 0:
-                reason = f"exited with {status}"
-            elif not re.search(pass_line, text, re.MULTILINE):
-                reason = "no PASS line"
-            elif check and run_logged(check, log) != 0:
-                reason = "record check failed"
-            elif not data.exists():
-                reason = "wrote no coverage data"
-        seconds = time.time() - start
-        if reason:
-            say(f"FAIL  {name:30} {seconds:5.0f}s  {reason} (log {log})")
-            data.unlink(missing_ok=True)
-            return False, reason
-        say(f"PASS  {name:30} {seconds:5.0f}s")
-        return True, ""
-
-    return action
-
-
-def unit_jobs(build, unit, jobs, time_limit, config):
-    folder = Path("dv/units") / unit
-    work = build / "units" / unit
-    top = f"tb_{unit}"
-    obj = work / "obj"
-    data = work / "coverage.dat"
-    generator = folder / "gen.py"
-    cases = work / "cases"
-    command = [str(obj / f"V{top}"), "+verilator+seed+1"]
-    if generator.exists():
-        command.append(f"+cases={cases}")
-    command.append(f"+verilator+coverage+file+{data}")
-
-    # Generate the cases as the unit runner does
-    def generate(log):
-        if not generator.exists():
-            return ""
-        subprocess.run(["rm", "-rf", str(cases)], check=True)
-        if run_logged([sys.executable, str(generator), str(cases)], log) != 0:
-            return "gen.py failed"
-        return ""
-
-    sources = ["-f", str(folder / "files.f")]
-    action = build_action(unit, top, sources, obj, jobs, config, UNIT_FLAGS)
-    built = Job(f"build {unit}", jobs, action)
-    pass_line = rf"^PASS {top}\s*$"
-    action = run_action(unit, command, work / "run.log", data, time_limit, pass_line, generate)
-    return built, Job(unit, 1, action, built)
-
-
-def top_settings():
+def top_tests():
     fragment = Path("dv/top/tests.mk")
     if not fragment.exists():
         raise SystemExit(f"coverage: {fragment} not found, so the top-level tests cannot run")
     recipe = (
         "coverage-settings: ; "
-        "$(foreach test,$(TOP_TESTS),$(info test $(test) $(TOP_SEED_$(test))))"
-        "$(info files $(TOP_DV_FILES))@:"
+        "$(foreach test,$(TOP_TESTS),$(info test $(test) $(TOP_SEED_$(test))))@:"
     )
     command = ["make", "-s", "--no-print-directory", "-f", str(fragment), "--eval", recipe]
     result = subprocess.run([*command, "coverage-settings"], capture_output=True, text=True)
     if result.returncode != 0:
         raise SystemExit(f"coverage: cannot read {fragment}:\n{result.stderr}")
-    tests, files = [], []
+    tests = []
     for line in result.stdout.splitlines():
         words = line.split()
         if words[:1] == ["test"]:
             if len(words) != 3:
                 raise SystemExit(f"coverage: top-level test {words[1]} has no seed in {fragment}")
-            tests.append((words[1], words[2]))
-        elif words[:1] == ["files"]:
-            files = words[1:]
+            tests.append(words[1])
     if not tests:
         raise SystemExit(f"coverage: {fragment} lists no top-level tests")
-    return tests, files
+    return tests
 
 
-def top_jobs(build, tests, dv_files, jobs, time_limit, config):
-    work = build / "top"
-    obj = work / "obj"
-    sources = ["-f", TOP_FILES, *dv_files]
-    built = Job("build tb_top", jobs, build_action("tb_top", "tb_top", sources, obj, jobs, config))
-    runs = []
-    for test, seed in tests:
-        data = work / f"{test}.dat"
-        dump = work / f"{test}.rec"
-        command = [
-            str(obj / "Vtb_top"),
-            f"+verilator+seed+{seed}",
-            f"+test={test}",
-            f"+dump={dump}",
-            f"+verilator+coverage+file+{data}",
-        ]
-        check = [sys.executable, "dv/tests/check_records.py", str(dump)]
-
-        # Remove the dump of an earlier run
-        def clear(log, dump=dump):
-            dump.unlink(missing_ok=True)
-            return ""
-
-        pass_line = rf"^PASS tb_top {test}\s*$"
-        log = work / f"{test}.log"
-        action = run_action(f"top {test}", command, log, data, time_limit, pass_line, clear, check)
-        runs.append(Job(f"top {test}", 1, action, built))
-    return built, runs
+def list_tests(results):
+    units = sorted(path.parent.name for path in Path("dv/units").glob("*/files.f"))
+    tests = [
+        Test(unit, results / f"unit.{unit}.verilator", UNIT_WORK / unit / "coverage.dat")
+        for unit in units
+    ]
+    for name in top_tests():
+        tests.append(
+            Test(f"top {name}", results / f"top.{name}.verilator", TOP_WORK / f"{name}.dat")
+        )
+    return units, tests
 
 
-def schedule(jobs, capacity):
-    waiting = list(jobs)
-    running = {}
-    with ThreadPoolExecutor(max_workers=max(1, len(jobs))) as pool:
-        while waiting or running:
-            free = capacity - sum(job.weight for job in running.values())
-            for job in list(waiting):
-                if job.after and job.after.passed is None:
-                    continue
-                if job.after and not job.after.passed:
-                    waiting.remove(job)
-                    job.passed, job.reason = False, job.after.reason
-                    say(f"FAIL  {job.name:30}        not run: {job.reason}")
-                    continue
-                if job.weight > free and running:
-                    continue
-                waiting.remove(job)
-                running[pool.submit(job.action, job)] = job
-                free -= job.weight
-            if not running:
+def newest_input():
+    newest = 0.0
+    for folder in ("rtl", "dv"):
+        for path in Path(folder).rglob("*"):
+            if not path.is_file() or "__pycache__" in path.parts:
                 continue
-            done, _ = wait(running, return_when=FIRST_COMPLETED)
-            for future in done:
-                job = running.pop(future)
-                try:
-                    job.passed, job.reason = future.result()
-                except Exception as error:  # report a crash as a failure
-                    job.passed, job.reason = False, f"{type(error).__name__}: {error}"
-                    say(f"FAIL  {job.name:30}        {job.reason}")
+            if any(path.match(pattern) for pattern in NOT_TEST_INPUTS):
+                continue
+            newest = max(newest, path.stat().st_mtime)
+    return newest
 
 
-def data_files(build):
-    return [*build.glob("units/*/coverage.dat"), *build.glob("top/*.dat")]
+# A result of make test counts only when it is newer than every test input and
+# a passing run left its data
+def is_current(test, newest):
+    if not test.result.exists() or test.result.stat().st_mtime < newest:
+        return False
+    return test.outcome() != "PASS" or test.data.exists()
+
+
+def run_tests(tests, build, jobs):
+    say(f"coverage: running {len(tests)} tests: {', '.join(test.name for test in tests)}")
+    command = ["make", "-k", "--no-print-directory", f"BUILD={build}"]
+
+    # Share the job slots of the calling make, if it has any
+    if "jobserver-auth" not in os.environ.get("MAKEFLAGS", ""):
+        command.append(f"-j{jobs}")
+    subprocess.run(command + [str(test.result) for test in tests])
 
 
 # Line and branch coverage
@@ -558,12 +414,12 @@ def line_ranges(numbers):
     return ranges
 
 
-def merge(build):
-    data = sorted(str(path) for path in data_files(build))
-    if not data:
-        raise SystemExit("coverage: no coverage data, every test failed or none ran")
-    say(f"MERGE {len(data)} coverage files")
+def merge(build, data):
     merged = build / "merged.dat"
+    merged.unlink(missing_ok=True)
+    if not data:
+        return
+    say(f"MERGE {len(data)} coverage files")
     subprocess.run(["verilator_coverage", "--write", str(merged), *data], check=True)
     info = build / "coverage.info"
     subprocess.run(["verilator_coverage", "--write-info", str(info), str(merged)], check=True)
@@ -571,7 +427,6 @@ def merge(build):
     subprocess.run(
         ["verilator_coverage", *annotate, str(merged)], check=True, stdout=subprocess.DEVNULL
     )
-    return read_points(merged)
 
 
 def coverage_table(files, waivers, compiled, threshold, emit, failures):
@@ -676,7 +531,10 @@ def report(args, build, problems, start):
     failures = list(problems)
     output = []
     emit = output.append
-    points = merge(build)
+    merged = build / "merged.dat"
+    if not merged.exists():
+        raise SystemExit("coverage: no coverage data, every test failed or none ran")
+    points = read_points(merged)
 
     # Apply the exclusions
     waivers, errors = read_waivers(Path(args.waivers))
@@ -746,7 +604,8 @@ def report(args, build, problems, start):
 
 def main():
     parser = argparse.ArgumentParser(description="Line, branch and cover point coverage of the RTL")
-    parser.add_argument("--build", default="build/coverage", help="build folder")
+    parser.add_argument("--build", default="build/coverage", help="report folder")
+    parser.add_argument("--tests", default="build", help="build folder of make test")
     parser.add_argument("--waivers", default="dv/coverage_waivers.txt", help="exclusion file")
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="cores")
     parser.add_argument("--threshold", type=float, default=90.0, help="percent required")
@@ -754,55 +613,39 @@ def main():
     args = parser.parse_args()
     os.chdir(ROOT)
     build = Path(args.build)
+    build.mkdir(parents=True, exist_ok=True)
     start = time.time()
     results = build / "tests.txt"
 
     if not args.report_only:
-        # List the tests
-        units = sorted(path.parent.name for path in Path("dv/units").glob("*/files.f"))
-        tests, dv_files = top_settings()
-        time_limit = int(os.environ.get("TEST_TIME_LIMIT", "900"))
-        say(f"coverage: {len(units)} unit and {len(tests)} top-level tests on {args.jobs} cores")
+        results.unlink(missing_ok=True)
+        units, tests = list_tests(Path(args.tests) / "results")
+        say(f"coverage: {len(units)} unit and {len(tests) - len(units)} top-level tests")
 
-        # Build the large benches first with half the cores, the rest with two each
-        for stale in [results, *data_files(build)]:
-            stale.unlink(missing_ok=True)
-        config = write_config(build)
-        large = max(1, args.jobs // 2)
-        small = 1 if args.jobs < 4 else 2
-        top_build, runs = top_jobs(build, tests, dv_files, large, time_limit, config)
-        builds = [top_build]
-        for unit in units:
-            files = read_file_list(Path("dv/units") / unit / "files.f")
-            jobs = large if "rtl/ym_top.sv" in files else small
-            built, ran = unit_jobs(build, unit, jobs, time_limit, config)
-            builds.append(built)
-            runs.append(ran)
+        # Run the tests that make test left without current data
+        newest = newest_input()
+        missing = [test for test in tests if not is_current(test, newest)]
+        if missing:
+            run_tests(missing, args.tests, args.jobs)
+        else:
+            say("coverage: every test has current data from make test")
 
-        # Start the slowest builds of the last full run first, and new ones before them
-        timing = build / "timing.txt"
-        last = {}
-        if timing.exists():
-            for row in timing.read_text().splitlines():
-                seconds, name = row.split(maxsplit=1)
-                last[name] = float(seconds)
-        builds.sort(key=lambda job: (-job.weight, -last.get(job.name, float("inf"))))
-
-        # Run each test as soon as its bench is built
-        schedule(runs + builds, args.jobs)
-        rows = [f"{'PASS' if job.passed else 'FAIL'} {job.name}\n" for job in runs]
+        # Take the data of the passing tests only
+        rows = []
+        data = []
+        for test in tests:
+            outcome = test.outcome()
+            if outcome == "PASS" and not test.data.exists():
+                say(f"FAIL  {test.name}: wrote no coverage data ({test.data})")
+                outcome = "FAIL"
+            elif outcome != "PASS":
+                say(f"FAIL  {test.name}: {'failed' if outcome else 'did not run'}")
+                outcome = "FAIL"
+            rows.append(f"{outcome} {test.name}\n")
+            if outcome == "PASS":
+                data.append(str(test.data))
         results.write_text("".join(rows))
-        for job in builds:
-            if job.passed and (job.seconds > 5 or job.name not in last):
-                last[job.name] = job.seconds
-        timing.write_text("".join(f"{seconds:.0f} {name}\n" for name, seconds in last.items()))
-        failed = sum(not job.passed for job in runs)
-        usage = resource.getrusage(resource.RUSAGE_CHILDREN)
-        cpu_minutes = (usage.ru_utime + usage.ru_stime) / 60
-        say(
-            f"{len(runs) - failed} passed, {failed} failed in {time.time() - start:.0f}s "
-            f"({cpu_minutes:.1f} CPU minutes)"
-        )
+        merge(build, data)
 
     # Read the verdict of the tests, kept for a later report
     problems = []

@@ -40,11 +40,12 @@ fi
 work_dir=$build_dir/$simulator
 log=$work_dir/$test_name.log
 dump=$work_dir/$test_name.rec
+data=$work_dir/$test_name.dat
 time_limit=${TEST_TIME_LIMIT:-900}
 start=$SECONDS
 
 mkdir -p "$work_dir" "$(dirname "$result")"
-rm -f "$result" "$dump"
+rm -f "$result" "$dump" "$data"
 : >"$log"
 
 finish() {
@@ -64,6 +65,10 @@ finish() {
 plusargs+=("+test=$test_name" "+dump=$dump")
 case $simulator in
   verilator)
+    # Only the full-configuration bench counts coverage
+    if [[ $top == tb_top ]]; then
+      plusargs+=("+verilator+coverage+file+$data")
+    fi
     if [[ $test_name == random_init ]]; then
       plusargs+=(+verilator+rand+reset+2)
     fi

@@ -50,7 +50,7 @@ top-build: $(TOP_BIN)
 $(TOP_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_DV_FILES) $(BENCH_BUILD)
 	@mkdir -p $(TOP_BUILD); : >$(TOP_BUILD)/build.log
 	@echo "BUILD tb_top"
-	@dv/build_bench.sh --top-level tb_top $(TOP_OBJ) $(TOP_BUILD)/build.log \
+	@dv/build_bench.sh --coverage --top-level tb_top $(TOP_OBJ) $(TOP_BUILD)/build.log \
 	  $(TOP_VERILATOR_FLAGS) -f rtl/ym_sim.f $(TOP_DV_FILES) || \
 	  { tail -n 30 $(TOP_BUILD)/build.log; exit 1; }
 

@@ -89,7 +89,7 @@ once, and a second build of the same testbench waits for the first.
 | `make lint` | Verilator `-Wall` and slang on the simulation build and the reduced layout build, and the Verible format check of every SystemVerilog file |
 | `make elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Every unit test in Verilator and in the four-state simulator, then every top-level test |
-| `make coverage` | Line and branch coverage of the RTL from all tests |
+| `make coverage` | Line, branch and cover point coverage of the RTL, merged from the Verilator runs of `make test` |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | Planted one-line faults, each run against its test |
 | `make throughput` | 10,000 consecutive full-occupancy events |
