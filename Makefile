@@ -17,7 +17,11 @@ MACROS := $(notdir $(MACRO_MODELS:.sv=))
 # Tests
 UNITS := $(patsubst dv/units/%/,%,$(sort $(wildcard dv/units/*/)))
 SIMULATORS := verilator sim4
-UNIT_RESULTS := $(foreach sim,$(SIMULATORS),$(UNITS:%=$(BUILD)/results/unit.%.$(sim)))
+
+# Units whose Verilator builds take longest, to start first
+SLOW_UNITS := ym_sum_tree ym_top_regs ym_obj_store ym_out_pack ym_bitonic_sorter ym_ctrl
+UNIT_ORDER := $(filter $(UNITS),$(SLOW_UNITS)) $(filter-out $(SLOW_UNITS),$(UNITS))
+UNIT_RESULTS := $(foreach sim,$(SIMULATORS),$(UNIT_ORDER:%=$(BUILD)/results/unit.%.$(sim)))
 
 # Verilator build jobs of a bench built outside make -j, 0 for one per core.
 # Under make -j the builds share make's job slots instead.
@@ -59,11 +63,17 @@ lint-pnr:
 	slang --top ym_top_pnr -f $(PNR_LIST) -y rtl/macros --libext .sv || status=1; \
 	exit $$status
 
-# Every unit test in each simulator, then every top-level test
-test: $(UNIT_RESULTS) $(TOP_RESULTS)
-	@$(if $^,,echo "no tests found" >&2;) \
-	passed=$$(cat /dev/null $^ | grep -cx PASS || true); \
-	failed=$$(($(words $^) - passed)); \
+# Every unit, top-level, reduced and chain test in each simulator. Make starts
+# the prerequisites in this order, so the large benches and the unit tests with
+# the longest builds go first and the short four-state runs fill in behind them.
+TEST_BENCHES := $(if $(filter verilator,$(TOP_SIMULATORS)),$(TOP_BIN) $(CHAIN_BIN) $(TOP_REDUCED_BIN))
+TEST_RESULTS := $(filter %.verilator,$(UNIT_RESULTS) $(TOP_RESULTS)) \
+	$(filter %.sim4,$(TOP_RESULTS) $(UNIT_RESULTS))
+
+test: $(TEST_BENCHES) $(TEST_RESULTS)
+	@$(if $(TEST_RESULTS),,echo "no tests found" >&2;) \
+	passed=$$(cat /dev/null $(TEST_RESULTS) | grep -cx PASS || true); \
+	failed=$$(($(words $(TEST_RESULTS)) - passed)); \
 	echo "$$passed passed, $$failed failed"; \
 	[[ $$failed -eq 0 && $$passed -gt 0 ]]
 
