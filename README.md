@@ -70,12 +70,17 @@ through [sw/ym_regs.h](sw/ym_regs.h).
 
 ## Building and testing
 
-CI runs `.ci/run`, which installs what the checks need and then runs the test
-command:
+CI runs `.ci/run`, which installs what the checks need and then runs these
+targets on all cores:
 
 ```
 make lint elab test formal coverage mutants
 ```
+
+`make formal` and `make mutants` run at low priority beside `make test`, so
+they take only the cores that the tests leave idle. `make coverage` runs once
+`make test` has finished, because it merges the coverage data of the tests.
+`.ci/run` prints the result of each target and fails if any of them fails.
 
 `make test` alone runs every unit and top-level test and ends with a line
 `N passed, N failed`. Under `make -jN` every Verilator build takes its compile
