@@ -24,7 +24,9 @@ Unit tests
 once in each simulator. If the folder has a ``gen.py``, the script writes the
 stimulus and expected values first and passes their folder to the testbench as
 ``+cases``. A test passes only if it prints ``PASS tb_<unit>``. The log of
-each run is ``build/units/<unit>/<simulator>.log``. The testbenches of
+each run is ``build/units/<unit>/<simulator>.log``. The Verilator model of a
+unit test is compiled at ``-O0``, because its build takes minutes and its run
+only seconds. The testbenches of
 ``ym_obj_store``, ``ym_pf_link`` and ``ym_pu_weight`` run the full and the
 reduced configuration side by side. The testbenches of ``ym_obj_store``,
 ``ym_cordic_xy``, ``ym_sum_tree``, ``ym_met_mag`` and ``ym_out_pack`` also
@@ -371,7 +373,11 @@ Top-level tests
 
 ``dv/top/tests.mk`` builds ``tb_top`` once with Verilator and runs each test
 as ``make top-NAME`` with its own fixed seed. A test passes when the testbench
-prints ``PASS tb_top NAME`` and ``check_records.py`` passes on its dump.
+prints ``PASS tb_top NAME`` and ``check_records.py`` passes on its dump. The
+top-level, reduced and chain benches are compiled at ``-O1``. The top-level
+and reduced benches are converted without Verilator's gate optimization
+(``-fno-gate``), which takes about four of the five minutes of their
+conversion, while the model runs only about a tenth slower without it.
 Unless the table says otherwise, a test runs 80 events at L = 384, chain
 position 2 with a window of 20, 10% random stalls and the ``random`` case
 file. Both banks then hold the reset jet settings (``JET_SEED_PT`` 20 and
@@ -393,7 +399,8 @@ switch tests, which holds 40 and 40000.
      - Event numbers and lock across the wrap
    * - ``random_init``
      - Random first event, and ``ym_top`` starting from random two-state
-       values (in Verilator a second build with random initial values)
+       values (in Verilator the same build, run with
+       ``+verilator+rand+reset+2``)
      - Reset brings every register out of an arbitrary state
    * - ``empty``
      - 40 events with no objects, chain position 0
@@ -998,13 +1005,18 @@ outcomes of the last run are in ``dv/mutants_results.tsv``.
 Coverage
 ========
 
-``make coverage`` builds every unit test and the top-level bench with line,
-branch and cover-point counting in ``build/coverage``, runs each test with the
-seeds and plusargs of ``make test``, merges the data and reports on the files
-of ``rtl/``. Testbenches and macro models are not measured. The target fails
-when lines or branches of the RTL as a whole fall below 90% after exclusions,
-when a test fails, when a cover point is never hit, or when a cover point named
-in this plan exists nowhere. Data of a failing test is not merged.
+The Verilator builds of the unit tests and of the full-configuration
+top-level bench count lines, branches and cover points, so each Verilator run
+of these tests in ``make test`` leaves its coverage data beside its log
+(``build/units/<unit>/coverage.dat`` and ``build/top/verilator/<test>.dat``).
+``make coverage`` merges the data of the passing runs in ``build/coverage``
+and reports on the files of ``rtl/``. A test whose data is missing, or older
+than a file of ``rtl/`` or ``dv/``, is first run again through make, so
+``make coverage`` also works on its own. Testbenches and macro models are not
+measured (``dv/scripts/coverage.vlt``). The target fails when lines or
+branches of the RTL as a whole fall below 90% after exclusions, when a test
+fails, when a cover point is never hit, or when a cover point named in this
+plan exists nowhere. Data of a failing test is not merged.
 
 A line counts as covered when a statement block that contains it ran. Every
 side of an ``if``, every ``case`` item and both sides of ``?:`` count as

@@ -14,7 +14,6 @@ test_dir=dv/units/$unit
 work_dir=build/units/$unit
 top=tb_$unit
 log=$work_dir/$simulator.log
-build_jobs=${BUILD_JOBS:-0}
 time_limit=${TEST_TIME_LIMIT:-900}
 start=$SECONDS
 
@@ -57,12 +56,12 @@ fi
 case $simulator in
   verilator)
     obj=$work_dir/obj
-    verilator --binary --timing --assert -j "$build_jobs" \
-      -Wno-fatal -Wno-lint -Wno-style -Werror-USERERROR -Werror-USERFATAL \
-      --top-module "$top" -f "$test_dir/files.f" -Mdir "$obj" >>"$log" 2>&1 ||
-      finish FAIL "build failed"
-    timeout "$time_limit" "$obj/V$top" +verilator+seed+1 "${plusargs[@]}" >>"$log" 2>&1 ||
-      finish FAIL "run exited with $?"
+    data=$work_dir/coverage.dat
+    rm -f "$data"
+    dv/build_bench.sh --coverage "$top" "$obj" "$log" -Werror-USERERROR -Werror-USERFATAL \
+      -f "$test_dir/files.f" || finish FAIL "build failed"
+    timeout "$time_limit" "$obj/V$top" +verilator+seed+1 "${plusargs[@]}" \
+      "+verilator+coverage+file+$data" >>"$log" 2>&1 || finish FAIL "run exited with $?"
     ;;
   sim4)
     [[ -n ${SIM4:-} ]] || finish FAIL "SIM4 names no four-state simulator"

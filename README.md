@@ -76,22 +76,31 @@ through [sw/ym_regs.h](sw/ym_regs.h).
 
 ## Building and testing
 
-CI runs `.ci/run`, which installs what the checks need and then runs the test
-command:
+CI runs `.ci/run`, which installs what the checks need and then runs these
+targets on all cores:
 
 ```
 make lint elab test formal coverage mutants
 ```
 
+`make formal` and `make mutants` run at low priority beside `make test`, so
+they take only the cores that the tests leave idle. `make coverage` runs once
+`make test` has finished, because it merges the coverage data of the tests.
+`.ci/run` prints the result of each target and fails if any of them fails.
+
 `make test` alone runs every unit and top-level test and ends with a line
-`N passed, N failed`.
+`N passed, N failed`. Under `make -jN` every Verilator build takes its compile
+jobs from the same N job slots, so `make -j8 test` keeps eight cores busy and
+no more. A build outside `make -j`, such as that of a mutant, uses
+`BUILD_JOBS` compile jobs (one per core by default). Each testbench is built
+once, and a second build of the same testbench waits for the first.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build and the reduced layout build, and the Verible format check of every SystemVerilog file |
 | `make elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Every unit test in Verilator and in the four-state simulator, then every top-level test |
-| `make coverage` | Line and branch coverage of the RTL from all tests |
+| `make coverage` | Line, branch and cover point coverage of the RTL, merged from the Verilator runs of `make test` |
 | `make formal` | SymbiYosys proofs |
 | `make mutants` | Planted one-line faults, each run against its test |
 | `make throughput` | 10,000 consecutive full-occupancy events |
