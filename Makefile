@@ -64,10 +64,13 @@ lint-pnr:
 	exit $$status
 
 # Every unit, top-level, reduced and chain test in each simulator. Make starts
-# the prerequisites in this order, so the large benches and the unit tests with
-# the longest builds go first and the short four-state runs fill in behind them.
+# the prerequisites in this order, so the large benches go first, then the two
+# runs that take minutes as soon as their bench is built, then the unit tests
+# with the longest builds. The short four-state runs fill in behind them.
 TEST_BENCHES := $(if $(filter verilator,$(TOP_SIMULATORS)),$(TOP_BIN) $(CHAIN_BIN) $(TOP_REDUCED_BIN))
-TEST_RESULTS := $(filter %.verilator,$(UNIT_RESULTS) $(TOP_RESULTS)) \
+SLOW_RUNS := $(filter %/top.throughput.verilator %/chain.chain_clean.verilator,$(TOP_RESULTS))
+TEST_RESULTS := $(SLOW_RUNS) \
+	$(filter-out $(SLOW_RUNS),$(filter %.verilator,$(UNIT_RESULTS) $(TOP_RESULTS))) \
 	$(filter %.sim4,$(TOP_RESULTS) $(UNIT_RESULTS))
 
 test: $(TEST_BENCHES) $(TEST_RESULTS)
