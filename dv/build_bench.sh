@@ -10,9 +10,10 @@ optimize=(-MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0)
 while [[ ${1:-} == --* ]]; do
   case $1 in
     --coverage) coverage=(--coverage-line --coverage-user dv/scripts/coverage.vlt) ;;
-    # A top-level bench runs for minutes, so it is compiled at -O1. The gate
-    # optimization is skipped because it takes four of the five minutes of the
-    # conversion, and the model without it runs only about a tenth slower.
+    # Compile a top-level bench at -O1, because at -O0 its tests run five to
+    # seven times slower and throughput would pass the time limit. Skip the
+    # gate optimization, which takes four of the five minutes of the
+    # conversion, while the model without it runs only about a tenth slower.
     --top-level) optimize=(-fno-gate -MAKEFLAGS OPT_FAST=-O1) ;;
     *)
       echo "build_bench.sh: unknown option $1" >&2
@@ -38,7 +39,7 @@ else
 fi
 
 # Wait for any other build of the same bench, because two compilers writing one
-# folder can crash or leave a broken model
+# folder can crash or leave a broken model.
 mkdir -p "$(dirname "$obj")"
 exec 9>"$obj.lock"
 flock 9
