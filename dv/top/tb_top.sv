@@ -182,6 +182,7 @@ module tb_top #(
   int                   cover_count          [   NumCover];
   jet_cover_t           jet_cover_now;
   jet_cover_t           jet_cover_hit;
+  jet_cover_t           jet_cover_held = '0;
   int                   jet_cover_count      [NumJetCover];
 
   // Record beats as accepted, and the headers of the records checked so far
@@ -291,9 +292,18 @@ module tb_top #(
     end
     cover_hit <= model.cover_now;
     for (int point = 0; point < NumCover; point++) if (model.cover_now[point]) cover_count[point]++;
-    jet_cover_hit <= jet_cover_now;
     for (int point = 0; point < NumJetCover; point++)
     if (jet_cover_now[point]) jet_cover_count[point]++;
+
+    // Hold jet hits while the unit assertions rest. Verilator's $assertoff stops the bench's
+    // own cover properties too, whatever scope it names, so a hit then would go uncounted.
+    jet_cover_held |= jet_cover_now;
+    if (now >= asserts_resume) begin
+      jet_cover_hit <= jet_cover_held;
+      jet_cover_held = '0;
+    end else begin
+      jet_cover_hit <= '0;
+    end
     jet_cover_now = '0;
 
     // Slot sync source
