@@ -114,53 +114,57 @@ The site tools and how they are called are described in
 
 ## Measured results
 
-Every figure below names the make target that measured it. All of them come
-from one run on a clean clone of this version on an 8-core machine: `.ci/run`
-(`make lint elab test formal coverage mutants` with an empty home folder),
-with `make synth`, `make pnr`, `make eq`, `make gls` and `make throughput`
-run in the same clone beside it. The first start of `make throughput` built
-the top-level testbench in the same folder at the same time as `make test` and
-its compiler crashed, so it was started again once `make test` had finished.
+Every figure below names the make target that measured it. The checks of
+`.ci/run` come from one run on a clean clone of this version on an 8-core
+machine (`make lint elab test formal coverage mutants` with an empty home
+folder, 18 minutes 34 seconds from start to end). `make synth`, `make pnr`, `make eq` and
+`make gls` ran on the same RTL in a second checkout beside it.
 
 | Target | Requirement | Result |
 |---|---|---|
-| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator (116 runs) | 116 passed, 0 failed |
-| `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record bit-identical to the model, 5% random stalls |
-| `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 324, 384, 446 and 480, in every fault and watchdog test, and at each member's own L (324 to 480) in `chain_mixed_latency` |
+| `.ci/run` | CI near half an hour | 18 minutes 34 seconds on 8 cores |
+| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator (128 runs) | 128 passed, 0 failed |
+| `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record bit-identical to the model, jet beats included, 5% random stalls |
+| `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 324, 384, 446 and 480, in every fault, watchdog and jet test, and at each member's own L (324 to 480) in `chain_mixed_latency` |
 | `make test` (`throughput`, four-state run, record check) | Candidate px, py within 2 LSB of floating point | worst 0.556 LSB |
 | `make test` (`throughput`, four-state run, record check) | MET angle within 2 LSB of atan2 | worst 0.517 LSB |
 | `make test` (`throughput`, four-state run, record check) | MET magnitude within the bound 1.27% of hypot + 1 LSB | worst 0.990 of the bound |
+| `make test` (record check of every top-level and chain test) | Jets equal to an independent NumPy clustering of each record's own candidates | every jet of every locked record equal, 64,500 jets in `throughput` |
 | `make gls` (record check) | The same bounds on the reduced netlist | worst 0.524 LSB, 0.500 LSB and 0.887 of the bound |
 | `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum 12,582,144 (8 x 96 x 16383) in 24 bits, no `saturated` flag |
-| `make formal` | Proofs of the slot timer, record packer, aligner and sum tree, with the watchdog clear left free | 4 of 4 proved by induction (unbounded), each with its cover task |
-| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.6% of lines, 98.8% of branches after exclusions, every RTL file at 90% or more on its own; 44 of 44 cover points hit |
-| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 27 killed, 3 survivors (M10, M31, M33) that `dv/mutants_survivors.tsv` records as proved equivalent, 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants` |
-| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 528,501 cells, 102,767 registers, 81,036 um2; worst setup slack +0.7 ps before buffering (aligner, `cut_region_q` to `token_q`) and +7.0 ps by the layout estimate, 0 failing endpoints |
-| `make pnr` | Reduced build (`ym_top_pnr`), both corners, every net routed, no DRC, no negative slack | 187,041 cells; 269,469 of 269,469 nets routed, 0 DRC; setup +142.6 ps WC, +801.1 ps BC; hold +38.0 ps WC, +6.7 ps BC |
+| `make formal` | Proofs of the slot timer, record packer, aligner, sum tree and jet unit, with the watchdog clear left free | 5 of 5 proved by induction (unbounded), each with its cover task |
+| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.5% of lines, 98.9% of branches after exclusions, every RTL file at 90% or more on its own (the jet unit files 95.1% or more); 66 of 66 cover points hit |
+| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 33 faults, M36 to M39 in the jet unit: 29 killed, 4 survivors (M10, M31, M33, M38) that `dv/mutants_survivors.tsv` records as proved equivalent, 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants` |
+| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 634,305 cells, 120,142 registers, 95,539 um2; worst setup slack +21.3 ps before buffering (aligner, `port_slot_q` to `token_q`) and +1.8 ps by the layout estimate, 0 failing endpoints |
+| `make pnr` | Reduced build (`ym_top_pnr`) with the jet unit, both corners, every net routed, no DRC, no negative slack | 212,697 cells; 306,603 of 306,603 nets routed, 0 DRC; setup +88.2 ps WC, +885.0 ps BC; hold +35.2 ps WC, +6.5 ps BC |
 | `make eq` | Routed reduced netlist equal to its RTL | equivalent |
-| `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records bit-identical to the model, 0 of 7,285 cycles with an unknown control output |
+| `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records bit-identical to the model, 0 of 7,290 cycles with an unknown control output |
 
 The five largest units of the full design, from `make synth` (`units.txt`;
 each combinational cell counts for the unit of the first register it feeds):
 
 | Unit | Cells | Registers |
 |---|---|---|
-| `u_obj_store` | 236,830 | 40,519 |
-| `u_pu_weight` | 130,761 | 22,316 |
-| `u_pf_link` | 55,307 | 15,545 |
-| `u_cordic_xy` | 24,422 | 7,091 |
-| `u_ctrl` | 23,815 | 4,738 |
+| `u_obj_store` | 236,847 | 40,519 |
+| `u_pu_weight` | 130,733 | 22,316 |
+| `u_jet_cluster` | 102,385 | 17,108 |
+| `u_pf_link` | 56,254 | 15,545 |
+| `u_cordic_xy` | 24,475 | 7,091 |
 
 The layout runs the reduced configuration of `rtl/ym_pkg.sv` (8 tracks, 8
-clusters, 2 muons per event) through `rtl/ym_top_pnr.sv`.
+clusters, 2 muons per event, 18 jet capture entries) through
+`rtl/ym_top_pnr.sv`.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Reduced layout build is above 40,000 cells | 187,041 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 14 minutes on 8 busy cores. The full design is synthesized and timed (`make synth`) but not laid out. |
-| Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 75.5 ps before buffering at 16 endpoints of the pile-up reciprocal product (`pt2_mant_c_q` to `product_d_q`), and meets by 7.0 ps by the layout estimate and by 142.6 ps after routing. The worst path starts in the copy of pT^2 of one cluster lane and ends in the product of another, so synthesis merges the per-lane copies that are there to split the fan-out. The full design has no negative path before buffering, but its margin there is only 0.7 ps. |
-| Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. |
+| HT and MHT, track-only MET, isolation sums, top-N output | Later features, not built yet. |
+| Exact jet px and py have no reader yet | The jet unit sums the px and py of each jet for the HT and MHT, which are not built yet. Synthesis removes the unread px and py capture and sums, so `make synth`, `make pnr`, `make eq` and the cell count of `u_jet_cluster` leave them out. They are checked in simulation (unit test of `ym_jet_cluster`). |
+| Reduced layout build is above 40,000 cells | 212,697 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 6 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. |
+| Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 99.7 ps before buffering at 16 endpoints of the pile-up reciprocal product (`pt2_mant_c_q` to `product_d_q`), and meets by 7.1 ps by the layout estimate and after routing (see `make pnr` above). The worst path starts in the copy of pT^2 of one cluster lane and ends in the product of another, so synthesis merges the per-lane copies that are there to split the fan-out. The full design has no negative path before buffering, but its margin by the layout estimate is only 1.8 ps. |
+| Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. Verilator turns the bench's own cover properties off with them, whatever scope is named, so the bench holds its jet cover hits until the assertions are back on. |
+| Jet proof is partial | `formal/jet_cluster` proves at four capture entries that no slot joins two jets and that every jet holds its own seed. The choice of the seed, the cone test, the sums and the sort are checked in simulation only. |
 | The `ym_ctrl` unit test's carry check depends on its stimulus | The check of the carry across two clears also requires that every link lost objects in the cleared events, so that a zero carry cannot pass unnoticed. With another random stream it can stop on a zero count without a design fault. |
 | Coverage leaves out the chain and reduced tests | `make coverage` measures the unit tests and the full-configuration top-level tests only. |
 
