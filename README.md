@@ -118,7 +118,9 @@ Every figure below names the make target that measured it. The checks of
 `.ci/run` come from one run on a clean clone of this version on an 8-core
 machine (`make lint elab test formal coverage mutants` with an empty home
 folder, 18 minutes 34 seconds from start to end). `make synth`, `make pnr`, `make eq` and
-`make gls` ran on the same RTL in a second checkout beside it.
+`make gls` ran on the same RTL in a second checkout beside it. The run was of
+the commit before the one that wrote these figures, which changes only this
+README and the mutant results file.
 
 | Target | Requirement | Result |
 |---|---|---|
