@@ -4,11 +4,11 @@ yurt-met interface
 
 yurt-met is one phi-sector instance of a Level-1 particle-flow and pile-up
 correlator. It takes six 64-bit AXI4-Stream input links, accepts one event per
-slot of 64 cycles, and sends exactly one 54-beat record per slot at a fixed
+slot of 64 cycles, and sends exactly one 55-beat record per slot at a fixed
 latency L after the slot starts. Each record holds up to 96 weighted
 candidates, the local and chained transverse-momentum sums, the missing
-transverse energy (MET), the per-link status of the event and up to eight
-seeded-cone jets. A cascade port
+transverse energy (MET), the per-link status of the event, up to eight
+seeded-cone jets, and the chained jet HT and missing HT (MHT). A cascade port
 pair chains the partial sums of the instances of one chip.
 
 This document specifies what you see at the ports and registers, completely
@@ -63,11 +63,11 @@ All ports are synchronous to ``clk``. The link ports are arrays ``[5:0]``.
      - Marks the header word of a frame
    * - ``cascade_i``
      - in
-     - 93
+     - 168
      - Partial sums from the upstream instance, push only (``ym_cascade_t``)
    * - ``cascade_o``
      - out
-     - 93
+     - 168
      - Partial sums to the downstream instance (``ym_cascade_t``); fields other than ``valid`` are undefined while ``valid`` is low
    * - ``paddr_i``
      - in
@@ -122,7 +122,8 @@ All ports are synchronous to ``clk``. The link ports are arrays ``[5:0]``.
      - 1
      - Level interrupt: any bit set in both ``IRQ_STATUS`` and ``IRQ_MASK``
 
-The cascade struct ``ym_cascade_t`` is 93 bits wide.
+The cascade struct ``ym_cascade_t`` is 168 bits wide. One transfer carries
+every partial of an event: the candidate sums and the HT sums.
 
 .. list-table:: Cascade transfer
    :header-rows: 1
@@ -130,27 +131,39 @@ The cascade struct ``ym_cascade_t`` is 93 bits wide.
    * - Bits
      - Field
      - Description
-   * - 92
+   * - 167
      - ``valid``
      - One cycle per transfer
-   * - 91:76
+   * - 166:151
      - ``event_num``
      - Event number of the partial
-   * - 75:51
+   * - 150:126
      - ``px``
-     - Signed, 0.25 GeV per count
-   * - 50:26
+     - Candidate px sum, signed, 0.25 GeV per count
+   * - 125:101
      - ``py``
-     - Signed, 0.25 GeV per count
-   * - 25:2
+     - Candidate py sum, signed, 0.25 GeV per count
+   * - 100:77
      - ``sum``
-     - Unsigned scalar sum, 0.25 GeV per count
-   * - 1
+     - Candidate scalar sum, unsigned, 0.25 GeV per count
+   * - 76:52
+     - ``ht.px``
+     - px sum of the HT jets, signed, 0.25 GeV per count
+   * - 51:27
+     - ``ht.py``
+     - py sum of the HT jets, signed, 0.25 GeV per count
+   * - 26:3
+     - ``ht.sum``
+     - HT, unsigned, 0.25 GeV per count
+   * - 2
      - ``incomplete``
      - Some instance up the chain left out its upstream partial
-   * - 0
+   * - 1
      - ``saturated``
-     - Some sum up the chain saturated
+     - Some candidate sum up the chain saturated
+   * - 0
+     - ``ht_saturated``
+     - Some HT sum up the chain saturated
 
 Clock and reset
 ===============
@@ -203,14 +216,14 @@ Latency and read-out
 --------------------
 
 The pipeline from an event's read-out to its release has a fixed depth
-P = 256 cycles. With L the value of ``LATENCY`` (default 384):
+P = 284 cycles. With L the value of ``LATENCY`` (default 384):
 
 * the headers of slot s are accepted in phases 0 to 31 of slot s;
 * the event of slot s is read out starting at slot start + D, with D = L - P
   (D = 128 by default), for 32 cycles;
 * its record is released at slot start + L.
 
-The legal range of L is 324 to 480 (D from 68 to 224). D is at least 68 so
+The legal range of L is 352 to 508 (D from 68 to 224). D is at least 68 so
 that a frame whose header arrives at phase 31 with 32 objects (ending at phase
 65) is complete. D is at most 224 because the link buffer keeps four slots.
 
@@ -652,23 +665,42 @@ never joins a jet.
      - ``pt_ovf``
      - The exact pT exceeded 65535
 
+HT and MHT
+----------
+
+The HT jets of an event are its jets whose exact pT is at least
+``HT_JET_PT`` and whose seed \|eta\| is at most ``HT_JET_ETA``, both settings
+from the event's bank. A seed eta of -2048 has the magnitude 2048. The event's
+HT sums are three exact integers over the HT jets: ``ht.sum``, the sum of their
+exact pT (HT), and ``ht.px`` and ``ht.py``, the sums of their exact px and py.
+An event with no HT jet, an unlocked event, an empty record and an event lost
+to a watchdog clear have HT sums of zero. The MHT vector is (-``ht.px``,
+-``ht.py``) of the merged HT sums, and its magnitude and angle follow the
+MET's algorithm below.
+
 Sums and cascade
 ================
 
 Local sums
 ----------
 
-The local sums of an event are px = sum of candidate px, py = sum of candidate
-py, and sum = sum of candidate weighted pT, over all 96 candidate slots, exact.
-Their widths (25 bits signed, 25 bits signed, 24 bits unsigned) hold eight
-chained instances of 96 full-scale candidates (8 x 96 x 16383 < 2^24).
+The local candidate sums of an event are px = sum of candidate px, py = sum of
+candidate py, and sum = sum of candidate weighted pT, over all 96 candidate
+slots, exact. The local HT sums are those of the HT and MHT section. Both sets
+have the same widths (25 bits signed, 25 bits signed, 24 bits unsigned), which
+hold eight chained instances of 96 full-scale candidates (8 x 96 x 16383 <
+2^24). A jet's members are candidates of the event and no candidate is in two
+jets, so the HT sums never exceed the candidate sums in magnitude.
 
 Cascade merge
 -------------
 
 ``CHAIN_POS`` k gives the instance's place in the chain, 0 for the head. Let C
-be the cycle in which the local sums of an event are complete: read-out start
-+ 212. The hop latency is h = 2.
+be the cycle in which every local partial of an event is complete: read-out
+start + 250. The candidate sums are complete at R + 212 and the HT sums,
+which need the jets, at R + 250. The hop latency is h = 2. A partial is one
+transfer with both sets, and the rules below apply to both sets together: they
+are merged, held, discarded and forwarded as one.
 
 * The head (k = 0) ignores ``cascade_i``. At C it drives ``cascade_o`` with its
   local sums for one cycle, two cycles later (at C + 2), and its merged sums
@@ -676,7 +708,7 @@ be the cycle in which the local sums of an event are complete: read-out start
 * For k >= 1, the window of the event runs from C to its close at
   C + W + 3k, with W = ``CASCADE_WINDOW``, both cycles included. A partial
   whose event number equals that of an event whose window is open and that has
-  not merged a partial yet is merged: the merged sums are local plus partial,
+  not merged a partial yet is merged: each merged sum is local plus partial,
   and ``cascade_o`` carries them h = 2 cycles after the partial arrived. If
   no partial is merged by the close, ``cascade_o`` carries the local sums at
   close + 2 with ``incomplete`` set, and the record's ``incomplete`` flag is
@@ -691,26 +723,27 @@ be the cycle in which the local sums of an event are complete: read-out start
   which then finds the hold register free. If two open windows carry the
   partial's number, it merges into the older event. A held partial stays held
   across unlocked events and while the timer is stopped.
-* The merged ``incomplete`` and ``saturated`` flags are the OR of the
-  instance's own and the partial's flags.
-* A merged sum that does not fit its width saturates at the largest value of
-  its sign and sets ``saturated``.
+* The merged ``incomplete``, ``saturated`` and ``ht_saturated`` flags are the
+  OR of the instance's own and the partial's flags.
+* Each merged sum that does not fit its width saturates at the largest value
+  of its sign on its own. A candidate sum that saturates sets ``saturated``,
+  and an HT sum that saturates sets ``ht_saturated``.
 * An unlocked event has no window: it neither merges nor forwards, and its
   merged sums equal its local sums (zero).
 
-When W + 3k exceeds 63, the windows of two events overlap and both can
-forward in the same cycle. The older event's transfer then leaves in that
-cycle and the newer event's one cycle later.
-
 Because every instance closes h + 1 cycles after the one before it, a partial
 forwarded at an instance's close arrives in the next instance's window. The MET
-must be ready before the sums beat leaves, which bounds W by W + 3k <= 68;
-``CASCADE_WINDOW`` accepts 0 to 47, which fits a chain of eight.
+must be ready before the sums beat leaves (see Schedule), which bounds W by
+W + 3k <= 57. ``CASCADE_WINDOW`` accepts 0 to 35, which fits a chain of eight.
+Because W + 3k is then at most 56, the windows of two events never overlap.
 
 Missing transverse energy
 =========================
 
-The MET vector is (-px, -py) of the merged sums. With a = max(\|px\|, \|py\|) and
+The MET vector is (-px, -py) of the merged candidate sums, and the MHT vector
+is (-px, -py) of the merged HT sums. The magnitude and angle of each are
+formed by the same algorithm, given here for the MET. With
+a = max(\|px\|, \|py\|) and
 b = min(\|px\|, \|py\|):
 
 * M = max(127 a + 24 b, 106 a + 74 b), computed with shifts and adds;
@@ -735,8 +768,9 @@ The result is within 2 LSB of atan2.
 Record format
 =============
 
-A record is 54 beats of 256 bits, in this order: a header beat, 48 candidate
-beats, a sums beat, a status beat, two jet beats and a trailer beat. ``rec_tlast_o`` is set on
+A record is 55 beats of 256 bits, in this order: a header beat, 48 candidate
+beats, a sums beat, a status beat, two jet beats, an event-sums beat and a
+trailer beat. ``rec_tlast_o`` is set on
 the trailer. Reserved bits are zero.
 
 .. list-table:: Header beat (beat 0)
@@ -778,7 +812,7 @@ the trailer. Reserved bits are zero.
    * - 63:56
      - ``version``
      - Release version of the record format, major in [7:4] and minor in
-       [3:0], ``0x11`` for 1.1
+       [3:0], ``0x12`` for 1.2
    * - 73:64
      - ``vtx_z0``
      - Vertex z0 used by the event
@@ -946,7 +980,42 @@ Jet beat 51 carries jets 0 to 3 and jet beat 52 jets 4 to 7, jet j in bits
 64(j mod 4) + 63 to 64(j mod 4) of its beat, in the order of the Jets
 section. Both jet beats are zero in an empty record.
 
-.. list-table:: Trailer beat (beat 53)
+.. list-table:: Event-sums beat (beat 53)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 23:0
+     - merged ``ht.sum``
+     - HT, unsigned
+   * - 48:24
+     - merged ``ht.py``
+     - Signed
+   * - 73:49
+     - merged ``ht.px``
+     - Signed
+   * - 89:74
+     - ``mht_mag``
+     - MHT magnitude, 0.25 GeV
+   * - 101:90
+     - ``mht_angle``
+     - MHT angle, binary
+   * - 102
+     - ``mht_ovf``
+     - MHT magnitude saturated
+   * - 103
+     - ``ht_saturated``
+     - A merged HT sum saturated
+   * - 127:104
+     - local ``ht.sum``
+     - This instance's own HT, unsigned
+
+The event-sums beat is zero in an empty record and in a record whose sums beat
+has ``sums_lost`` set. The ``incomplete`` and ``merged_partial`` flags of the
+sums beat cover the HT sums too, because both sets travel in one transfer.
+
+.. list-table:: Trailer beat (beat 54)
    :header-rows: 1
 
    * - Bits
@@ -968,17 +1037,17 @@ beat taken as 32 bytes with the least significant byte first.
 Backpressure
 ------------
 
-The block keeps three records. A record is assembled while the two before it
+The block keeps four records. A record is assembled while the three before it
 wait. The storage of the record of slot s is written from R + 160, and the
-record of slot s + 3 writes the same storage from R + 3 x 64 + 160, which is
-96 cycles after the release of slot s. A cut decided 88 cycles after the
-release leaves the cut and its trailer inside that margin. A record of 54 beats
-sent within 88 cycles of its release therefore allows 88 - 54 = 34 stall
-cycles in a burst, and 64 - 54 = 10 stall cycles per slot in the long run. The
+record of slot s + 4 writes the same storage from R + 4 x 64 + 160, which is
+132 cycles after the release of slot s. A cut decided 124 cycles after the
+release leaves the cut and its trailer inside that margin. A record of 55 beats
+sent within 124 cycles of its release therefore allows 124 - 55 = 69 stall
+cycles in a burst, and 64 - 55 = 9 stall cycles per slot in the long run. The
 consumer may stall (hold ``rec_tready_i`` low while ``rec_tvalid_o`` is high)
-for at most 10 cycles per slot in the long run and 34 cycles in a burst. No
-record is cut while every record finishes within 88 cycles of its release
-time. When the block needs the storage of a record that has not finished 88
+for at most 9 cycles per slot in the long run and 69 cycles in a burst. No
+record is cut while every record finishes within 124 cycles of its release
+time. When the block needs the storage of a record that has not finished 124
 cycles after its release time:
 
 * a record that has started is cut: the beat on the bus stays until it is
@@ -987,7 +1056,7 @@ cycles after its release time:
 * a record that has not started is dropped whole and counted in the next
   record's ``dropped_records`` and in ``RECORD_DROPS``.
 
-The check is made in every cycle from 88 cycles after the release on, and
+The check is made in every cycle from 124 cycles after the release on, and
 applies only once a later active slot that shares the record's storage has
 started. A record whose trailer is already on the bus is not cut. At most one
 record is dropped per cycle, and an overdue record whose storage is needed is
@@ -997,7 +1066,7 @@ The fields of a record that depend on when it is sent (``sync_error``,
 ``dropped_records``, ``prev_truncated``) are taken in the cycle the record
 starts: the cycle of its first offer on an idle bus, or the cycle the previous
 trailer is accepted. Events in that same cycle count toward the next record.
-An empty record has all-zero candidate, sums and jet beats, and its status
+An empty record has all-zero candidate, sums, jet and event-sums beats, and its status
 beat carries only ``prev_truncated``. A pending ``sync_error`` is kept for the next
 record that is not empty.
 
@@ -1037,9 +1106,9 @@ are written to and read from the staging bank.
    * - 0x000
      - ``ID``
      - RO
-     - 0x594D0101
+     - 0x594D0102
      - [31:16] block identifier 0x594D, [15:8] major and [7:0] minor release
-       version (1.1)
+       version (1.2)
    * - 0x004
      - ``CTRL``
      - RW
@@ -1069,7 +1138,7 @@ are written to and read from the staging bank.
      - ``LATENCY``
      - static
      - 384
-     - [8:0] L, 324 to 480
+     - [8:0] L, 352 to 508
    * - 0x024
      - ``LINK_ENABLE``
      - static
@@ -1104,7 +1173,7 @@ are written to and read from the staging bank.
      - ``CASCADE_WINDOW``
      - static
      - 32
-     - [5:0] W, 0 to 47
+     - [5:0] W, 0 to 35
    * - 0x040
      - ``DEFAULT_Z0``
      - static
@@ -1215,11 +1284,21 @@ are written to and read from the staging bank.
      - banked
      - 65536
      - [17:0] cone dR2 bound, 1 to 261121
+   * - 0x13C
+     - ``HT_JET_PT``
+     - banked
+     - 120
+     - [20:0] minimum exact jet pT for HT and MHT
    * - 0x140
      - ``COMMIT``
      - WO
      - 0
      - [15:0] event number E at which the staging bank becomes active
+   * - 0x144
+     - ``HT_JET_ETA``
+     - banked
+     - 2047
+     - [10:0] maximum seed \|eta\| for HT and MHT
    * - 0x400 + 64l + 4r
      - ``DROPS[l][r]``
      - RO
@@ -1378,17 +1457,17 @@ predicted are both misses.
      - first candidate beat with px and py
      - R + 160
    * - Jets
-     - finished jets of the event
+     - finished jets and HT sums of the event
      - R + 248
    * - Sum tree
      - merged sums of the event's slot
      - once, from C + 2 to close + 2 (see Cascade merge)
    * - MET
-     - magnitude and angle
-     - 22 cycles after the sum tree's token
+     - magnitudes and angles of the MET and MHT
+     - 23 cycles after the sum tree's token
    * - Record packer
      - a record that is not empty at its release time
-     - R + 256
+     - R + 284
 
 The sum tree's token of an event is predicted once in the interval from C + 2
 to close + 2, both included. It comes two cycles after the merge of a partial,
@@ -1537,22 +1616,30 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - 136 + k
    * - Candidate beat k with px and py
      - 160 + k
-   * - Local sums complete (C)
+   * - Candidate sums complete
      - 212
    * - Jet loop, seed j
      - 184 + 6j, j = 0 to 7
-   * - Jets complete
+   * - Jets and local HT sums complete
      - 248
+   * - Every local partial complete (C)
+     - 250
    * - Cascade window close
      - C, or C + W + 3k for k >= 1
-   * - MET complete
-     - sum tree token + 22, at most close + 24 and at most 304
+   * - MET vector enters the magnitude and angle pipeline
+     - sum tree token, at most close + 2
+   * - MHT vector enters the same pipeline
+     - one cycle later
+   * - MET and MHT complete
+     - sum tree token + 23, at most close + 25 and at most 332
    * - Record released
-     - P = 256
+     - P = 284
    * - Sums beat offered, earliest
-     - 305
+     - 333
    * - Jet beats offered, earliest
-     - 307 and 308
+     - 335 and 336
+   * - Event-sums beat offered, earliest
+     - 337
 
 Every resource is free for the next event 64 cycles after it took the last
 one, or within its own reuse interval:
@@ -1593,18 +1680,21 @@ one, or within its own reuse interval:
    * - Sum accumulators
      - 160 to 212
      - 64
+   * - Candidate sums waiting for C
+     - 212 to 250
+     - 64
    * - Jet capture (double)
      - 136 to 247
      - 128
    * - Jet loop (claim mask, seed select, distance units)
      - 184 to 231
      - 64
-   * - Jet member sums and sort
+   * - Jet member sums, sort and HT sums
      - 208 to 248
      - 64
    * - Cascade window and merged sums
-     - 212 to 304
-     - 192 (three sets)
+     - 250 to 308
+     - 64
    * - Record storage slot
-     - 160 to 256 + 88
-     - 192
+     - 160 to 284 + 124
+     - 256

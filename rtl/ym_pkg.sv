@@ -78,7 +78,7 @@ package ym_pkg;
 
   // Record
   localparam int unsigned RecordW = 256;
-  localparam int unsigned RecordBeats = 54;
+  localparam int unsigned RecordBeats = 55;
   localparam int unsigned CandBeats = 48;
   localparam int unsigned CandW = 128;
   localparam int unsigned BeatHeader = 0;
@@ -86,8 +86,10 @@ package ym_pkg;
   localparam int unsigned BeatStatus = 50;
   localparam int unsigned BeatJets = 51;
   localparam int unsigned JetBeats = 2;
-  localparam int unsigned BeatTrailer = 53;
-  localparam logic [7:0] RecordVersion = 8'h11;
+  localparam int unsigned BeatEventSums = 53;
+  localparam int unsigned BeatTrailer = 54;
+  localparam logic [7:0] RecordVersion = 8'h12;
+  localparam int unsigned NumRecordSlots = 4;
 
   // Jets
   localparam int unsigned NumJets = 8;
@@ -102,18 +104,20 @@ package ym_pkg;
   localparam int unsigned JetConeMax = JetDeltaClamp * JetDeltaClamp;
   localparam int unsigned JetSeedPtDefault = 20;
   localparam int unsigned JetConeDefault = 65536;
+  localparam int unsigned HtJetPtDefault = 120;
+  localparam int unsigned HtJetEtaDefault = 2047;
 
   // Schedule
   localparam int unsigned SlotCycles = 64;
   localparam int unsigned WindowCycles = 32;
-  localparam int unsigned PipeDepth = 256;
+  localparam int unsigned PipeDepth = 284;
   localparam int unsigned LatencyDefault = 384;
   localparam int unsigned LatencyMin = PipeDepth + 68;
   localparam int unsigned LatencyMax = PipeDepth + 224;
   localparam int unsigned LatencyW = 9;
   localparam int unsigned HopLatency = 2;
   localparam int unsigned CascadeWindowDefault = 32;
-  localparam int unsigned CascadeWindowMax = 47;
+  localparam int unsigned CascadeWindowMax = 35;
 
   // Offsets of each stream after the read-out start R
   localparam int unsigned OffAlignOut = 2;
@@ -124,14 +128,17 @@ package ym_pkg;
   localparam int unsigned OffNeutral = 124;
   localparam int unsigned OffCandIn = 136;
   localparam int unsigned OffCandOut = 160;
-  localparam int unsigned OffLocalSums = 212;
+  localparam int unsigned OffCandSums = 212;
+  localparam int unsigned OffLocalSums = 250;
   localparam int unsigned OffJetLoop = 184;
   localparam int unsigned JetLoopCycles = 6;
   localparam int unsigned OffJets = 248;
   localparam int unsigned OffUnpackToken = 36;
-  localparam int unsigned MetLatency = 24;
   localparam int unsigned MergeLatency = 2;
-  localparam int unsigned MetMagLatency = MetLatency - MergeLatency;
+  localparam int unsigned VectorLatency = 22;
+  localparam int unsigned MetVectors = 2;
+  localparam int unsigned MetMagLatency = VectorLatency + MetVectors - 1;
+  localparam int unsigned MetLatency = MergeLatency + MetMagLatency;
   localparam int unsigned RxLatency = 2;
 
   // Drop report ports into the counters: aligner, decode, collection caps
@@ -322,27 +329,31 @@ package ym_pkg;
     logic signed [JetExactXyW-1:0] py;
   } ym_jet_exact_t;
 
-  // Finished jets of one event, in record order
-  typedef struct packed {
-    logic                        valid;
-    logic [SlotW-1:0]            slot;
-    ym_jet_t [NumJets-1:0]       jet;
-    ym_jet_exact_t [NumJets-1:0] exact;
-  } ym_jets_t;
-
-  // Sums
+  // Sums: px, py and the scalar sum
   typedef struct packed {
     logic signed [SumXyW-1:0] px;
     logic signed [SumXyW-1:0] py;
     logic [SumPtW-1:0]        sum;
   } ym_sums_t;
 
+  // Finished jets of one event, in record order, with the event's HT sums
+  typedef struct packed {
+    logic                        valid;
+    logic [SlotW-1:0]            slot;
+    ym_jet_t [NumJets-1:0]       jet;
+    ym_jet_exact_t [NumJets-1:0] exact;
+    ym_sums_t                    ht;
+  } ym_jets_t;
+
+  // One transfer per event: candidate sums and HT sums
   typedef struct packed {
     logic              valid;
     logic [EventW-1:0] event_num;
     ym_sums_t          sums;
+    ym_sums_t          ht;
     logic              incomplete;
     logic              saturated;
+    logic              ht_saturated;
   } ym_cascade_t;
 
   typedef struct packed {
@@ -350,24 +361,36 @@ package ym_pkg;
     logic [SlotW-1:0] slot;
     ym_sums_t         local_sums;
     ym_sums_t         merged;
+    ym_sums_t         local_ht;
+    ym_sums_t         merged_ht;
     logic             merged_partial;
     logic             incomplete;
     logic             saturated;
+    logic             ht_saturated;
     logic             head;
   } ym_merge_t;
+
+  // Magnitude and angle of one vector
+  typedef struct packed {
+    logic [MetW-1:0]   mag;
+    logic [AngleW-1:0] angle;
+    logic              mag_ovf;
+  } ym_polar_t;
 
   typedef struct packed {
     logic              valid;
     logic [SlotW-1:0]  slot;
     ym_sums_t          local_sums;
     ym_sums_t          merged;
+    ym_sums_t          local_ht;
+    ym_sums_t          merged_ht;
     logic              merged_partial;
     logic              incomplete;
     logic              saturated;
+    logic              ht_saturated;
     logic              head;
-    logic [MetW-1:0]   mag;
-    logic [AngleW-1:0] angle;
-    logic              mag_ovf;
+    ym_polar_t         met;
+    ym_polar_t         mht;
   } ym_met_t;
 
   // Record beats
@@ -409,6 +432,16 @@ package ym_pkg;
     logic                           vtx_missing;
     ym_link_status_t [NumLinks-1:0] link;
   } ym_status_beat_t;
+
+  typedef struct packed {
+    logic [127:0]      reserved;
+    logic [SumPtW-1:0] local_ht;
+    logic              ht_saturated;
+    logic              mht_ovf;
+    logic [AngleW-1:0] mht_angle;
+    logic [MetW-1:0]   mht_mag;
+    ym_sums_t          merged_ht;
+  } ym_event_sums_beat_t;
 
   typedef struct packed {
     logic [216:0] reserved;
@@ -482,6 +515,8 @@ package ym_pkg;
     logic [9:0]             log_offset;
     logic [PtW-1:0]         jet_seed_pt;
     logic [JetDr2W-1:0]     jet_cone_dr2;
+    logic [JetExactPtW-1:0] ht_jet_pt;
+    logic [AngleW-2:0]      ht_jet_eta;
   } ym_bank_t;
 
   // Neutral weight table word, one byte per eta zone

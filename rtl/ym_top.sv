@@ -290,7 +290,8 @@ module ym_top
       .cand_beat_t(ym_cand_beat_t),
       .token_t(ym_token_t),
       .cascade_t(ym_cascade_t),
-      .merge_t(ym_merge_t)
+      .merge_t(ym_merge_t),
+      .jets_t(ym_jets_t)
   ) u_sum_tree (
       .clk_i        (clk),
       .rst_ni       (rst_n),
@@ -299,6 +300,7 @@ module ym_top
       .beat_i       (cand_beat),
       .token_valid_i(cand_token_valid),
       .token_i      (cand_token),
+      .jets_i       (jets),
       .cascade_i    (cascade_i),
       .cascade_o    (cascade_o),
       .merge_o      (merge),
