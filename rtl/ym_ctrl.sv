@@ -54,7 +54,7 @@ module ym_ctrl
   localparam int unsigned StrobeW = DataW / 8;
   localparam int unsigned CounterW = 16;
   localparam int unsigned IrqW = 6;
-  localparam logic [DataW-1:0] BlockId = 32'h594D_0101;
+  localparam logic [DataW-1:0] BlockId = 32'h594D_0102;
   localparam logic [LatencyW-1:0] LatencyLow = LatencyW'(LatencyMin);
   localparam logic [LatencyW-1:0] LatencyHigh = LatencyW'(LatencyMax);
   localparam logic [5:0] CascadeWindowHigh = 6'(CascadeWindowMax);
@@ -67,7 +67,7 @@ module ym_ctrl
   localparam int unsigned IrqRecordDrop = 3;
   localparam int unsigned IrqCascadeIncomplete = 4;
   localparam int unsigned IrqWatchdog = 5;
-  localparam int unsigned StaleW = CountW + 2;
+  localparam int unsigned StaleW = CountW + 3;
 
   typedef enum logic [5:0] {
     RegNone,
@@ -107,6 +107,8 @@ module ym_ctrl
     RegLogOffset,
     RegJetSeedPt,
     RegJetConeDr2,
+    RegHtJetPt,
+    RegHtJetEta,
     RegCommit,
     RegDrops,
     RegWtable
@@ -141,7 +143,9 @@ module ym_ctrl
       zone_eta: '1,
       log_offset: '0,
       jet_seed_pt: PtW'(JetSeedPtDefault),
-      jet_cone_dr2: JetDr2W'(JetConeDefault)
+      jet_cone_dr2: JetDr2W'(JetConeDefault),
+      ht_jet_pt: JetExactPtW'(HtJetPtDefault),
+      ht_jet_eta: (AngleW - 1)'(HtJetEtaDefault)
   };
 
   // Map a byte address to a register
@@ -191,7 +195,9 @@ module ym_ctrl
         12'h130: decoded = RegLogOffset;
         12'h134: decoded = RegJetSeedPt;
         12'h138: decoded = RegJetConeDr2;
+        12'h13C: decoded = RegHtJetPt;
         12'h140: decoded = RegCommit;
+        12'h144: decoded = RegHtJetEta;
         default: decoded = RegNone;
       endcase
     end
@@ -207,7 +213,7 @@ module ym_ctrl
     return register inside {RegTrkCut, RegCluCut, RegMuCut, RegZ0Range, RegLinkDr2,
                             RegEnergyMargin, RegMuonDr2, RegPvDz, RegConeDr2, RegMinDr2,
                             RegZoneEta01, RegZoneEta2, RegLogOffset, RegJetSeedPt,
-                            RegJetConeDr2};
+                            RegJetConeDr2, RegHtJetPt, RegHtJetEta};
   endfunction
 
   function automatic logic is_read_only(input ym_reg_e register);
@@ -263,6 +269,8 @@ module ym_ctrl
       RegLogOffset: word = DataW'(bank.log_offset);
       RegJetSeedPt: word = DataW'(bank.jet_seed_pt);
       RegJetConeDr2: word = DataW'(bank.jet_cone_dr2);
+      RegHtJetPt: word = DataW'(bank.ht_jet_pt);
+      RegHtJetEta: word = DataW'(bank.ht_jet_eta);
       default: word = '0;
     endcase
     return word;
@@ -314,6 +322,8 @@ module ym_ctrl
       RegLogOffset: updated.log_offset = word[9:0];
       RegJetSeedPt: updated.jet_seed_pt = word[PtW-1:0];
       RegJetConeDr2: updated.jet_cone_dr2 = word[JetDr2W-1:0];
+      RegHtJetPt: updated.ht_jet_pt = word[JetExactPtW-1:0];
+      RegHtJetEta: updated.ht_jet_eta = word[AngleW-2:0];
       default: ;
     endcase
     return updated;
@@ -664,6 +674,21 @@ module ym_ctrl
   assign unused_inputs = ^{pprot_i, paddr_i[1:0]};
 
   // Checks
+  if (LatencyMin > LatencyMax || LatencyMax >= 2 ** LatencyW) begin : g_bad_latency
+    $error(
+        "ym_ctrl: LATENCY of %0d to %0d does not fit %0d bits", LatencyMin, LatencyMax, LatencyW
+    );
+  end
+
+  if (CascadeWindowMax >= 2 ** $bits(StaticReset.cascade_window)) begin : g_bad_window
+    $error("ym_ctrl: CASCADE_WINDOW up to %0d does not fit its field", CascadeWindowMax);
+  end
+
+  if (HtJetPtDefault >= 2 ** JetExactPtW || HtJetEtaDefault >= 2 ** (AngleW - 1))
+  begin : g_bad_ht_reset
+    $error("ym_ctrl: the HT jet reset values do not fit their fields");
+  end
+
 `ifndef SYNTHESIS
   a_access_after_setup :
   assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> $past(capture));

@@ -4,7 +4,7 @@ module ym_ctrl_counters
   import ym_pkg::*;
 #(
     localparam int unsigned CounterW = 16,
-    localparam int unsigned StaleW   = CountW + 2
+    localparam int unsigned StaleW   = CountW + 3
 ) (
     input  logic                                                      clk_i,
     input  logic                                                      rst_ni,

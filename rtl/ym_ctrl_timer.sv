@@ -20,8 +20,8 @@ module ym_ctrl_timer
   localparam int unsigned HistDepth = 8;
   localparam int unsigned PendingW = 4;
   localparam int unsigned ReadoutSlotsW = 2;
+  localparam int unsigned EmitSlotsW = LatencyW - PhaseW;
   localparam logic [PhaseW-1:0] LastPhase = PhaseW'(SlotCycles - 1);
-  localparam logic [ReadoutSlotsW:0] PipeSlots = (ReadoutSlotsW + 1)'(PipeDepth / SlotCycles);
 
   logic                     running_q;
   logic [       PhaseW-1:0] phase_q;
@@ -50,29 +50,34 @@ module ym_ctrl_timer
   logic [    HistDepth-1:0] hist_d;
   logic [    HistDepth-1:0] hist_next_view;
   logic                     slot_start_next;
-  logic [       PhaseW-1:0] offset_phase;
-  logic [ReadoutSlotsW-1:0] offset_slots;
-  logic [  ReadoutSlotsW:0] emit_slots;
+  logic [     LatencyW-1:0] readout_offset;
+  logic [       PhaseW-1:0] readout_phase;
+  logic [ReadoutSlotsW-1:0] readout_slots;
+  logic [       PhaseW-1:0] emit_phase;
+  logic [   EmitSlotsW-1:0] emit_slots;
   logic [     PendingW-1:0] pending_d;
 
-  // Split D = L - P into whole slots and a phase
-  assign offset_phase = latency_i[PhaseW-1:0];
-  assign offset_slots = latency_i[PhaseW+:ReadoutSlotsW];
-  assign emit_slots   = {1'b0, offset_slots} + PipeSlots;
+  // Split D = L - P and L into whole slots and a phase. P is not a whole
+  // number of slots, so the read-out and the release fall in different phases.
+  assign readout_offset = latency_i - LatencyW'(PipeDepth);
+  assign readout_phase  = readout_offset[PhaseW-1:0];
+  assign readout_slots  = readout_offset[PhaseW+:ReadoutSlotsW];
+  assign emit_phase     = latency_i[PhaseW-1:0];
+  assign emit_slots     = latency_i[PhaseW+:EmitSlotsW];
 
-  // L is at least 256, so D is its low eight bits and bit 8 is only checked
-  logic unused_latency_top;
-  assign unused_latency_top = latency_i[LatencyW-1];
+  // D is below 256, so its top bit is always clear
+  logic unused_offset_top;
+  assign unused_offset_top = readout_offset[LatencyW-1];
 
   // Current cycle, with the first slot started by the sync itself
-  assign start              = !running_q && slot_sync_i && enable_i && !busy_q;
-  assign stop               = running_q && !enable_i && !busy_q;
-  assign running            = running_q || start;
-  assign phase              = phase_q;
-  assign slot               = running_q ? slot_q : '0;
-  assign slot_start         = running && (phase == '0);
-  assign active_start       = slot_start && enable_i;
-  assign hist               = slot_start ? {hist_q[HistDepth-2:0], enable_i} : hist_q;
+  assign start             = !running_q && slot_sync_i && enable_i && !busy_q;
+  assign stop              = running_q && !enable_i && !busy_q;
+  assign running           = running_q || start;
+  assign phase             = phase_q;
+  assign slot              = running_q ? slot_q : '0;
+  assign slot_start        = running && (phase == '0);
+  assign active_start      = slot_start && enable_i;
+  assign hist              = slot_start ? {hist_q[HistDepth-2:0], enable_i} : hist_q;
 
   // Next state
   always_comb begin
@@ -121,9 +126,9 @@ module ym_ctrl_timer
       emit_q         <= 1'b0;
       emit_slot_q    <= '0;
     end else begin
-      readout_q <= running_d && (phase_d == offset_phase) && hist_next_view[{1'b0, offset_slots}];
-      readout_slot_q <= slot_d - SlotW'(offset_slots);
-      emit_q <= running_d && (phase_d == offset_phase) && hist_next_view[emit_slots];
+      readout_q <= running_d && (phase_d == readout_phase) && hist_next_view[{1'b0, readout_slots}];
+      readout_slot_q <= slot_d - SlotW'(readout_slots);
+      emit_q <= running_d && (phase_d == emit_phase) && hist_next_view[emit_slots];
       emit_slot_q <= slot_d - SlotW'(emit_slots);
     end
   end
@@ -157,6 +162,19 @@ module ym_ctrl_timer
   assign next_boundary_o = !running_d || (phase_d == '0);
 
   // Checks
+  if (SlotCycles != 2 ** PhaseW || LatencyMin < PipeDepth ||
+      LatencyMax - PipeDepth >= SlotCycles * 2 ** ReadoutSlotsW) begin : g_bad_readout
+    $error(
+        "ym_ctrl_timer: D of %0d to %0d does not fit the read-out select",
+        LatencyMin - PipeDepth,
+        LatencyMax - PipeDepth
+    );
+  end
+
+  if (LatencyMax >= SlotCycles * HistDepth || HistDepth >= 2 ** PendingW) begin : g_bad_history
+    $error("ym_ctrl_timer: %0d slots of history do not cover L up to %0d", HistDepth, LatencyMax);
+  end
+
 `ifndef SYNTHESIS
   a_latency_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -185,11 +203,11 @@ module ym_ctrl_timer
 
   a_readout_from_history :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      readout_q == (running_q && phase_q == offset_phase && hist[{1'b0, offset_slots}]));
+      readout_q == (running_q && phase_q == readout_phase && hist[{1'b0, readout_slots}]));
 
   a_emit_from_history :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      emit_q == (running_q && phase_q == offset_phase && hist[emit_slots]));
+      emit_q == (running_q && phase_q == emit_phase && hist[emit_slots]));
 
   a_next_boundary_reached :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

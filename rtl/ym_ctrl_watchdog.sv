@@ -5,7 +5,7 @@ module ym_ctrl_watchdog
 #(
     parameter type merge_t = ym_pkg::ym_merge_t,
     parameter type token_t = ym_pkg::ym_token_t,
-    localparam int unsigned StaleW = CountW + 2
+    localparam int unsigned StaleW = CountW + 3
 ) (
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
@@ -52,9 +52,11 @@ module ym_ctrl_watchdog
       PipeDepth
   };
 
-  // Events in flight from the aligner's token to the release
-  localparam int unsigned NumEvents = PipeDepth / SlotCycles;
-  localparam int unsigned EventIndexW = $clog2(NumEvents);
+  // Events in flight from the aligner's token to the release. P is not a whole
+  // number of slots, so five can overlap, and the slot's low bits index eight.
+  localparam int unsigned EventsInFlight = (PipeDepth - OffAlignOut) / SlotCycles + 1;
+  localparam int unsigned EventIndexW = $clog2(EventsInFlight);
+  localparam int unsigned NumEvents = 2 ** EventIndexW;
   localparam int unsigned FirstReportPort = NumAlignDrops;
   localparam int unsigned NumReportPorts = NumDropPorts - NumAlignDrops;
   localparam int unsigned ReportSumW = CountW + $clog2(NumReportPorts);
@@ -403,6 +405,14 @@ module ym_ctrl_watchdog
   assign stale_o = stale_kill_q[ReportStages-1] ? '0 : stale_sum;
 
   // Checks
+  if (MaxSpan >= SlotCycles) begin : g_bad_windows
+    $error("ym_ctrl_watchdog: windows of %0d cycles overlap the next event's", MaxSpan + 1);
+  end
+
+  if (StaleW < CountW + EventIndexW) begin : g_bad_stale
+    $error("ym_ctrl_watchdog: %0d events of stale objects do not fit %0d bits", NumEvents, StaleW);
+  end
+
 `ifndef SYNTHESIS
   a_readout_entry_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sched_i.readout |-> readout_free != '0);
@@ -424,8 +434,8 @@ module ym_ctrl_watchdog
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_q |=> event_valid_q == '0 && !newest_q.valid);
 
-  a_merge_single_window :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(merge_hit));
+  a_single_window_open :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(window_open));
 
   a_carry_consumed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_q && !clear_q |=> carry_q == '0);

@@ -7,7 +7,7 @@
 
 /* Block identification: [31:16] 0x594D, [15:8] major, [7:0] minor release */
 #define YM_ID                      0x000u
-#define YM_ID_VALUE                0x594D0101u
+#define YM_ID_VALUE                0x594D0102u
 
 /* Control and status */
 #define YM_CTRL                    0x004u
@@ -37,8 +37,8 @@
 /* Static settings, written only while CTRL.enable and STATUS.busy are clear */
 #define YM_LATENCY                 0x020u
 #define YM_LATENCY_MASK            0x1FFu
-#define YM_LATENCY_MIN             324u
-#define YM_LATENCY_MAX             480u
+#define YM_LATENCY_MIN             352u
+#define YM_LATENCY_MAX             508u
 #define YM_LATENCY_RESET           384u
 
 #define YM_LINK_ENABLE             0x024u
@@ -68,7 +68,7 @@
 
 #define YM_CASCADE_WINDOW          0x03Cu
 #define YM_CASCADE_WINDOW_MASK     0x3Fu
-#define YM_CASCADE_WINDOW_MAX      47u
+#define YM_CASCADE_WINDOW_MAX      35u
 #define YM_CASCADE_WINDOW_RESET    32u
 
 #define YM_DEFAULT_Z0              0x040u
@@ -141,9 +141,18 @@
 #define YM_JET_CONE_DR2_MAX        261121u
 #define YM_JET_CONE_DR2_RESET      65536u
 
+/* HT and MHT jets: every value is legal */
+#define YM_HT_JET_PT               0x13Cu
+#define YM_HT_JET_PT_MASK          0x1FFFFFu
+#define YM_HT_JET_PT_RESET         120u
+
 /* Write the event number at which the staging bank becomes active */
 #define YM_COMMIT                  0x140u
 #define YM_COMMIT_EVENT_MASK       0xFFFFu
+
+#define YM_HT_JET_ETA              0x144u
+#define YM_HT_JET_ETA_MASK         0x7FFu
+#define YM_HT_JET_ETA_RESET        2047u
 
 /* Drop counters per link and reason, read-only, 16 bits, saturating */
 #define YM_DROPS(link, reason)     (0x400u + 64u * (link) + 4u * (reason))

@@ -269,17 +269,17 @@ module slot_timer_fv
       end
       assert (u_timer.pending_q == pending_expect);
       assert (u_timer.readout_q == (u_timer.running_q &&
-          u_timer.phase_q == u_timer.offset_phase && hist_view[u_timer.offset_slots]));
+          u_timer.phase_q == u_timer.readout_phase && hist_view[u_timer.readout_slots]));
       assert (u_timer.emit_q == (u_timer.running_q &&
-          u_timer.phase_q == u_timer.offset_phase && hist_view[u_timer.emit_slots]));
+          u_timer.phase_q == u_timer.emit_phase && hist_view[u_timer.emit_slots]));
       if (u_timer.running_q && since_readout_q < run_age_q) begin
-        assert (u_timer.phase_q == u_timer.offset_phase + PhaseW'(since_readout_q));
+        assert (u_timer.phase_q == u_timer.readout_phase + PhaseW'(since_readout_q));
       end
       if (u_timer.running_q && since_emit_q < run_age_q) begin
-        assert (u_timer.phase_q == u_timer.offset_phase + PhaseW'(since_emit_q));
+        assert (u_timer.phase_q == u_timer.emit_phase + PhaseW'(since_emit_q));
       end
       if (u_timer.readout_q) begin
-        assert (u_timer.readout_slot_q == u_timer.slot_q - SlotW'(u_timer.offset_slots));
+        assert (u_timer.readout_slot_q == u_timer.slot_q - SlotW'(u_timer.readout_slots));
       end
       if (u_timer.emit_q) begin
         assert (u_timer.emit_slot_q == u_timer.slot_q - SlotW'(u_timer.emit_slots));

@@ -4,7 +4,7 @@ module tb_ym_ctrl;
   import ym_pkg::*;
 
   localparam int MaxCycles = 900000;
-  localparam int RecordCycles = 54;
+  localparam int RecordCycles = 55;
   localparam int EventBase = 100;
   localparam int SyncOffset = 17;
   localparam int CounterMax = 65535;
@@ -35,7 +35,9 @@ module tb_ym_ctrl;
   localparam logic [11:0] AddrZoneEta01 = 12'h128;
   localparam logic [11:0] AddrJetSeedPt = 12'h134;
   localparam logic [11:0] AddrJetConeDr2 = 12'h138;
+  localparam logic [11:0] AddrHtJetPt = 12'h13C;
   localparam logic [11:0] AddrCommit = 12'h140;
+  localparam logic [11:0] AddrHtJetEta = 12'h144;
   localparam logic [11:0] AddrDrops = 12'h400;
   localparam logic [11:0] AddrWtable = 12'h800;
 
@@ -51,9 +53,13 @@ module tb_ym_ctrl;
   localparam int IrqCascadeIncomplete = 4;
   localparam int IrqWatchdog = 5;
 
-  localparam logic [31:0] IdValue = 32'h594D_0101;
+  localparam logic [31:0] IdValue = 32'h594D_0102;
   localparam int JetSeedMax = 16383;
   localparam int JetConeMax = 261121;
+  localparam int HtJetPtReset = 120;
+  localparam int HtJetEtaReset = 2047;
+  localparam logic [31:0] HtJetPtMask = 32'h1F_FFFF;
+  localparam logic [31:0] HtJetEtaMask = 32'h7FF;
 
   typedef enum {
     KindRo,
@@ -289,8 +295,8 @@ module tb_ym_ctrl;
   // Pipeline stand-in. Each read-out R sends the tokens of the interface
   // specification, section Watchdog: the aligner's at R + 2, decode R + 36,
   // collection store R + 68, linker R + 76, weights R + 136, rotation R + 160,
-  // jets R + 248, the sum tree's once in its window from R + 214 and the MET
-  // 22 cycles after it, and the release at R + 256. A clear at T loses the
+  // jets R + 248, the sum tree's once in its window from R + 252 and the MET
+  // 23 cycles after it, and the release at R + 284. A clear at T loses the
   // events read out at T - 2 or earlier, whose later tokens and reports are
   // never sent.
   typedef enum int {
@@ -307,9 +313,9 @@ module tb_ym_ctrl;
   } token_kind_e;
 
   localparam int NumFixedKinds = 8;
-  localparam int TokenOffset[NumFixedKinds] = '{2, 36, 68, 76, 136, 160, 248, 256};
-  localparam int WindowOpen = 214;
-  localparam int MetDelay = 22;
+  localparam int TokenOffset[NumFixedKinds] = '{2, 36, 68, 76, 136, 160, 248, 284};
+  localparam int WindowOpen = 252;
+  localparam int MetDelay = 23;
   localparam int CarryMax = 4095;
   localparam int LinkObjects = 32;
   localparam int FirstUnpackPort = 12;
@@ -530,27 +536,31 @@ module tb_ym_ctrl;
     int counted[NumLinks];
   } model_event_t;
 
+  // Five events can be in flight from the aligner's token to the release, and
+  // they are kept by the low three bits of their slot
+  localparam int ModelEvents = 8;
+
   typedef struct {
     int at;
     int count[NumLinks];
   } stale_due_t;
 
-  model_readout_t model_readouts              [       $];
-  int             model_met_due               [       $];
+  model_readout_t model_readouts              [          $];
+  int             model_met_due               [          $];
   bit             model_pending = 1'b0;
   int             model_clears = 0;
   int             model_last_clear = -1;
   int             model_first_miss = -1;
   string          model_miss_note = "";
-  model_event_t   model_events                [       4];
+  model_event_t   model_events                [ModelEvents];
   bit             model_newest_valid = 1'b0;
   int             model_newest = 0;
-  int             model_carry                 [NumLinks];
+  int             model_carry                 [   NumLinks];
   bit             model_cut_next = 1'b0;
-  int             model_stale                 [NumLinks];
-  stale_due_t     model_stale_due             [       $];
-  int             model_last_stale            [NumLinks];
-  int             model_last_lost             [NumLinks];
+  int             model_stale                 [   NumLinks];
+  stale_due_t     model_stale_due             [          $];
+  int             model_last_stale            [   NumLinks];
+  int             model_last_lost             [   NumLinks];
   int             model_watchdog_count = 0;
   bit             model_irq_watchdog = 1'b0;
   int             model_counter_clear_at = -1;
@@ -681,7 +691,7 @@ module tb_ym_ctrl;
 
     // Events in flight from the aligner's token to the release of their slot
     if (align_due) begin
-      int e = int'(align_token.slot) % 4;
+      int e = int'(align_token.slot) % ModelEvents;
       model_events[e].valid = 1'b1;
       for (int l = 0; l < NumLinks; l++) begin
         model_events[e].received[l] = int'(align_token.link[l].received);
@@ -696,7 +706,7 @@ module tb_ym_ctrl;
       end
     end
     if (sched.emit) begin
-      int e = int'(sched.emit_slot) % 4;
+      int e = int'(sched.emit_slot) % ModelEvents;
       model_events[e].valid = 1'b0;
       if (model_newest == e) model_newest_valid = 1'b0;
     end
@@ -891,6 +901,8 @@ module tb_ym_ctrl;
       12'h130: word = 32'(b.log_offset);
       12'h134: word = 32'(b.jet_seed_pt);
       12'h138: word = 32'(b.jet_cone_dr2);
+      12'h13C: word = 32'(b.ht_jet_pt);
+      12'h144: word = 32'(b.ht_jet_eta);
       default: word = 'x;
     endcase
     return word;
@@ -925,7 +937,7 @@ module tb_ym_ctrl;
     add_reg(12'h030, "RELOCK", KindStatic, 4, 32'hFF, 200);
     add_reg(12'h034, "TIMEOUT", KindStatic, 16, 32'hFF, 77);
     add_reg(12'h038, "SAT_POLICY", KindStatic, 0, 32'h3F, 32'h2A);
-    add_reg(12'h03C, "CASCADE_WINDOW", KindStatic, 32, 32'h3F, 47);
+    add_reg(12'h03C, "CASCADE_WINDOW", KindStatic, 32, 32'h3F, 35);
     add_reg(12'h040, "DEFAULT_Z0", KindStatic, 0, 32'h3FF, 32'h3A5);
     add_reg(12'h050, "SLOT_COUNT", KindRo, 0);
     add_reg(12'h054, "SYNC_ERRORS", KindRo, 0);
@@ -948,7 +960,9 @@ module tb_ym_ctrl;
     add_reg(12'h130, "LOG_OFFSET", KindBanked, 0, 32'h3FF);
     add_reg(12'h134, "JET_SEED_PT", KindBanked, 20, 32'h3FFF, 0, 1, JetSeedMax);
     add_reg(12'h138, "JET_CONE_DR2", KindBanked, 65536, 32'h3FFFF, 0, 1, JetConeMax);
+    add_reg(12'h13C, "HT_JET_PT", KindBanked, HtJetPtReset, HtJetPtMask);
     add_reg(12'h140, "COMMIT", KindWo, 0);
+    add_reg(12'h144, "HT_JET_ETA", KindBanked, HtJetEtaReset, HtJetEtaMask);
   endfunction
 
   // Reset values of every register, then each access type
@@ -961,8 +975,7 @@ module tb_ym_ctrl;
         12'h044,
         12'h068,
         12'h0FC,
-        12'h13C,
-        12'h144,
+        12'h148,
         12'h3FC,
         12'h580,
         12'h7FC,
@@ -1099,14 +1112,15 @@ module tb_ym_ctrl;
 
   // Static ranges
   task automatic check_ranges();
-    write_reg(AddrLatency, 323, 1'b1);
-    write_reg(AddrLatency, 481, 1'b1);
+    write_reg(AddrLatency, 351, 1'b1);
+    write_reg(AddrLatency, 509, 1'b1);
     write_reg(AddrLatency, 0, 1'b1);
+    write_reg(AddrLatency, 511, 1'b1);
     expect_reg(AddrLatency, 384, "LATENCY after refused values");
-    write_reg(AddrLatency, 324);
-    expect_reg(AddrLatency, 324, "LATENCY low end");
-    write_reg(AddrLatency, 480);
-    expect_reg(AddrLatency, 480, "LATENCY high end");
+    write_reg(AddrLatency, 352);
+    expect_reg(AddrLatency, 352, "LATENCY low end");
+    write_reg(AddrLatency, 508);
+    expect_reg(AddrLatency, 508, "LATENCY high end");
     write_reg(AddrLatency, 384);
     write_reg(AddrRelock, 0, 1'b1);
     write_reg(AddrRelock, 32'h100, 1'b1);
@@ -1117,11 +1131,14 @@ module tb_ym_ctrl;
     write_reg(AddrRelock, 4);
     write_reg(AddrTimeout, 0, 1'b1);
     expect_reg(AddrTimeout, 16, "TIMEOUT after a refused value");
-    write_reg(AddrCascadeWindow, 48, 1'b1);
+    write_reg(AddrCascadeWindow, 36, 1'b1);
+    write_reg(AddrCascadeWindow, 47, 1'b1);
     write_reg(AddrCascadeWindow, 63, 1'b1);
     expect_reg(AddrCascadeWindow, 32, "CASCADE_WINDOW after refused values");
     write_reg(AddrCascadeWindow, 0);
     expect_reg(AddrCascadeWindow, 0, "CASCADE_WINDOW low end");
+    write_reg(AddrCascadeWindow, 35);
+    expect_reg(AddrCascadeWindow, 35, "CASCADE_WINDOW high end");
     write_reg(AddrCascadeWindow, 32);
     check_banked_edges(AddrJetSeedPt, "JET_SEED_PT", 32'h3FFF, JetSeedMax, 20);
     check_banked_edges(AddrJetConeDr2, "JET_CONE_DR2", 32'h3FFFF, JetConeMax, 65536);
@@ -1153,6 +1170,47 @@ module tb_ym_ctrl;
     end
     write_reg(addr, reset);
     expect_reg(addr, reset, {name, " restored"});
+  endtask
+
+  // HT jet settings take every value, in the staging bank alone
+  task automatic check_ht_values(input logic [11:0] addr, input string name,
+                                 input logic [31:0] mask, input logic [31:0] reset);
+    int staging = !bank_active;
+    logic [31:0] values[$] = '{0, 1, mask, mask - 1, '1, mask + 1, (mask >> 1) + 1, $urandom()};
+    foreach (values[i]) begin
+      write_reg(addr, values[i]);
+      expect_reg(addr, values[i] & mask, $sformatf("%s after writing %08h", name, values[i]));
+      if (bank_word(
+              addr, bank[staging]
+          ) !== (values[i] & mask) || bank_word(
+              addr, bank[!staging]
+          ) !== reset) begin
+        errors++;
+        $error("%s after writing %08h: staging bank %08h, active bank %08h", name, values[i],
+               bank_word(addr, bank[staging]), bank_word(addr, bank[!staging]));
+      end
+    end
+
+    // Merge a byte into the reset value
+    write_reg(addr, reset);
+    write_reg(addr, '1, 1'b0, 4'b0010);
+    expect_reg(addr, (reset | 32'hFF00) & mask, {name, " byte 1"});
+    write_reg(addr, reset);
+    expect_reg(addr, reset, {name, " restored"});
+  endtask
+
+  task automatic check_ht_settings();
+    for (int b = 0; b < 2; b++) begin
+      if (bank[b].ht_jet_pt !== 21'(HtJetPtReset) || bank[b].ht_jet_eta !== 11'(HtJetEtaReset))
+      begin
+        errors++;
+        $error("bank %0d: HT jet settings %0d and %0d out of reset", b, bank[b].ht_jet_pt,
+               bank[b].ht_jet_eta);
+      end
+    end
+    check_ht_values(AddrHtJetPt, "HT_JET_PT", HtJetPtMask, HtJetPtReset);
+    check_ht_values(AddrHtJetEta, "HT_JET_ETA", HtJetEtaMask, HtJetEtaReset);
+    $display("tb_ym_ctrl: HT_JET_PT and HT_JET_ETA take every value in the staging bank");
   endtask
 
   // One sync at whatever phase the timer is in
@@ -1259,6 +1317,8 @@ module tb_ym_ctrl;
     write_reg(AddrTrkCut, 32'h7FF0_0123);
     write_reg(AddrJetSeedPt, 77);
     write_reg(AddrJetConeDr2, 1234);
+    write_reg(AddrHtJetPt, 32'h1A_2B3C);
+    write_reg(AddrHtJetEta, 700);
     write_reg(AddrWtable + 12'h020, 32'h5566_7788);
     wait_slot_start(2);
     write_reg(AddrCommit, EventBase + 3);
@@ -1271,6 +1331,8 @@ module tb_ym_ctrl;
     write_reg(AddrJetSeedPt, 99, 1'b1);
     write_reg(AddrJetConeDr2, 4321, 1'b1);
     write_reg(AddrJetConeDr2, 0, 1'b1);
+    write_reg(AddrHtJetPt, 5, 1'b1);
+    write_reg(AddrHtJetEta, 5, 1'b1);
     write_reg(AddrCommit, EventBase + 9, 1'b1);
     write_reg(AddrWtable, 32'h1, 1'b1);
     expect_reg(AddrWtable + 12'h020, 0, "WTABLE read while pending", 1'b1);
@@ -1310,6 +1372,28 @@ module tb_ym_ctrl;
       $error("jet settings after the switch: active %0d %0d, staging %0d %0d",
              bank[bank_active].jet_seed_pt, bank[bank_active].jet_cone_dr2,
              bank[!bank_active].jet_seed_pt, bank[!bank_active].jet_cone_dr2);
+    end
+
+    // Each bank keeps its own HT jet settings across the switch
+    expect_reg(AddrHtJetPt, HtJetPtReset, "HT_JET_PT of the new staging bank");
+    expect_reg(AddrHtJetEta, HtJetEtaReset, "HT_JET_ETA of the new staging bank");
+    if (bank[bank_active].ht_jet_pt !== 21'h1A_2B3C || bank[bank_active].ht_jet_eta !== 11'd700)
+    begin
+      errors++;
+      $error("HT jet settings of the new active bank: %0d %0d", bank[bank_active].ht_jet_pt,
+             bank[bank_active].ht_jet_eta);
+    end
+    write_reg(AddrHtJetPt, 0);
+    write_reg(AddrHtJetEta, 2);
+    expect_reg(AddrHtJetPt, 0, "HT_JET_PT written to the new staging bank");
+    expect_reg(AddrHtJetEta, 2, "HT_JET_ETA written to the new staging bank");
+    if (bank[!bank_active].ht_jet_pt !== 21'd0 || bank[!bank_active].ht_jet_eta !== 11'd2 ||
+        bank[bank_active].ht_jet_pt !== 21'h1A_2B3C || bank[bank_active].ht_jet_eta !== 11'd700)
+    begin
+      errors++;
+      $error("HT jet settings: active %0d %0d, staging %0d %0d", bank[bank_active].ht_jet_pt,
+             bank[bank_active].ht_jet_eta, bank[!bank_active].ht_jet_pt,
+             bank[!bank_active].ht_jet_eta);
     end
     expect_reg(AddrIrqStatus, 0, "IRQ_STATUS after a commit in time");
 
@@ -1705,7 +1789,7 @@ module tb_ym_ctrl;
     $display("tb_ym_ctrl: clear at phase 0, one clear for several misses, cycle T unchecked");
   endtask
 
-  // Windows of chained instances, overlapping for W + 3k = 68
+  // Windows of chained instances, up to W + 3k = 56
   task automatic check_watchdog_windows();
     int clears_seen;
     wd_start(LatencyDefault, 3, 32);
@@ -1718,16 +1802,17 @@ module tb_ym_ctrl;
     wd_merge_fault(FaultTwice, TokenMerge, 7, 10, WindowOpen + 17, "second merge in a window");
     wd_merge_fault(FaultWrongSlot, TokenMerge, 1, 3, WindowOpen + 3, "merge of a later slot");
 
-    wd_start(LatencyDefault, 7, 47);
+    // Alternate merges at the close of one window and the open of the next
+    wd_start(LatencyDefault, 7, 35);
     clears_seen = wd_arm();
     for (int i = 0; i < 6; i++) begin
-      // The newer event merges at its open, clears_seen the older one at its close
-      merge_offset_next = (i % 2 == 0) ? 68 : 0;
+      merge_offset_next = (i % 2 == 0) ? 56 : 0;
       wait_cycles(SlotCycles);
     end
     wait_cycles(6 * SlotCycles);
-    expect_no_clear(clears_seen, "overlapping windows of 68");
-    wd_merge_fault(FaultMissing, TokenMerge, 0, 0, WindowOpen + 68, "window of 68 timed out");
+    expect_no_clear(clears_seen, "widest windows of 56");
+    wd_merge_fault(FaultMissing, TokenMerge, 0, 0, WindowOpen + 56, "window of 56 timed out");
+    wd_merge_fault(FaultShift, TokenMerge, 1, 56, WindowOpen + 56, "merge after a window of 56");
     expect_wd_registers("after the chained windows");
     $display("tb_ym_ctrl: merge windows for k = 3 and k = 7 checked");
   endtask
@@ -1739,10 +1824,11 @@ module tb_ym_ctrl;
     int clear_at;
     int second_at;
     int first_lost  [NumLinks];
+    int lost_total;
     int stale_total;
 
-    // L = 383 reads out at phase 63, so every clear falls on a cut
-    wd_start(383, 0, 32);
+    // L = 411 reads out at phase 63 (D = 127), so every clear falls on a cut
+    wd_start(411, 0, 32);
     clears_seen = wd_arm();
     miss_at = next_phase0(cycle + 2) + 20;
     clear_at = next_phase0(miss_at);
@@ -1751,21 +1837,35 @@ module tb_ym_ctrl;
     pipe_inject(clear_at + 20, TokenCand);
     wait_until(clear_at + 1);
     for (int l = 0; l < NumLinks; l++) first_lost[l] = model_last_lost[l];
+    // A single lost event can have no objects on some link, so only the sum
+    // over the links must show that objects were lost
     wait_until(second_at);
+    lost_total = 0;
     for (int l = 0; l < NumLinks; l++) begin
-      if (int'(clear_carry[l]) != first_lost[l] || first_lost[l] == 0) begin
+      lost_total += first_lost[l];
+      if (int'(clear_carry[l]) != first_lost[l]) begin
         errors++;
         $error("carry in the cut at the second clear: link %0d %0d, expected %0d", l,
                clear_carry[l], first_lost[l]);
       end
     end
+    if (lost_total == 0) begin
+      errors++;
+      $error("no objects lost in the first clear");
+    end
     wait_until(second_at + 1);
+    lost_total = 0;
     for (int l = 0; l < NumLinks; l++) begin
-      if (int'(clear_carry[l]) != model_last_lost[l] || model_last_lost[l] == 0) begin
+      lost_total += model_last_lost[l];
+      if (int'(clear_carry[l]) != model_last_lost[l]) begin
         errors++;
         $error("carry after the second clear: link %0d %0d, expected %0d", l, clear_carry[l],
                model_last_lost[l]);
       end
+    end
+    if (lost_total == 0) begin
+      errors++;
+      $error("no objects lost in the second clear");
     end
     wait_until(second_at + SlotCycles + 1);
     if (clear_carry != '0) begin
@@ -1779,9 +1879,9 @@ module tb_ym_ctrl;
     end
     expect_wd_registers("after clears on a cut");
 
-    // L = 382 reads out at phase 62: that event is lost, its aligner token
-    // comes in T itself, and the event read out at phase 63 of L = 383 is kept
-    wd_start(382, 0, 32);
+    // L = 410 reads out at phase 62: that event is lost, its aligner token
+    // comes in T itself, and the event read out at phase 63 of L = 411 is kept
+    wd_start(410, 0, 32);
     clears_seen = wd_arm();
     miss_at = next_phase0(cycle + 2) + 20;
     clear_at = next_phase0(miss_at);
@@ -2019,6 +2119,7 @@ module tb_ym_ctrl;
     check_map();
     check_strobes();
     check_ranges();
+    check_ht_settings();
 
     // Schedule for the shortest, default and longest latency
     run_latency(LatencyMin, 6, 1'b1);

@@ -34,15 +34,18 @@ module tb_ym_top_regs;
   localparam logic [11:0] AddrZoneEta01 = 12'h128;
   localparam logic [11:0] AddrJetSeedPt = 12'h134;
   localparam logic [11:0] AddrJetConeDr2 = 12'h138;
+  localparam logic [11:0] AddrHtJetPt = 12'h13C;
   localparam logic [11:0] AddrCommit = 12'h140;
+  localparam logic [11:0] AddrHtJetEta = 12'h144;
   localparam logic [11:0] AddrDrops = 12'h400;
   localparam logic [11:0] AddrWtable = 12'h800;
   localparam int WtableWords = 256;
 
-  localparam logic [31:0] IdValue = 32'h594D_0101;
-  localparam logic [7:0] RecordVersionValue = 8'h11;
-  localparam int RecordLength = 54;
+  localparam logic [31:0] IdValue = 32'h594D_0102;
+  localparam logic [7:0] RecordVersionValue = 8'h12;
+  localparam int RecordLength = 55;
   localparam int FirstJetBeat = 51;
+  localparam int EventSumsBeat = 53;
   localparam int JetSeedMax = 16383;
   localparam int JetConeMax = 261121;
   localparam logic [31:0] LinkIdReset = 32'h0002_C688;
@@ -165,12 +168,12 @@ module tb_ym_top_regs;
       32'd9,
       32'd200,
       32'h15,
-      32'd40,
+      32'd27,
       32'h2F0
   };
 
-  // Banked registers, field masks and reset values
-  localparam int NumBanked = 15;
+  // Banked registers, field masks and reset values, in address order
+  localparam int NumBanked = 17;
   localparam logic [31:0] BankedMask[NumBanked] = '{
       32'h7FF7_3FFF,
       32'h7FF7_3FFF,
@@ -186,7 +189,9 @@ module tb_ym_top_regs;
       32'h0000_07FF,
       32'h0000_03FF,
       32'h0000_3FFF,
-      32'h0003_FFFF
+      32'h0003_FFFF,
+      32'h001F_FFFF,
+      32'h0000_07FF
   };
   localparam logic [31:0] BankedReset[NumBanked] = '{
       32'h7FF0_0000,
@@ -203,11 +208,13 @@ module tb_ym_top_regs;
       32'h0000_07FF,
       32'h0,
       32'd20,
-      32'd65536
+      32'd65536,
+      32'd120,
+      32'd2047
   };
 
   // Addresses that decode to no register
-  localparam int NumUnmapped = 17;
+  localparam int NumUnmapped = 16;
   localparam logic [11:0] UnmappedAddr[NumUnmapped] = '{
       12'h018,
       12'h01C,
@@ -216,8 +223,7 @@ module tb_ym_top_regs;
       12'h04C,
       12'h068,
       12'h0FC,
-      12'h13C,
-      12'h144,
+      12'h148,
       12'h200,
       12'h3FC,
       12'h580,
@@ -353,8 +359,10 @@ module tb_ym_top_regs;
     return AddrDrops + 12'(64 * link + 4 * reason);
   endfunction
 
+  // The banked registers are contiguous up to HT_JET_PT, and HT_JET_ETA
+  // follows COMMIT
   function automatic logic [11:0] banked_addr(input int index);
-    return AddrTrkCut + 12'(4 * index);
+    return (index == NumBanked - 1) ? AddrHtJetEta : AddrTrkCut + 12'(4 * index);
   endfunction
 
   function automatic logic [11:0] wtable_addr(input int index);
@@ -459,9 +467,12 @@ module tb_ym_top_regs;
           if (rec_tlast !== (beat == RecordLength - 1)) begin
             fail($sformatf("rec_tlast_o %b on beat %0d", rec_tlast, beat));
           end
-          // No record of this test carries a candidate, so none has a jet
+          // No record of this test carries a candidate, so none has a jet or HT
           if ((beat == FirstJetBeat || beat == FirstJetBeat + 1) && rec_tdata !== '0) begin
             fail($sformatf("jet beat %0d of a record without candidates: %h", beat, rec_tdata));
+          end
+          if (beat == EventSumsBeat && rec_tdata !== '0) begin
+            fail($sformatf("event-sums beat of a record without candidates: %h", rec_tdata));
           end
           if (beat == RecordLength - 1) begin
             check_trailer();
@@ -828,6 +839,8 @@ module tb_ym_top_regs;
     expect_reg(AddrCtrl, 32'h0, "CTRL after disable");
     check_slot_count(1);
 
+    // A read shows STATUS as it stood in its setup phase, the cycle before
+    // sample_cycle, and busy reads clear from the second cycle after the trailer
     deadline = run_start + Slot * last_slot + run_latency + RecordLength + 4 * Slot;
     done = 1'b0;
     late_reported = 1'b0;
@@ -849,7 +862,7 @@ module tb_ym_top_regs;
       end else if (data[StatusRunning] !== 1'b1) begin
         fail($sformatf("STATUS 0x%08h: busy without running", data));
         done = 1'b1;
-      end else if (final_sent && sample_cycle >= last_tlast_cycle + 2 && !late_reported) begin
+      end else if (final_sent && sample_cycle >= last_tlast_cycle + 3 && !late_reported) begin
         fail($sformatf(
              "STATUS.busy still set at cycle %0d, last record beat taken at cycle %0d",
              sample_cycle,
@@ -1038,20 +1051,21 @@ module tb_ym_top_regs;
     note("static ranges");
     write_reg(AddrLatency, 32'd0, 4'hF, ExpectError, "LATENCY 0");
     write_reg(AddrLatency, 32'd511, 4'hF, ExpectError, "LATENCY 511");
-    write_reg(AddrLatency, 32'd323, 4'hF, ExpectError, "LATENCY 323");
-    expect_reg(AddrLatency, 32'd384, "LATENCY after 323");
-    write_reg(AddrLatency, 32'd481, 4'hF, ExpectError, "LATENCY 481");
-    expect_reg(AddrLatency, 32'd384, "LATENCY after 481");
-    write_reg(AddrLatency, 32'd324, 4'hF, ExpectOk, "LATENCY 324");
-    expect_reg(AddrLatency, 32'd324, "LATENCY 324");
-    write_reg(AddrLatency, 32'd480, 4'hF, ExpectOk, "LATENCY 480");
-    expect_reg(AddrLatency, 32'd480, "LATENCY 480");
+    write_reg(AddrLatency, 32'd351, 4'hF, ExpectError, "LATENCY 351");
+    expect_reg(AddrLatency, 32'd384, "LATENCY after 351");
+    write_reg(AddrLatency, 32'd509, 4'hF, ExpectError, "LATENCY 509");
+    expect_reg(AddrLatency, 32'd384, "LATENCY after 509");
+    write_reg(AddrLatency, 32'd352, 4'hF, ExpectOk, "LATENCY 352");
+    expect_reg(AddrLatency, 32'd352, "LATENCY 352");
+    write_reg(AddrLatency, 32'd508, 4'hF, ExpectOk, "LATENCY 508");
+    expect_reg(AddrLatency, 32'd508, "LATENCY 508");
     write_reg(AddrLatency, 32'd384, 4'hF, ExpectOk, "LATENCY 384");
     write_reg(AddrCascadeWindow, 32'd63, 4'hF, ExpectError, "CASCADE_WINDOW 63");
-    write_reg(AddrCascadeWindow, 32'd48, 4'hF, ExpectError, "CASCADE_WINDOW 48");
-    expect_reg(AddrCascadeWindow, 32'd32, "CASCADE_WINDOW after 48");
-    write_reg(AddrCascadeWindow, 32'd47, 4'hF, ExpectOk, "CASCADE_WINDOW 47");
-    expect_reg(AddrCascadeWindow, 32'd47, "CASCADE_WINDOW 47");
+    write_reg(AddrCascadeWindow, 32'd36, 4'hF, ExpectError, "CASCADE_WINDOW 36");
+    write_reg(AddrCascadeWindow, 32'd47, 4'hF, ExpectError, "CASCADE_WINDOW 47");
+    expect_reg(AddrCascadeWindow, 32'd32, "CASCADE_WINDOW after 36 and 47");
+    write_reg(AddrCascadeWindow, 32'd35, 4'hF, ExpectOk, "CASCADE_WINDOW 35");
+    expect_reg(AddrCascadeWindow, 32'd35, "CASCADE_WINDOW 35");
     write_reg(AddrCascadeWindow, 32'd0, 4'hF, ExpectOk, "CASCADE_WINDOW 0");
     expect_reg(AddrCascadeWindow, 32'd0, "CASCADE_WINDOW 0");
     write_reg(AddrCascadeWindow, 32'd32, 4'hF, ExpectOk, "CASCADE_WINDOW 32");
@@ -1090,6 +1104,21 @@ module tb_ym_top_regs;
     write_reg(AddrJetConeDr2, 32'h0000_FF00, 4'b0010, ExpectError,
               "JET_CONE_DR2 byte 1 giving 261889");
     expect_reg(AddrJetConeDr2, JetConeMax, "JET_CONE_DR2 after a refused byte write");
+
+    // The HT jet settings have no range, and reserved bits are dropped
+    note("HT jet settings take every value");
+    write_reg(AddrHtJetPt, 32'd0, 4'hF, ExpectOk, "HT_JET_PT 0");
+    expect_reg(AddrHtJetPt, 32'd0, "HT_JET_PT 0");
+    write_reg(AddrHtJetPt, 32'hFFFF_FFFF, 4'hF, ExpectOk, "HT_JET_PT all ones");
+    expect_reg(AddrHtJetPt, 32'h001F_FFFF, "HT_JET_PT after all ones");
+    write_reg(AddrHtJetPt, 32'h0000_0000, 4'b0100, ExpectOk, "HT_JET_PT byte 2");
+    expect_reg(AddrHtJetPt, 32'h0000_FFFF, "HT_JET_PT after byte 2");
+    write_reg(AddrHtJetEta, 32'd0, 4'hF, ExpectOk, "HT_JET_ETA 0");
+    expect_reg(AddrHtJetEta, 32'd0, "HT_JET_ETA 0");
+    write_reg(AddrHtJetEta, 32'hFFFF_FFFF, 4'hF, ExpectOk, "HT_JET_ETA all ones");
+    expect_reg(AddrHtJetEta, 32'h0000_07FF, "HT_JET_ETA after all ones");
+    write_reg(AddrHtJetEta, 32'h0000_0800, 4'hF, ExpectOk, "HT_JET_ETA reserved bit 11");
+    expect_reg(AddrHtJetEta, 32'h0, "HT_JET_ETA after reserved bit 11");
     for (int index = 0; index < NumBanked; index++) begin
       write_reg(banked_addr(index), BankedReset[index], 4'hF, ExpectOk, "banked restore");
     end
@@ -1211,14 +1240,14 @@ module tb_ym_top_regs;
     expect_wtable(1, "WTABLE staging bank after the second switch");
 
     // Run at the latency limits
-    note("run C: LATENCY 324");
-    write_reg(AddrLatency, 32'd324, 4'hF, ExpectOk, "LATENCY 324");
-    start_run(324, 1'b1, 32'h5);
+    note("run C: LATENCY 352");
+    write_reg(AddrLatency, 32'd352, 4'hF, ExpectOk, "LATENCY 352");
+    start_run(352, 1'b1, 32'h5);
     check_slot_count(3);
     stop_run(1'b1, 32'h0);
-    note("run D: LATENCY 480");
-    write_reg(AddrLatency, 32'd480, 4'hF, ExpectOk, "LATENCY 480");
-    start_run(480, 1'b1, 32'h5);
+    note("run D: LATENCY 508");
+    write_reg(AddrLatency, 32'd508, 4'hF, ExpectOk, "LATENCY 508");
+    start_run(508, 1'b1, 32'h5);
     check_slot_count(2);
     stop_run(1'b1, 32'h0);
 
