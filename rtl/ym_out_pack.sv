@@ -31,18 +31,18 @@ module ym_out_pack
     output logic                     release_full_o
 );
 
-  localparam int unsigned NumEntries = 3;
-  localparam int unsigned LabelW = 2;
+  localparam int unsigned NumEntries = NumRecordSlots;
+  localparam int unsigned LabelW = $clog2(NumEntries);
   localparam int unsigned RamDepth = 64;
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam int unsigned BeatW = 6;
-  localparam int unsigned DiffW = 5;
-  localparam int unsigned DeadlineCycles = 88;
+  localparam int unsigned DeadlineCycles = 124;
   localparam int unsigned AgeW = $clog2(DeadlineCycles + 1);
   localparam int unsigned DroppedW = 8;
   localparam int unsigned CrcW = 32;
   localparam logic [AgeW-1:0] Deadline = AgeW'(DeadlineCycles);
   localparam logic [BeatW-1:0] LastCandBeat = BeatW'(CandBeats);
+  localparam logic [BeatW-1:0] LastJetBeat = BeatW'(BeatJets + JetBeats - 1);
   localparam logic [RamAddrW-1:0] JetWord = RamAddrW'(BeatJets - 1);
   localparam logic [CrcW-1:0] CrcInit = '1;
 
@@ -69,33 +69,6 @@ module ym_out_pack
     logic             empty;
   } pending_t;
 
-  // The storage slot of a record is a label counted 0, 1, 2 at each slot
-  // start. The slot count itself cannot serve because 2^16 is not a multiple
-  // of three, so slots 65535 and 0 would share storage at the wrap.
-  function automatic label_t next_label(input label_t label);
-    return (label == 2'd2) ? 2'd0 : label + 2'd1;
-  endfunction
-
-  function automatic label_t mod3(input logic [DiffW-1:0] value);
-    logic [2:0] digits;
-    digits = 3'(value[4]) + 3'(value[3:2]) + 3'(value[1:0]);
-    case (digits)
-      3'd0, 3'd3, 3'd6: return 2'd0;
-      3'd1, 3'd4, 3'd7: return 2'd1;
-      default: return 2'd2;
-    endcase
-  endfunction
-
-  function automatic label_t sub_mod3(input label_t a, input label_t b);
-    logic [2*LabelW-1:0] pair;
-    pair = {a, b};
-    case (pair)
-      4'b00_00, 4'b01_01, 4'b10_10: return 2'd0;
-      4'b01_00, 4'b10_01, 4'b00_10: return 2'd1;
-      default: return 2'd2;
-    endcase
-  endfunction
-
   // Jet beat with its reserved bits cleared
   function automatic beat_t jet_beat(input ym_jet_t [JetsPerBeat-1:0] jets);
     ym_jet_t [JetsPerBeat-1:0] fields;
@@ -116,161 +89,109 @@ module ym_out_pack
     return beat_t'(trailer);
   endfunction
 
-  logic          [     DiffW-1:0]            ref_slot_q;
-  label_t                                    ref_label_q;
-  logic          [NumEntries-1:0][SlotW-1:0] owner_slot_q;
+  logic                [NumEntries-1:0][SlotW-1:0] owner_slot_q;
 
-  entry_t        [NumEntries-1:0]            entry_q;
-  logic          [NumEntries-1:0]            live_q;
-  logic          [NumEntries-1:0]            unreleased_q;
-  logic          [NumEntries-1:0]            sums_open_q;
-  logic          [NumEntries-1:0]            sums_valid_q;
-  logic          [NumEntries-1:0]            jets_valid_q;
-  ym_sums_beat_t [NumEntries-1:0]            sums_q;
-  ym_sums_beat_t                             sums_in;
-  logic          [NumEntries-1:0][ AgeW-1:0] age_q;
-  label_t                                    write_label_q;
-  logic                                      writing_q;
-  logic          [NumEntries-1:0]            clear_free;
-  logic                                      prefetch_q;
-  label_t                                    prefetch_label_q;
-  logic                                      jet_second_q;
-  logic                                      jet_prefetch_q;
-  label_t                                    jet_label_q;
-  beat_t                                     jet_hold_q;
+  entry_t              [NumEntries-1:0]            entry_q;
+  logic                [NumEntries-1:0]            live_q;
+  logic                [NumEntries-1:0]            unreleased_q;
+  logic                [NumEntries-1:0]            sums_open_q;
+  logic                [NumEntries-1:0]            sums_valid_q;
+  logic                [NumEntries-1:0]            jets_valid_q;
+  ym_sums_beat_t       [NumEntries-1:0]            sums_q;
+  ym_sums_beat_t                                   sums_in;
+  ym_event_sums_beat_t [NumEntries-1:0]            event_sums_q;
+  ym_event_sums_beat_t                             event_sums_in;
+  logic                [NumEntries-1:0][ AgeW-1:0] age_q;
+  label_t                                          write_label_q;
+  logic                                            writing_q;
+  logic                [NumEntries-1:0]            clear_free;
+  logic                                            prefetch_q;
+  label_t                                          prefetch_label_q;
+  logic                                            jet_second_q;
+  logic                                            jet_prefetch_q;
+  label_t                                          jet_label_q;
+  beat_t                                           jet_hold_q;
 
-  pending_t      [NumEntries-1:0]            queue_q;
+  pending_t            [NumEntries-1:0]            queue_q;
 
-  logic                                      out_valid_q;
-  beat_t                                     out_q;
-  logic          [     BeatW-1:0]            beat_q;
-  label_t                                    send_label_q;
-  logic          [     SlotW-1:0]            send_slot_q;
-  logic                                      send_empty_q;
-  logic                                      send_prev_cut_q;
-  logic                                      cut_q;
-  logic          [      CrcW-1:0]            crc_q;
-  logic                                      sync_flag_q;
-  logic          [  DroppedW-1:0]            dropped_q;
-  logic                                      prev_cut_q;
+  logic                                            out_valid_q;
+  beat_t                                           out_q;
+  logic                [     BeatW-1:0]            beat_q;
+  label_t                                          send_label_q;
+  logic                [     SlotW-1:0]            send_slot_q;
+  logic                                            send_empty_q;
+  logic                                            send_prev_cut_q;
+  logic                                            send_sums_q;
+  logic                                            sums_present;
+  logic                                            cut_q;
+  logic                [      CrcW-1:0]            crc_q;
+  logic                                            sync_flag_q;
+  logic                [  DroppedW-1:0]            dropped_q;
+  logic                                            prev_cut_q;
 
-  logic                                      token_take;
-  logic                                      beat_take;
-  logic                                      met_open;
-  logic          [     SlotW-1:0]            met_owner_slot;
-  logic                                      met_valid;
-  logic                                      met_store;
-  label_t                                    token_label;
-  label_t                                    met_label;
-  label_t                                    jet_label;
-  logic                                      jet_open;
-  logic          [     SlotW-1:0]            jet_owner_slot;
-  logic                                      jet_take;
-  logic          [  RamAddrW-1:0]            jet_addr;
-  beat_t                                     jet_wdata;
-  label_t                                    emit_label;
-  label_t                                    write_label;
-  logic                                      emit_empty;
-  logic                                      emit_live;
-  logic          [     SlotW-1:0]            emit_stored_slot;
-  label_t                                    start_label;
-  logic          [NumEntries-1:0]            needed;
-  logic          [NumEntries-1:0]            overdue;
-  logic          [NumEntries-1:0]            eligible;
-  logic          [NumEntries-1:0]            drop_select;
-  logic                                      drop_now;
-  label_t                                    drop_label;
-  logic                                      drop_empty;
-  pending_t      [NumEntries-1:0]            queue_d;
-  logic                                      queue_overflow;
-  logic                                      cut;
-  pending_t                                  cand;
-  logic                                      cand_from_queue;
-  logic          [NumEntries-1:0]            cand_select;
-  logic                                      start;
-  logic                                      push;
-  logic                                      accept;
-  logic                                      cut_now;
-  logic                                      send_overdue;
-  logic                                      send_needed;
-  logic                                      load;
-  logic                                      send_free;
-  beat_t                                     header;
-  beat_t                                     next_beat;
-  logic          [     BeatW-1:0]            next_index;
-  logic          [      CrcW-1:0]            crc_base;
-  logic          [      CrcW-1:0]            crc_next;
-  beat_t         [NumEntries-1:0]            ram_rdata;
-  logic          [NumEntries-1:0]            ram_read;
-  logic          [NumEntries-1:0]            ram_write;
-  logic                                      send_read;
-  logic                                      send_jets;
-  logic          [  RamAddrW-1:0]            send_addr;
-  label_t                                    read_label;
+  logic                                            token_take;
+  logic                                            beat_take;
+  logic                                            met_open;
+  logic                [     SlotW-1:0]            met_owner_slot;
+  logic                                            met_valid;
+  logic                                            met_store;
+  label_t                                          token_label;
+  label_t                                          met_label;
+  label_t                                          jet_label;
+  logic                                            jet_open;
+  logic                [     SlotW-1:0]            jet_owner_slot;
+  logic                                            jet_take;
+  logic                [  RamAddrW-1:0]            jet_addr;
+  beat_t                                           jet_wdata;
+  label_t                                          emit_label;
+  label_t                                          write_label;
+  logic                                            emit_empty;
+  logic                                            emit_live;
+  logic                [     SlotW-1:0]            emit_stored_slot;
+  label_t                                          start_label;
+  logic                [NumEntries-1:0]            needed;
+  logic                [NumEntries-1:0]            overdue;
+  logic                [NumEntries-1:0]            eligible;
+  logic                [NumEntries-1:0]            drop_select;
+  logic                                            drop_now;
+  label_t                                          drop_label;
+  logic                                            drop_empty;
+  pending_t            [NumEntries-1:0]            queue_d;
+  logic                                            queue_overflow;
+  logic                                            cut;
+  pending_t                                        cand;
+  logic                                            cand_from_queue;
+  logic                [NumEntries-1:0]            cand_select;
+  logic                                            start;
+  logic                                            push;
+  logic                                            accept;
+  logic                                            cut_now;
+  logic                                            send_overdue;
+  logic                                            send_needed;
+  logic                                            load;
+  logic                                            send_free;
+  beat_t                                           header;
+  beat_t                                           next_beat;
+  logic                [     BeatW-1:0]            next_index;
+  logic                [      CrcW-1:0]            crc_base;
+  logic                [      CrcW-1:0]            crc_next;
+  beat_t               [NumEntries-1:0]            ram_rdata;
+  logic                [NumEntries-1:0]            ram_read;
+  logic                [NumEntries-1:0]            ram_write;
+  logic                                            send_read;
+  logic                                            send_jets;
+  logic                [  RamAddrW-1:0]            send_addr;
+  label_t                                          read_label;
 
-  // Label of a recent slot, from the last slot start
-  function automatic label_t label_of(input logic [DiffW-1:0] ref_slot, input label_t ref_label,
-                                      input logic [DiffW-1:0] slot);
-    return sub_mod3(ref_label, mod3(ref_slot - slot));
-  endfunction
-
-  // Per-label state, selected with a mux that never reads past the three
-  // entries
-  function automatic entry_t entry_of(input entry_t [NumEntries-1:0] entries, input label_t label);
-    entry_t value = '0;
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      if (label == label_t'(e)) value = entries[e];
-    end
-    return value;
-  endfunction
-
-  function automatic ym_sums_beat_t sums_of(input ym_sums_beat_t [NumEntries-1:0] sums,
-                                            input label_t label);
-    ym_sums_beat_t value = '0;
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      if (label == label_t'(e)) value = sums[e];
-    end
-    return value;
-  endfunction
-
-  function automatic beat_t rdata_of(input beat_t [NumEntries-1:0] rdata, input label_t label);
-    beat_t value = '0;
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      if (label == label_t'(e)) value = rdata[e];
-    end
-    return value;
-  endfunction
-
-  function automatic logic [SlotW-1:0] owner_of(input logic [NumEntries-1:0][SlotW-1:0] owners,
-                                                input label_t label);
-    logic [SlotW-1:0] value = '0;
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      if (label == label_t'(e)) value = owners[e];
-    end
-    return value;
-  endfunction
-
-  function automatic logic flag_of(input logic [NumEntries-1:0] flags, input label_t label);
-    logic value = 1'b0;
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      if (label == label_t'(e)) value = flags[e];
-    end
-    return value;
-  endfunction
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ref_slot_q  <= '0;
-      ref_label_q <= '0;
-    end else if (sched_i.slot_start) begin
-      ref_slot_q  <= sched_i.slot[DiffW-1:0];
-      ref_label_q <= next_label(ref_label_q);
-    end
-  end
+  // Label the storage by the slot count mod 4. The labels stay in step across
+  // the wrap from 65535 to 0, because 2^16 is a multiple of 4.
+  assign start_label = sched_i.slot[LabelW-1:0];
+  assign token_label = token_i.slot[LabelW-1:0];
+  assign met_label   = met_i.slot[LabelW-1:0];
+  assign emit_label  = sched_i.emit_slot[LabelW-1:0];
+  assign jet_label   = jets_i.slot[LabelW-1:0];
 
   // Remember the newest active slot of each label
-  assign start_label = next_label(ref_label_q);
-
   for (genvar e = 0; e < NumEntries; e++) begin : g_owner
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -281,11 +202,8 @@ module ym_out_pack
     end
   end
 
-  assign token_label = label_of(ref_slot_q, ref_label_q, token_i.slot[DiffW-1:0]);
-  assign met_label = label_of(ref_slot_q, ref_label_q, met_i.slot[DiffW-1:0]);
-  assign emit_label = label_of(ref_slot_q, ref_label_q, sched_i.emit_slot[DiffW-1:0]);
-  assign emit_live = flag_of(live_q, emit_label);
-  assign emit_stored_slot = entry_of(entry_q, emit_label).slot;
+  assign emit_live = live_q[emit_label];
+  assign emit_stored_slot = entry_q[emit_label].slot;
   assign emit_empty = !(emit_live && (emit_stored_slot == sched_i.emit_slot));
 
   // Take nothing in the clear cycle, and beats only from their own token on
@@ -300,29 +218,38 @@ module ym_out_pack
 
   // Keep sums only for the event that owns the storage, up to and including
   // the clear cycle
-  assign met_open = flag_of(sums_open_q, met_label);
-  assign met_owner_slot = entry_of(entry_q, met_label).slot;
+  assign met_open = sums_open_q[met_label];
+  assign met_owner_slot = entry_q[met_label].slot;
   assign met_store = met_valid && met_open && (met_owner_slot == met_i.slot);
 
-  // Sums beat as the MET unit delivers it
+  // Sums and event-sums beats as the MET unit delivers them
   always_comb begin
     sums_in                = '0;
     sums_in.local_sums     = met_i.local_sums;
     sums_in.merged         = met_i.merged;
-    sums_in.mag            = met_i.mag;
-    sums_in.angle          = met_i.angle;
-    sums_in.mag_ovf        = met_i.mag_ovf;
+    sums_in.mag            = met_i.met.mag;
+    sums_in.angle          = met_i.met.angle;
+    sums_in.mag_ovf        = met_i.met.mag_ovf;
     sums_in.saturated      = met_i.saturated;
     sums_in.merged_partial = met_i.merged_partial;
     sums_in.incomplete     = met_i.incomplete;
     sums_in.head           = met_i.head;
   end
 
+  always_comb begin
+    event_sums_in              = '0;
+    event_sums_in.merged_ht    = met_i.merged_ht;
+    event_sums_in.mht_mag      = met_i.mht.mag;
+    event_sums_in.mht_angle    = met_i.mht.angle;
+    event_sums_in.mht_ovf      = met_i.mht.mag_ovf;
+    event_sums_in.ht_saturated = met_i.ht_saturated;
+    event_sums_in.local_ht     = met_i.local_ht.sum;
+  end
+
   // Take jets only in the cycle the watchdog predicts them, and only for a
   // record that is stored and not yet released
-  assign jet_label = label_of(ref_slot_q, ref_label_q, jets_i.slot[DiffW-1:0]);
-  assign jet_open = flag_of(unreleased_q, jet_label);
-  assign jet_owner_slot = entry_of(entry_q, jet_label).slot;
+  assign jet_open = unreleased_q[jet_label];
+  assign jet_owner_slot = entry_q[jet_label].slot;
   assign jet_take = jets_i.valid && jet_due_i && !pipe_clear_i && jet_open &&
       (jet_owner_slot == jets_i.slot);
 
@@ -372,7 +299,8 @@ module ym_out_pack
         };
       end
       if (met_store && met_label == label_t'(e)) begin
-        sums_q[e] <= sums_in;
+        sums_q[e]       <= sums_in;
+        event_sums_q[e] <= event_sums_in;
       end
     end
   end
@@ -465,7 +393,7 @@ module ym_out_pack
     end
   end
 
-  // Records 88 cycles past their release
+  // Records 124 cycles past their release
   always_comb begin
     for (int unsigned e = 0; e < NumEntries; e++) begin
       overdue[e] = age_q[e] == Deadline;
@@ -475,8 +403,8 @@ module ym_out_pack
   // A record is needed back once a later active slot owns its label
   always_comb begin
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      needed[e]   = owner_of(owner_slot_q, queue_q[e].label) != queue_q[e].slot;
-      eligible[e] = queue_q[e].valid && needed[e] && flag_of(overdue, queue_q[e].label);
+      needed[e]   = owner_slot_q[queue_q[e].label] != queue_q[e].slot;
+      eligible[e] = queue_q[e].valid && needed[e] && overdue[queue_q[e].label];
     end
   end
 
@@ -540,13 +468,13 @@ module ym_out_pack
     fields.chain_pos       = static_i.chain_pos;
     fields.version         = RecordVersion;
     if (!cand.empty) begin
-      fields.event_num   = entry_of(entry_q, cand.label).event_num;
-      fields.locked      = entry_of(entry_q, cand.label).locked;
-      fields.bank        = entry_of(entry_q, cand.label).bank;
-      fields.late_commit = entry_of(entry_q, cand.label).late_commit;
-      fields.vtx_missing = entry_of(entry_q, cand.label).vtx_missing;
+      fields.event_num   = entry_q[cand.label].event_num;
+      fields.locked      = entry_q[cand.label].locked;
+      fields.bank        = entry_q[cand.label].bank;
+      fields.late_commit = entry_q[cand.label].late_commit;
+      fields.vtx_missing = entry_q[cand.label].vtx_missing;
       fields.sync_error  = sync_flag_q;
-      fields.vtx_z0      = entry_of(entry_q, cand.label).vtx_z0;
+      fields.vtx_z0      = entry_q[cand.label].vtx_z0;
     end
     header = beat_t'(fields);
   end
@@ -562,8 +490,8 @@ module ym_out_pack
   assign push = sched_i.emit && !(start && !cand_from_queue);
 
   // Cut the record on the bus once its storage is needed back
-  assign send_overdue = flag_of(overdue, send_label_q);
-  assign send_needed = owner_of(owner_slot_q, send_label_q) != send_slot_q;
+  assign send_overdue = overdue[send_label_q];
+  assign send_needed = owner_slot_q[send_label_q] != send_slot_q;
   assign cut_now = out_valid_q && !cut_q && (beat_q != BeatW'(BeatTrailer)) && send_overdue &&
       send_needed;
 
@@ -580,39 +508,41 @@ module ym_out_pack
       .crc_o (crc_next)
   );
 
-  // Next beat after the one accepted now
+  // Next beat after the one accepted now. A record that starts on an idle bus
+  // goes on with candidate beat 1, so only the RAM side looks at the record
+  // about to start. The sums, status and event-sums beats take the record on
+  // the bus, which keeps the queue and drop logic out of their paths.
   always_comb begin
     ym_sums_beat_t               sums;
     ym_status_beat_t             status;
     logic            [BeatW-1:0] index;
-    label_t                      label;
-    logic            [SlotW-1:0] slot;
     logic                        empty;
 
-    index      = out_valid_q ? beat_q : '0;
-    label      = out_valid_q ? send_label_q : cand.label;
-    slot       = out_valid_q ? send_slot_q : cand.slot;
-    empty      = out_valid_q ? send_empty_q : cand.empty;
-    sums       = '0;
-    status     = '0;
-    send_jets  = flag_of(jets_valid_q, label);
-    send_addr  = RamAddrW'(index + 1'b1);
-    read_label = label;
+    index        = out_valid_q ? beat_q : '0;
+    read_label   = out_valid_q ? send_label_q : cand.label;
+    empty        = out_valid_q ? send_empty_q : cand.empty;
+    sums         = '0;
+    status       = '0;
+    send_jets    = jets_valid_q[send_label_q];
+    send_addr    = RamAddrW'(index + 1'b1);
 
     // A record whose sums never came, because a clear or a fault removed
     // them, sends a sums beat with only sums_lost set. The bypass compares
-    // the record's own slot rather than going through the label of the MET,
-    // which keeps the label decode out of this path.
-    if (!empty) begin
-      if (met_valid && met_i.slot == slot && flag_of(sums_open_q, label)) begin
-        sums = sums_in;
-      end else if (flag_of(sums_valid_q, label)) begin
-        sums = sums_of(sums_q, label);
+    // the record's own slot, which keeps the stored slot of the MET's label
+    // out of this path.
+    sums_present = 1'b0;
+    if (!send_empty_q) begin
+      if (met_valid && met_i.slot == send_slot_q && sums_open_q[send_label_q]) begin
+        sums         = sums_in;
+        sums_present = 1'b1;
+      end else if (sums_valid_q[send_label_q]) begin
+        sums         = sums_q[send_label_q];
+        sums_present = 1'b1;
       end else begin
         sums.sums_lost = 1'b1;
       end
-      status.link        = entry_of(entry_q, label).link;
-      status.vtx_missing = entry_of(entry_q, label).vtx_missing;
+      status.link        = entry_q[send_label_q].link;
+      status.vtx_missing = entry_q[send_label_q].vtx_missing;
     end
     status.prev_truncated = send_prev_cut_q;
 
@@ -632,8 +562,10 @@ module ym_out_pack
       next_beat = beat_t'(status);
     end else if (index == LastCandBeat) begin
       next_beat = beat_t'(sums);
+    end else if (index == LastJetBeat) begin
+      next_beat = send_sums_q ? beat_t'(event_sums_q[send_label_q]) : '0;
     end else if (!empty && (index < LastCandBeat || send_jets)) begin
-      next_beat = rdata_of(ram_rdata, label);
+      next_beat = ram_rdata[read_label];
     end
   end
 
@@ -679,6 +611,16 @@ module ym_out_pack
           out_valid_q <= 1'b0;
         end
       end
+    end
+  end
+
+  // Send the event sums only behind a sums beat that carried sums. A MET that
+  // lands after a sums_lost beat must not fill in the event-sums beat.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      send_sums_q <= 1'b0;
+    end else if (accept && out_valid_q && beat_q == LastCandBeat) begin
+      send_sums_q <= sums_present;
     end
   end
 
@@ -830,6 +772,11 @@ module ym_out_pack
 
   // Checks
 
+  // Keep the slot count a multiple of the record slots at the wrap
+  if (2 ** LabelW != NumEntries) begin : g_label_check
+    $error("ym_out_pack: %0d record slots is not a power of two", NumEntries);
+  end
+
 `ifndef SYNTHESIS
   a_stream_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -841,7 +788,7 @@ module ym_out_pack
   assert property (@(posedge clk_i) disable iff (!rst_ni) !queue_overflow);
 
   logic token_live;
-  assign token_live = flag_of(live_q, token_label);
+  assign token_live = live_q[token_label];
 
   a_writer_finds_free_storage :
   assert property (@(posedge clk_i) disable iff (!rst_ni) token_take |-> !token_live);
@@ -867,9 +814,8 @@ module ym_out_pack
   end
 
   a_free_own_storage :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) send_free |-> entry_of(
-      entry_q, send_label_q
-  ).slot == send_slot_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_free |-> entry_q[send_label_q].slot == send_slot_q);
 
   logic [SlotW-1:0] drop_slot;
 
@@ -883,9 +829,8 @@ module ym_out_pack
   end
 
   a_drop_own_storage :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) drop_now && !drop_empty |-> entry_of(
-      entry_q, drop_label
-  ).slot == drop_slot);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_now && !drop_empty |-> entry_q[drop_label].slot == drop_slot);
 
   for (genvar e = 0; e < NumEntries; e++) begin : g_write_check
     a_one_writer :

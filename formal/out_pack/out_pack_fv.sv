@@ -37,6 +37,7 @@ module out_pack_fv
   logic                       always_ready;
   logic                       last_accepted;
   logic                       in_record;
+  logic                       cleared_q;
   ym_hdr_beat_t               header;
 
   ym_out_pack u_out_pack (
@@ -87,6 +88,15 @@ module out_pack_fv
     end
   end
 
+  // Note a clear since reset
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      cleared_q <= 1'b0;
+    end else if (pipe_clear_i) begin
+      cleared_q <= 1'b1;
+    end
+  end
+
   assign always_ready = ready_q && tready_i;
   assign last_accepted = tvalid && tready_i && tlast;
   assign in_record = sched_i.emit || (since_emit_q <= TrailerAge);
@@ -110,7 +120,7 @@ module out_pack_fv
     end
   end
 
-  // Check one record of 54 beats from each release
+  // Check one record from each release
   always_comb begin
     if (rst_ni && always_ready) begin
       assert (tvalid == in_record);
@@ -127,10 +137,11 @@ module out_pack_fv
     end
   end
 
-  // Reach the end of a record
+  // Reach the end of a record, also after a clear
   always_comb begin
     if (rst_ni) begin
       cover (last_accepted);
+      cover (last_accepted && cleared_q);
     end
   end
 `else

@@ -4,16 +4,18 @@ module tb_ym_out_pack;
   import ym_pkg::*;
 
   localparam int unsigned CrcW = 32;
-  localparam int unsigned Deadline = 88;
-  localparam int unsigned MetEarliest = 241;
-  localparam int unsigned MetLatest = 304;
+  localparam int unsigned Deadline = 124;
+  localparam int unsigned MetEarliest = 275;
+  localparam int unsigned MetLatest = 332;
   localparam int unsigned MaxCycles = 100000;
   localparam int unsigned GapCycles = 20;
   localparam logic [CrcW-1:0] CrcPoly = 32'hEDB8_8320;
   localparam int unsigned SumsLostBit = 181;
-  localparam int unsigned FormatBeats = 54;
+  localparam int unsigned FormatBeats = 55;
   localparam int unsigned FormatJetBeat = 51;
-  localparam logic [7:0] FormatVersion = 8'h11;
+  localparam int unsigned FormatEventSumsBeat = 53;
+  localparam logic [7:0] FormatVersion = 8'h12;
+  localparam int unsigned StorageSlots = 4;
   localparam int unsigned StallPhase = 20;
 
   typedef logic [RecordW-1:0] beat_t;
@@ -34,6 +36,7 @@ module tb_ym_out_pack;
     beat_t     cand         [CandBeats];
     beat_t     sums;
     beat_t     status;
+    beat_t     event_sums;
     ym_jets_t  jets;
     bit        jets_removed;
     bit        jets_taken;
@@ -143,6 +146,7 @@ module tb_ym_out_pack;
   int           jet_records;
   int           jets_missing_sent;
   int           cuts_on_jets;
+  int           cuts_on_event_sums;
   int           spurious_jets;
 
   function automatic logic [CrcW-1:0] crc_step(input logic [CrcW-1:0] state, input beat_t data);
@@ -223,10 +227,12 @@ module tb_ym_out_pack;
     r.present    = present;
     r.beats_only = beats_only;
     r.token      = '0;
+    r.met_cycle  = -1;
     r.met        = '0;
     r.header     = '0;
     r.sums       = '0;
     r.status     = '0;
+    r.event_sums = '0;
     r.jets       = '0;
     foreach (r.jet_beat[b]) r.jet_beat[b] = '0;
     if (!present && !beats_only) return r;
@@ -252,10 +258,26 @@ module tb_ym_out_pack;
     r.met.incomplete = 1'($urandom_range(1));
     r.met.saturated = 1'($urandom_range(1));
     r.met.head = 1'($urandom_range(1));
-    r.met.mag = 16'(random32());
-    r.met.angle = 12'(random32());
-    r.met.mag_ovf = 1'($urandom_range(1));
-    r.met_offset = ($urandom_range(3) == 0) ? MetLatest : $urandom_range(MetLatest, MetEarliest);
+    r.met.met.mag = 16'(random32());
+    r.met.met.angle = 12'(random32());
+    r.met.met.mag_ovf = 1'($urandom_range(1));
+    r.met.local_ht.px = 25'(random32());
+    r.met.local_ht.py = 25'(random32());
+    r.met.local_ht.sum = 24'(random32());
+    r.met.merged_ht.px = 25'(random32());
+    r.met.merged_ht.py = 25'(random32());
+    r.met.merged_ht.sum = 24'(random32());
+    r.met.ht_saturated = 1'($urandom_range(1));
+    r.met.mht.mag = 16'(random32());
+    r.met.mht.angle = 12'(random32());
+    r.met.mht.mag_ovf = 1'($urandom_range(1));
+    case ($urandom_range(
+        3
+    ))
+      0: r.met_offset = MetLatest;
+      1: r.met_offset = MetEarliest;
+      default: r.met_offset = $urandom_range(MetLatest, MetEarliest);
+    endcase
 
     r.header[15:0] = r.token.locked ? r.token.event_num : 16'd0;
     r.header[32] = r.token.locked;
@@ -266,19 +288,28 @@ module tb_ym_out_pack;
 
     for (int k = 0; k < CandBeats; k++) r.cand[k] = random_beat();
 
-    r.sums[23:0]    = r.met.local_sums.sum;
-    r.sums[48:24]   = r.met.local_sums.py;
-    r.sums[73:49]   = r.met.local_sums.px;
-    r.sums[97:74]   = r.met.merged.sum;
-    r.sums[122:98]  = r.met.merged.py;
-    r.sums[147:123] = r.met.merged.px;
-    r.sums[163:148] = r.met.mag;
-    r.sums[175:164] = r.met.angle;
-    r.sums[176]     = r.met.mag_ovf;
-    r.sums[177]     = r.met.saturated;
-    r.sums[178]     = r.met.merged_partial;
-    r.sums[179]     = r.met.incomplete;
-    r.sums[180]     = r.met.head;
+    r.sums[23:0]          = r.met.local_sums.sum;
+    r.sums[48:24]         = r.met.local_sums.py;
+    r.sums[73:49]         = r.met.local_sums.px;
+    r.sums[97:74]         = r.met.merged.sum;
+    r.sums[122:98]        = r.met.merged.py;
+    r.sums[147:123]       = r.met.merged.px;
+    r.sums[163:148]       = r.met.met.mag;
+    r.sums[175:164]       = r.met.met.angle;
+    r.sums[176]           = r.met.met.mag_ovf;
+    r.sums[177]           = r.met.saturated;
+    r.sums[178]           = r.met.merged_partial;
+    r.sums[179]           = r.met.incomplete;
+    r.sums[180]           = r.met.head;
+
+    r.event_sums[23:0]    = r.met.merged_ht.sum;
+    r.event_sums[48:24]   = r.met.merged_ht.py;
+    r.event_sums[73:49]   = r.met.merged_ht.px;
+    r.event_sums[89:74]   = r.met.mht.mag;
+    r.event_sums[101:90]  = r.met.mht.angle;
+    r.event_sums[102]     = r.met.mht.mag_ovf;
+    r.event_sums[103]     = r.met.ht_saturated;
+    r.event_sums[127:104] = r.met.local_ht.sum;
 
     for (int l = 0; l < NumLinks; l++) begin
       r.status[32*l+:8]     = r.token.link[l].fault;
@@ -342,7 +373,7 @@ module tb_ym_out_pack;
 
   // A later active slot of the same storage slot has started
   function automatic bit needed(input int slot, input int now);
-    for (int later = slot + 3; later < num_active; later += 3) begin
+    for (int later = slot + StorageSlots; later < num_active; later += StorageSlots) begin
       if (start_cycle + SlotCycles * later < now) return 1'b1;
     end
     return 1'b0;
@@ -369,6 +400,7 @@ module tb_ym_out_pack;
       BeatStatus: return (cur_empty ? '0 : recs[cur].status) | (beat_t'(cur_prev_cut) << 193);
       BeatJets, BeatJets + 1:
       return (cur_empty || !recs[cur].jets_taken) ? '0 : recs[cur].jet_beat[cur_beat-BeatJets];
+      FormatEventSumsBeat: return (cur_empty || recs[cur].sums_lost) ? '0 : recs[cur].event_sums;
       BeatTrailer: return cur_trailer;
       default: return cur_empty ? '0 : recs[cur].cand[cur_beat-1];
     endcase
@@ -473,18 +505,23 @@ module tb_ym_out_pack;
         end
         if (cur_beat == BeatSums && !cur_empty && recs.exists(
                 cur + 1
-            ) && recs[cur+1].present && recs[cur+1].met_cycle < now) begin
+            ) && recs[cur+1].present && recs[cur+1].met_cycle >= 0 &&
+                recs[cur+1].met_cycle < now) begin
           late_sums++;
         end
         crc = crc_step(crc, exp_data);
         if (cur_cut) begin
-          if (cur_beat >= BeatJets) cuts_on_jets++;
+          if (cur_beat == BeatJets || cur_beat == BeatJets + 1) cuts_on_jets++;
+          if (cur_beat == FormatEventSumsBeat) cuts_on_event_sums++;
           cur_trailer = trailer(crc, 1'b1, cur_beat + 1);
           cur_beat    = BeatTrailer;
         end else if (cur_beat == BeatTrailer - 1) begin
           cur_trailer = trailer(crc, 1'b0, BeatTrailer);
           cur_beat    = BeatTrailer;
         end else begin
+          if (cur_beat == CandBeats && !cur_empty && recs[cur].met_cycle < 0) begin
+            recs[cur].sums_lost = 1'b1;
+          end
           cur_beat++;
         end
       end
@@ -605,22 +642,23 @@ module tb_ym_out_pack;
     end
     clear_cycle = (clear_slot >= 0) ? emit_cycle(clear_slot) + clear_offset : -1;
     apply_clear();
-    cur               = -1;
-    whole             = 0;
-    cut_records       = 0;
-    drop_records      = 0;
-    empties           = 0;
-    starts_at_emit    = 0;
-    dropped_reported  = 0;
-    prev_cut_reported = 0;
-    late_sums         = 0;
-    sums_lost_sent    = 0;
-    full_releases     = 0;
-    jet_records       = 0;
-    jets_missing_sent = 0;
-    cuts_on_jets      = 0;
-    spurious_jets     = 0;
-    last_emit         = start_cycle + SlotCycles * (num_active - 1) + latency;
+    cur                = -1;
+    whole              = 0;
+    cut_records        = 0;
+    drop_records       = 0;
+    empties            = 0;
+    starts_at_emit     = 0;
+    dropped_reported   = 0;
+    prev_cut_reported  = 0;
+    late_sums          = 0;
+    sums_lost_sent     = 0;
+    full_releases      = 0;
+    jet_records        = 0;
+    jets_missing_sent  = 0;
+    cuts_on_jets       = 0;
+    cuts_on_event_sums = 0;
+    spurious_jets      = 0;
+    last_emit          = start_cycle + SlotCycles * (num_active - 1) + latency;
 
     while (cycle <= last_emit || cur >= 0 || waiting.size() != 0) begin
       @(posedge clk);
@@ -648,8 +686,8 @@ module tb_ym_out_pack;
         name, latency, num_active, whole, cut_records, drop_records, empties, starts_at_emit,
         late_sums, sums_lost_sent);
     $display(
-        "tb_ym_out_pack: %s: %0d records with jets, %0d without, %0d cut on a jet beat, %0d jets without jet_due_i",
-        name, jet_records, jets_missing_sent, cuts_on_jets, spurious_jets);
+        "tb_ym_out_pack: %s: %0d records with jets, %0d without, %0d cut on a jet beat, %0d cut on the event-sums beat, %0d jets without jet_due_i",
+        name, jet_records, jets_missing_sent, cuts_on_jets, cuts_on_event_sums, spurious_jets);
   endtask
 
   function automatic void expect_count(input string what, input int actual, input int low,
@@ -666,9 +704,10 @@ module tb_ym_out_pack;
     void'($urandom(6));
     check_crc_vectors({cases, "/record_crc.txt"});
     if (RecordBeats != FormatBeats || BeatJets != FormatJetBeat || JetBeats != 2 ||
-        BeatTrailer != FormatBeats - 1 || RecordVersion != FormatVersion) begin
+        BeatEventSums != FormatEventSumsBeat || BeatTrailer != FormatBeats - 1 ||
+        RecordVersion != FormatVersion || NumRecordSlots != StorageSlots) begin
       errors++;
-      $error("package record layout differs from the 54-beat format of release 1.1");
+      $error("package record layout differs from the 55-beat format of release 1.2");
     end
 
     static_cfg           = '0;
@@ -693,8 +732,8 @@ module tb_ym_out_pack;
     run_phase("longest latency", LatencyMax, 12, 100, 0, 0, 0);
     expect_count("whole records", whole, 12, 12);
 
-    // A 70-cycle stall with no later slot needing the storage
-    run_phase("70-cycle stall", LatencyDefault, 10, 0, 7, 30, 70);
+    // A 110-cycle stall with no later slot needing the storage
+    run_phase("110-cycle stall", LatencyDefault, 10, 0, 7, 30, 110);
     expect_count("whole records", whole, 10, 10);
     expect_count("late sums beats", late_sums, 1, 10);
 
@@ -716,23 +755,24 @@ module tb_ym_out_pack;
 
     // A cut record still on the bus when the next event of its storage arrives
     missing.delete();
-    run_phase("stall past the next token", LatencyDefault, 10, 0, 3, 10, 100);
+    run_phase("stall past the next token", LatencyDefault, 10, 0, 3, 10, 130);
     expect_count("cut records", cut_records, 2, 2);
     expect_count("whole records", whole, 8, 8);
     expect_count("dropped records", drop_records, 0, 0);
     expect_count("empty records", empties, 0, 0);
 
     // A clear while record 4 is on the bus. Its sums come in the clear cycle
-    // and are kept, record 5 is lost whole, and record 9 never gets its MET.
+    // and are kept, records 5 and 6 are lost whole, and record 9 never gets
+    // its MET.
     clear_slot   = 4;
     clear_offset = 30;
     met_at[4]    = PipeDepth + clear_offset;
     no_met       = '{9};
     run_phase("clear with a record on the bus", LatencyDefault, 12, 0, 0, 0, 0);
     expect_count("whole records", whole, 12, 12);
-    expect_count("empty records", empties, 1, 1);
+    expect_count("empty records", empties, 2, 2);
     expect_count("records with sums lost", sums_lost_sent, 1, 1);
-    expect_count("releases of full records", full_releases, 11, 11);
+    expect_count("releases of full records", full_releases, 10, 10);
     met_at.delete();
     no_met.delete();
 
@@ -751,15 +791,18 @@ module tb_ym_out_pack;
 
     // A clear while the beats of event 4 are written, and event 3 waits for
     // its release. Both are lost; the rest of the beats of event 4 still come
-    // and must be ignored.
+    // and must be ignored. Record 2 is released before the clear and its MET
+    // would come after it, so its sums are lost.
     clear_slot   = 4;
     clear_offset = OffCandOut + 20 - PipeDepth;
     flush_lost   = 1'b0;
+    met_at[2]    = MetLatest;
     run_phase("clear while a record is assembled", LatencyDefault, 10, 0, 0, 0, 0);
     expect_count("whole records", whole, 10, 10);
     expect_count("empty records", empties, 2, 2);
-    expect_count("records with sums lost", sums_lost_sent, 0, 0);
+    expect_count("records with sums lost", sums_lost_sent, 1, 1);
     expect_count("releases of full records", full_releases, 8, 8);
+    met_at.delete();
     flush_lost = 1'b1;
 
     // A clear in the release cycle of record 4, with its MET in the cycle
@@ -774,6 +817,16 @@ module tb_ym_out_pack;
     expect_count("releases of full records", full_releases, 9, 9);
     met_at.delete();
     clear_slot = -1;
+
+    // A MET that misses the sums beat of record 3 but comes before its
+    // event-sums beat leaves both beats without sums. The MET of record 5
+    // comes in the cycle its sums beat is loaded and goes straight through.
+    met_at[3]  = PipeDepth + CandBeats + 3;
+    met_at[5]  = PipeDepth + CandBeats;
+    run_phase("MET after the sums beat", LatencyDefault, 8, 0, 0, 0, 0);
+    expect_count("whole records", whole, 8, 8);
+    expect_count("records with sums lost", sums_lost_sent, 1, 1);
+    met_at.delete();
 
     // Beats of event 5 without their token, and a MET for them, while record
     // 4 is sent; record 7 never gets its MET
@@ -815,7 +868,7 @@ module tb_ym_out_pack;
     expect_count("records without jets", jets_missing_sent, 2, 2);
     clear_slot = -1;
 
-    // Record 3 stalls on its first jet beat past the jets of slot 6, which
+    // Record 3 stalls on its first jet beat past the jets of slot 7, which
     // uses the same storage, and is cut there
     run_phase("cut on the first jet beat", LatencyDefault, 10, 0, 3, FormatJetBeat, 200);
     expect_count("cuts on a jet beat", cuts_on_jets, 1, 1);
@@ -823,23 +876,26 @@ module tb_ym_out_pack;
     run_phase("cut on the second jet beat", LatencyDefault, 10, 0, 3, FormatJetBeat + 1, 100);
     expect_count("cuts on a jet beat", cuts_on_jets, 1, 1);
 
-    // Bursts at the budget of 34 stall cycles and past it. After 35 the
-    // trailer is on the bus at the deadline, so only 36 cuts, on beat 52.
-    run_phase("34-cycle burst", LatencyDefault, 12, 0, 4, 10, 34);
+    // Bursts at the budget of 69 stall cycles and past it. After 70 the
+    // trailer is on the bus at the deadline, so only 71 cuts, on beat 53.
+    run_phase("69-cycle burst", LatencyDefault, 12, 0, 4, 10, 69);
     expect_count("whole records", whole, 12, 12);
-    run_phase("35-cycle burst", LatencyDefault, 12, 0, 4, 10, 35);
+    expect_count("cuts and drops", cut_records + drop_records, 0, 0);
+    run_phase("70-cycle burst", LatencyDefault, 12, 0, 4, 10, 70);
     expect_count("whole records", whole, 12, 12);
-    run_phase("36-cycle burst", LatencyDefault, 12, 0, 4, 10, 36);
+    expect_count("cuts and drops", cut_records + drop_records, 0, 0);
+    run_phase("71-cycle burst", LatencyDefault, 12, 0, 4, 10, 71);
     expect_count("whole records", whole, 11, 11);
-    expect_count("cuts on a jet beat", cuts_on_jets, 1, 1);
+    expect_count("dropped records", drop_records, 0, 0);
+    expect_count("cuts on the event-sums beat", cuts_on_event_sums, 1, 1);
 
-    // Ten stall cycles in every slot keep up, eleven fall behind
+    // Nine stall cycles in every slot keep up, ten fall behind
+    stall_per_slot = 9;
+    run_phase("9 stall cycles per slot", LatencyDefault, 80, 0, 0, 0, 0);
+    expect_count("whole records", whole, 80, 80);
     stall_per_slot = 10;
-    run_phase("10 stall cycles per slot", LatencyDefault, 40, 0, 0, 0, 0);
-    expect_count("whole records", whole, 40, 40);
-    stall_per_slot = 11;
-    run_phase("11 stall cycles per slot", LatencyDefault, 40, 0, 0, 0, 0);
-    expect_count("cuts and drops", cut_records + drop_records, 1, 40);
+    run_phase("10 stall cycles per slot", LatencyDefault, 80, 0, 0, 0, 0);
+    expect_count("cuts and drops", cut_records + drop_records, 1, 80);
     stall_per_slot = 0;
 
     // Clears at random points, under random stalls and at each latency
