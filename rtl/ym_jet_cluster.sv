@@ -28,12 +28,13 @@ module ym_jet_cluster
   localparam int unsigned LastStep = JetLoopCycles - 1;
   localparam int unsigned LoopCycles = JetLoopCycles * NumJets;
 
-  // Latencies of the seed tree, the distance stages, the sums and the sort
+  // Latencies of the seed tree, the distance stages, the sums, the sort and the HT
   localparam int unsigned SeedLatency = 3;
   localparam int unsigned ConeLatency = 2;
   localparam int unsigned SumLatency = 4;
   localparam int unsigned SortLayersPerStage = 2;
   localparam int unsigned SortLatency = 3;
+  localparam int unsigned HtLatency = 4;
 
   // Sums start in the cycle after the last px and py write, counted from the loop start
   localparam int unsigned SumStart = OffCandOut + CandBeats - OffJetLoop;
@@ -71,6 +72,8 @@ module ym_jet_cluster
   logic event_take;
   logic [SlotW-1:0] fill_slot_q;
   logic [JetDr2W-1:0] fill_cone_q;
+  logic [JetExactPtW-1:0] fill_ht_pt_q;
+  logic [AngleW-2:0] fill_ht_eta_q;
 
   // Capture
   logic pt_half;
@@ -93,6 +96,8 @@ module ym_jet_cluster
   logic read_half_q;
   logic [SlotW-1:0] loop_slot_q;
   logic [JetDr2W-1:0] loop_cone_q;
+  logic [JetExactPtW-1:0] loop_ht_pt_q;
+  logic [AngleW-2:0] loop_ht_eta_q;
   logic [Entries-1:0] claim_q;
   logic seed_start;
   logic seed_valid;
@@ -133,13 +138,22 @@ module ym_jet_cluster
   ym_jet_t [NumJets-1:0] out_jet_q;
   ym_jet_exact_t [NumJets-1:0] out_exact_q;
 
+  // HT
+  logic [NumJets-1:0] ht_found;
+  logic [NumJets-1:0][AngleW-1:0] ht_eta;
+  ym_jet_exact_t [NumJets-1:0] ht_exact;
+  logic ht_valid;
+  ym_sums_t ht_sums;
+
   // Take a weight token unless a clear discards it
   assign event_take = weight_token_valid_i && !pipe_clear_i;
 
   always_ff @(posedge clk_i) begin
     if (event_take) begin
-      fill_slot_q <= weight_token_i.slot;
-      fill_cone_q <= bank_i[weight_token_i.bank].jet_cone_dr2;
+      fill_slot_q   <= weight_token_i.slot;
+      fill_cone_q   <= bank_i[weight_token_i.bank].jet_cone_dr2;
+      fill_ht_pt_q  <= bank_i[weight_token_i.bank].ht_jet_pt;
+      fill_ht_eta_q <= bank_i[weight_token_i.bank].ht_jet_eta;
     end
   end
 
@@ -202,8 +216,10 @@ module ym_jet_cluster
 
   always_ff @(posedge clk_i) begin
     if (pt_last) begin
-      loop_slot_q <= fill_slot_q;
-      loop_cone_q <= fill_cone_q;
+      loop_slot_q   <= fill_slot_q;
+      loop_cone_q   <= fill_cone_q;
+      loop_ht_pt_q  <= fill_ht_pt_q;
+      loop_ht_eta_q <= fill_ht_eta_q;
     end
   end
 
@@ -373,6 +389,29 @@ module ym_jet_cluster
       .out_o      (sorted)
   );
 
+  // Sum the HT jets in formation order while the sort runs
+  always_comb begin
+    for (int unsigned j = 0; j < NumJets; j++) begin
+      ht_found[j] = jet_seed_q[j].found;
+      ht_eta[j]   = jet_seed_q[j].eta;
+      ht_exact[j] = '{pt: jet_sum_q[j].pt, px: jet_sum_q[j].px, py: jet_sum_q[j].py};
+    end
+  end
+
+  ym_jet_ht u_ht (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .clear_i  (pipe_clear_i),
+      .valid_i  (sort_start_q),
+      .found_i  (ht_found),
+      .eta_i    (ht_eta),
+      .exact_i  (ht_exact),
+      .min_pt_i (loop_ht_pt_q),
+      .max_eta_i(loop_ht_eta_q),
+      .valid_o  (ht_valid),
+      .sums_o   (ht_sums)
+  );
+
   // Gather each sorted jet, saturate its record pT and zero the jets never formed
   always_comb begin
     for (int unsigned i = 0; i < NumJets; i++) begin
@@ -412,6 +451,7 @@ module ym_jet_cluster
     jets_o.slot  = out_slot_q;
     jets_o.jet   = out_jet_q;
     jets_o.exact = out_exact_q;
+    jets_o.ht    = ht_sums;
   end
 
   // Fields the jets do not use
@@ -435,6 +475,10 @@ module ym_jet_cluster
     $error("ym_jet_cluster: the sort ends after the jets are due at %0d", OffJets);
   end
 
+  if (LastIssueAge + SumLatency + 1 + HtLatency > BackCycles - 1) begin : g_bad_ht_schedule
+    $error("ym_jet_cluster: the HT sums end after the jets are due at %0d", OffJets);
+  end
+
 `ifndef SYNTHESIS
   localparam int unsigned AgeW = $clog2(OutLatency + 2);
 
@@ -443,6 +487,7 @@ module ym_jet_cluster
   logic [AgeW-1:0] take_age;
   logic xy_done_q;
   logic sorted_q;
+  logic summed_q;
   logic [OutLatency:1] taken_q;
 
   // Mark the streams of a discarded event and age the clear and the last weight token
@@ -459,19 +504,23 @@ module ym_jet_cluster
       .take_age_o (take_age)
   );
 
-  // Note the last px and py write of the event in the loop, and its sort
+  // Note the last px and py write of the event in the loop, its sort and its HT
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       xy_done_q <= 1'b0;
       sorted_q  <= 1'b0;
+      summed_q  <= 1'b0;
     end else if (pipe_clear_i) begin
       xy_done_q <= 1'b0;
       sorted_q  <= 1'b0;
+      summed_q  <= 1'b0;
     end else begin
       if (pt_last) xy_done_q <= 1'b0;
       else if (xy_last && xy_half == read_half_q) xy_done_q <= 1'b1;
       if (out_load) sorted_q <= 1'b0;
       else if (sort_valid) sorted_q <= 1'b1;
+      if (out_load) summed_q <= 1'b0;
+      else if (ht_valid) summed_q <= 1'b1;
     end
   end
 
@@ -566,6 +615,13 @@ module ym_jet_cluster
 
   a_sorted_before_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni) out_load |-> sorted_q);
+
+  a_ht_before_out :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_load |-> summed_q);
+
+  a_no_ht_without_jets :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    jets_o.valid && jets_o.jet[0] == '0 |-> jets_o.ht == '0);
 
   a_jets_on_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -15,6 +15,10 @@ PT_MAX = (1 << 14) - 1
 JET_PT_MAX = (1 << 16) - 1
 CLAMP = 511
 CONE_MAX = CLAMP * CLAMP
+HT_PT_MAX = (1 << 21) - 1
+HT_ETA_MAX = 2047
+HT_PT_DEFAULT = 120
+PX_MIN, PX_MAX = -(1 << 15), (1 << 15) - 1
 SLOT_CYCLES = 64
 JETS_DELAY = 112
 CHARGED, NEUTRAL, MUON = 1, 2, 3
@@ -133,6 +137,34 @@ def cluster(ev, filled, cov):
     cov.hit("JET_CONE_DR2 261121", cone == CONE_MAX)
     cov.hit(f"bank {ev['bank']}")
     return [jets[j] for j in order] + [zero] * (NUM_JETS - len(jets))
+
+
+def ht_sums(jets, ht_pt, ht_eta, cov):
+    """HT, px and py sums of the formed jets inside both HT bounds."""
+    formed = [jet for jet in jets if jet[3] > 0]
+    taken = [jet for jet in formed if jet[6] >= ht_pt and abs(jet[1]) <= ht_eta]
+    for jet in formed:
+        eta_in = abs(jet[1]) <= ht_eta
+        pt_in = jet[6] >= ht_pt
+        cov.hit("HT jet at exactly HT_JET_PT", jet[6] == ht_pt and eta_in)
+        cov.hit("jet at HT_JET_PT - 1 left out", jet[6] == ht_pt - 1 and eta_in)
+        cov.hit("HT jet at |eta| = HT_JET_ETA", abs(jet[1]) == ht_eta and pt_in)
+        cov.hit("|eta| = HT_JET_ETA + 1 left out", abs(jet[1]) == ht_eta + 1 and pt_in)
+        cov.hit("HT jet at eta = -HT_JET_ETA", jet[1] == -ht_eta and pt_in)
+        cov.hit("jet at eta -2048 left out", jet[1] == -2048 and pt_in)
+        cov.hit("HT jet at eta 2047", jet[1] == 2047 and pt_in and eta_in)
+    cov.hit("HT takes every jet", formed and len(taken) == len(formed))
+    cov.hit("HT takes no jet", formed and not taken)
+    cov.hit("HT takes some jets", 0 < len(taken) < len(formed))
+    cov.hit("HT of eight jets", len(taken) == NUM_JETS)
+    cov.hit("HT_JET_PT 0", ht_pt == 0)
+    cov.hit("HT_JET_PT 2097151", ht_pt == HT_PT_MAX)
+    cov.hit("HT_JET_ETA 0", ht_eta == 0)
+    cov.hit("HT_JET_ETA 2047", ht_eta == HT_ETA_MAX)
+    sums = (sum(jet[6] for jet in taken), sum(jet[7] for jet in taken), sum(jet[8] for jet in taken))
+    cov.hit("HT px and py negative", sums[1] < 0 and sums[2] < 0)
+    cov.hit("HT px beyond 22 bits", abs(sums[1]) >= 1 << 21)
+    return sums
 
 
 # Events
@@ -370,6 +402,35 @@ def ev_seed_threshold(rng, slots):
     return ev, (120, 1000)
 
 
+def ev_ht_edges(rng, slots, ht_pt, ht_eta):
+    """One-candidate jets at each side of both HT bounds, for a cone of 1."""
+    ev = blank()
+    s = spaced(rng, slots, 8)
+    hard = min(ht_pt + 50, PT_MAX)
+    jets = [(ht_pt, 0), (ht_pt - 1, 0), (hard, ht_eta), (hard - 1, -ht_eta), (hard - 2, ht_eta + 1),
+            (hard - 3, -ht_eta - 1), (hard - 4, -2048), (hard - 5, 2047)]
+    for i, (pt, eta) in enumerate(jets):
+        if pt >= 1 and -2048 <= eta <= 2047:
+            put(ev, rng, s[i], pt, eta, 500 * i)
+    ev["ht"] = (ht_pt, ht_eta)
+    return ev, (1, 1)
+
+
+def ev_full_scale(rng, together):
+    """Every slot at full pT with the most negative px and the most positive py."""
+    ev = ev_saturated(rng, ALL_SLOTS, together)
+    ev["px"][:] = PX_MIN
+    ev["py"][:] = PX_MAX
+    ev["ht"] = (0, HT_ETA_MAX)
+    return ev
+
+
+def with_ht(case, ht):
+    ev, settings = case
+    ev["ht"] = ht
+    return ev, settings
+
+
 def directed(rng):
     """Each case as (event, settings, label); the reduced slots get their own copy of most."""
     cases = []
@@ -380,6 +441,10 @@ def directed(rng):
         for cone in (edge_cone(rng, 2, 200), edge_cone(rng, 1000, 70000), edge_cone(rng, 150000, CONE_MAX), 1):
             cases.append((*ev_cone_edge(rng, slots, cone), f"cone edge {cone}, {where} slots"))
         cases.append((*ev_many_seeds(rng, slots), f"twelve seeds, {where} slots"))
+        for ht in ((0, HT_ETA_MAX), (HT_PT_MAX, HT_ETA_MAX), (0, 0), (1100, 600)):
+            cases.append((*with_ht(ev_many_seeds(rng, slots), ht), f"twelve seeds, HT {ht[0]} {ht[1]}, {where} slots"))
+        for ht in ((500, 700), (HT_PT_DEFAULT, HT_ETA_MAX), (PT_MAX, 0), (1, 2046), (2, 1)):
+            cases.append((*ev_ht_edges(rng, slots, *ht), f"HT edges {ht[0]} {ht[1]}, {where} slots"))
         cases.append((*ev_overflow_edge(rng, slots), f"pT 65535 and 65536, {where} slots"))
         cases.append((*ev_seed_threshold(rng, slots), f"seed threshold, {where} slots"))
         for seed, cone in ((1, 1), (1, CONE_MAX), (PT_MAX, 1), (PT_MAX, CONE_MAX), (1, 2), (2, 200)):
@@ -389,6 +454,10 @@ def directed(rng):
             place = "on one spot" if together else "spread"
             cases.append((ev_saturated(rng, ALL_SLOTS, together), (seed, cone),
                           f"saturated {place}, settings {seed} {cone}"))
+    for seed, cone in ((1, CONE_MAX), (1, 1)):
+        for together in (True, False):
+            place = "on one spot" if together else "spread"
+            cases.append((ev_full_scale(rng, together), (seed, cone), f"full-scale px and py {place}, settings {seed} {cone}"))
     cases.append((blank(), (1, CONE_MAX), "empty event"))
     return cases
 
@@ -411,6 +480,23 @@ class Plan:
         self.slot = int(rng.integers(0, 1 << 16))
         self.event_num = int(rng.integers(0, 1 << 16))
         self.last_settings = [random_settings(rng), random_settings(rng)]
+        self.bank_switches = 0
+
+    def random_ht(self, ev):
+        """HT settings, often on the pT or |eta| edge of one of the event's own jets."""
+        rng = self.rng
+        ht_pt = int(rng.choice([0, HT_PT_DEFAULT, rng.integers(1, 300), rng.integers(100, 5000),
+                                rng.integers(1000, 100000), rng.integers(0, HT_PT_MAX + 1), HT_PT_MAX]))
+        ht_eta = int(rng.choice([HT_ETA_MAX, 0, rng.integers(0, 2048), rng.integers(0, 200),
+                                 rng.integers(1500, 2048)]))
+        jets = [jet for jet in cluster(ev, FILLED["full"], Coverage()) if jet[3] > 0]
+        if jets and rng.random() < 0.35:
+            jet = jets[int(rng.integers(len(jets)))]
+            ht_pt = jet[6] + int(rng.choice([0, 1]))
+        if jets and rng.random() < 0.35:
+            jet = jets[int(rng.integers(len(jets)))]
+            ht_eta = min(max(abs(jet[1]) - int(rng.choice([0, 1])), 0), HT_ETA_MAX)
+        return ht_pt, ht_eta
 
     def in_flight(self, t, bank):
         return [e for e in self.events[-4:] if e["bank"] == bank and e["t"] <= t <= e["t"] + JETS_DELAY]
@@ -444,6 +530,10 @@ class Plan:
             ev["kind"] = label
         if not locked:
             ev["locked"] = 0
+        if "ht" not in ev:
+            ev["ht"] = self.random_ht(ev)
+        if self.events and self.events[-1]["bank"] != bank and self.events[-1]["ht"] != ev["ht"]:
+            self.bank_switches += 1
         self.slot = (self.slot + 1 + int(rng.random() < 0.1)) % (1 << 16)
         self.event_num = (self.event_num + 1) % (1 << 16)
         self.events.append(ev)
@@ -541,7 +631,8 @@ def write(outdir, plan):
     for ev in plan.events:
         lost += ev["lost"]
         lines.append(f"E {ev['t']} {ev['slot']} {ev['event_num']} {ev['locked']} {ev['bank']} {ev['seed']} "
-                     f"{ev['cone']} {ev['lost']} {ev['orphan']} {ev['cut']} {ev['kind']}")
+                     f"{ev['cone']} {ev['ht'][0]} {ev['ht'][1]} {ev['lost']} {ev['orphan']} {ev['cut']} "
+                     f"{ev['kind']}")
         for k in range(BEATS):
             halves = []
             for slot in (2 * k, 2 * k + 1):
@@ -550,8 +641,10 @@ def write(outdir, plan):
             lines.append("B " + " ".join(str(v) for v in halves))
         for name, tag in (("full", "J"), ("reduced", "K")):
             seen = Coverage() if ev["lost"] else cov[name]
-            for jet in cluster(ev, FILLED[name], seen):
+            jets = cluster(ev, FILLED[name], seen)
+            for jet in jets:
                 lines.append(f"{tag} " + " ".join(str(v) for v in jet))
+            lines.append(f"{tag}H " + " ".join(str(v) for v in ht_sums(jets, *ev["ht"], seen)))
     with open(outdir / "events.txt", "w") as out:
         out.write("\n".join(lines) + "\n")
 
@@ -560,9 +653,18 @@ def write(outdir, plan):
                 "pt 0 inside the cone", "claimed slot inside a later cone", "member below JET_SEED_PT", "pt_ovf",
                 "exact pT 65535 without pt_ovf", "sat member", "seeds left after eight jets", "eight jets",
                 "no jet", "sort tie", "sort reorders", "JET_SEED_PT 1", "JET_SEED_PT 16383", "JET_CONE_DR2 1",
-                "JET_CONE_DR2 261121", "bank 0", "bank 1", "unlocked event"]
+                "JET_CONE_DR2 261121", "bank 0", "bank 1", "unlocked event",
+                "HT jet at exactly HT_JET_PT", "jet at HT_JET_PT - 1 left out", "HT jet at |eta| = HT_JET_ETA",
+                "|eta| = HT_JET_ETA + 1 left out", "HT jet at eta = -HT_JET_ETA", "jet at eta -2048 left out",
+                "HT jet at eta 2047", "HT takes every jet", "HT takes no jet", "HT takes some jets",
+                "HT of eight jets", "HT_JET_PT 0", "HT_JET_PT 2097151", "HT_JET_ETA 0", "HT_JET_ETA 2047",
+                "HT px and py negative"]
     for name in CONFIGS:
-        cov[name].require(required + (["96 members"] if name == "full" else []), name)
+        full_only = ["96 members", "HT px beyond 22 bits"] if name == "full" else []
+        cov[name].require(required + full_only, name)
+    print(f"gen: {plan.bank_switches} bank switches with new HT settings")
+    if plan.bank_switches == 0:
+        sys.exit("gen: no bank switch with new HT settings")
     span = plan.events[-1]["t"] + JETS_DELAY + 1
     print(f"gen: {len(plan.events)} events, {lost} lost to a clear or reset, over {span} cycles")
 

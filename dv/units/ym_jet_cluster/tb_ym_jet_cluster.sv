@@ -69,6 +69,8 @@ module tb_ym_jet_cluster;
   ym_token_t event_token[$];
   logic [PtW-1:0] event_seed[$];
   logic [JetDr2W-1:0] event_cone[$];
+  logic [JetExactPtW-1:0] event_ht_pt[$];
+  logic [AngleW-2:0] event_ht_eta[$];
   bit event_lost[$];
   bit event_orphan[$];
   int unsigned event_cut[$];
@@ -148,6 +150,10 @@ module tb_ym_jet_cluster;
       want.exact[j].px    = JetExactXyW'(read_int(fd, "exact px"));
       want.exact[j].py    = JetExactXyW'(read_int(fd, "exact py"));
     end
+    read_tag(fd, {tag, "H"});
+    want.ht.sum = SumPtW'(read_int(fd, "ht sum"));
+    want.ht.px  = SumXyW'(read_int(fd, "ht px"));
+    want.ht.py  = SumXyW'(read_int(fd, "ht py"));
     return want;
   endfunction
 
@@ -192,6 +198,8 @@ module tb_ym_jet_cluster;
       event_token.push_back(token);
       event_seed.push_back(PtW'(read_int(fd, "seed")));
       event_cone.push_back(JetDr2W'(read_int(fd, "cone")));
+      event_ht_pt.push_back(JetExactPtW'(read_int(fd, "ht pt")));
+      event_ht_eta.push_back((AngleW - 1)'(read_int(fd, "ht eta")));
       event_lost.push_back(1'(read_int(fd, "lost")));
       event_orphan.push_back(1'(read_int(fd, "orphan")));
       event_cut.push_back(read_int(fd, "cut"));
@@ -292,6 +300,12 @@ module tb_ym_jet_cluster;
     );
   endfunction
 
+  function automatic string ht_text(input ym_sums_t ht);
+    int fields[3];
+    fields = '{int'(ht.sum), int'(ht.px), int'(ht.py)};
+    return $sformatf("sum %0d px %0d py %0d", fields[0], fields[1], fields[2]);
+  endfunction
+
   function automatic void compare(input int unsigned unit, input int unsigned e,
                                   input int unsigned cycle);
     ym_jets_t got;
@@ -301,7 +315,7 @@ module tb_ym_jet_cluster;
     want = expected[unit][e];
     if (got === want) return;
     text = $sformatf(
-        "%s: event %0d (%s, slot %0d, bank %0d, seed %0d, cone %0d) jets differ at cycle %0d",
+        "%s: event %0d (%s, slot %0d, bank %0d, seed %0d, cone %0d, HT %0d %0d) differs at %0d",
         ConfigName[unit],
         e,
         event_kind[e],
@@ -309,6 +323,8 @@ module tb_ym_jet_cluster;
         event_token[e].bank,
         event_seed[e],
         event_cone[e],
+        event_ht_pt[e],
+        event_ht_eta[e],
         cycle
     );
     if (got.slot !== want.slot)
@@ -329,6 +345,9 @@ module tb_ym_jet_cluster;
           )
         };
       end
+    end
+    if (got.ht !== want.ht) begin
+      text = {text, $sformatf("\n  ht   %s\n  want %s", ht_text(got.ht), ht_text(want.ht))};
     end
     fail(text);
   endfunction
@@ -388,7 +407,8 @@ module tb_ym_jet_cluster;
     cand_token         = ym_token_t'(random_bits());
   endfunction
 
-  // Hold each event's settings on its bank from its token to its jets, noise otherwise
+  // Hold each event's jet settings on its bank from its token to its jets, noise otherwise.
+  // Drive its HT settings in the token cycle only, since the unit must take them there.
   function automatic void drive_banks(input int unsigned cycle, inout int unsigned first_open);
     bank[0] = ym_bank_t'(random_bits());
     bank[1] = ym_bank_t'(random_bits());
@@ -398,6 +418,10 @@ module tb_ym_jet_cluster;
     for (int unsigned e = first_open; e < event_start.size() && event_start[e] <= cycle; e++) begin
       bank[event_token[e].bank].jet_seed_pt  = event_seed[e];
       bank[event_token[e].bank].jet_cone_dr2 = event_cone[e];
+      if (event_start[e] == cycle) begin
+        bank[event_token[e].bank].ht_jet_pt  = event_ht_pt[e];
+        bank[event_token[e].bank].ht_jet_eta = event_ht_eta[e];
+      end
     end
   endfunction
 
