@@ -3,11 +3,12 @@ yurt-met design guide
 =====================
 
 yurt-met is a fixed-latency pipeline that turns one event per 64-cycle slot
-into one 54-beat record. Six link receivers parse frames into a buffer that
+into one 55-beat record. Six link receivers parse frames into a buffer that
 holds four slots per link. At a programmable delay after each slot starts, the
 aligner reads the slot's frames out as one event and sends it down a static
 pipeline: object decode, collection sort, particle-flow linking, pile-up
-weighting, momentum rotation, local sums, cascade merge and MET. The record
+weighting, momentum rotation, jets and their HT, local sums, cascade merge,
+and the MET and MHT. The record
 packer releases the event's record L cycles after its slot started. Every unit
 works on a fixed offset from the read-out, so no unit waits on another and
 there are no handshakes inside the pipeline. An event travels as an *event
@@ -140,12 +141,13 @@ Read-out and release
 
 The slot timer in ``ym_ctrl_timer`` counts the phase (0 to 63) and the slot
 count, and keeps a history of which of the last eight slots were active. With
-D = L - 256, the aligner starts the read-out of slot s at slot start + D and
-the record packer releases it at slot start + L. Because L is between 324 and
-480, D is the low eight bits of ``LATENCY``. Its low six bits are the phase of
-both pulses, and bits 7:6 select which history bit decides the read-out. The
-release looks four slots further back in the same history. Both pulses are
-registered one cycle ahead, so they leave the timer as plain flops.
+D = L - 284, the aligner starts the read-out of slot s at slot start + D and
+the record packer releases it at slot start + L. D mod 64 is the read-out
+phase and D / 64 (1 to 3) selects the history bit that decides it. L mod 64 is
+the release phase and L / 64 (5 to 7) selects its bit in the same history.
+Because P is not a whole number of slots, the two pulses fall on different
+phases. Both pulses are registered one cycle ahead, so they leave the timer
+as plain flops.
 
 Every step after the read-out start R happens at a fixed offset. The offsets
 are constants of ``ym_pkg`` (``OffAlignOut``, ``OffUnpackOut`` and so on) and
@@ -153,18 +155,20 @@ each unit derives its internal timing from them. The interface specification,
 section Schedule, lists the offsets, and the unit sections below give the
 stages inside each unit.
 
-Why P = 256
+Why P = 284
 -----------
 
-P, the depth from read-out to release, is a whole number of slots. The
-read-out and the release then fall on the same phase, four slots apart, and
-the timer can take both from one history. The smallest such depth that works
-is four slots. The last candidate beat leaves the rotation at R + 207, well
-before a release at R + 256. The binding limit is the MET. In the worst case
-(chain position 7 with a window of 47), the cascade window closes at R + 280
-and the MET is ready at R + 304. The sums beat is record beat 49, so it cannot
-be offered before R + 256 + 49 = R + 305. A depth of three slots would offer
-the sums beat before its MET exists.
+P, the depth from read-out to release, is set by the MET. The cascade carries
+the candidate sums and the HT sums in one transfer, and the HT sums need the
+jets, which are complete at R + 248. Every local partial is therefore loaded
+at C = R + 250. In the worst case (chain position 7 with a window of 35), the
+window closes at C + 56 = R + 306, the report reaches the MET unit at R + 308,
+and the MET and MHT leave it together 23 cycles later, at R + 331. The sums
+beat is record beat 49, so P + 49 must be later than that, which needs P of
+at least 283. P = 284 leaves one cycle for the track-only MET, which will take
+a third turn through the same pipeline. It is also the largest depth for which
+the legal latency range (P + 68 to P + 224) still contains 352, so
+``LATENCY`` keeps nine bits (DR-18).
 
 Resources held longer than a slot
 ---------------------------------
@@ -608,10 +612,10 @@ ym_jet_cluster
 --------------
 
 The jet unit clusters the candidate slots of an event into up to eight
-seeded-cone jets and hands them to the record packer as one ``ym_jets_t`` at
-R + 248. It takes the candidate beats twice: from the weight unit, for pT,
+seeded-cone jets and hands them, with the event's local HT sums, to the record
+packer and the sum tree as one ``ym_jets_t`` at R + 248. It takes the candidate beats twice: from the weight unit, for pT,
 eta, phi and sat, and from the rotation, 24 cycles later, for px and py. The
-unit is built from five modules.
+unit is built from six modules.
 
 .. list-table::
    :header-rows: 1
@@ -629,8 +633,11 @@ unit is built from five modules.
    * - ``ym_jet_add_tree``
      - A masked adder tree of four stages, used for pT, px, py and the member
        count
+   * - ``ym_jet_ht``
+     - The HT jet selection and a three-level adder tree of the HT sums
    * - ``ym_jet_cluster``
-     - The loop, the claim mask, the held masks, the sort and the output
+     - The loop, the claim mask, the held masks, the sort, the HT settings and
+       the output
 
 The store holds one entry for each slot that the configuration fills
 (``jet_slots``, 96 in the full and 18 in the reduced configuration), in slot
@@ -671,10 +678,19 @@ token, and the rotation's token is taken only 24 cycles after it.
      - Sum the mask of jet j in the cycle after it is held
    * - R + 237 to R + 239
      - Sort the eight jets
+   * - R + 237
+     - Select the HT jets (``HT_JET_PT``, ``HT_JET_ETA``)
+   * - R + 238 to R + 240
+     - Add the HT sums in pairs, one level per cycle
    * - R + 247
      - Saturate the record pT, zero the jets never formed, load the output
    * - R + 248
-     - ``jets_o.valid`` for one cycle
+     - ``jets_o.valid`` for one cycle, with ``jets_o.ht``
+
+The HT settings are taken from the event's bank at its weight token and
+carried with the loop. Only the selection is registered, and the adders read
+the jet sums again at R + 238, because they stay in place until the next
+event's loop. An assertion checks that they do.
 
 The loop runs all eight iterations for every event. When no unclaimed entry
 has its seed flag set, the tree returns pT 0, the iteration forms no jet and
@@ -858,10 +874,9 @@ ym_out_pack
 -----------
 
 The record packer stores each event's record and sends it on the record port.
-It keeps three storage slots, selected by a label that counts 0, 1, 2 at each
-slot start. The slot count cannot serve as the index because 2^16 is not a
-multiple of three, and slots 65535 and 0 would share storage at the wrap. Each
-storage slot holds the event fields of the token, the sums beat, the
+It keeps four storage slots, selected by the slot count modulo 4. Because 2^16
+is a multiple of four, the label needs no care at the wrap. Each storage slot
+holds the event fields of the token, the sums beat, the event-sums beat, the
 candidate beats and the two jet beats.
 
 .. list-table::
@@ -882,9 +897,10 @@ candidate beats and the two jet beats.
      - Write jet beat 1 (jets 4 to 7) into word 51
    * - R + 250
      - Read candidate beat 0 ahead again
-   * - Sum tree report + 22
-     - Store the MET fields as the sums beat and mark the sums arrived
-   * - R + 256 (release)
+   * - Sum tree report + 23
+     - Store the MET and MHT fields as the sums and event-sums beats and mark
+       the sums arrived
+   * - R + 284 (release)
      - Offer the header, built from the event registers, on an idle bus, or
        queue the record behind the one being sent
    * - Each accepted beat
@@ -902,7 +918,7 @@ bypasses the sums register. The record CRC is a 256-bit ``ym_crc32`` over each
 accepted beat.
 
 The jets are kept in the free words of the candidate RAM rather than in three
-register sets of eight jets, which would cost 1176 flops. The RAM has one
+register sets of eight jets, which would cost 1568 flops. The RAM has one
 port, so jet beat 1 waits one cycle in a 196-bit register, and the read-ahead
 of candidate beat 0 is repeated after the second jet write, because the jet
 writes come after the first read-ahead. The jet fields are copied with their
@@ -914,6 +930,10 @@ MET is taken only in the cycle that the watchdog predicts from the sum tree's
 report (``met_due_i``), so a spurious MET valid cannot write the sums of a
 record that is released and waiting for them. When the sums beat is due and
 the label's sums never arrived, the beat is sent all zero with ``sums_lost``.
+The event-sums beat is sent as zero unless the sums beat carried sums, even
+when a late MET arrives between the two beats. The sums, status and event-sums
+beats are built only from the storage slot of the record on the bus, which
+keeps the queue off the path to the output register.
 Jets are taken only when ``jets_i.valid`` and the watchdog's ``jet_due_i`` are
 both high, outside the clear cycle, and only for a storage slot whose record
 is not yet released and whose event has the jets' slot. Jets always arrive
@@ -924,10 +944,10 @@ record, and keeps the records on the bus, in the queue and released in cycle
 T. ``release_full_o`` is the packer's watchdog token: a release, at slot
 start + L, of a record that is not empty.
 
-Each record has an age counter from its release. From 88 cycles after the
+Each record has an age counter from its release. From 124 cycles after the
 release on, once a later active slot owns its label, a record on the bus is
 cut and a waiting record is dropped, at most one per cycle, oldest first.
-Records wait in a three-entry queue in release order. A storage slot stays in
+Records wait in a four-entry queue in release order. A storage slot stays in
 use until the last beat before the trailer is accepted, because the second
 jet beat comes from the RAM. The send-time fields (``sync_error``,
 ``dropped_records``, ``prev_truncated``) are latched when a record starts. ``busy_o`` is high while any storage slot is live, a record is
@@ -936,7 +956,8 @@ on the bus or one is queued, and the control unit folds it into
 
 The candidate beats of each storage slot are a ``ym_ram_1p`` of 64 words of
 256 bits, built from the 64 x 256 RAM macro (50 words are used). The event
-fields, the three sums beats (DR-05) and the held jet beat are flops. The
+fields, the four sums and event-sums beats (DR-05, DR-15) and the held jet
+beat are flops. The
 assertions check that a beat is stable until accepted, that the queue does not
 overflow, that a token finds its storage free, that beats arrive in order, that
 no RAM is written and read in one cycle or written by the candidate beats and
@@ -983,7 +1004,7 @@ store, linker, weights, rotation, jets and release) and opens the sum tree
 window of each event from C + 2 to close + 2. The prediction of the jet token
 at R + 248 also leaves as ``jet_due_o`` and tells the record packer in which
 cycle to take jets. It is held low in the clear cycle, in which the read-outs
-that could be due are forgotten. The MET token is checked against a 22-cycle
+that could be due are forgotten. The MET token is checked against a 23-cycle
 delay line fed by every sum tree token, and the end of that line
 (``met_due_o``) also tells the record packer in which cycle to take a MET. Any
 mismatch sets a pending flag, and the clear is a one-cycle pulse from a flop
@@ -992,8 +1013,9 @@ reports ahead of time whether the next cycle is phase 0 or stopped, so the
 pulse needs no decode of its own. At the clear, every read-out older than one
 cycle is forgotten, so the tokens of lost events are never predicted again.
 
-The accounting keeps four events, indexed by slot modulo 4, from the aligner's
-token to the release. Each holds the received count of every link and the
+The accounting keeps eight entries, indexed by slot modulo 8, from the
+aligner's token to the release, because up to five events are in flight from
+R + 2 to the release at R + 284. Each holds the received count of every link and the
 objects not yet dropped, which start as received minus the token's dropped
 count and fall with every decode and cap report while the event is the newest
 one. At the clear the received counts of the lost events are added to the

@@ -8,8 +8,10 @@ the plan and reported each fault with its failing case. A second review of the
 same plan added cases R2-1 to R2-5, and a review of the watchdog's clear rules,
 with the requirements and the interface specification only, added R3-1 to
 R3-8. The plan of the later features (jets, HT and MHT, track-only MET) was
-reviewed in the same way and added DR-15 to DR-20. The table gives each case,
-its severity,
+reviewed in the same way and added DR-15 to DR-20. The specification of the
+HT and MHT was reviewed, with the requirements, the plan and the
+specification only, before its RTL was changed, and added R4-1 to R4-5. The
+table gives each case, its severity,
 the fix that the specification now carries, and the test or run that covers
 it. A test is named by its folder under ``dv/units/`` or by its top-level test
 name (``make test`` runs both), and a proof by its folder under ``formal/``
@@ -214,11 +216,11 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
        P + 91, past the 192-cycle reuse of three slots, so a 10% random
        consumer would cut records.
      - serious
-     - Release 1.1 records have 54 beats, which three slots still hold with
-       P = 256 (the specification's Backpressure section gives the
-       arithmetic). The fourth slot comes with the event-sums beat.
-     - ``throughput``, ``backpressure_cut`` (54-beat records); the fourth
-       slot is covered when the HT and MHT land
+     - Four record slots and four sets of the registered beats. A record of
+       55 beats may take 69 stall cycles in a burst and 9 per slot (the
+       specification's Backpressure section gives the arithmetic).
+     - ``backpressure_budget``, ``backpressure_cut``, ``throughput``,
+       ``ym_out_pack`` (deadline), formal ``out_pack``
    * - DR-16
      - A jet with pT, eta, phi, count, flags, px and py needs about 93 bits
        and does not fit a 64-bit record jet.
@@ -239,10 +241,10 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - Moving P to 288 drops 352 to 355 from the legal latency range and
        needs a 10-bit ``LATENCY``.
      - minor
-     - P stays at most 284 and ``LATENCY`` stays 9 bits. Release 1.1 keeps
-       P = 256.
-     - ``latency_min``, ``latency_max`` (P unchanged); the bound on P is
-       covered when the HT and MHT land
+     - P = 284, so L is 352 to 508 in nine bits. ``CASCADE_WINDOW`` is at
+       most 35, which keeps the MET and MHT ahead of their beats.
+     - ``latency_min`` (352), ``latency_max`` (508), ``ym_ctrl`` (range
+       refusal), ``chain_mixed_latency``
    * - DR-19
      - A track outside the vertex window that claims a muon would add a
        pile-up track to the track-only MET.
@@ -259,3 +261,38 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
        least 1.
      - ``ym_jet_cluster`` (token offset, extreme settings),
        ``jets_settings`` (range refusal), formal ``jet_cluster``
+   * - R4-1
+     - An upset removes the jets of an event whose record is released by the
+       clear. Its partial leaves before the clear with whatever HT the sum
+       tree holds, and no flag tells the instances down the chain.
+     - serious
+     - The sum tree takes local HT sums only from the jets of the event's own
+       slot in their cycle. Without them the local HT sums are zero and the
+       transfer and the record carry ``incomplete``.
+     - ``ym_sum_tree`` (missing jets), ``watchdog_lost_token``
+   * - R4-2
+     - The default read-out offset was still given as D = 128.
+     - minor
+     - D = L - P = 100 by default.
+     - ``clean_random`` (default latency)
+   * - R4-3
+     - The statement that HT sums never exceed the candidate sums holds for
+       HT but not for the HT px and py, for example when the eta cut keeps
+       only one of two back-to-back jets.
+     - minor
+     - The bound is stated per sum as the sum of the candidates' magnitudes,
+       which still fits the widths over eight instances.
+     - ``chain_saturated``, ``ht_mht_edges``
+   * - R4-4
+     - The MHT vector enters the magnitude pipeline one cycle after the MET,
+       one cycle past the hold of the merged sums that the schedule gave.
+     - minor
+     - The hold is 250 to 309, inside the 64-cycle reuse.
+     - ``ym_met_mag`` (back-to-back reports)
+   * - R4-5
+     - ``COMMIT`` lies between the two new banked registers, so a driver that
+       writes in address order commits before ``HT_JET_ETA`` and is refused.
+     - minor
+     - The register map says that ``COMMIT`` is written after every banked
+       register and table word of the new setting.
+     - ``ht_mht_switch``

@@ -220,7 +220,7 @@ P = 284 cycles. With L the value of ``LATENCY`` (default 384):
 
 * the headers of slot s are accepted in phases 0 to 31 of slot s;
 * the event of slot s is read out starting at slot start + D, with D = L - P
-  (D = 128 by default), for 32 cycles;
+  (D = 100 by default), for 32 cycles;
 * its record is released at slot start + L.
 
 The legal range of L is 352 to 508 (D from 68 to 224). D is at least 68 so
@@ -674,7 +674,12 @@ from the event's bank. A seed eta of -2048 has the magnitude 2048. The event's
 HT sums are three exact integers over the HT jets: ``ht.sum``, the sum of their
 exact pT (HT), and ``ht.px`` and ``ht.py``, the sums of their exact px and py.
 An event with no HT jet, an unlocked event, an empty record and an event lost
-to a watchdog clear have HT sums of zero. The MHT vector is (-``ht.px``,
+to a watchdog clear have HT sums of zero. The sum tree takes an event's local
+HT sums only from the jets of that event's own slot, in their scheduled cycle
+(R + 248). When an upset removed them, the local HT sums are zero and the
+event's transfer and record carry ``incomplete``, as if a partial were
+missing. The watchdog clears the pipeline for that miss, but an event whose
+record is released by the clear still sends its partial and its record. The MHT vector is (-``ht.px``,
 -``ht.py``) of the merged HT sums, and its magnitude and angle follow the
 MET's algorithm below.
 
@@ -690,7 +695,8 @@ slots, exact. The local HT sums are those of the HT and MHT section. Both sets
 have the same widths (25 bits signed, 25 bits signed, 24 bits unsigned), which
 hold eight chained instances of 96 full-scale candidates (8 x 96 x 16383 <
 2^24). A jet's members are candidates of the event and no candidate is in two
-jets, so the HT sums never exceed the candidate sums in magnitude.
+jets, so each HT sum is at most the sum of the magnitudes of the candidates'
+values, which is at most 96 x 16383 per instance.
 
 Cascade merge
 -------------
@@ -935,7 +941,7 @@ top 25 bits, ``py`` in the next 25 and ``sum`` in its low 24.
      - Magnitude saturated
    * - 177
      - ``saturated``
-     - A merged sum saturated
+     - A merged candidate sum saturated
    * - 178
      - ``merged_partial``
      - An upstream partial was merged
@@ -1293,7 +1299,10 @@ are written to and read from the staging bank.
      - ``COMMIT``
      - WO
      - 0
-     - [15:0] event number E at which the staging bank becomes active
+     - [15:0] event number E at which the staging bank becomes active; write it
+       after every banked register and table word of the new setting, because
+       banked registers lie on both sides of it and a pending switch refuses
+       them
    * - 0x144
      - ``HT_JET_ETA``
      - banked
@@ -1630,7 +1639,7 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - sum tree token, at most close + 2
    * - MHT vector enters the same pipeline
      - one cycle later
-   * - MET and MHT complete
+   * - MET and MHT complete, both reaching the record packer in one cycle
      - sum tree token + 23, at most close + 25 and at most 332
    * - Record released
      - P = 284
@@ -1693,7 +1702,7 @@ one, or within its own reuse interval:
      - 208 to 248
      - 64
    * - Cascade window and merged sums
-     - 250 to 308
+     - 250 to 309
      - 64
    * - Record storage slot
      - 160 to 284 + 124
