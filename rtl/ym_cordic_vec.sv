@@ -4,7 +4,7 @@ module ym_cordic_vec
   import ym_pkg::*;
 #(
     parameter int unsigned InW = SumXyW,
-    parameter int unsigned Latency = MetMagLatency - 2
+    parameter int unsigned Latency = VectorLatency - 2
 ) (
     input  logic              clk_i,
     input  logic              rst_ni,

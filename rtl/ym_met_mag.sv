@@ -15,8 +15,8 @@ module ym_met_mag
 
   localparam int unsigned Latency = MetMagLatency;
 
-  // A late merge of one event and the report of the next at its C can be a
-  // cycle apart, so the fields of two reports are held
+  // A late merge of one event and the report of the next at its C can be
+  // eight cycles apart, so the fields of two reports are held
   localparam int unsigned NumHeld = 2;
 
   // Registers: magnitudes, octant, then the two paths side by side
@@ -27,7 +27,7 @@ module ym_met_mag
   localparam int unsigned SumStage = 4;
   localparam int unsigned MaxStage = 5;
   localparam int unsigned MagStage = 6;
-  localparam int unsigned AngleLatency = Latency - OctantStage - 1;
+  localparam int unsigned AngleLatency = VectorLatency - OctantStage - 1;
 
   // 180 x 2^24 stays below 2^32
   localparam int unsigned AbsW = SumXyW;
@@ -38,49 +38,56 @@ module ym_met_mag
   typedef logic [AbsW-1:0] abs_t;
   typedef logic [WeightedW-1:0] weighted_t;
   typedef logic [RoundedW-1:0] rounded_t;
+  typedef logic signed [SumXyW-1:0] sum_xy_t;
 
   localparam rounded_t MagHalf = rounded_t'(2 ** (MagShift - 1));
   localparam rounded_t MagLimit = rounded_t'(2 ** (MetW + MagShift));
 
-  function automatic abs_t magnitude(input logic signed [SumXyW-1:0] value);
+  function automatic abs_t magnitude(input sum_xy_t value);
     return value[SumXyW-1] ? abs_t'(-value) : abs_t'(value);
   endfunction
 
-  logic      [Latency-1:0] valid_q;
-  merge_t    [NumHeld-1:0] held_q;
-  logic                    write_sel_q;
-  logic                    read_sel_q;
-  merge_t                  fields;
+  logic      [      Latency-1:0] valid_q;
+  logic      [VectorLatency-1:0] vector_q;
+  merge_t    [      NumHeld-1:0] held_q;
+  logic                          write_sel_q;
+  logic                          read_sel_q;
+  merge_t                        fields;
 
-  abs_t                    abs_x_q;
-  abs_t                    abs_y_q;
-  logic                    x_negative_q;
-  logic                    y_negative_q;
-  abs_t                    major_q;
-  abs_t                    minor_q;
-  logic                    swapped_q;
-  logic                    octant_x_negative_q;
-  logic                    octant_y_negative_q;
+  logic                          vector_valid;
+  sum_xy_t                       vector_px;
+  sum_xy_t                       vector_py;
+  abs_t                          abs_x_q;
+  abs_t                          abs_y_q;
+  logic                          x_negative_q;
+  logic                          y_negative_q;
+  abs_t                          major_q;
+  abs_t                          minor_q;
+  logic                          swapped_q;
+  logic                          octant_x_negative_q;
+  logic                          octant_y_negative_q;
 
-  weighted_t               major_127_q;
-  weighted_t               minor_24_q;
-  weighted_t               major_96_q;
-  weighted_t               major_10_q;
-  weighted_t               minor_72_q;
-  weighted_t               minor_2_q;
-  weighted_t               steep_q;
-  weighted_t               major_106_q;
-  weighted_t               minor_74_q;
-  weighted_t               steep_sum_q;
-  weighted_t               shallow_sum_q;
-  weighted_t               weighted_q;
-  logic      [   MetW-1:0] mag_q               [MagStage:Latency-1];
-  logic                    mag_ovf_q           [MagStage:Latency-1];
+  weighted_t                     major_127_q;
+  weighted_t                     minor_24_q;
+  weighted_t                     major_96_q;
+  weighted_t                     major_10_q;
+  weighted_t                     minor_72_q;
+  weighted_t                     minor_2_q;
+  weighted_t                     steep_q;
+  weighted_t                     major_106_q;
+  weighted_t                     minor_74_q;
+  weighted_t                     steep_sum_q;
+  weighted_t                     shallow_sum_q;
+  weighted_t                     weighted_q;
+  logic      [         MetW-1:0] mag_q               [MagStage:VectorLatency-1];
+  logic                          mag_ovf_q           [MagStage:VectorLatency-1];
 
-  logic                    angle_valid;
-  logic      [ AngleW-1:0] angle;
+  logic                          angle_valid;
+  logic      [       AngleW-1:0] angle;
+  ym_polar_t                     vector_result;
+  ym_polar_t                     met_q;
 
-  // Track the merge through the pipeline, dropping it at a clear
+  // Track the merge through the unit, dropping it at a clear
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -117,19 +124,36 @@ module ym_met_mag
 
   assign fields = held_q[read_sel_q];
 
+  // Send the MET vector in the report's cycle and the MHT vector in the next
+  always_comb begin
+    vector_valid = merge_i.valid || valid_q[0];
+    vector_px = merge_i.valid ? merge_i.merged.px : held_q[!write_sel_q].merged_ht.px;
+    vector_py = merge_i.valid ? merge_i.merged.py : held_q[!write_sel_q].merged_ht.py;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vector_q <= '0;
+    end else if (pipe_clear_i) begin
+      vector_q <= '0;
+    end else begin
+      vector_q <= {vector_q[VectorLatency-2:0], vector_valid};
+    end
+  end
+
   // Take the magnitudes of X = -px and Y = -py
   always_ff @(posedge clk_i) begin
-    if (merge_i.valid) begin
-      abs_x_q <= magnitude(merge_i.merged.px);
-      abs_y_q <= magnitude(merge_i.merged.py);
-      x_negative_q <= merge_i.merged.px > 0;
-      y_negative_q <= merge_i.merged.py > 0;
+    if (vector_valid) begin
+      abs_x_q <= magnitude(vector_px);
+      abs_y_q <= magnitude(vector_py);
+      x_negative_q <= vector_px > 0;
+      y_negative_q <= vector_py > 0;
     end
   end
 
   // Order them as a >= b
   always_ff @(posedge clk_i) begin
-    if (valid_q[AbsStage]) begin
+    if (vector_q[AbsStage]) begin
       swapped_q <= abs_y_q > abs_x_q;
       major_q <= (abs_y_q > abs_x_q) ? abs_y_q : abs_x_q;
       minor_q <= (abs_y_q > abs_x_q) ? abs_x_q : abs_y_q;
@@ -140,7 +164,7 @@ module ym_met_mag
 
   // Form the shifted terms of 127a + 24b and 106a + 74b
   always_ff @(posedge clk_i) begin
-    if (valid_q[OctantStage]) begin
+    if (vector_q[OctantStage]) begin
       weighted_t major;
       weighted_t minor;
       major = weighted_t'(major_q);
@@ -156,7 +180,7 @@ module ym_met_mag
 
   // Add them in pairs
   always_ff @(posedge clk_i) begin
-    if (valid_q[TermStage]) begin
+    if (vector_q[TermStage]) begin
       steep_q <= major_127_q + minor_24_q;
       major_106_q <= major_96_q + major_10_q;
       minor_74_q <= minor_72_q + minor_2_q;
@@ -164,7 +188,7 @@ module ym_met_mag
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_q[PairStage]) begin
+    if (vector_q[PairStage]) begin
       steep_sum_q   <= steep_q;
       shallow_sum_q <= major_106_q + minor_74_q;
     end
@@ -172,14 +196,14 @@ module ym_met_mag
 
   // Take the larger estimate
   always_ff @(posedge clk_i) begin
-    if (valid_q[SumStage]) begin
+    if (vector_q[SumStage]) begin
       weighted_q <= (steep_sum_q > shallow_sum_q) ? steep_sum_q : shallow_sum_q;
     end
   end
 
   // Round and saturate
   always_ff @(posedge clk_i) begin
-    if (valid_q[MaxStage]) begin
+    if (vector_q[MaxStage]) begin
       rounded_t rounded;
       rounded = rounded_t'(weighted_q) + MagHalf;
       mag_ovf_q[MagStage] <= rounded >= MagLimit;
@@ -188,9 +212,9 @@ module ym_met_mag
   end
 
   // Pad to the angle path
-  for (genvar s = MagStage + 1; s < Latency; s++) begin : g_pad
+  for (genvar s = MagStage + 1; s < VectorLatency; s++) begin : g_pad
     always_ff @(posedge clk_i) begin
-      if (valid_q[s-1]) begin
+      if (vector_q[s-1]) begin
         mag_q[s] <= mag_q[s-1];
         mag_ovf_q[s] <= mag_ovf_q[s-1];
       end
@@ -205,7 +229,7 @@ module ym_met_mag
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .clear_i     (pipe_clear_i),
-      .valid_i     (valid_q[OctantStage]),
+      .valid_i     (vector_q[OctantStage]),
       .major_i     (major_q),
       .minor_i     (minor_q),
       .swapped_i   (swapped_q),
@@ -215,6 +239,19 @@ module ym_met_mag
       .angle_o     (angle)
   );
 
+  // Keep the MET a cycle for the MHT behind it
+  always_comb begin
+    vector_result.mag     = mag_q[VectorLatency-1];
+    vector_result.angle   = angle;
+    vector_result.mag_ovf = mag_ovf_q[VectorLatency-1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[VectorLatency-1]) begin
+      met_q <= vector_result;
+    end
+  end
+
   // Assemble the result
   always_comb begin
     met_o                = '0;
@@ -222,13 +259,15 @@ module ym_met_mag
     met_o.slot           = fields.slot;
     met_o.local_sums     = fields.local_sums;
     met_o.merged         = fields.merged;
+    met_o.local_ht       = fields.local_ht;
+    met_o.merged_ht      = fields.merged_ht;
     met_o.merged_partial = fields.merged_partial;
     met_o.incomplete     = fields.incomplete;
     met_o.saturated      = fields.saturated;
+    met_o.ht_saturated   = fields.ht_saturated;
     met_o.head           = fields.head;
-    met_o.mag            = mag_q[Latency-1];
-    met_o.angle          = angle;
-    met_o.mag_ovf        = mag_ovf_q[Latency-1];
+    met_o.met            = met_q;
+    met_o.mht            = vector_result;
   end
 
   // Checks
@@ -240,7 +279,7 @@ module ym_met_mag
 
   a_merged_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) merge_i.valid |-> !$isunknown(
-      merge_i.merged
+      {merge_i.merged, merge_i.merged_ht}
   ));
 
   int unsigned in_flight;
@@ -252,15 +291,25 @@ module ym_met_mag
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       merge_i.valid && !pipe_clear_i |-> in_flight <= 1);
 
+  a_second_slot_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_i.valid |-> !valid_q[0]);
+
   a_paths_in_step :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) angle_valid == met_o.valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) angle_valid == vector_q[VectorLatency-1]);
+
+  a_mht_behind_met :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      met_o.valid |-> vector_q[VectorLatency-1] && $past(
+      vector_q[VectorLatency-1]
+  ));
 
   a_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       merge_i.valid && !pipe_clear_i ##1 !pipe_clear_i [* Latency - 1] |=> met_o.valid);
 
   a_clear_drops_results :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_clear_i |=> valid_q == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pipe_clear_i |=> valid_q == '0 && vector_q == '0);
 
   a_fields_follow_results :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -268,7 +317,7 @@ module ym_met_mag
 
   a_result_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) met_o.valid |-> !$isunknown(
-      {met_o.mag, met_o.angle, met_o.mag_ovf}
+      {met_o.met, met_o.mht}
   ));
 `endif
 

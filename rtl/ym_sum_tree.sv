@@ -6,7 +6,8 @@ module ym_sum_tree
     parameter type cand_beat_t = ym_pkg::ym_cand_beat_t,
     parameter type token_t     = ym_pkg::ym_token_t,
     parameter type cascade_t   = ym_pkg::ym_cascade_t,
-    parameter type merge_t     = ym_pkg::ym_merge_t
+    parameter type merge_t     = ym_pkg::ym_merge_t,
+    parameter type jets_t      = ym_pkg::ym_jets_t
 ) (
     input  logic       clk_i,
     input  logic       rst_ni,
@@ -17,6 +18,7 @@ module ym_sum_tree
     input  cand_beat_t beat_i,
     input  logic       token_valid_i,
     input  token_t     token_i,
+    input  jets_t      jets_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  cascade_t   cascade_i,
     output cascade_t   cascade_o,
@@ -24,12 +26,13 @@ module ym_sum_tree
     output logic       discard_o
 );
 
-  // The context is loaded in the cycle before C, counted from the first beat
-  localparam int unsigned LoadCount = OffLocalSums - OffCandOut - 1;
-  localparam int unsigned LoadCountW = $clog2(LoadCount + 1);
+  // The candidate sums are kept in the cycle before they are due, counted
+  // from the first beat
+  localparam int unsigned KeepCount = OffCandSums - OffCandOut - 1;
+  localparam int unsigned KeepCountW = $clog2(KeepCount + 1);
+  localparam int unsigned JetsWait = OffJets - OffCandSums;
+  localparam int unsigned WaitW = $clog2(JetsWait + 1);
 
-  // Windows reach W + 3k = 68 cycles, past the next event's C
-  localparam int unsigned NumContexts = 2;
   localparam int unsigned MaxChainPos = 7;
   localparam int unsigned PosStep = HopLatency + 1;
   localparam int unsigned MaxClose = CascadeWindowMax + PosStep * MaxChainPos;
@@ -51,10 +54,16 @@ module ym_sum_tree
   } pair_t;
 
   typedef struct packed {
+    ym_sums_t sums;
+    ym_sums_t ht;
+    logic     incomplete;
+    logic     saturated;
+    logic     ht_saturated;
+  } payload_t;
+
+  typedef struct packed {
     logic [EventW-1:0] event_num;
-    ym_sums_t          sums;
-    logic              incomplete;
-    logic              saturated;
+    payload_t          payload;
   } partial_t;
 
   typedef struct packed {
@@ -92,74 +101,78 @@ module ym_sum_tree
   endfunction
 
   // Settings
-  logic                        head_q;
-  age_t                        close_q;
+  logic                       head_q;
+  age_t                       close_q;
 
   // Accumulation
-  logic                        token_take;
-  logic                        beat_take;
-  logic                        pair_valid_q;
-  logic                        pair_start_q;
-  pair_t                       pair_q;
-  ym_sums_t                    acc_next;
-  ym_sums_t                    pair_sums;
-  ym_sums_t                    acc_q;
-  logic                        pending_q;
-  logic      [ LoadCountW-1:0] count_q;
-  event_t                      pending_event_q;
-  logic                        load;
-  logic                        load_sel_q;
+  logic                       token_take;
+  logic                       beat_take;
+  logic                       pair_valid_q;
+  logic                       pair_start_q;
+  pair_t                      pair_q;
+  ym_sums_t                   acc_next;
+  ym_sums_t                   pair_sums;
+  ym_sums_t                   acc_q;
+  logic                       pending_q;
+  logic      [KeepCountW-1:0] count_q;
+  event_t                     pending_event_q;
+  logic                       keep;
 
-  // Contexts
-  logic      [NumContexts-1:0] ctx_valid_q;
-  age_t      [NumContexts-1:0] ctx_age_q;
-  event_t    [NumContexts-1:0] ctx_event_q;
-  ym_sums_t  [NumContexts-1:0] ctx_local_q;
-  logic      [NumContexts-1:0] ctx_merged_q;
+  // Candidate sums waiting for the jets
+  logic                       cand_valid_q;
+  logic      [     WaitW-1:0] cand_wait_q;
+  event_t                     cand_event_q;
+  ym_sums_t                   cand_sums_q;
+  logic                       jets_due;
+  logic                       jets_take;
+  logic                       load_q;
+  ym_sums_t                   ht_q;
+  logic                       ht_missing_q;
+  logic                       ctx_ht_missing_q;
+  logic                       load;
+
+  // Context
+  logic                       ctx_valid_q;
+  age_t                       ctx_age_q;
+  event_t                     ctx_event_q;
+  ym_sums_t                   ctx_local_q;
+  ym_sums_t                   ctx_ht_q;
+  logic                       ctx_merged_q;
 
   // Partial input
-  logic                        arrive;
-  logic                        in_valid_q;
-  partial_t                    in_q;
-  logic      [NumContexts-1:0] in_window_q;
+  logic                       arrive;
+  logic                       in_valid_q;
+  partial_t                   in_q;
+  logic                       in_window_q;
 
   // Hold register
-  logic                        held_valid_q;
-  partial_t                    held_q;
-  logic      [NumContexts-1:0] opening;
-  logic                        resolve;
-  logic      [NumContexts-1:0] held_hit;
-  logic                        held_valid_next;
-  logic      [     EventW-1:0] held_event_next;
-  logic      [NumContexts-1:0] opening_next;
-  logic      [NumContexts-1:0] held_hit_next;
-  logic      [NumContexts-1:0] held_hit_q;
-  logic                        held_discard;
-  logic                        hold_free;
-  logic                        stray;
-  logic                        hold_load;
-  logic                        stray_discard;
+  logic                       held_valid_q;
+  partial_t                   held_q;
+  logic                       opening;
+  logic                       resolve;
+  logic                       held_valid_next;
+  logic      [    EventW-1:0] held_event_next;
+  logic                       opening_next;
+  logic                       held_hit_q;
+  logic                       held_discard;
+  logic                       hold_free;
+  logic                       stray;
+  logic                       hold_load;
+  logic                       stray_discard;
 
   // Merge
-  logic                        older;
-  logic      [NumContexts-1:0] can_take;
-  logic      [NumContexts-1:0] take_in;
-  logic      [NumContexts-1:0] take;
-  partial_t  [NumContexts-1:0] source;
-  sat_sums_t [NumContexts-1:0] merged;
-  age_t      [NumContexts-1:0] close_age;
-  logic      [NumContexts-1:0] closing;
-  logic      [NumContexts-1:0] close_forward;
+  logic                       take_in;
+  logic                       take;
+  payload_t                   source;
+  sat_sums_t                  merged;
+  sat_sums_t                  merged_ht;
+  age_t                       close_age;
+  logic                       closing;
+  logic                       close_forward;
 
   // Outputs
-  cascade_t  [NumContexts-1:0] forward;
-  logic                        first_ctx;
-  logic                        skid_valid_q;
-  cascade_t                    skid_q;
-  merge_t    [NumContexts-1:0] report;
-  logic                        first_report;
-  logic                        report_skid_valid_q;
-  merge_t                      report_skid_q;
+  cascade_t                   forward;
+  merge_t                     report;
 
   // Register the chain position and window close
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -173,7 +186,7 @@ module ym_sum_tree
     end
   end
 
-  // Take beats only from a token to the load, and nothing in the clear cycle
+  // Take beats only from a token to the keep, and nothing in the clear cycle
   assign token_take = token_valid_i && !pipe_clear_i;
   assign beat_take  = beat_i.valid && !pipe_clear_i && (token_valid_i || pending_q);
 
@@ -222,7 +235,7 @@ module ym_sum_tree
     end
   end
 
-  // Time the load from the token
+  // Time the keep from the token
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= 1'b0;
@@ -232,8 +245,8 @@ module ym_sum_tree
       count_q   <= '0;
     end else if (token_valid_i) begin
       pending_q <= 1'b1;
-      count_q   <= LoadCountW'(1);
-    end else if (load) begin
+      count_q   <= KeepCountW'(1);
+    end else if (keep) begin
       pending_q <= 1'b0;
       count_q   <= '0;
     end else if (pending_q) begin
@@ -251,20 +264,70 @@ module ym_sum_tree
     end
   end
 
-  assign load   = pending_q && count_q == LoadCountW'(LoadCount) && !pipe_clear_i;
+  assign keep = pending_q && count_q == KeepCountW'(KeepCount) && !pipe_clear_i;
 
-  // Register the partial and the windows it can meet
+  // Keep the candidate sums until the jets of the event come. The next token
+  // restarts the accumulator before then.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cand_valid_q <= 1'b0;
+      cand_wait_q  <= '0;
+    end else if (pipe_clear_i) begin
+      cand_valid_q <= 1'b0;
+      cand_wait_q  <= '0;
+    end else if (keep) begin
+      cand_valid_q <= 1'b1;
+      cand_wait_q  <= '0;
+    end else if (jets_due) begin
+      cand_valid_q <= 1'b0;
+      cand_wait_q  <= '0;
+    end else if (cand_valid_q) begin
+      cand_wait_q <= cand_wait_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (keep) begin
+      cand_event_q <= pending_event_q;
+      cand_sums_q  <= acc_q;
+    end
+  end
+
+  // Load the context in the cycle before C whether or not the jets came. HT
+  // sums are taken only from the jets of the waiting event in their own cycle,
+  // so jets that an upset removed or moved leave the HT at zero and mark the
+  // event incomplete instead of lending it another event's HT.
+  assign jets_due  = cand_valid_q && cand_wait_q == WaitW'(JetsWait) && !pipe_clear_i;
+  assign jets_take = jets_due && jets_i.valid && jets_i.slot == cand_event_q.slot;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q       <= 1'b0;
+      ht_missing_q <= 1'b0;
+    end else begin
+      load_q       <= jets_due;
+      ht_missing_q <= jets_due && !jets_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (jets_due) begin
+      ht_q <= jets_take ? jets_i.ht : '0;
+    end
+  end
+
+  assign load   = load_q && !pipe_clear_i;
+
+  // Register the partial and whether the window is open
   assign arrive = cascade_i.valid && !head_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q  <= 1'b0;
-      in_window_q <= '0;
+      in_window_q <= 1'b0;
     end else begin
-      in_valid_q <= arrive;
-      for (int unsigned c = 0; c < NumContexts; c++) begin
-        in_window_q[c] <= ctx_valid_q[c] && ctx_age_q[c] <= close_q && !pipe_clear_i;
-      end
+      in_valid_q  <= arrive;
+      in_window_q <= ctx_valid_q && ctx_age_q <= close_q && !pipe_clear_i;
     end
   end
 
@@ -272,9 +335,13 @@ module ym_sum_tree
     if (arrive) begin
       in_q <= '{
           event_num: cascade_i.event_num,
-          sums: cascade_i.sums,
-          incomplete: cascade_i.incomplete,
-          saturated: cascade_i.saturated
+          payload: '{
+              sums: cascade_i.sums,
+              ht: cascade_i.ht,
+              incomplete: cascade_i.incomplete,
+              saturated: cascade_i.saturated,
+              ht_saturated: cascade_i.ht_saturated
+          }
       };
     end
   end
@@ -282,35 +349,18 @@ module ym_sum_tree
   // Settle the held partial when a locked event reaches C, in the same stage
   // as a partial arriving at C. The held one counts as the earlier arrival: it
   // merges first, and the register it frees can take the other.
-  always_comb begin
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      opening[c] = ctx_valid_q[c] && ctx_age_q[c] == age_t'(1) && ctx_event_q[c].locked;
-    end
-    held_hit     = held_hit_q;
-    resolve      = held_valid_q && |opening;
-    held_discard = resolve && !(|held_hit);
-  end
+  assign opening = ctx_valid_q && ctx_age_q == age_t'(1) && ctx_event_q.locked;
+  assign resolve = held_valid_q && opening;
+  assign held_discard = resolve && !held_hit_q;
 
-  // Match the arrival to an open window by event number, the older event first
-  assign older = load_sel_q;
-
-  always_comb begin
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      can_take[c] = in_valid_q && in_window_q[c] && in_q.event_num == ctx_event_q[c].event_num &&
-          ctx_event_q[c].locked && !ctx_merged_q[c] && !held_hit[c];
-    end
-    take_in = '0;
-    if (can_take[older]) begin
-      take_in[older] = 1'b1;
-    end else begin
-      take_in[!older] = can_take[!older];
-    end
-    take = take_in | held_hit;
-  end
+  // Match the arrival to the open window by event number
+  assign take_in = in_valid_q && in_window_q && in_q.event_num == ctx_event_q.event_num &&
+      ctx_event_q.locked && !ctx_merged_q && !held_hit_q;
+  assign take = take_in || held_hit_q;
 
   // Hold an unmatched arrival if the register is free, else discard it
   assign hold_free = !held_valid_q || resolve;
-  assign stray = in_valid_q && !(|take_in);
+  assign stray = in_valid_q && !take_in;
   assign hold_load = stray && hold_free;
   assign stray_discard = stray && !hold_free;
 
@@ -331,172 +381,132 @@ module ym_sum_tree
   end
 
   // Match the held partial a cycle ahead, from the next state of the hold
-  // register and of the windows. The match steers every adder of the merge, so
+  // register and of the window. The match steers every adder of the merge, so
   // it must come straight from a register.
-  always_comb begin
-    held_valid_next = hold_load || (held_valid_q && !resolve);
-    held_event_next = hold_load ? in_q.event_num : held_q.event_num;
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      opening_next[c] = !pipe_clear_i && !(load && load_sel_q == c[0]) && ctx_valid_q[c] &&
-          ctx_age_q[c] == '0 && ctx_event_q[c].locked;
-      held_hit_next[c] = held_valid_next && opening_next[c] &&
-          held_event_next == ctx_event_q[c].event_num;
-    end
-  end
+  assign held_valid_next = hold_load || (held_valid_q && !resolve);
+  assign held_event_next = hold_load ? in_q.event_num : held_q.event_num;
+  assign opening_next = !pipe_clear_i && ctx_valid_q && ctx_age_q == '0 && ctx_event_q.locked;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      held_hit_q <= '0;
+      held_hit_q <= 1'b0;
     end else begin
-      held_hit_q <= held_hit_next;
+      held_hit_q <= held_valid_next && opening_next && held_event_next == ctx_event_q.event_num;
     end
   end
 
-  // Add the partial to the local sums of each context
-  always_comb begin
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      source[c] = held_hit[c] ? held_q : in_q;
-      merged[c] = add_saturating(ctx_local_q[c], source[c].sums);
-    end
-  end
+  // Add the partial to both local sets
+  assign source = held_hit_q ? held_q.payload : in_q.payload;
+  assign merged = add_saturating(ctx_local_q, source.sums);
+  assign merged_ht = add_saturating(ctx_ht_q, source.ht);
 
-  // Find the contexts whose window closed in the cycle before. An unlocked
-  // event has no window and closes at once.
-  always_comb begin
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      close_age[c] = ctx_event_q[c].locked ? close_q : '0;
-      closing[c] = ctx_valid_q[c] && ctx_age_q[c] == close_age[c] + 1'b1;
-      close_forward[c] = closing[c] && ctx_event_q[c].locked && !ctx_merged_q[c] && !take[c];
-    end
-  end
+  // Close the window in the cycle after it. An unlocked event has no window
+  // and closes at once.
+  assign close_age = ctx_event_q.locked ? close_q : '0;
+  assign closing = ctx_valid_q && ctx_age_q == close_age + 1'b1;
+  assign close_forward = closing && ctx_event_q.locked && !ctx_merged_q && !take;
 
-  // Load, merge and retire contexts. A clear returns them to idle. The
+  // Load, merge and retire the context. A clear returns it to idle. The
   // partial registered in the clear cycle arrived before it, so it still
-  // meets the windows as they were, and only what it would send after the
-  // clear is suppressed at the outputs.
+  // meets the window as it was, and only what it would send after the clear
+  // is suppressed at the outputs.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_sel_q   <= 1'b0;
-      ctx_valid_q  <= '0;
-      ctx_age_q    <= '0;
-      ctx_merged_q <= '0;
+      ctx_valid_q      <= 1'b0;
+      ctx_age_q        <= '0;
+      ctx_merged_q     <= 1'b0;
+      ctx_ht_missing_q <= 1'b0;
     end else if (pipe_clear_i) begin
-      load_sel_q   <= 1'b0;
-      ctx_valid_q  <= '0;
-      ctx_age_q    <= '0;
-      ctx_merged_q <= '0;
-    end else begin
-      if (load) begin
-        load_sel_q <= !load_sel_q;
+      ctx_valid_q      <= 1'b0;
+      ctx_age_q        <= '0;
+      ctx_merged_q     <= 1'b0;
+      ctx_ht_missing_q <= 1'b0;
+    end else if (load) begin
+      ctx_valid_q      <= 1'b1;
+      ctx_age_q        <= '0;
+      ctx_merged_q     <= 1'b0;
+      ctx_ht_missing_q <= ht_missing_q;
+    end else if (ctx_valid_q) begin
+      ctx_age_q <= ctx_age_q + 1'b1;
+      if (closing) begin
+        ctx_valid_q <= 1'b0;
       end
-      for (int unsigned c = 0; c < NumContexts; c++) begin
-        if (load && load_sel_q == c[0]) begin
-          ctx_valid_q[c]  <= 1'b1;
-          ctx_age_q[c]    <= '0;
-          ctx_merged_q[c] <= 1'b0;
-        end else begin
-          if (ctx_valid_q[c]) begin
-            ctx_age_q[c] <= ctx_age_q[c] + 1'b1;
-          end
-          if (closing[c]) begin
-            ctx_valid_q[c] <= 1'b0;
-          end
-          if (take[c]) begin
-            ctx_merged_q[c] <= 1'b1;
-          end
-        end
+      if (take) begin
+        ctx_merged_q <= 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      if (load && load_sel_q == c[0]) begin
-        ctx_event_q[c] <= pending_event_q;
-        ctx_local_q[c] <= acc_q;
-      end
+    if (load) begin
+      ctx_event_q <= cand_event_q;
+      ctx_local_q <= cand_sums_q;
+      ctx_ht_q    <= ht_q;
     end
   end
 
   // Forward merged sums h cycles after the partial, local sums after the close
   always_comb begin
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      forward[c] = '0;
-      forward[c].event_num = ctx_event_q[c].event_num;
-      if (take[c]) begin
-        forward[c].valid      = 1'b1;
-        forward[c].sums       = merged[c].sums;
-        forward[c].incomplete = source[c].incomplete;
-        forward[c].saturated  = source[c].saturated || merged[c].overflow;
-      end else if (close_forward[c]) begin
-        forward[c].valid      = 1'b1;
-        forward[c].sums       = ctx_local_q[c];
-        forward[c].incomplete = !head_q;
-      end
+    forward = '0;
+    forward.event_num = ctx_event_q.event_num;
+    if (take) begin
+      forward.valid        = 1'b1;
+      forward.sums         = merged.sums;
+      forward.ht           = merged_ht.sums;
+      forward.incomplete   = source.incomplete || ctx_ht_missing_q;
+      forward.saturated    = source.saturated || merged.overflow;
+      forward.ht_saturated = source.ht_saturated || merged_ht.overflow;
+    end else if (close_forward) begin
+      forward.valid      = 1'b1;
+      forward.sums       = ctx_local_q;
+      forward.ht         = ctx_ht_q;
+      forward.incomplete = !head_q || ctx_ht_missing_q;
     end
-    first_ctx = forward[older].valid ? older : !older;
   end
 
-  // Windows overlap when W + 3k exceeds 63, so both events can forward in one
-  // cycle. The older event goes first and the newer one follows a cycle later.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cascade_o    <= '0;
-      skid_valid_q <= 1'b0;
-      skid_q       <= '0;
+      cascade_o <= '0;
+    end else if (pipe_clear_i) begin
+      cascade_o <= '0;
     end else begin
-      skid_valid_q <= forward[0].valid && forward[1].valid && !pipe_clear_i;
-      skid_q       <= forward[!first_ctx];
-      if (pipe_clear_i) begin
-        cascade_o <= '0;
-      end else if (skid_valid_q) begin
-        cascade_o <= skid_q;
-      end else begin
-        cascade_o <= forward[first_ctx];
-      end
+      cascade_o <= forward;
     end
   end
 
   // Report each event once, h cycles after its merge or else after its close
   always_comb begin
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      report[c]            = '0;
-      report[c].valid      = take[c] || (closing[c] && !ctx_merged_q[c]);
-      report[c].slot       = ctx_event_q[c].slot;
-      report[c].local_sums = ctx_local_q[c];
-      report[c].merged     = ctx_local_q[c];
-      report[c].incomplete = ctx_event_q[c].locked && !head_q;
-      report[c].head       = head_q;
-      if (take[c]) begin
-        report[c].merged         = merged[c].sums;
-        report[c].merged_partial = 1'b1;
-        report[c].incomplete     = source[c].incomplete;
-        report[c].saturated      = source[c].saturated || merged[c].overflow;
-      end
+    report            = '0;
+    report.valid      = take || (closing && !ctx_merged_q);
+    report.slot       = ctx_event_q.slot;
+    report.local_sums = ctx_local_q;
+    report.merged     = ctx_local_q;
+    report.local_ht   = ctx_ht_q;
+    report.merged_ht  = ctx_ht_q;
+    report.incomplete = ctx_event_q.locked && !head_q || ctx_ht_missing_q;
+    report.head       = head_q;
+    if (take) begin
+      report.merged         = merged.sums;
+      report.merged_ht      = merged_ht.sums;
+      report.merged_partial = 1'b1;
+      report.incomplete     = source.incomplete || ctx_ht_missing_q;
+      report.saturated      = source.saturated || merged.overflow;
+      report.ht_saturated   = source.ht_saturated || merged_ht.overflow;
     end
-    first_report = report[older].valid ? older : !older;
   end
 
-  // The reports of two events in one cycle leave in the same order as their
-  // forwards. The fields hold between reports to keep the MET unit's inputs
-  // free of unknowns.
+  // Keep the fields between reports so that the MET unit never sees unknowns
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      merge_o             <= '0;
-      report_skid_valid_q <= 1'b0;
-      report_skid_q       <= '0;
-      discard_o           <= 1'b0;
+      merge_o   <= '0;
+      discard_o <= 1'b0;
     end else begin
-      report_skid_valid_q <= report[0].valid && report[1].valid && !pipe_clear_i;
-      report_skid_q       <= report[!first_report];
       if (pipe_clear_i) begin
         merge_o.valid <= 1'b0;
-      end else if (report_skid_valid_q) begin
-        merge_o <= report_skid_q;
       end else begin
-        merge_o.valid <= report[first_report].valid;
-        if (report[first_report].valid) begin
-          merge_o <= report[first_report];
+        merge_o.valid <= report.valid;
+        if (report.valid) begin
+          merge_o <= report;
         end
       end
       discard_o <= held_discard || stray_discard;
@@ -506,37 +516,37 @@ module ym_sum_tree
   // Checks
 
 `ifndef SYNTHESIS
-  logic [NumContexts-1:0] forwarded_q;
-  logic [NumContexts-1:0] forward_now;
-  ym_sums_t [NumContexts-1:0] expect_sums;
-  logic [NumContexts-1:0] reported_q;
+  logic     forwarded_q;
+  logic     reported_q;
+  logic     forward_now;
+  ym_sums_t expect_sums;
+  ym_sums_t expect_ht;
 
-  // Note which contexts have sent their partial on
+  // Note whether the context has sent its partial and report
   always_comb begin
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      forward_now[c] = close_forward[c] || take[c];
-      expect_sums[c].px = ctx_local_q[c].px + source[c].sums.px;
-      expect_sums[c].py = ctx_local_q[c].py + source[c].sums.py;
-      expect_sums[c].sum = ctx_local_q[c].sum + source[c].sums.sum;
-    end
+    forward_now     = close_forward || take;
+    expect_sums.px  = ctx_local_q.px + source.sums.px;
+    expect_sums.py  = ctx_local_q.py + source.sums.py;
+    expect_sums.sum = ctx_local_q.sum + source.sums.sum;
+    expect_ht.px    = ctx_ht_q.px + source.ht.px;
+    expect_ht.py    = ctx_ht_q.py + source.ht.py;
+    expect_ht.sum   = ctx_ht_q.sum + source.ht.sum;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      forwarded_q <= '0;
-      reported_q  <= '0;
+      forwarded_q <= 1'b0;
+      reported_q  <= 1'b0;
     end else begin
-      for (int unsigned c = 0; c < NumContexts; c++) begin
-        if (load && load_sel_q == c[0]) begin
-          forwarded_q[c] <= 1'b0;
-          reported_q[c]  <= 1'b0;
-        end else begin
-          if (forward_now[c]) begin
-            forwarded_q[c] <= 1'b1;
-          end
-          if (report[c].valid) begin
-            reported_q[c] <= 1'b1;
-          end
+      if (load) begin
+        forwarded_q <= 1'b0;
+        reported_q  <= 1'b0;
+      end else begin
+        if (forward_now) begin
+          forwarded_q <= 1'b1;
+        end
+        if (report.valid) begin
+          reported_q <= 1'b1;
         end
       end
     end
@@ -544,8 +554,12 @@ module ym_sum_tree
 
   a_token_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {pipe_clear_i, token_valid_i, beat_i.valid, cascade_i.valid}
+      {pipe_clear_i, token_valid_i, beat_i.valid, jets_i.valid, cascade_i.valid}
   ));
+
+  a_window_setting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      static_i.cascade_window <= 6'(CascadeWindowMax));
 
   a_token_with_first_beat :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -560,21 +574,41 @@ module ym_sum_tree
       pair_sums
   ));
 
-  a_context_free_at_load :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !ctx_valid_q[load_sel_q]);
+  a_one_event_waiting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keep |-> !cand_valid_q);
+
+  a_jets_in_their_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jets_due |-> jets_i.valid && jets_i.slot == cand_event_q.slot);
+
+  a_jets_not_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jets_i.valid && cand_valid_q && !pipe_clear_i |-> jets_due);
+
+  a_unlocked_ht_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jets_take && !cand_event_q.locked |-> jets_i.ht == '0);
+
+  a_ht_within_candidates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jets_take |-> jets_i.ht.sum <= cand_sums_q.sum);
+
+  a_windows_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !ctx_valid_q);
 
   a_merged_cleared_at_load :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      load |=> !ctx_merged_q[!load_sel_q] && ctx_age_q[!load_sel_q] == '0);
+      load |=> ctx_valid_q && !ctx_merged_q && ctx_age_q == '0);
 
   a_one_discard :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(held_discard && stray_discard));
 
-  a_one_source_per_context :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (take_in & held_hit) == '0);
+  a_one_source :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(take_in && held_hit_q));
 
-  a_one_window_opens :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(opening));
+  a_held_hit_early :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      held_hit_q == (held_valid_q && opening && held_q.event_num == ctx_event_q.event_num));
 
   a_held_settled_at_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve && !hold_load |=> !held_valid_q);
@@ -588,51 +622,43 @@ module ym_sum_tree
   a_head_takes_nothing :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_q |-> !in_valid_q);
 
-  a_skid_alone :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      skid_valid_q |-> !forward[0].valid && !forward[1].valid);
-
   a_clear_drops_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pipe_clear_i |=> ctx_valid_q == '0 && !load_sel_q && !pending_q && !pair_valid_q &&
-      !skid_valid_q && !report_skid_valid_q);
+      pipe_clear_i |=> !ctx_valid_q && !pending_q && !cand_valid_q && !load_q && !pair_valid_q);
 
   a_nothing_sent_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pipe_clear_i |=> !cascade_o.valid && !merge_o.valid);
 
-  a_report_skid_alone :
+  a_one_forward_per_locked_event :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      report_skid_valid_q |-> !report[0].valid && !report[1].valid);
+      closing && ctx_event_q.locked |-> forwarded_q || forward_now);
 
-  for (genvar c = 0; c < NumContexts; c++) begin : g_context_checks
-    a_held_hit_early :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        held_hit_q[c] == (held_valid_q && opening[c] && held_q.event_num == ctx_event_q[c].event_num));
+  a_one_report_per_event :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) report.valid |-> !reported_q);
 
-    a_one_forward_per_locked_event :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        closing[c] && ctx_event_q[c].locked |-> forwarded_q[c] || forward_now[c]);
+  a_reported_by_close :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) closing |-> reported_q || report.valid);
 
-    a_one_report_per_event :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) report[c].valid |-> !reported_q[c]);
+  a_no_second_forward :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      forward_now |-> !forwarded_q && ctx_event_q.locked);
 
-    a_reported_by_close :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        closing[c] |-> reported_q[c] || report[c].valid);
+  a_merged_is_local_plus_partial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && !merged.overflow |-> report.merged == expect_sums);
 
-    a_no_second_forward :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        forward_now[c] |-> !forwarded_q[c] && ctx_event_q[c].locked);
+  a_merged_ht_is_local_plus_partial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && !merged_ht.overflow |-> report.merged_ht == expect_ht);
 
-    a_merged_is_local_plus_partial :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        take[c] && !merged[c].overflow |-> report[c].merged == expect_sums[c]);
+  a_overflow_saturates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && merged.overflow |-> report.saturated);
 
-    a_overflow_saturates :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        take[c] && merged[c].overflow |-> report[c].saturated);
-  end
+  a_ht_overflow_saturates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && merged_ht.overflow |-> report.ht_saturated);
 `endif
 
 endmodule

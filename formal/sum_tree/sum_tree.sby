@@ -6,7 +6,7 @@ cover
 prove: mode prove
 prove: depth 4
 cover: mode cover
-cover: depth 60
+cover: depth 95
 
 [engines]
 smtbmc yices

@@ -10,6 +10,8 @@ module sum_tree_fv
     input ym_cand_beat_t beat_i,
     input logic          token_valid_i,
     input ym_token_t     token_i,
+    input logic          jets_valid_i,
+    input ym_sums_t      jets_ht_i,
     input ym_cascade_t   cascade_i,
     input logic          watch_i
 );
@@ -17,15 +19,25 @@ module sum_tree_fv
   localparam int unsigned AgeW = 8;
   localparam logic [AgeW-1:0] AgeMax = '1;
   localparam logic [AgeW-1:0] LastBeatAge = AgeW'(CandBeats - 1);
-  localparam logic [AgeW-1:0] LoadAge = AgeW'(OffLocalSums - OffCandOut - 1);
-  localparam logic [AgeW-1:0] ContextAge = LoadAge + 1'b1;
+  localparam logic [AgeW-1:0] KeepAge = AgeW'(OffCandSums - OffCandOut - 1);
+  localparam logic [AgeW-1:0] JetsAge = AgeW'(OffJets - OffCandOut);
+  localparam logic [AgeW-1:0] LoadAge = JetsAge + 1'b1;
+  localparam logic [AgeW-1:0] ContextAge = AgeW'(OffLocalSums - OffCandOut);
   localparam int unsigned MaxChainPos = 7;
   localparam int unsigned CloseMax = CascadeWindowMax + (HopLatency + 1) * MaxChainPos;
   localparam logic [AgeW-1:0] ReportAgeMax = ContextAge + AgeW'(CloseMax + 3);
 
   typedef logic signed [SumXyW-1:0] sum_xy_t;
+
+  // Only the jet fields that the sum tree reads, to keep the proof small
+  typedef struct packed {
+    logic             valid;
+    logic [SlotW-1:0] slot;
+    ym_sums_t         ht;
+  } fv_jets_t;
   typedef logic [SumPtW-1:0] sum_pt_t;
 
+  fv_jets_t                jets;
   ym_cascade_t             cascade;
   ym_merge_t               merge;
   logic                    discard;
@@ -35,23 +47,27 @@ module sum_tree_fv
   logic                    token_take;
   logic                    quiet_q;
   logic        [ AgeW-1:0] since_token_q;
+  logic        [ AgeW-1:0] since_previous_q;
+  logic                    jets_due;
+  logic        [SlotW-1:0] token_slot_q;
+  logic        [SlotW-1:0] previous_slot_q;
   logic                    watched_q;
   logic                    watching_q;
   logic        [ AgeW-1:0] age_q;
   logic        [SlotW-1:0] slot_q;
   logic                    loaded_q;
-  logic                    context_q;
   logic                    report_q;
-  logic                    delayed_q;
   logic                    report_now;
-  logic                    report_first;
   logic                    reported_q;
   ym_sums_t                beat_sums;
   ym_sums_t                expect_q;
+  ym_sums_t                expect_ht_q;
   logic        [ AgeW-1:0] close_age;
   logic                    watch_start;
 
-  ym_sum_tree u_sum_tree (
+  ym_sum_tree #(
+      .jets_t(fv_jets_t)
+  ) u_sum_tree (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .pipe_clear_i (pipe_clear_i),
@@ -59,6 +75,7 @@ module sum_tree_fv
       .beat_i       (beat_i),
       .token_valid_i(token_valid_i),
       .token_i      (token_i),
+      .jets_i       (jets),
       .cascade_i    (cascade_i),
       .cascade_o    (cascade),
       .merge_o      (merge),
@@ -68,6 +85,13 @@ module sum_tree_fv
   always_ff @(posedge clk_i) begin
     init_q    <= 1'b0;
     settled_q <= rst_ni;
+  end
+
+  // Send the jets with the slot of the event whose jets are due
+  always_comb begin
+    jets.valid = jets_valid_i;
+    jets.slot  = (since_token_q == JetsAge) ? token_slot_q : previous_slot_q;
+    jets.ht    = jets_ht_i;
   end
 
   // Add the two candidates of a beat exactly
@@ -81,21 +105,39 @@ module sum_tree_fv
   assign close_age = (static_i.chain_pos == '0) ? '0 :
       AgeW'(static_i.cascade_window) + AgeW'(HopLatency + 1) * AgeW'(static_i.chain_pos);
 
-  // Count cycles since the last token taken. A clear loses the event, and
-  // a token in the clear cycle is discarded.
+  // Count cycles since the last token taken and since the one before, whose
+  // jets come after the next token. A clear loses both events, and a token in
+  // the clear cycle is discarded.
   assign token_take = token_valid_i && !pipe_clear_i;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      since_token_q <= AgeMax;
+      since_token_q    <= AgeMax;
+      since_previous_q <= AgeMax;
     end else if (pipe_clear_i) begin
-      since_token_q <= AgeMax;
+      since_token_q    <= AgeMax;
+      since_previous_q <= AgeMax;
     end else if (token_valid_i) begin
-      since_token_q <= AgeW'(1);
-    end else if (since_token_q != AgeMax) begin
-      since_token_q <= since_token_q + 1'b1;
+      since_token_q    <= AgeW'(1);
+      since_previous_q <= (since_token_q == AgeMax) ? AgeMax : since_token_q + 1'b1;
+    end else begin
+      if (since_token_q != AgeMax) begin
+        since_token_q <= since_token_q + 1'b1;
+      end
+      if (since_previous_q != AgeMax) begin
+        since_previous_q <= since_previous_q + 1'b1;
+      end
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (token_take) begin
+      token_slot_q    <= token_i.slot;
+      previous_slot_q <= token_slot_q;
+    end
+  end
+
+  assign jets_due = since_token_q == JetsAge || since_previous_q == JetsAge;
 
   // Note the cycles from a clear to the next token taken
   always_ff @(posedge clk_i) begin
@@ -107,25 +149,22 @@ module sum_tree_fv
   end
 
   // Follow one event from its token to its report, or to a clear that loses it.
-  // The report leaves in the next cycle, or a cycle later when the other
-  // context reports first.
+  // The event before it is loaded while it accumulates, so the load is taken
+  // by its age.
   assign watch_start = token_take && watch_i && !watched_q;
-  assign report_now = loaded_q && !report_q && !delayed_q && !reported_q &&
-      u_sum_tree.report[context_q].valid;
-  assign report_first = u_sum_tree.first_report == context_q;
+  assign report_now = loaded_q && !report_q && !reported_q && u_sum_tree.report.valid;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      watched_q  <= 1'b0;
-      watching_q <= 1'b0;
-      age_q      <= '0;
-      slot_q     <= '0;
-      loaded_q   <= 1'b0;
-      context_q  <= 1'b0;
-      report_q   <= 1'b0;
-      delayed_q  <= 1'b0;
-      reported_q <= 1'b0;
-      expect_q   <= '0;
+      watched_q   <= 1'b0;
+      watching_q  <= 1'b0;
+      age_q       <= '0;
+      slot_q      <= '0;
+      loaded_q    <= 1'b0;
+      report_q    <= 1'b0;
+      reported_q  <= 1'b0;
+      expect_q    <= '0;
+      expect_ht_q <= '0;
     end else if (watch_start) begin
       watched_q  <= 1'b1;
       watching_q <= 1'b1;
@@ -133,14 +172,12 @@ module sum_tree_fv
       slot_q     <= token_i.slot;
       loaded_q   <= 1'b0;
       report_q   <= 1'b0;
-      delayed_q  <= 1'b0;
       reported_q <= 1'b0;
       expect_q   <= beat_sums;
     end else if (watching_q && pipe_clear_i) begin
       watching_q <= 1'b0;
       loaded_q   <= 1'b0;
       report_q   <= 1'b0;
-      delayed_q  <= 1'b0;
       reported_q <= 1'b0;
     end else if (watching_q) begin
       age_q <= (age_q == AgeMax) ? age_q : age_q + 1'b1;
@@ -149,12 +186,13 @@ module sum_tree_fv
         expect_q.py  <= expect_q.py + beat_sums.py;
         expect_q.sum <= expect_q.sum + beat_sums.sum;
       end
-      if (u_sum_tree.load && !loaded_q) begin
-        loaded_q  <= 1'b1;
-        context_q <= u_sum_tree.load_sel_q;
+      if (age_q == JetsAge) begin
+        expect_ht_q <= jets_ht_i;
       end
-      report_q  <= (report_now && report_first) || delayed_q;
-      delayed_q <= report_now && !report_first;
+      if (u_sum_tree.load && age_q == LoadAge) begin
+        loaded_q <= 1'b1;
+      end
+      report_q <= report_now;
       if (report_q) begin
         reported_q <= 1'b1;
       end
@@ -172,11 +210,13 @@ module sum_tree_fv
   end
 
   // Settings are static, and each event is 48 beats from its token, one token
-  // per slot. After a clear, beats of the lost event may still come.
+  // per slot, with its jets 88 cycles after the token. After a clear, beats
+  // and jets of the lost event may still come.
   always_comb begin
     assume (static_i.cascade_window <= 6'(CascadeWindowMax));
     if (!quiet_q) begin
       assume (beat_i.valid == (token_valid_i || (since_token_q <= LastBeatAge)));
+      assume (jets_valid_i == jets_due);
     end
     if (token_valid_i) begin
       assume (beat_i.valid);
@@ -196,10 +236,10 @@ module sum_tree_fv
     if (rst_ni && quiet_q) begin
       assert (!merge.valid);
       assert (!cascade.valid);
-      assert (u_sum_tree.ctx_valid_q == '0);
+      assert (!u_sum_tree.ctx_valid_q);
       assert (!u_sum_tree.pending_q);
-      assert (!u_sum_tree.skid_valid_q);
-      assert (!u_sum_tree.report_skid_valid_q);
+      assert (!u_sum_tree.cand_valid_q);
+      assert (!u_sum_tree.load_q);
     end
   end
 
@@ -209,6 +249,7 @@ module sum_tree_fv
       assert (merge.valid);
       assert (merge.slot == slot_q);
       assert (merge.local_sums == expect_q);
+      assert (merge.local_ht == expect_ht_q);
     end
     if (rst_ni && watching_q && age_q > ReportAgeMax) begin
       assert (reported_q);
@@ -218,7 +259,8 @@ module sum_tree_fv
   // Reach a report of non-zero sums, and a clear that loses a loaded event
   always_comb begin
     if (rst_ni && report_q) begin
-      cover (merge.local_sums.px != '0 && merge.local_sums.py != '0 && merge.local_sums.sum != '0);
+      cover (merge.local_sums.px != '0 && merge.local_sums.py != '0 && merge.local_sums.sum != '0 &&
+             merge.local_ht.px != '0 && merge.local_ht.py != '0 && merge.local_ht.sum != '0);
     end
     if (rst_ni) begin
       cover (watching_q && loaded_q && !reported_q && pipe_clear_i);
@@ -228,68 +270,71 @@ module sum_tree_fv
   // Steps of the accumulation, for the induction
   always_comb begin
     if (rst_ni && !init_q) begin
-      assert (u_sum_tree.pending_q == (since_token_q >= 1 && since_token_q <= LoadAge));
+      assert (u_sum_tree.pending_q == (since_token_q >= 1 && since_token_q <= KeepAge));
       assert (!u_sum_tree.pending_q || u_sum_tree.count_q == 6'(since_token_q));
       assert (u_sum_tree.pair_valid_q == (since_token_q >= 1 && since_token_q <= LastBeatAge + 1));
       assert (u_sum_tree.pair_start_q == (since_token_q == 1));
-    end
-    if (rst_ni && settled_q) begin
-      assert (u_sum_tree.close_q == 7'(close_age));
-      assert (u_sum_tree.head_q == (static_i.chain_pos == '0));
-    end
-    if (rst_ni && settled_q) begin
-      for (int c = 0; c < 2; c++) begin
-        if (u_sum_tree.ctx_valid_q[c]) begin
-          assert (u_sum_tree.ctx_age_q[c] <= u_sum_tree.close_age[c] + 1'b1);
-        end
-      end
+      assert (since_previous_q == AgeMax ||
+              int'(since_previous_q) >= int'(since_token_q) + int'(SlotCycles));
+      assert (u_sum_tree.cand_valid_q == (since_token_q > KeepAge && since_token_q <= JetsAge ||
+                                          since_previous_q > KeepAge && since_previous_q <= JetsAge));
+      assert (u_sum_tree.load_q == (since_token_q == LoadAge || since_previous_q == LoadAge));
+      assert (!u_sum_tree.ht_missing_q && !u_sum_tree.ctx_ht_missing_q);
       if (u_sum_tree.pending_q) begin
-        assert (!u_sum_tree.ctx_valid_q[u_sum_tree.load_sel_q]);
-      end else if (u_sum_tree.ctx_valid_q[u_sum_tree.load_sel_q]) begin
-        assert (int'(u_sum_tree.ctx_age_q[u_sum_tree.load_sel_q]) >= int'(since_token_q) + 12);
+        assert (u_sum_tree.pending_event_q.slot == token_slot_q);
       end
-      if (u_sum_tree.ctx_valid_q[!u_sum_tree.load_sel_q]) begin
-        if (u_sum_tree.pending_q) begin
-          assert (int'(u_sum_tree.ctx_age_q[!u_sum_tree.load_sel_q]) >= int'(since_token_q) + 12);
-        end else begin
-          assert (int'(u_sum_tree.ctx_age_q[!u_sum_tree.load_sel_q]) == int'(since_token_q) - int'(ContextAge));
-        end
+      if (u_sum_tree.cand_valid_q) begin
+        assert (u_sum_tree.cand_event_q.slot ==
+                ((since_token_q > KeepAge && since_token_q <= JetsAge) ? token_slot_q :
+                                                                         previous_slot_q));
+        assert (u_sum_tree.cand_wait_q == ((since_token_q > KeepAge && since_token_q <= JetsAge) ?
+                                           6'(since_token_q - KeepAge - 1'b1) :
+                                           6'(since_previous_q - KeepAge - 1'b1)));
+      end
+    end
+    if (rst_ni && settled_q) begin
+      assert (u_sum_tree.close_q == 6'(close_age));
+      assert (u_sum_tree.head_q == (static_i.chain_pos == '0));
+      if (u_sum_tree.ctx_valid_q) begin
+        assert (u_sum_tree.ctx_age_q <= u_sum_tree.close_age + 1'b1);
       end
     end
     if (rst_ni && !watching_q) begin
-      assert (!loaded_q && !report_q && !delayed_q && !reported_q);
+      assert (!loaded_q && !report_q && !reported_q);
     end
-    if (rst_ni && (report_q || delayed_q)) begin
+    if (rst_ni && report_q) begin
       assert (loaded_q && !reported_q);
-      assert (!(report_q && delayed_q));
-    end
-    if (rst_ni && delayed_q) begin
-      assert (u_sum_tree.report_skid_valid_q);
-      assert (u_sum_tree.report_skid_q.slot == slot_q);
-      assert (u_sum_tree.report_skid_q.local_sums == expect_q);
     end
     if (rst_ni && watching_q && !reported_q) begin
       assert (watched_q);
-      assert (age_q == since_token_q || age_q >= AgeW'(SlotCycles));
-      if (age_q <= LoadAge) begin
+      assert (age_q == since_token_q || age_q == since_previous_q ||
+              int'(age_q) >= int'(since_previous_q) + int'(SlotCycles) || age_q == AgeMax);
+      if (age_q <= KeepAge) begin
         assert (u_sum_tree.pending_event_q.slot == slot_q);
       end
       if (age_q <= LastBeatAge + 1) begin
         assert (u_sum_tree.acc_next == expect_q);
-      end else if (age_q <= LoadAge) begin
+      end else if (age_q <= KeepAge) begin
         assert (u_sum_tree.acc_q == expect_q);
+      end else if (age_q <= LoadAge) begin
+        assert (u_sum_tree.cand_sums_q == expect_q);
+        assert (u_sum_tree.cand_event_q.slot == slot_q);
+      end
+      if (age_q == LoadAge) begin
+        assert (u_sum_tree.ht_q == expect_ht_q);
       end
       assert (loaded_q == (age_q > LoadAge));
-      if (loaded_q && !report_q && !delayed_q) begin
-        assert (u_sum_tree.ctx_valid_q[context_q]);
-        assert (!u_sum_tree.ctx_merged_q[context_q]);
-        assert (u_sum_tree.ctx_local_q[context_q] == expect_q);
-        assert (u_sum_tree.ctx_event_q[context_q].slot == slot_q);
-        assert (u_sum_tree.ctx_age_q[context_q] == 7'(age_q - ContextAge));
+      if (loaded_q && !report_q) begin
+        assert (u_sum_tree.ctx_valid_q);
+        assert (!u_sum_tree.ctx_merged_q);
+        assert (u_sum_tree.ctx_local_q == expect_q);
+        assert (u_sum_tree.ctx_ht_q == expect_ht_q);
+        assert (u_sum_tree.ctx_event_q.slot == slot_q);
+        assert (u_sum_tree.ctx_age_q == 6'(age_q - ContextAge));
         assert (age_q <= ContextAge + close_age + AgeW'(1));
       end
-      if (report_q || delayed_q) begin
-        assert (age_q <= ContextAge + close_age + AgeW'(3));
+      if (report_q) begin
+        assert (age_q <= ContextAge + close_age + AgeW'(2));
       end
     end
   end
@@ -297,7 +342,8 @@ module sum_tree_fv
   // Same checks in concurrent form for simulation
   a_local_sums_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      report_q |-> merge.valid && merge.slot == slot_q && merge.local_sums == expect_q);
+      report_q |-> merge.valid && merge.slot == slot_q && merge.local_sums == expect_q &&
+      merge.local_ht == expect_ht_q);
 
   a_quiet_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_q |-> !merge.valid && !cascade.valid);

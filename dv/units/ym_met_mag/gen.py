@@ -130,13 +130,18 @@ def main():
     mag, overflow = magnitude(px, py)
     turn = angle(px, py)
     check(px, py, mag, overflow, turn)
+    # Pair every vector as a MET with another one as the MHT of the same report
+    partner = rng.permutation(px.size)
     mask = (1 << SUM_W) - 1
+
+    def fields(i):
+        return (f"{int(px[i]) & mask:07x} {int(py[i]) & mask:07x} {int(mag[i]):04x} "
+                f"{int(turn[i]):03x} {int(overflow[i])}")
+
     with open(outdir / "met.txt", "w") as out:
         for i in range(px.size):
-            out.write(f"{int(px[i]) & mask:07x} {int(py[i]) & mask:07x} {int(mag[i]):04x} "
-                      f"{int(turn[i]):03x} {int(overflow[i])}\n")
-    print(f"gen: {px.size} vectors in {outdir / 'met.txt'}")
-
+            out.write(f"{fields(i)} {fields(partner[i])}\n")
+    print(f"gen: {px.size} MET and MHT pairs in {outdir / 'met.txt'}")
 
 if __name__ == "__main__":
     main()

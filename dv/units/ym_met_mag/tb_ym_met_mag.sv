@@ -8,21 +8,25 @@ module tb_ym_met_mag;
   localparam int unsigned ProgressVectors = 1000;
   localparam int unsigned WatchdogCycles = 1 << 20;
   localparam int unsigned MergeW = $bits(ym_merge_t);
+  localparam int unsigned MinGap = MetVectors;
 
   typedef struct {
     logic [SumXyW-1:0] px;
     logic [SumXyW-1:0] py;
-    logic [MetW-1:0]   mag;
-    logic [AngleW-1:0] angle;
-    logic              mag_ovf;
+    ym_polar_t         polar;
   } vector_t;
+
+  typedef struct {
+    vector_t met;
+    vector_t mht;
+  } pair_t;
 
   logic               clk = 1'b0;
   logic               rst_ni = 1'b0;
   logic               pipe_clear = 1'b0;
   ym_merge_t          merge;
   ym_met_t            met;
-  vector_t            vectors                    [$];
+  pair_t              pairs                      [$];
 
   ym_met_t            expected                   [$];
   int unsigned        due                        [$];
@@ -71,12 +75,16 @@ module tb_ym_met_mag;
         checked++;
         if (met !== want) begin
           errors++;
-          $error("cycle %0d: px %0d py %0d gives mag %0d angle %0d ovf %b, expected %0d %0d %b",
-                 cycle, int'(want.merged.px), int'(want.merged.py), met.mag, met.angle,
-                 met.mag_ovf, want.mag, want.angle, want.mag_ovf);
+          $error("cycle %0d: MET px %0d py %0d gives %p, expected %p", cycle, int'(want.merged.px),
+                 int'(want.merged.py), met.met, want.met);
+          $error("cycle %0d: MHT px %0d py %0d gives %p, expected %p", cycle,
+                 int'(want.merged_ht.px), int'(want.merged_ht.py), met.mht, want.mht);
+          if (met.slot !== want.slot || met.merged_ht !== want.merged_ht) begin
+            $error("cycle %0d: report fields differ", cycle);
+          end
         end
         if (checked % ProgressVectors == 0) begin
-          $display("tb_ym_met_mag: %0d vectors checked at cycle %0d", checked, cycle);
+          $display("tb_ym_met_mag: %0d reports checked at cycle %0d", checked, cycle);
         end
       end else if (met.valid) begin
         errors++;
@@ -93,31 +101,33 @@ module tb_ym_met_mag;
   endtask
 
   // Send one merge and queue its result unless a clear will drop it
-  task automatic send(input logic [SumXyW-1:0] px, input logic [SumXyW-1:0] py,
-                      input logic [MetW-1:0] mag, input logic [AngleW-1:0] angle,
-                      input logic mag_ovf, input bit dropped = 1'b0);
+  task automatic send(input pair_t pair, input bit dropped = 1'b0);
     ym_met_t want;
     merge = random_merge();
     merge.valid = 1'b1;
-    merge.merged.px = px;
-    merge.merged.py = py;
+    merge.merged.px = pair.met.px;
+    merge.merged.py = pair.met.py;
+    merge.merged_ht.px = pair.mht.px;
+    merge.merged_ht.py = pair.mht.py;
     want = '{
         valid: 1'b1,
         slot: merge.slot,
         local_sums: merge.local_sums,
         merged: merge.merged,
+        local_ht: merge.local_ht,
+        merged_ht: merge.merged_ht,
         merged_partial: merge.merged_partial,
         incomplete: merge.incomplete,
         saturated: merge.saturated,
+        ht_saturated: merge.ht_saturated,
         head: merge.head,
-        mag: mag,
-        angle: angle,
-        mag_ovf: mag_ovf
+        met: pair.met.polar,
+        mht: pair.mht.polar
     };
     if (!dropped) begin
       expected.push_back(want);
       due.push_back(cycle + Latency);
-      if (mag_ovf) saturated++;
+      saturated += pair.met.polar.mag_ovf + pair.mht.polar.mag_ovf;
     end
     tick();
     merge = random_merge();
@@ -127,14 +137,13 @@ module tb_ym_met_mag;
   // Send a merge and clear the pipeline a given number of cycles later. The
   // result is dropped when it would leave after the clear. A merge sent
   // right after the clear goes through.
-  task automatic send_and_clear(input vector_t dropped_or_kept, input vector_t after,
+  task automatic send_and_clear(input pair_t dropped_or_kept, input pair_t after,
                                 input int unsigned offset, output int unsigned results);
     bit dropped;
     dropped = offset < Latency;
     results = dropped ? 1 : 2;
     if (offset == 0) pipe_clear = 1'b1;
-    send(dropped_or_kept.px, dropped_or_kept.py, dropped_or_kept.mag, dropped_or_kept.angle,
-         dropped_or_kept.mag_ovf, dropped);
+    send(dropped_or_kept, dropped);
     pipe_clear = 1'b0;
     if (offset > 0) begin
       repeat (offset - 1) tick();
@@ -142,7 +151,7 @@ module tb_ym_met_mag;
       tick();
       pipe_clear = 1'b0;
     end
-    send(after.px, after.py, after.mag, after.angle, after.mag_ovf);
+    send(after);
     repeat (Latency + 2) tick();
   endtask
 
@@ -150,15 +159,20 @@ module tb_ym_met_mag;
     string cases;
     int fd;
     static int unsigned sent = 0;
-    int unsigned cleared_results = 0;
-    int unsigned paired_results = 0;
+    static int unsigned cleared_results = 0;
+    static int unsigned paired_results = 0;
     int unsigned results;
-    vector_t vector;
-    logic [SumXyW-1:0] px;
-    logic [SumXyW-1:0] py;
-    logic [MetW-1:0] mag;
-    logic [AngleW-1:0] angle;
-    logic mag_ovf;
+    pair_t pair;
+    logic [SumXyW-1:0] met_px;
+    logic [SumXyW-1:0] met_py;
+    logic [SumXyW-1:0] mht_px;
+    logic [SumXyW-1:0] mht_py;
+    logic [MetW-1:0] met_mag;
+    logic [AngleW-1:0] met_angle;
+    logic met_ovf;
+    logic [MetW-1:0] mht_mag;
+    logic [AngleW-1:0] mht_angle;
+    logic mht_ovf;
 
     if (!$value$plusargs("cases=%s", cases)) $fatal(1, "tb_ym_met_mag: +cases=DIR is missing");
     fd = $fopen({cases, "/met.txt"}, "r");
@@ -168,20 +182,32 @@ module tb_ym_met_mag;
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
 
-    // One merge per gap of Latency to MaxGap cycles
+    // Send one merge per gap of Latency to MaxGap cycles
     while ($fscanf(
-        fd, "%h %h %h %h %d", px, py, mag, angle, mag_ovf
-    ) == 5) begin
-      vector = '{px, py, mag, angle, mag_ovf};
-      vectors.push_back(vector);
-      send(px, py, mag, angle, mag_ovf);
+        fd,
+        "%h %h %h %h %d %h %h %h %h %d",
+        met_px,
+        met_py,
+        met_mag,
+        met_angle,
+        met_ovf,
+        mht_px,
+        mht_py,
+        mht_mag,
+        mht_angle,
+        mht_ovf
+    ) == 10) begin
+      pair.met = '{met_px, met_py, '{met_mag, met_angle, met_ovf}};
+      pair.mht = '{mht_px, mht_py, '{mht_mag, mht_angle, mht_ovf}};
+      pairs.push_back(pair);
+      send(pair);
       sent++;
       repeat (Latency - 1 + next_random() % (MaxGap - Latency + 1)) tick();
     end
     $fclose(fd);
     repeat (Latency + 2) tick();
 
-    if (sent == 0) $fatal(1, "tb_ym_met_mag: no vectors in %s/met.txt", cases);
+    if (sent == 0) $fatal(1, "tb_ym_met_mag: no pairs in %s/met.txt", cases);
     if (checked != sent) begin
       errors++;
       $error("%0d results for %0d merges", checked, sent);
@@ -189,36 +215,28 @@ module tb_ym_met_mag;
 
     // Clear in the merge cycle, in every cycle of the pipeline and just after
     for (int unsigned offset = 0; offset <= Latency + 1; offset++) begin
-      send_and_clear(vectors[(2*offset)%vectors.size()], vectors[(2*offset+1)%vectors.size()],
-                     offset, results);
+      send_and_clear(pairs[(2*offset)%pairs.size()], pairs[(2*offset+1)%pairs.size()], offset,
+                     results);
       cleared_results += results;
     end
     $display("tb_ym_met_mag: clear at %0d offsets, %0d results expected, %0d checked in all",
              Latency + 2, cleared_results, checked);
 
-    // Two merges in flight at every gap below the latency, as when a late
-    // merge of one event meets the C of the next
-    for (int unsigned gap = 1; gap < Latency; gap++) begin
-      vector_t first;
-      vector_t second;
-      first  = vectors[(3*gap)%vectors.size()];
-      second = vectors[(3*gap+1)%vectors.size()];
-      send(first.px, first.py, first.mag, first.angle, first.mag_ovf);
+    // Two merges in flight at every gap from the two vector slots up to the
+    // latency, as when a late merge of one event meets the C of the next
+    for (int unsigned gap = MinGap; gap < Latency; gap++) begin
+      send(pairs[(3*gap)%pairs.size()]);
       repeat (gap - 1) tick();
-      send(second.px, second.py, second.mag, second.angle, second.mag_ovf);
+      send(pairs[(3*gap+1)%pairs.size()]);
       repeat (Latency + 2) tick();
       paired_results += 2;
     end
 
     // A clear as the first of two results leaves keeps it and drops the other
-    for (int unsigned gap = 1; gap < Latency; gap += 10) begin
-      vector_t first;
-      vector_t second;
-      first  = vectors[(5*gap)%vectors.size()];
-      second = vectors[(5*gap+1)%vectors.size()];
-      send(first.px, first.py, first.mag, first.angle, first.mag_ovf);
+    for (int unsigned gap = MinGap; gap < Latency; gap += 10) begin
+      send(pairs[(5*gap)%pairs.size()]);
       repeat (gap - 1) tick();
-      send(second.px, second.py, second.mag, second.angle, second.mag_ovf, 1'b1);
+      send(pairs[(5*gap+1)%pairs.size()], 1'b1);
       repeat (Latency - gap - 1) tick();
       pipe_clear = 1'b1;
       tick();
@@ -232,7 +250,7 @@ module tb_ym_met_mag;
       errors++;
       $error("%0d results for %0d expected", checked, sent + cleared_results + paired_results);
     end
-    $display("tb_ym_met_mag: %0d vectors checked, %0d of them saturated", checked, saturated);
+    $display("tb_ym_met_mag: %0d reports checked, %0d saturated magnitudes", checked, saturated);
     if (errors != 0) $fatal(1, "tb_ym_met_mag: %0d mismatches", errors);
     $display("PASS tb_ym_met_mag");
     $finish;

@@ -7,6 +7,7 @@ module tb_ym_sum_tree;
   localparam int unsigned MaxEvents = 12;
   localparam int unsigned NumCands = 2 * CandBeats;
   localparam int unsigned BeatToClose = OffLocalSums - OffCandOut;
+  localparam int unsigned BeatToJets = OffJets - OffCandOut;
   localparam int unsigned PosStep = HopLatency + 1;
   localparam int unsigned Lead = 8;
   localparam int unsigned Tail = CascadeWindowMax + PosStep * (NumInst - 1) + 16;
@@ -27,6 +28,12 @@ module tb_ym_sum_tree;
     FillFullScale,
     FillExtreme
   } fill_e;
+
+  typedef enum int unsigned {
+    FlagIncomplete,
+    FlagSaturated,
+    FlagHtSaturated
+  } flag_e;
 
   typedef struct {
     int unsigned t;
@@ -54,6 +61,7 @@ module tb_ym_sum_tree;
   ym_cand_beat_t               beat                       [  NumInst];
   logic                        token_valid                [  NumInst];
   ym_token_t                   token                      [  NumInst];
+  ym_jets_t                    jets                       [  NumInst];
   ym_cascade_t                 cascade_in                 [  NumInst];
   ym_cascade_t                 cascade_out                [  NumInst];
   ym_merge_t                   merge                      [  NumInst];
@@ -72,7 +80,9 @@ module tb_ym_sum_tree;
   logic signed    [   PxW-1:0] cand_px                    [  NumInst] [MaxEvents] [NumCands];
   logic signed    [   PxW-1:0] cand_py                    [  NumInst] [MaxEvents] [NumCands];
   logic           [   PtW-1:0] cand_pt                    [  NumInst] [MaxEvents] [NumCands];
+  bit                          in_ht                      [  NumInst] [MaxEvents] [NumCands];
   ym_sums_t                    local_sums                 [  NumInst] [MaxEvents];
+  ym_sums_t                    local_ht                   [  NumInst] [MaxEvents];
   injection_t                  injections                 [        $];
   int                          clear_at                   [  NumInst];
   bit                          flush;
@@ -105,6 +115,7 @@ module tb_ym_sum_tree;
         .beat_i       (beat[k]),
         .token_valid_i(token_valid[k]),
         .token_i      (token[k]),
+        .jets_i       (jets[k]),
         .cascade_i    (cascade_in[k]),
         .cascade_o    (cascade_out[k]),
         .merge_o      (merge[k]),
@@ -210,6 +221,7 @@ module tb_ym_sum_tree;
         suppress[k][s] = 1'b0;
         corrupt[k][s]  = 1'b0;
         for (int unsigned i = 0; i < NumCands; i++) begin
+          in_ht[k][s][i] = (fill == FillRandom) ? next_random() % 3 != 0 : 1'b1;
           unique case (fill)
             FillFullScale: begin
               cand_px[k][s][i] = (s % 2 == 0) ? PxW'(PxMax) : -PxW'(PxMax);
@@ -242,8 +254,10 @@ module tb_ym_sum_tree;
     end
   endtask
 
-  task automatic inject(input int unsigned k, input int unsigned t, input logic [EventW-1:0] number,
-                        input ym_sums_t sums, input bit incomplete, input bit saturated);
+  task automatic inject_ht(input int unsigned k, input int unsigned t,
+                           input logic [EventW-1:0] number, input ym_sums_t sums,
+                           input ym_sums_t ht, input bit incomplete, input bit saturated,
+                           input bit ht_saturated);
     injection_t entry;
     entry.k = k;
     entry.t = t;
@@ -251,10 +265,17 @@ module tb_ym_sum_tree;
         valid: 1'b1,
         event_num: number,
         sums: sums,
+        ht: ht,
         incomplete: incomplete,
-        saturated: saturated
+        saturated: saturated,
+        ht_saturated: ht_saturated
     };
     injections.push_back(entry);
+  endtask
+
+  task automatic inject(input int unsigned k, input int unsigned t, input logic [EventW-1:0] number,
+                        input ym_sums_t sums, input bit incomplete, input bit saturated);
+    inject_ht(k, t, number, sums, random_sums(), incomplete, saturated, 1'b0);
   endtask
 
   function automatic ym_sums_t random_sums();
@@ -265,21 +286,32 @@ module tb_ym_sum_tree;
     return sums;
   endfunction
 
-  // Exact local sums
+  // Exact local sums, and HT sums over the candidates of the event's HT jets
   task automatic compute_local_sums();
     for (int unsigned k = 0; k < NumInst; k++) begin
       for (int unsigned s = 0; s < num_events; s++) begin
         longint px = 0;
         longint py = 0;
         longint sum = 0;
+        longint ht_px = 0;
+        longint ht_py = 0;
+        longint ht_sum = 0;
         for (int unsigned i = 0; i < NumCands; i++) begin
           px += longint'(cand_px[k][s][i]);
           py += longint'(cand_py[k][s][i]);
           sum += longint'(cand_pt[k][s][i]);
+          if (in_ht[k][s][i]) begin
+            ht_px += longint'(cand_px[k][s][i]);
+            ht_py += longint'(cand_py[k][s][i]);
+            ht_sum += longint'(cand_pt[k][s][i]);
+          end
         end
         local_sums[k][s].px  = SumXyW'(px);
         local_sums[k][s].py  = SumXyW'(py);
         local_sums[k][s].sum = SumPtW'(sum);
+        local_ht[k][s].px    = SumXyW'(ht_px);
+        local_ht[k][s].py    = SumXyW'(ht_py);
+        local_ht[k][s].sum   = SumPtW'(ht_sum);
       end
     end
   endtask
@@ -310,26 +342,41 @@ module tb_ym_sum_tree;
     arrivals.sort() with (item.t);
   endtask
 
-  // Expected merge report of one event
+  // Expected merge report of one event, with the partial that it merged if any
   function automatic ym_merge_t merge_report(input int unsigned k, input int unsigned s,
-                                             input bit merged, input ym_sums_t sums,
-                                             input bit incomplete, input bit saturated);
+                                             input bit merged, input ym_cascade_t partial);
     ym_merge_t report;
+    report = '0;
     report.valid = 1'b1;
     report.slot = slot[s];
     report.local_sums = local_sums[k][s];
+    report.local_ht = local_ht[k][s];
     report.head = k == 0;
     report.merged_partial = merged;
     if (merged) begin
-      report.merged = sums;
-      report.incomplete = incomplete;
-      report.saturated = saturated;
+      report.merged = partial.sums;
+      report.merged_ht = partial.ht;
+      report.incomplete = partial.incomplete;
+      report.saturated = partial.saturated;
+      report.ht_saturated = partial.ht_saturated;
     end else begin
       report.merged = local_sums[k][s];
+      report.merged_ht = local_ht[k][s];
       report.incomplete = locked[k][s] && k != 0;
-      report.saturated = 1'b0;
     end
     return report;
+  endfunction
+
+  // Partial that an event sends with its own sums only
+  function automatic ym_cascade_t local_partial(input int unsigned k, input int unsigned s);
+    ym_cascade_t partial;
+    partial = '0;
+    partial.valid = 1'b1;
+    partial.event_num = event_num[s];
+    partial.sums = local_sums[k][s];
+    partial.ht = local_ht[k][s];
+    partial.incomplete = k != 0;
+    return partial;
   endfunction
 
   // Model one instance from the cascade rules, cycle by cycle. The hold
@@ -339,19 +386,15 @@ module tb_ym_sum_tree;
     timed_partial_t forwards[$];
     timed_merge_t reports[$];
     bit merged[MaxEvents];
-    ym_sums_t merged_sums[MaxEvents];
-    bit merged_incomplete[MaxEvents];
-    bit merged_saturated[MaxEvents];
     int unsigned next = 0;
 
     if (k == 0) begin
       for (int unsigned s = 0; s < num_events; s++) begin
         int unsigned close = close_of(0, s);
         if (locked[0][s]) begin
-          forwards.push_back('{close + HopLatency,
-                             '{1'b1, event_num[s], local_sums[0][s], 1'b0, 1'b0}, s});
+          forwards.push_back('{close + HopLatency, local_partial(0, s), s});
         end
-        reports.push_back('{close + MergeLatency, merge_report(0, s, 0, '0, 0, 0), s});
+        reports.push_back('{close + MergeLatency, merge_report(0, s, 0, '0), s});
       end
     end else begin
       arrivals_of(k, arrivals);
@@ -372,14 +415,13 @@ module tb_ym_sum_tree;
         for (int unsigned s = 0; s < num_events; s++) begin
           if (t == complete_of(s) && locked[k][s] && !gone(k, s, t)) opening = s;
           if (t == complete_of(s) && !locked[k][s] && !gone(k, s, t)) begin
-            reports.push_back('{t + MergeLatency, merge_report(k, s, 0, '0, 0, 0), s});
+            reports.push_back('{t + MergeLatency, merge_report(k, s, 0, '0), s});
           end
         end
         if (opening >= 0 && held[k]) begin
           held[k] = 0;
           if (held_partial[k].event_num == event_num[opening]) begin
-            merge_partial(k, opening, t, held_partial[k], merged, merged_sums, merged_incomplete,
-                          merged_saturated, forwards, reports);
+            merge_partial(k, opening, t, held_partial[k], merged, forwards, reports);
           end else begin
             want_discard[k].push_back(t + HopLatency);
           end
@@ -393,8 +435,7 @@ module tb_ym_sum_tree;
             can_merge = window_open(k, s, t) && !gone(k, s, t) && locked[k][s] && !merged[s];
             if (!taken && can_merge && partial.event_num == event_num[s]) begin
               taken = 1;
-              merge_partial(k, s, t, partial, merged, merged_sums, merged_incomplete,
-                            merged_saturated, forwards, reports);
+              merge_partial(k, s, t, partial, merged, forwards, reports);
             end
           end
           if (!taken && !held[k]) begin
@@ -408,51 +449,46 @@ module tb_ym_sum_tree;
         // Close windows that merged nothing
         for (int unsigned s = 0; s < num_events; s++) begin
           if (t == close_of(k, s) && !gone(k, s, t) && locked[k][s] && !merged[s]) begin
-            forwards.push_back('{t + HopLatency,
-                               '{1'b1, event_num[s], local_sums[k][s], 1'b1, 1'b0}, s});
-            reports.push_back('{t + MergeLatency, merge_report(k, s, 0, '0, 0, 0), s});
+            forwards.push_back('{t + HopLatency, local_partial(k, s), s});
+            reports.push_back('{t + MergeLatency, merge_report(k, s, 0, '0), s});
           end
         end
       end
     end
 
-    // One forward per cycle: the older event goes first and the newer one follows
-    forwards.sort() with (item.t * MaxEvents + item.order);
-    for (int unsigned i = 1; i < forwards.size(); i++) begin
-      if (forwards[i].t <= forwards[i-1].t) forwards[i].t = forwards[i-1].t + 1;
-    end
+    // Windows never overlap, so an instance owes at most one forward and one
+    // report in a cycle
+    forwards.sort() with (item.t);
     for (int i = forwards.size() - 1; i >= 0; i--) begin
       if (suppressed(k, forwards[i].order, forwards[i].t)) forwards.delete(i);
     end
     want_forward[k] = forwards;
 
-    // Reports in the same order
-    reports.sort() with (item.t * MaxEvents + item.order);
-    for (int unsigned i = 1; i < reports.size(); i++) begin
-      if (reports[i].t <= reports[i-1].t) reports[i].t = reports[i-1].t + 1;
-    end
+    reports.sort() with (item.t);
     for (int i = reports.size() - 1; i >= 0; i--) begin
       if (suppressed(k, reports[i].order, reports[i].t)) reports.delete(i);
     end
     want_merge[k] = reports;
   endtask
 
-  task automatic merge_partial(
-      input int unsigned k, input int unsigned s, input int unsigned t, input ym_cascade_t partial,
-      ref bit merged[MaxEvents], ref ym_sums_t merged_sums[MaxEvents],
-      ref bit merged_incomplete[MaxEvents], ref bit merged_saturated[MaxEvents],
-      ref timed_partial_t forwards[$], ref timed_merge_t reports[$]);
+  // Merge each set on its own, saturating per sum
+  task automatic merge_partial(input int unsigned k, input int unsigned s, input int unsigned t,
+                               input ym_cascade_t partial, ref bit merged[MaxEvents],
+                               ref timed_partial_t forwards[$], ref timed_merge_t reports[$]);
     bit overflow;
+    bit ht_overflow;
+    ym_cascade_t sent;
     merged[s] = 1;
-    merged_sums[s] = add_sums(local_sums[k][s], partial.sums, overflow);
-    merged_incomplete[s] = partial.incomplete;
-    merged_saturated[s] = partial.saturated || overflow;
-    forwards.push_back(
-        '{t + HopLatency,
-        '{1'b1, event_num[s], merged_sums[s], merged_incomplete[s], merged_saturated[s]}, s});
-    reports.push_back(
-        '{t + MergeLatency,
-        merge_report(k, s, 1, merged_sums[s], merged_incomplete[s], merged_saturated[s]), s});
+    sent = '0;
+    sent.valid = 1'b1;
+    sent.event_num = event_num[s];
+    sent.sums = add_sums(local_sums[k][s], partial.sums, overflow);
+    sent.ht = add_sums(local_ht[k][s], partial.ht, ht_overflow);
+    sent.incomplete = partial.incomplete;
+    sent.saturated = partial.saturated || overflow;
+    sent.ht_saturated = partial.ht_saturated || ht_overflow;
+    forwards.push_back('{t + HopLatency, sent, s});
+    reports.push_back('{t + MergeLatency, merge_report(k, s, 1, sent), s});
   endtask
 
   // Drive one cycle of the chain's inputs
@@ -494,6 +530,17 @@ module tb_ym_sum_tree;
       end
       beat[k]  = b;
       token[k] = t;
+      jets[k]  = '0;
+      if (c >= phase_first + BeatToJets) begin
+        int unsigned s = (c - phase_first - BeatToJets) / SlotCycles;
+        int unsigned j = (c - phase_first - BeatToJets) % SlotCycles;
+        // The jet unit stops at the clear too
+        if (s < num_events && j == 0 && !(flush && suppressed(k, s, c))) begin
+          jets[k].valid = 1'b1;
+          jets[k].slot  = slot[s];
+          jets[k].ht    = local_ht[k][s];
+        end
+      end
 
       // Wire the chain, with the faults of the phase
       if (k == 0) begin
@@ -539,27 +586,39 @@ module tb_ym_sum_tree;
 
   function automatic string describe_partial(input ym_cascade_t partial);
     return $sformatf(
-        "event %h px %0d py %0d sum %0d incomplete %b saturated %b",
+        "event %h px %0d py %0d sum %0d ht px %0d py %0d sum %0d incomplete %b saturated %b %b",
         partial.event_num,
         int'(partial.sums.px),
         int'(partial.sums.py),
         int'(partial.sums.sum),
+        int'(partial.ht.px),
+        int'(partial.ht.py),
+        int'(partial.ht.sum),
         partial.incomplete,
-        partial.saturated
+        partial.saturated,
+        partial.ht_saturated
     );
   endfunction
 
   function automatic string describe_merge(input ym_merge_t merge);
     return $sformatf(
-        "slot %h local px %0d merged px %0d py %0d sum %0d partial %b incomplete %b saturated %b",
+        {
+          "slot %h local px %0d merged px %0d py %0d sum %0d local ht %0d merged ht px %0d ",
+          "py %0d sum %0d partial %b incomplete %b saturated %b %b"
+        },
         merge.slot,
         int'(merge.local_sums.px),
         int'(merge.merged.px),
         int'(merge.merged.py),
         int'(merge.merged.sum),
+        int'(merge.local_ht.sum),
+        int'(merge.merged_ht.px),
+        int'(merge.merged_ht.py),
+        int'(merge.merged_ht.sum),
         merge.merged_partial,
         merge.incomplete,
-        merge.saturated
+        merge.saturated,
+        merge.ht_saturated
     );
   endfunction
 
@@ -620,6 +679,7 @@ module tb_ym_sum_tree;
     int unsigned merged_reports = 0;
     int unsigned incomplete_reports = 0;
     int unsigned saturated_reports = 0;
+    int unsigned ht_saturated_reports = 0;
     int unsigned discards = 0;
 
     compute_local_sums();
@@ -646,10 +706,13 @@ module tb_ym_sum_tree;
         merged_reports += seen_merge[k][i].merge.merged_partial;
         incomplete_reports += seen_merge[k][i].merge.incomplete;
         saturated_reports += seen_merge[k][i].merge.saturated;
+        ht_saturated_reports += seen_merge[k][i].merge.ht_saturated;
       end
     end
-    $display("tb_ym_sum_tree: %s: W %0d, %0d events, %0d merged, %0d incomplete, %0d saturated",
-             phase_name, window, num_events, merged_reports, incomplete_reports, saturated_reports);
+    $display("tb_ym_sum_tree: %s: W %0d, %0d events, %0d merged, %0d incomplete", phase_name,
+             window, num_events, merged_reports, incomplete_reports);
+    $display("tb_ym_sum_tree: %s: %0d saturated, %0d HT saturated", phase_name, saturated_reports,
+             ht_saturated_reports);
     $display("tb_ym_sum_tree: %s: %0d discards, %0d errors so far", phase_name, discards, errors);
   endtask
 
@@ -667,10 +730,14 @@ module tb_ym_sum_tree;
     return n;
   endfunction
 
-  function automatic int unsigned count_flag(input int unsigned k, input bit saturated);
+  function automatic int unsigned count_flag(input int unsigned k, input flag_e flag);
     int unsigned n = 0;
     for (int i = 0; i < seen_merge[k].size(); i++) begin
-      n += saturated ? seen_merge[k][i].merge.saturated : seen_merge[k][i].merge.incomplete;
+      unique case (flag)
+        FlagIncomplete: n += seen_merge[k][i].merge.incomplete;
+        FlagSaturated: n += seen_merge[k][i].merge.saturated;
+        default: n += seen_merge[k][i].merge.ht_saturated;
+      endcase
     end
     return n;
   endfunction
@@ -686,11 +753,12 @@ module tb_ym_sum_tree;
 
   // Require one forward or discard at a given cycle, to pin a scenario down
   task automatic expect_forward(input int unsigned k, input int unsigned t,
-                                input logic [EventW-1:0] number, input ym_sums_t sums);
+                                input logic [EventW-1:0] number, input ym_sums_t sums,
+                                input ym_sums_t ht);
     bit found = 0;
     for (int i = 0; i < seen_forward[k].size(); i++) begin
       if (seen_forward[k][i].t == t && seen_forward[k][i].partial.event_num == number &&
-          seen_forward[k][i].partial.sums == sums) begin
+          seen_forward[k][i].partial.sums == sums && seen_forward[k][i].partial.ht == ht) begin
         found = 1;
       end
     end
@@ -730,6 +798,8 @@ module tb_ym_sum_tree;
     ym_sums_t sums;
     ym_sums_t early_sums;
     ym_sums_t late_sums;
+    ym_sums_t early_ht;
+    ym_sums_t late_ht;
     int unsigned c;
 
     static_cfg = '0;
@@ -753,8 +823,9 @@ module tb_ym_sum_tree;
     for (int unsigned s = 0; s < num_events; s++) event_num[s] = EventW'(16'hFFFE + s);
     corrupt[1][2] = 1'b1;
     run_phase();
+    expect_forward(1, close_of(1, 2) + HopLatency, event_num[2], local_sums[1][2], local_ht[1][2]);
     expect_count("merged events at position 1", count_merged(1), 4);
-    expect_count("incomplete events at position 7", count_flag(7, 0), 1);
+    expect_count("incomplete events at position 7", count_flag(7, FlagIncomplete), 1);
     for (int unsigned k = 2; k < NumInst; k++) expect_count("merged events", count_merged(k), 5);
 
     // Early, second early, late, wrong-number and repeated partials
@@ -773,7 +844,7 @@ module tb_ym_sum_tree;
     c = first_beat[4] + BeatToClose;
     inject(6, c + 20, event_num[4], random_sums(), 1'b0, 1'b0);
     suppress[4][5] = 1'b1;
-    inject(4, first_beat[5] - 5, event_num[5], random_sums(), 1'b0, 1'b0);
+    inject(4, complete_of(4) + 7, event_num[5], random_sums(), 1'b0, 1'b0);
     inject(6, first_beat[5] + BeatToClose - 1, event_num[5] ^ 16'h0001, random_sums(), 1'b0, 1'b0);
     suppress[2][5] = 1'b1;
     inject(2, close_of(2, 5), event_num[5], random_sums(), 1'b0, 1'b0);
@@ -788,21 +859,25 @@ module tb_ym_sum_tree;
     expect_count("merged events at position 2", count_merged(2), 8);
     expect_count("merged events at position 3", count_merged(3), 8);
     expect_count("merged events at position 5", count_merged(5), 7);
-    expect_count("saturated events at position 4", count_flag(4, 1), 1);
-    expect_count("saturated events at position 7", count_flag(7, 1), 1);
+    expect_count("saturated events at position 4", count_flag(4, FlagSaturated), 1);
+    expect_count("saturated events at position 7", count_flag(7, FlagSaturated), 1);
 
     // A partial 52 cycles before its C, inside the window of the event before,
-    // is held and merged at C; the second partial of that event is discarded
-    new_phase("held across a window", 4, 40, FillRandom);
+    // is held with its HT sums and merged at C; the second partial of that
+    // event is discarded
+    new_phase("held across a window", 4, CascadeWindowMax, FillRandom);
     c = complete_of(2);
     suppress[3][2] = 1'b1;
     early_sums = random_sums();
     late_sums = random_sums();
-    inject(3, c - 52, event_num[2], early_sums, 1'b0, 1'b0);
-    inject(3, c - 14, event_num[2], late_sums, 1'b0, 1'b0);
+    early_ht = random_sums();
+    late_ht = random_sums();
+    inject_ht(3, c - 52, event_num[2], early_sums, early_ht, 1'b0, 1'b0, 1'b0);
+    inject_ht(3, c - 14, event_num[2], late_sums, late_ht, 1'b0, 1'b0, 1'b0);
     run_phase();
     expect_count("merged events at position 3", count_merged(3), 4);
-    expect_forward(3, c + HopLatency, event_num[2], plus(local_sums[3][2], early_sums));
+    expect_forward(3, c + HopLatency, event_num[2], plus(local_sums[3][2], early_sums), plus(
+                   local_ht[3][2], early_ht));
     expect_discard(3, c - 14 + HopLatency);
     expect_count("discards at position 3", seen_discard[3].size(), 1);
 
@@ -843,59 +918,53 @@ module tb_ym_sum_tree;
     expect_count("discards at position 7", seen_discard[7].size(), 1);
     for (int unsigned k = 1; k < NumInst; k++) expect_count("merged events", count_merged(k), 2);
 
-    // Narrowest and widest windows; at W = 47 a late partial meets the next event's window
+    // Narrowest and widest windows
     new_phase("window 0", 5, 0, FillRandom);
     run_phase();
     for (int unsigned k = 1; k < NumInst; k++) expect_count("merged events", count_merged(k), 5);
-    new_phase("window 47", 5, CascadeWindowMax, FillRandom);
+    new_phase("widest window", 5, CascadeWindowMax, FillRandom);
     corrupt[6][2] = 1'b1;
     run_phase();
     expect_count("merged events at position 6", count_merged(6), 4);
     expect_count("merged events at position 7", count_merged(7), 5);
+    expect_count("incomplete events at position 7", count_flag(7, FlagIncomplete), 1);
 
-    // A held partial taken at C while the previous event closes in the same cycle
-    new_phase("close meets held", 4, 64 - PosStep * (NumInst - 1), FillRandom);
+    // A held partial taken at C right after the widest window of the event
+    // before has closed at position 7
+    new_phase("close before held", 4, CascadeWindowMax, FillRandom);
     suppress[7][1] = 1'b1;
     suppress[7][2] = 1'b1;
-    inject(7, first_beat[2] + BeatToClose - 3, event_num[2], random_sums(), 1'b0, 1'b0);
+    inject(7, close_of(7, 1) + 1, event_num[2], random_sums(), 1'b0, 1'b0);
     run_phase();
     expect_count("merged events at position 7", count_merged(7), 3);
 
-    // Overlapping windows at W = 47: a held partial and a partial for the
-    // older event merge at the same C, then a merge meets the older close
-    new_phase("two forwards in a cycle", 6, CascadeWindowMax, FillRandom);
-    for (int unsigned s = 1; s <= 4; s++) suppress[7][s] = 1'b1;
-    early_sums = random_sums();
-    late_sums  = random_sums();
-    inject(7, complete_of(2), event_num[1], late_sums, 1'b0, 1'b0);
-    inject(7, complete_of(2) - 3, event_num[2], early_sums, 1'b0, 1'b0);
-    inject(7, close_of(7, 3), event_num[4], random_sums(), 1'b0, 1'b0);
-    run_phase();
-    expect_forward(7, complete_of(2) + HopLatency, event_num[1], plus(local_sums[7][1], late_sums));
-    expect_forward(7, complete_of(2) + HopLatency + 1, event_num[2], plus(
-                   local_sums[7][2], early_sums));
-    expect_forward(7, close_of(7, 3) + HopLatency, event_num[3], local_sums[7][3]);
-    expect_report(7, complete_of(2) + MergeLatency, slot[1]);
-    expect_report(7, complete_of(2) + MergeLatency + 1, slot[2]);
-    expect_report(7, close_of(7, 3) + MergeLatency, slot[3]);
-    expect_count("merged events at position 7", count_merged(7), 5);
-
-    // At W + 3k = 64 the close of event 1, which merged nothing, meets the C
-    // of event 2, which is unlocked and reports at once; event 1 goes first
-    new_phase("unlocked report meets a close", 3, 64 - PosStep * (NumInst - 1), FillRandom);
-    suppress[7][1] = 1'b1;
-    unlock(7, 2);
-    run_phase();
-    expect_report(7, close_of(7, 1) + MergeLatency, slot[1]);
-    expect_report(7, complete_of(2) + MergeLatency + 1, slot[2]);
-    expect_count("incomplete events at position 7", count_flag(7, 0), 1);
-
-    // Merged sums beyond their width
+    // Merged sums beyond their width, both sets at once
     new_phase("saturation", 3, CascadeWindowDefault, FillExtreme);
     run_phase();
-    expect_count("saturated events at position 4", count_flag(4, 1), 0);
-    expect_count("saturated events at position 5", count_flag(5, 1), 3);
-    expect_count("saturated events at position 7", count_flag(7, 1), 3);
+    expect_count("saturated events at position 4", count_flag(4, FlagSaturated), 0);
+    expect_count("saturated events at position 5", count_flag(5, FlagSaturated), 3);
+    expect_count("saturated events at position 7", count_flag(7, FlagSaturated), 3);
+    expect_count("HT saturated events at position 4", count_flag(4, FlagHtSaturated), 0);
+    expect_count("HT saturated events at position 5", count_flag(5, FlagHtSaturated), 3);
+    expect_count("HT saturated events at position 7", count_flag(7, FlagHtSaturated), 3);
+
+    // HT sums that saturate alone at position 4, and an HT saturation flag
+    // from upstream at position 2
+    new_phase("HT saturation", 4, CascadeWindowDefault, FillRandom);
+    suppress[4][1] = 1'b1;
+    sums = '{
+        px: SumXyW'(SumXyMax - 100),
+        py: SumXyW'(SumXyMin + 100),
+        sum: SumPtW'(SumPtMax - 10)
+    };
+    inject_ht(4, complete_of(1) + 5, event_num[1], random_sums(), sums, 1'b0, 1'b0, 1'b0);
+    suppress[2][2] = 1'b1;
+    inject_ht(2, complete_of(2) + 3, event_num[2], random_sums(), random_sums(), 1'b0, 1'b0, 1'b1);
+    run_phase();
+    expect_count("HT saturated events at position 2", count_flag(2, FlagHtSaturated), 1);
+    expect_count("HT saturated events at position 4", count_flag(4, FlagHtSaturated), 2);
+    expect_count("HT saturated events at position 7", count_flag(7, FlagHtSaturated), 2);
+    expect_count("saturated events at position 7", count_flag(7, FlagSaturated), 0);
 
     // Unlocked events neither merge nor forward
     new_phase("unlocked", 5, CascadeWindowDefault, FillRandom);
@@ -908,7 +977,8 @@ module tb_ym_sum_tree;
     expect_count("merged events at position 5", count_merged(5), 4);
 
     // Clear each instance while event 1 accumulates, at instances 1 and 3 in
-    // the cycle of its token. Event 1 is lost, event 0 has been reported.
+    // the cycle of its token. Event 0 is still waiting for its jets, so both
+    // are lost.
     for (int pass = 0; pass < 2; pass++) begin
       new_phase(pass == 0 ? "clear during accumulation" : "beats after a clear", 4, 0, FillRandom);
       flush = pass == 0;
@@ -921,28 +991,31 @@ module tb_ym_sum_tree;
       end
       run_phase();
       for (int unsigned k = 0; k < NumInst; k++) begin
-        expect_count("merge reports", seen_merge[k].size(), 3);
+        expect_count("merge reports", seen_merge[k].size(), 2);
+        expect_count("forwards of event 0", count_forwards(k, event_num[0]), 0);
         expect_count("forwards of event 1", count_forwards(k, event_num[1]), 0);
       end
-      for (int unsigned k = 1; k < NumInst; k++) expect_count("merged events", count_merged(k), 3);
+      for (int unsigned k = 1; k < NumInst; k++) expect_count("merged events", count_merged(k), 2);
     end
 
     // Clear position 7 inside the open window of event 1, before its partial
-    // arrives; the partial is then held and discarded at the next C. Clear
-    // position 3 inside the window after its merge has been forwarded and
-    // reported, which leaves nothing to lose.
+    // arrives; the partial is then held and discarded at the next locked C,
+    // and the partial of event 2, which has had its token and is lost too, is
+    // discarded on arrival after position 4 has closed it. Clear position 3 inside the window after its merge
+    // has been forwarded and reported, which leaves only event 2 to lose.
     new_phase("clear inside a window", 4, CascadeWindowDefault, FillRandom);
     clear_at[7] = int'(complete_of(1)) + 10;
     clear_at[3] = int'(complete_of(1)) + 10;
     run_phase();
-    expect_count("merge reports at position 7", seen_merge[7].size(), 3);
-    expect_count("merged events at position 7", count_merged(7), 3);
+    expect_count("merge reports at position 7", seen_merge[7].size(), 2);
+    expect_count("merged events at position 7", count_merged(7), 2);
     expect_count("forwards of event 1 at position 7", count_forwards(7, event_num[1]), 0);
-    expect_discard(7, complete_of(2) + HopLatency);
-    expect_count("discards at position 7", seen_discard[7].size(), 1);
-    expect_count("merge reports at position 3", seen_merge[3].size(), 4);
+    expect_discard(7, close_of(4, 2) + 4 * HopLatency);
+    expect_discard(7, complete_of(3) + HopLatency);
+    expect_count("discards at position 7", seen_discard[7].size(), 2);
+    expect_count("merge reports at position 3", seen_merge[3].size(), 3);
     expect_count("forwards of event 1 at position 3", count_forwards(3, event_num[1]), 1);
-    expect_count("merged events at position 4", count_merged(4), 4);
+    expect_count("merged events at position 4", count_merged(4), 3);
 
     // A partial held across a clear merges at the C of its event, which came
     // after the clear. A partial held for a lost event is discarded at the
@@ -950,58 +1023,51 @@ module tb_ym_sum_tree;
     new_phase("clear with a partial held", 4, CascadeWindowDefault, FillRandom);
     suppress[5][3] = 1'b1;
     early_sums = random_sums();
-    inject(5, complete_of(2) + 2, event_num[3], early_sums, 1'b0, 1'b0);
+    early_ht = random_sums();
+    inject_ht(5, complete_of(1) + 20, event_num[3], early_sums, early_ht, 1'b0, 1'b0, 1'b0);
     clear_at[5] = int'(first_beat[3]) - 5;
     suppress[6][2] = 1'b1;
-    inject(6, first_beat[2] + 10, event_num[2], random_sums(), 1'b0, 1'b0);
-    clear_at[6] = int'(first_beat[2]) + 45;
+    inject(6, complete_of(1) + 22, event_num[2], random_sums(), 1'b0, 1'b0);
+    clear_at[6] = int'(first_beat[3]) - 5;
     run_phase();
-    expect_forward(5, complete_of(3) + HopLatency, event_num[3], plus(local_sums[5][3], early_sums
-                   ));
+    expect_forward(5, complete_of(3) + HopLatency, event_num[3], plus(local_sums[5][3], early_sums),
+                   plus(local_ht[5][3], early_ht));
     expect_count("merge reports at position 5", seen_merge[5].size(), 3);
     expect_count("merged events at position 5", count_merged(5), 3);
-    expect_discard(5, first_beat[3]);
+    expect_discard(5, complete_of(2) + 6 * HopLatency);
     expect_discard(6, complete_of(3) + HopLatency);
     expect_count("discards at position 6", seen_discard[6].size(), 1);
     expect_count("merge reports at position 6", seen_merge[6].size(), 3);
 
     // Clear position 2 in the cycle it takes the partial of event 1, so the
-    // forward and report due a cycle later never leave. Clear position 7
-    // while the second of two forwards and reports of one cycle waits in the
-    // skid registers.
+    // forward and report due a cycle later never leave. Event 2 has had its
+    // token by then and is lost too.
     new_phase("clear with a forward pending", 6, CascadeWindowMax, FillRandom);
     clear_at[2] = int'(complete_of(1)) + 2 * HopLatency + 1;
-    for (int unsigned s = 1; s <= 2; s++) suppress[7][s] = 1'b1;
-    early_sums = random_sums();
-    late_sums  = random_sums();
-    inject(7, complete_of(2), event_num[1], late_sums, 1'b0, 1'b0);
-    inject(7, complete_of(2) - 3, event_num[2], early_sums, 1'b0, 1'b0);
-    clear_at[7] = int'(complete_of(2)) + HopLatency;
     run_phase();
     expect_count("forwards of event 1 at position 2", count_forwards(2, event_num[1]), 0);
-    expect_count("merge reports at position 2", seen_merge[2].size(), 5);
-    expect_count("incomplete events at position 3", count_flag(3, 0), 1);
-    expect_forward(7, complete_of(2) + HopLatency, event_num[1], plus(local_sums[7][1], late_sums));
-    expect_count("forwards of event 2 at position 7", count_forwards(7, event_num[2]), 0);
-    expect_count("merge reports at position 7", seen_merge[7].size(), 5);
+    expect_count("merge reports at position 2", seen_merge[2].size(), 4);
+    expect_count("incomplete events at position 3", count_flag(3, FlagIncomplete), 2);
 
     // Clear at the close of event 1 at position 1, one cycle after it at
     // position 2 and two cycles after it at position 3, where the forward
-    // and the report leave in the clear cycle itself
+    // and the report leave in the clear cycle itself. Event 2 has had its
+    // token at all three and is lost there, so position 4 closes it.
     new_phase("clear at the close", 3, 0, FillRandom);
     suppress[1][1] = 1'b1;
     clear_at[1] = int'(close_of(1, 1));
     clear_at[2] = int'(close_of(2, 1)) + 1;
     clear_at[3] = int'(close_of(3, 1)) + 2;
     run_phase();
-    expect_count("merge reports at position 1", seen_merge[1].size(), 2);
-    expect_count("merge reports at position 2", seen_merge[2].size(), 2);
-    expect_count("merge reports at position 3", seen_merge[3].size(), 3);
-    expect_count("incomplete events at position 3", count_flag(3, 0), 1);
-    expect_forward(3, close_of(3, 1) + HopLatency, event_num[1], local_sums[3][1]);
+    expect_count("merge reports at position 1", seen_merge[1].size(), 1);
+    expect_count("merge reports at position 2", seen_merge[2].size(), 1);
+    expect_count("merge reports at position 3", seen_merge[3].size(), 2);
+    expect_count("incomplete events at position 3", count_flag(3, FlagIncomplete), 1);
+    expect_forward(3, close_of(3, 1) + HopLatency, event_num[1], local_sums[3][1], local_ht[3][1]);
+    expect_count("merged events at position 4", count_merged(4), 2);
     for (int unsigned k = 4; k < NumInst; k++) begin
-      expect_count("merged events", count_merged(k), 3);
-      expect_count("incomplete events", count_flag(k, 0), 1);
+      if (k > 4) expect_count("merged events", count_merged(k), 3);
+      expect_count("incomplete events", count_flag(k, FlagIncomplete), 2);
     end
 
     // Random clears at every instance, with and without the lost beats
