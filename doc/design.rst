@@ -790,8 +790,8 @@ ym_sum_tree
 -----------
 
 The sum tree adds the candidates of an event and merges the partial sums of
-the instance upstream. It holds an accumulator, two event contexts, one held
-partial and a skid register on ``cascade_o`` and on the report.
+the instance upstream. It holds an accumulator, the candidate sums of the
+event waiting for its jets, one event context and one held partial.
 
 .. list-table::
    :header-rows: 1
@@ -803,9 +803,13 @@ partial and a skid register on ``cascade_o`` and on the report.
      - Add the two candidates of beat k
    * - R + 162 + k
      - Accumulate, restarting at beat 0
-   * - C = R + 212
-     - Load the local sums into a free context with the event's number and
-       lock, then count its age
+   * - R + 212
+     - Keep the candidate sums, with the event's number, slot and lock
+   * - R + 248
+     - Take the HT sums from the jets of the waiting event's slot, or zero
+       and mark the event incomplete when they did not come
+   * - C = R + 250
+     - Load both sets into the context, then count its age
    * - C to close
      - Merge a partial whose number matches and that arrives inside the
        window, saturating each sum. Forward the merged sums and report the
@@ -815,26 +819,26 @@ partial and a skid register on ``cascade_o`` and on the report.
        nothing merged
 
 The window closes at C + W + 3k, and at C for the head. An unlocked event has
-no window. It neither merges nor forwards and is reported at C + 2. With W up
-to 47 and k up to 7 the window reaches C + 68, past the next event's C, so two
-contexts are kept. A partial is registered on arrival and matched in the next
-cycle, against the older context first. A partial that no open window takes is
+no window. It neither merges nor forwards and is reported at C + 2. W + 3k
+is at most 56, so the context closes before the next event's C and one
+context is enough. The candidate sums must wait from R + 212 to the load,
+because the next event's first beat restarts the accumulator at R + 224. The
+load is timed from the candidate sums and not from the jets, so a jets token
+that an upset removed or moved cannot delay the partial or lend the event
+another event's HT. A partial is registered on arrival and matched in the
+next cycle. A partial that no open window takes is
 held if the hold register is free. At the next C of a locked event the held
 partial is merged as if it arrived then when its number matches, and discarded
 otherwise. Its match against the opening context is registered a cycle ahead,
-from the next state of the hold register and the contexts, so the choice
+from the next state of the hold register and the context, so the choice
 between the held and the incoming partial leaves a flop and not a compare.
-
-When the windows overlap, the older context can close or merge in the cycle
-in which the newer one merges. Both then need ``cascade_o``, so the older
-event goes first and the newer one follows one cycle later from the skid
-register. Its report to ``ym_met_mag`` is delayed in the same way. The
-discard pulse for ``CASCADE_DISCARDS`` is a held partial that the opening
+The two sets merge as one transfer, and each of the six sums saturates on
+its own, setting ``saturated`` or ``ht_saturated``. The discard pulse for ``CASCADE_DISCARDS`` is a held partial that the opening
 context does not take, or an unmatched partial that finds the hold register
 full.
 
-A watchdog clear (``pipe_clear_i``) stops the load timer, frees both
-contexts, empties the skid registers and suppresses ``cascade_o`` and the
+A watchdog clear (``pipe_clear_i``) stops the load timer, frees the waiting
+candidate sums and the context, and suppresses ``cascade_o`` and the
 report of the next cycle, and discards the beats and token of cycle T. Beats
 are taken only from a token on, so the rest of a lost event never reaches
 the accumulator. A partial registered in cycle T arrived before it and still
@@ -842,8 +846,8 @@ meets the windows as they were. It is lost with the event it merges into, or
 else held or discarded as at any other time. The held partial stays held, so
 the hold rule settles it at the next C.
 
-Storage is flops only. The assertions check that contexts are free when
-loaded, that one window opens per cycle, that each locked event forwards
+Storage is flops only. The assertions check that the context is free when
+loaded, that the jets come in their cycle with the waiting event's slot, that each locked event forwards
 once and is reported once by its close, that the held match registered a
 cycle ahead agrees with the current state, that a merge equals local plus
 partial when nothing overflows and sets ``saturated`` when something does,
@@ -854,21 +858,23 @@ ym_met_mag
 ----------
 
 The MET unit takes the merge report and computes the magnitude and angle of
-(-px, -py) in 22 cycles after the sum tree's report. The magnitude path takes
-the magnitudes of px and py, orders them, forms the shifted terms of
+the MET and MHT vectors through one 22-cycle pipeline. The MET vector enters
+in the report's cycle and the MHT vector one cycle later, so both results
+leave together 23 cycles after the report. The magnitude path takes the
+magnitudes of px and py, orders them, forms the shifted terms of
 127a + 24b and 106a + 74b and adds them over three stages, takes the larger,
 rounds and saturates at 65535. The angle path is ``ym_cordic_vec``, which shifts the
 major component so that its leading one sits at bit 27, runs 16 vectoring
 stages, rounds and unfolds the octant. Each stage adds x and y both ways and
 the sign of y picks the results, which keeps the sign out of the adder
 operands. The two paths run side by side and the magnitude is padded to the
-angle's length. The merge fields are held in two registers, because the
-reports of two events can come one cycle apart when their windows overlap. A
+angle's length. The MET result waits one cycle for the MHT behind it. The
+reports of two events are at least eight cycles apart. A
 watchdog clear drops every result in flight. There is no storage.
 
-The assertions check that at most two reports are in flight, that both paths
-finish together, that the latency is 22 and that the result has no unknown
-bits.
+The assertions check that reports are at least two cycles apart, that both
+paths finish together, that the latency is 23 and that the result has no
+unknown bits.
 
 ym_out_pack
 -----------

@@ -74,7 +74,7 @@ were measured on 8 cores, with both tasks of a file running at once.
      - ``ym_sum_tree``
      - smtbmc with yices, k-induction, depth 4
      - 3 s
-     - 16 s (depth 60)
+     - 70 s (depth 95)
    * - ``jet_cluster``
      - ``ym_jet_cluster`` and its parts
      - smtbmc with yices, k-induction, depth 3
@@ -85,7 +85,7 @@ Slot timer
 ==========
 
 The harness picks one cycle, any cycle and not only a slot start, and follows
-it for L cycles, with L the value of ``LATENCY`` in that cycle and D = L - 256.
+it for L cycles, with L the value of ``LATENCY`` in that cycle and D = L - 284.
 The proof shows that:
 
 * D cycles later ``readout`` is high exactly when the picked cycle was phase 0
@@ -160,14 +160,18 @@ Sum tree
 The harness picks one event and adds the px, py and weighted pT of both
 candidates of its 48 beats. The proof shows that the event's report on
 ``merge_o`` carries its slot and local sums equal to these exact sums, and
-that the report comes at most 122 cycles after the token. The proof takes
+that the report comes at most 148 cycles after the token. The jets come 88
+cycles after their token, and the report's ``local_ht`` equals the HT sums
+given with them. The proof takes
 the candidate fields at their full widths with no restriction on their
 values. The 25-bit and 24-bit sums cannot wrap, because 96 candidates of at
 most 2^15 in magnitude sum to less than 2^22.
 
 Each token comes with the first of 48 consecutive beats, tokens are at least
-64 cycles apart, ``CASCADE_WINDOW`` is at most 47 and the static settings are
-constant. The cascade input is free.
+64 cycles apart, ``CASCADE_WINDOW`` is at most 35 and the static settings are
+constant. The jets always come in their cycle with the event's slot, so the
+proof does not cover an event whose jets an upset removed. The cascade input
+is free.
 
 Jet unit
 ========
