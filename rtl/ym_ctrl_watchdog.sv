@@ -111,7 +111,11 @@ module ym_ctrl_watchdog
   tag_t                                              report_tag;
   logic         [     NumEvents-1:0]                 released;
   logic         [     NumEvents-1:0]                 lost;
-  link_counts_t [     NumEvents-1:0]                 lost_received;
+  event_index_t                                      release_index;
+  link_counts_t                                      release_received;
+  link_counts_t                                      overwritten_received;
+  link_counts_t                                      align_added;
+  logic         [      NumLinks-1:0][ CarrySumW-1:0] flight_sum_q;
   logic         [      NumLinks-1:0][ CarrySumW-1:0] lost_sum;
 
   // Report pipeline
@@ -271,22 +275,36 @@ module ym_ctrl_watchdog
   always_comb begin
     for (int unsigned e = 0; e < NumEvents; e++) begin
       released[e] = sched_i.emit && sched_i.emit_slot[EventIndexW-1:0] == event_index_t'(e);
-      if (align && align_index == event_index_t'(e)) begin
-        lost[e]          = 1'b1;
-        lost_received[e] = align_received;
-      end else begin
-        lost[e]          = event_valid_q[e] && !released[e];
-        lost_received[e] = event_received_q[e];
-      end
+      lost[e] = event_valid_q[e] && !released[e] || align && align_index == event_index_t'(e);
     end
   end
 
+  // Keep the received counts of the events in flight as a running sum, so the
+  // objects lost in a clear are that sum less the release and plus the align
+  // of the clear cycle. An adder tree over all eight entries in the clear
+  // cycle missed the clock. An align onto an entry still in flight, which only
+  // a corrupted token slot can cause, replaces that entry's count.
+  assign release_index = sched_i.emit_slot[EventIndexW-1:0];
+
   always_comb begin
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      lost_sum[l] = '0;
-      for (int unsigned e = 0; e < NumEvents; e++) begin
-        if (lost[e]) lost_sum[l] = lost_sum[l] + CarrySumW'(lost_received[e][l]);
-      end
+      release_received[l] = (sched_i.emit && event_valid_q[release_index]) ?
+          event_received_q[release_index][l] : '0;
+      overwritten_received[l] = (align && event_valid_q[align_index] &&
+          !released[align_index]) ? event_received_q[align_index][l] : '0;
+      align_added[l] = align ? align_received[l] : '0;
+      lost_sum[l] = flight_sum_q[l] + CarrySumW'(align_added[l]) -
+          (CarrySumW'(release_received[l]) + CarrySumW'(overwritten_received[l]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_sum_q <= '0;
+    end else if (clear_q) begin
+      flight_sum_q <= '0;
+    end else begin
+      flight_sum_q <= lost_sum;
     end
   end
 
@@ -439,6 +457,24 @@ module ym_ctrl_watchdog
 
   a_carry_consumed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_q && !clear_q |=> carry_q == '0);
+
+  function automatic logic [CarrySumW-1:0] received_in_flight(
+      input logic [NumEvents-1:0] valid, input link_counts_t [NumEvents-1:0] received,
+      input int unsigned link);
+    logic [CarrySumW-1:0] sum;
+    sum = '0;
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      if (valid[e]) sum = sum + CarrySumW'(received[e][link]);
+    end
+    return sum;
+  endfunction
+
+  a_flight_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flight_sum_q[0] == received_in_flight(
+      event_valid_q, event_received_q, 0
+  ) && flight_sum_q[NumLinks-1] == received_in_flight(
+      event_valid_q, event_received_q, NumLinks - 1
+  ));
 
   a_stale_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stale_o != '0 |-> $past(
