@@ -35,8 +35,8 @@ def magnitude(px, py):
     return np.where(overflow, (1 << MET_W) - 1, mag), overflow
 
 
-def angle(px, py):
-    """Binary angle of (-px, -py) by the normalised vectoring CORDIC."""
+def first_octant(px, py):
+    """Vectoring CORDIC angle of (-px, -py) folded into the first octant, before rounding."""
     big_x = -px
     big_y = -py
     a = np.abs(big_x)
@@ -52,6 +52,12 @@ def angle(px, py):
         x, y, z = (np.where(down, x + (y >> i), x - (y >> i)),
                    np.where(down, y - (x >> i), y + (x >> i)),
                    np.where(down, z + step, z - step))
+    return z, swapped, big_x, big_y, a
+
+
+def angle(px, py):
+    """Binary angle of (-px, -py) by the normalised vectoring CORDIC."""
+    z, swapped, big_x, big_y, a = first_octant(px, py)
     turn = (z + 512) >> 10
     turn = np.where(swapped, 1024 - turn, turn)
     turn = np.where(big_x < 0, 2048 - turn, turn)
@@ -98,6 +104,20 @@ def cases(rng):
     direction = rng.uniform(0, 2 * np.pi, 2000)
     radius = rng.uniform(64000, 67000, 2000)
     add(np.rint(radius * np.cos(direction)), np.rint(radius * np.sin(direction)))
+
+    # Vectors whose angle lies within one step of a rounding edge, where a
+    # stage that is one LSB off changes the result
+    x_pool, y_pool = full(400000), full(400000)
+    z, _, _, _, _ = first_octant(x_pool, y_pool)
+    edge = np.abs((z + 512) % 1024 - 512) >= 511
+    add(x_pool[edge][:400], y_pool[edge][:400])
+
+    # Vectors where x one LSB low after a subtracting stage flips a later
+    # direction and so the rounded angle, found by searching random vectors
+    add([10086143, 8721773, -12063693, -9214106, 11830516, 5969, -6299, -8489, -637, 2335,
+         -1754, -2215, -1351],
+        [-12424883, 1965812, -11224111, 6542539, 8210624, -7194, 37856, 60088, 877, 2832, 1274,
+         1405, 2389])
     return np.concatenate(px), np.concatenate(py)
 
 

@@ -35,6 +35,14 @@ module tb_ym_sum_tree;
     FlagHtSaturated
   } flag_e;
 
+  typedef enum int unsigned {
+    JetsOnTime,
+    JetsDropped,
+    JetsWrongSlot,
+    JetsEarly,
+    JetsLate
+  } jets_fault_e;
+
   typedef struct {
     int unsigned t;
     ym_cascade_t partial;
@@ -83,6 +91,9 @@ module tb_ym_sum_tree;
   bit                          in_ht                      [  NumInst] [MaxEvents] [NumCands];
   ym_sums_t                    local_sums                 [  NumInst] [MaxEvents];
   ym_sums_t                    local_ht                   [  NumInst] [MaxEvents];
+  ym_sums_t                    sent_ht                    [  NumInst] [MaxEvents];
+  jets_fault_e                 jets_fault                 [  NumInst] [MaxEvents];
+  bit                          jets_checks_off = 1'b0;
   injection_t                  injections                 [        $];
   int                          clear_at                   [  NumInst];
   bit                          flush;
@@ -121,6 +132,18 @@ module tb_ym_sum_tree;
         .merge_o      (merge[k]),
         .discard_o    (discard[k])
     );
+
+    // Rest the two jet timing checks while a phase moves jets on purpose.
+    // The call rests every assertion under Verilator, whatever it names, so
+    // the other unit checks cover these phases only in the four-state
+    // simulator.
+    always @(jets_checks_off) begin
+      if (jets_checks_off) begin
+        $assertoff(0, u_tree.a_jets_in_their_cycle, u_tree.a_jets_not_early);
+      end else begin
+        $asserton(0, u_tree.a_jets_in_their_cycle, u_tree.a_jets_not_early);
+      end
+    end
   end
 
   always #1 clk = ~clk;
@@ -217,9 +240,10 @@ module tb_ym_sum_tree;
       event_num[s] = EventW'(EventBase + s + 7 * cycle);
       slot[s] = SlotW'(next_random());
       for (int unsigned k = 0; k < NumInst; k++) begin
-        locked[k][s]   = 1'b1;
+        locked[k][s] = 1'b1;
         suppress[k][s] = 1'b0;
-        corrupt[k][s]  = 1'b0;
+        corrupt[k][s] = 1'b0;
+        jets_fault[k][s] = JetsOnTime;
         for (int unsigned i = 0; i < NumCands; i++) begin
           in_ht[k][s][i] = (fill == FillRandom) ? next_random() % 3 != 0 : 1'b1;
           unique case (fill)
@@ -286,7 +310,13 @@ module tb_ym_sum_tree;
     return sums;
   endfunction
 
-  // Exact local sums, and HT sums over the candidates of the event's HT jets
+  // Jets that came with another slot or at another time count as lost
+  function automatic bit jets_lost(input int unsigned k, input int unsigned s);
+    return jets_fault[k][s] != JetsOnTime;
+  endfunction
+
+  // Exact local sums, and HT sums over the candidates of the event's HT jets.
+  // The instance keeps zero HT sums for an event whose jets it lost.
   task automatic compute_local_sums();
     for (int unsigned k = 0; k < NumInst; k++) begin
       for (int unsigned s = 0; s < num_events; s++) begin
@@ -309,9 +339,10 @@ module tb_ym_sum_tree;
         local_sums[k][s].px  = SumXyW'(px);
         local_sums[k][s].py  = SumXyW'(py);
         local_sums[k][s].sum = SumPtW'(sum);
-        local_ht[k][s].px    = SumXyW'(ht_px);
-        local_ht[k][s].py    = SumXyW'(ht_py);
-        local_ht[k][s].sum   = SumPtW'(ht_sum);
+        sent_ht[k][s].px     = SumXyW'(ht_px);
+        sent_ht[k][s].py     = SumXyW'(ht_py);
+        sent_ht[k][s].sum    = SumPtW'(ht_sum);
+        local_ht[k][s]       = jets_lost(k, s) ? '0 : sent_ht[k][s];
       end
     end
   endtask
@@ -362,7 +393,7 @@ module tb_ym_sum_tree;
     end else begin
       report.merged = local_sums[k][s];
       report.merged_ht = local_ht[k][s];
-      report.incomplete = locked[k][s] && k != 0;
+      report.incomplete = locked[k][s] && k != 0 || jets_lost(k, s);
     end
     return report;
   endfunction
@@ -375,7 +406,7 @@ module tb_ym_sum_tree;
     partial.event_num = event_num[s];
     partial.sums = local_sums[k][s];
     partial.ht = local_ht[k][s];
-    partial.incomplete = k != 0;
+    partial.incomplete = k != 0 || jets_lost(k, s);
     return partial;
   endfunction
 
@@ -484,7 +515,7 @@ module tb_ym_sum_tree;
     sent.event_num = event_num[s];
     sent.sums = add_sums(local_sums[k][s], partial.sums, overflow);
     sent.ht = add_sums(local_ht[k][s], partial.ht, ht_overflow);
-    sent.incomplete = partial.incomplete;
+    sent.incomplete = partial.incomplete || jets_lost(k, s);
     sent.saturated = partial.saturated || overflow;
     sent.ht_saturated = partial.ht_saturated || ht_overflow;
     forwards.push_back('{t + HopLatency, sent, s});
@@ -531,14 +562,17 @@ module tb_ym_sum_tree;
       beat[k]  = b;
       token[k] = t;
       jets[k]  = '0;
-      if (c >= phase_first + BeatToJets) begin
-        int unsigned s = (c - phase_first - BeatToJets) / SlotCycles;
-        int unsigned j = (c - phase_first - BeatToJets) % SlotCycles;
-        // The jet unit stops at the clear too
-        if (s < num_events && j == 0 && !(flush && suppressed(k, s, c))) begin
+
+      // Send the jets of each event in their cycle, or as the phase moves
+      // them. The jet unit stops at the clear too.
+      for (int unsigned s = 0; s < num_events; s++) begin
+        int unsigned at = first_beat[s] + BeatToJets;
+        if (jets_fault[k][s] == JetsEarly) at--;
+        if (jets_fault[k][s] == JetsLate) at++;
+        if (c == at && jets_fault[k][s] != JetsDropped && !(flush && suppressed(k, s, c))) begin
           jets[k].valid = 1'b1;
-          jets[k].slot  = slot[s];
-          jets[k].ht    = local_ht[k][s];
+          jets[k].slot  = (jets_fault[k][s] == JetsWrongSlot) ? slot[s] ^ SlotW'(1) : slot[s];
+          jets[k].ht    = sent_ht[k][s];
         end
       end
 
@@ -789,6 +823,50 @@ module tb_ym_sum_tree;
     end
   endtask
 
+  function automatic int unsigned count_incomplete_forwards(input int unsigned k);
+    int unsigned n = 0;
+    for (int i = 0; i < seen_forward[k].size(); i++) n += seen_forward[k][i].partial.incomplete;
+    return n;
+  endfunction
+
+  // Require the report of an event whose jets were lost, with its candidate
+  // sums, no local HT and incomplete set, and a forward of its merged sums
+  task automatic expect_jets_lost(input int unsigned k, input int unsigned s);
+    bit reported = 0;
+    bit forwarded = !locked[k][s];
+    for (int i = 0; i < seen_merge[k].size(); i++) begin
+      ym_merge_t report;
+      report = seen_merge[k][i].merge;
+      if (report.local_sums == local_sums[k][s] && report.local_ht == '0 && report.incomplete) begin
+        reported = 1;
+        for (int j = 0; j < seen_forward[k].size(); j++) begin
+          ym_cascade_t partial;
+          partial = seen_forward[k][j].partial;
+          forwarded |= partial.event_num == event_num[s] && partial.sums == report.merged &&
+              partial.ht == report.merged_ht && partial.incomplete;
+        end
+      end
+    end
+    if (!reported || !forwarded) begin
+      errors++;
+      $error("%s instance %0d: event %h not sent as missing its jets (report %b forward %b)",
+             phase_name, k, event_num[s], reported, forwarded);
+    end
+  endtask
+
+  // Require the report of an event that took its jets
+  task automatic expect_jets_taken(input int unsigned k, input int unsigned s);
+    bit found = 0;
+    for (int i = 0; i < seen_merge[k].size(); i++) begin
+      found |= seen_merge[k][i].merge.local_sums == local_sums[k][s] &&
+          seen_merge[k][i].merge.local_ht == sent_ht[k][s];
+    end
+    if (!found || sent_ht[k][s] == '0) begin
+      errors++;
+      $error("%s instance %0d: event %h did not take its jets", phase_name, k, event_num[s]);
+    end
+  endtask
+
   function automatic ym_sums_t plus(input ym_sums_t a, input ym_sums_t b);
     bit overflow;
     return add_sums(a, b, overflow);
@@ -801,6 +879,7 @@ module tb_ym_sum_tree;
     ym_sums_t early_ht;
     ym_sums_t late_ht;
     int unsigned c;
+    int unsigned want_incomplete[NumInst];
 
     static_cfg = '0;
     window = CascadeWindowDefault;
@@ -975,6 +1054,66 @@ module tb_ym_sum_tree;
     expect_count("merged events at position 3", count_merged(3), 3);
     expect_count("merged events at position 4", count_merged(4), 3);
     expect_count("merged events at position 5", count_merged(5), 4);
+
+    // Drop the jets of some events at the head, in the middle, at the tail,
+    // with no partial to merge and for an unlocked event
+    new_phase("jets dropped", 8, CascadeWindowDefault, FillRandom);
+    jets_fault[0][1] = JetsDropped;
+    unlock(5, 2);
+    jets_fault[5][2] = JetsDropped;
+    jets_fault[4][3] = JetsDropped;
+    suppress[3][5]   = 1'b1;
+    jets_fault[3][5] = JetsDropped;
+    jets_fault[7][6] = JetsDropped;
+    jets_checks_off  = 1'b1;
+    run_phase();
+    jets_checks_off = 1'b0;
+    expect_jets_lost(0, 1);
+    expect_jets_lost(5, 2);
+    expect_jets_lost(4, 3);
+    expect_jets_lost(3, 5);
+    expect_jets_lost(7, 6);
+    expect_jets_taken(0, 2);
+    expect_jets_taken(5, 3);
+    expect_jets_taken(4, 4);
+    expect_jets_taken(3, 6);
+    expect_jets_taken(7, 7);
+    want_incomplete = '{1, 1, 1, 2, 3, 4, 4, 5};
+    for (int unsigned k = 0; k < NumInst; k++) begin
+      expect_count("incomplete events", count_flag(k, FlagIncomplete), want_incomplete[k]);
+    end
+    expect_count("incomplete forwards at position 0", count_incomplete_forwards(0), 1);
+    expect_count("merged events at position 4", count_merged(4), 8);
+
+    // Send jets with a wrong slot, a cycle early and a cycle late. None of
+    // them is taken, and the next event takes its own.
+    new_phase("jets moved", 8, CascadeWindowDefault, FillRandom);
+    jets_fault[6][1] = JetsEarly;
+    jets_fault[0][2] = JetsWrongSlot;
+    jets_fault[2][4] = JetsLate;
+    jets_fault[0][5] = JetsLate;
+    jets_fault[5][6] = JetsWrongSlot;
+    jets_fault[7][7] = JetsLate;
+    jets_checks_off  = 1'b1;
+    run_phase();
+    jets_checks_off = 1'b0;
+    expect_jets_lost(6, 1);
+    expect_jets_lost(0, 2);
+    expect_jets_lost(2, 4);
+    expect_jets_lost(0, 5);
+    expect_jets_lost(5, 6);
+    expect_jets_lost(7, 7);
+    expect_jets_taken(6, 2);
+    expect_jets_taken(0, 3);
+    expect_jets_taken(2, 5);
+    expect_jets_taken(0, 6);
+    expect_jets_taken(5, 7);
+    want_incomplete = '{2, 2, 3, 3, 3, 4, 5, 6};
+    for (int unsigned k = 0; k < NumInst; k++) begin
+      expect_count("incomplete events", count_flag(k, FlagIncomplete), want_incomplete[k]);
+    end
+    expect_count("incomplete forwards at position 0", count_incomplete_forwards(0), 2);
+    for (int unsigned k = 1; k < NumInst; k++) expect_count("merged events", count_merged(k), 8);
 
     // Clear each instance while event 1 accumulates, at instances 1 and 3 in
     // the cycle of its token. Event 0 is still waiting for its jets, so both
