@@ -192,8 +192,9 @@ module tb_chain;
   always @(posedge clk) begin
     ym_sample_t            sample;
     ym_apb_expect_t        expect_apb;
-    ym_casc_bits_t         model_out    [NumMembers];
+    ym_casc_bits_t         model_out      [NumMembers];
     ym_casc_bits_t         wired;
+    ym_cascade_t           wired_transfer;
     ym_casc_bits_t         replay;
     bit                    valid;
     bit             [63:0] data;
@@ -229,8 +230,9 @@ module tb_chain;
         wired = rtl_hop[member].pass(cycle, cascade_o[member-1]);
 
         // Only a transfer is compared, since the fields are unknown between transfers
-        if (!model[member].in_reset && (cascade_i[member].valid !== wired[92] ||
-                                        (wired[92] && cascade_i[member] !== wired)))
+        wired_transfer = ym_cascade_t'(wired);
+        if (!model[member].in_reset && (cascade_i[member].valid !== wired_transfer.valid ||
+                                        (wired_transfer.valid && cascade_i[member] !== wired)))
           error($sformatf(
                 "member %0d cascade_i %h, hop should give %h", member, cascade_i[member], wired));
       end
@@ -442,6 +444,10 @@ module tb_chain;
       apb_write(member, AddrZoneEta01, {5'b0, 11'd1000, 5'b0, 11'd500});
       apb_write(member, AddrZoneEta2, 1500);
       apb_write(member, AddrLogOffset, 200);
+    end
+    if (test_name == "chain_clean") begin
+      apb_write(member, 12'h13C, chain.settings[member].ht_jet_pt);
+      apb_write(member, 12'h144, chain.settings[member].ht_jet_eta);
     end
     for (int index = 0; index < 256; index++) begin
       bit [31:0] word = bank_variant == 0 ? weight_word(index, member) : 32'h8080_8080;
@@ -890,7 +896,7 @@ module tb_chain;
       end
       "chain_mixed_latency": begin
         num_events = 48;
-        member_latency = '{324, 390, 370, 395, 397, 459, 480, 464};
+        member_latency = '{352, 418, 398, 423, 425, 487, 508, 492};
         cascade_window = 16;
         stall_permille = 0;
         check_offer = 1;
@@ -964,6 +970,11 @@ module tb_chain;
       end
     end
 
+    if ($bits(ym_casc_bits_t) != $bits(ym_cascade_t)) begin
+      $display("FAIL tb_chain: model transfers have %0d bits, ym_cascade_t has %0d",
+               $bits(ym_casc_bits_t), $bits(ym_cascade_t));
+      $fatal(1, "tb_chain: cascade width");
+    end
     if (!$value$plusargs("test=%s", test_name)) test_name = "chain_clean";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     test_random = new(longint'(seed));
@@ -972,6 +983,14 @@ module tb_chain;
 
     chain = new();
     cases = new();
+
+    // Give every member its own HT settings in the clean chain, from every jet to a narrow cut
+    if (test_name == "chain_clean") begin
+      foreach (chain.settings[member]) begin
+        chain.settings[member].ht_jet_pt  = 60 * member;
+        chain.settings[member].ht_jet_eta = HtJetEtaDefault - 200 * member;
+      end
+    end
     for (int member = 0; member < NumMembers; member++) begin
       model[member] = new();
       model[member].verbose = $test$plusargs("verbose");
@@ -1078,6 +1097,13 @@ module tb_chain;
     for (int member = 1; member < NumMembers; member++) altered += rtl_hop[member].altered;
     $display("tb_chain: %0d partials lost, delayed or marked on the hops", altered);
     $display("tb_chain: largest merged sum %0d, limit %0d", chain.largest, (1 << SumPtW) - 1);
+    $display("tb_chain: %0d HT jets, %0d jets below HT_JET_PT, %0d beyond HT_JET_ETA",
+             chain.ht_jets, chain.ht_below_pt, chain.ht_beyond_eta);
+    $display(
+        "tb_chain: largest merged HT %0d, %0d MHT angles, worst %.3f LSB from atan2, %0d MHT overflows",
+        chain.largest_ht, chain.mht_seen, chain.worst_mht_angle, chain.mht_overflows);
+    if (chain.ht_jets == 0 || chain.mht_seen == 0) ran = 0;
+    if (test_name == "chain_clean" && (chain.ht_below_pt == 0 || chain.ht_beyond_eta == 0)) ran = 0;
     if (check_offer) $display("tb_chain: %0d records first offered at exactly L", offers_checked);
     if (check_arrival) begin
       int late = 0;

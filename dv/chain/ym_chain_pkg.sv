@@ -6,6 +6,7 @@ package ym_chain_pkg;
   import ym_model_pkg::*;
 
   localparam int NumMembers = 8;
+  localparam longint MagMax = (longint'(1) << MetW) - 1;
 
   // Random numbers of one member, the same in every simulator
   class ym_random;
@@ -60,10 +61,11 @@ package ym_chain_pkg;
 
     // Transfer seen by the downstream member in the given cycle
     function ym_casc_bits_t pass(longint cycle, ym_casc_bits_t upstream);
-      ym_casc_bits_t value = upstream;
-      int number = int'(upstream[91:76]);
+      ym_cascade_t transfer = ym_cascade_t'(upstream);
+      ym_cascade_t value = transfer;
+      int number = int'(transfer.event_num);
       ym_casc_out_t late;
-      if (upstream[92] && action.exists(number)) begin
+      if (transfer.valid && action.exists(number)) begin
         case (action[number])
           HopDrop: value = '0;
           HopDelay: begin
@@ -73,16 +75,16 @@ package ym_chain_pkg;
             late.slot = 0;
             replay.push_back(late);
           end
-          HopIncomplete: value[1] = 1'b1;
+          HopIncomplete: value.incomplete = 1'b1;
           default: ;
         endcase
-        if (value != upstream) altered++;
+        if (value != transfer) altered++;
       end
       if (replay.size() > 0 && replay[0].cycle == cycle) begin
-        if (value[92]) collisions++;
-        value = replay.pop_front().value;
+        if (value.valid) collisions++;
+        value = ym_cascade_t'(replay.pop_front().value);
       end
-      return value;
+      return ym_casc_bits_t'(value);
     endfunction
 
     // Delayed transfer due in the given cycle, if any
@@ -105,6 +107,93 @@ package ym_chain_pkg;
     bit        err;
   endclass
 
+  // Jet and HT settings of one member's bank
+  typedef struct {
+    int seed_pt;
+    int cone_dr2;
+    int ht_jet_pt;
+    int ht_jet_eta;
+  } ym_jet_settings_t;
+
+  // HT sums over jets formed again from a record's own candidate slots
+  typedef struct {
+    longint pt;
+    longint px;
+    longint py;
+    int     jets;
+    int     below_pt;
+    int     beyond_eta;
+  } ym_ht_t;
+
+  function automatic int magnitude(int value);
+    return value < 0 ? -value : value;
+  endfunction
+
+  function automatic ym_ht_t record_ht(ym_beat_t beats[$], ym_jet_settings_t settings);
+    int pt[2*CandBeats];
+    int eta[2*CandBeats];
+    int phi[2*CandBeats];
+    int px[2*CandBeats];
+    int py[2*CandBeats];
+    bit free[2*CandBeats];
+    ym_ht_t ht = '{default: 0};
+
+    // Unpack the slots, slot 2k in the lower half of candidate beat k
+    for (int slot = 0; slot < 2 * CandBeats; slot++) begin
+      bit [CandW-1:0] cand = beats[1+slot/2][CandW*(slot%2)+:CandW];
+      pt[slot]   = int'(cand[15:2]);
+      eta[slot]  = int'($signed(cand[27:16]));
+      phi[slot]  = int'(cand[39:28]);
+      px[slot]   = int'($signed(cand[74:59]));
+      py[slot]   = int'($signed(cand[90:75]));
+      free[slot] = 1;
+    end
+
+    for (int jet = 0; jet < NumJets; jet++) begin
+      int seed = -1;
+      longint jet_pt = 0;
+      longint jet_px = 0;
+      longint jet_py = 0;
+
+      // Take the hardest free slot over the seed threshold, ties to the lower slot
+      for (int slot = 0; slot < 2 * CandBeats; slot++) begin
+        if (free[slot] && pt[slot] >= settings.seed_pt && (seed < 0 || pt[slot] > pt[seed]))
+          seed = slot;
+      end
+      if (seed < 0) break;
+
+      // Claim the seed and every free slot with pT inside the cone
+      for (int slot = 0; slot < 2 * CandBeats; slot++) begin
+        int deta, dphi;
+        if (!free[slot]) continue;
+        if (slot != seed) begin
+          deta = magnitude(eta[slot] - eta[seed]);
+          dphi = magnitude((phi[slot] - phi[seed] + 2048 + 4096) % 4096 - 2048);
+          if (deta > JetDeltaClamp) deta = JetDeltaClamp;
+          if (dphi > JetDeltaClamp) dphi = JetDeltaClamp;
+          if (pt[slot] == 0 || deta * deta + dphi * dphi >= settings.cone_dr2) continue;
+        end
+        free[slot] = 0;
+        jet_pt += pt[slot];
+        jet_px += px[slot];
+        jet_py += py[slot];
+      end
+
+      // Keep the jet for HT when it passes both settings
+      if (jet_pt < settings.ht_jet_pt) begin
+        ht.below_pt++;
+      end else if (magnitude(eta[seed]) > settings.ht_jet_eta) begin
+        ht.beyond_eta++;
+      end else begin
+        ht.jets++;
+        ht.pt += jet_pt;
+        ht.px += jet_px;
+        ht.py += jet_py;
+      end
+    end
+    return ht;
+  endfunction
+
   // Sums and flags of one member's record of one event
   typedef struct {
     bit            present;
@@ -117,6 +206,18 @@ package ym_chain_pkg;
     longint        merged_px;
     longint        merged_py;
     longint        merged_pt;
+    longint        jets_ht_px;
+    longint        jets_ht_py;
+    longint        jets_ht_pt;
+    int            ht_jets;
+    longint        local_ht;
+    longint        merged_ht_px;
+    longint        merged_ht_py;
+    longint        merged_ht_pt;
+    longint        mht_mag;
+    int            mht_angle;
+    bit            mht_ovf;
+    bit            ht_saturated;
     bit            saturated;
     bit            merged_partial;
     bit            incomplete;
@@ -144,15 +245,23 @@ package ym_chain_pkg;
 
   // Sums across the chain, from the records and cascade transfers of every member
   class ym_chain_check;
-    ym_chain_event        events[bit           [15:0]];
-    bit            [15:0] order           [$];
-    int                   errors;
-    int                   checked;
-    int                   complete;
-    int                   full_chain;
-    int                   incomplete_seen;
-    int                   records;
-    longint               largest;
+    ym_chain_event           events[bit                    [15:0]];
+    bit               [15:0] order           [         $];
+    int                      errors;
+    int                      checked;
+    int                      complete;
+    int                      full_chain;
+    int                      incomplete_seen;
+    int                      records;
+    longint                  largest;
+    ym_jet_settings_t        settings        [NumMembers];
+    int                      ht_jets;
+    int                      ht_below_pt;
+    int                      ht_beyond_eta;
+    int                      mht_seen;
+    int                      mht_overflows;
+    longint                  largest_ht;
+    real                     worst_mht_angle;
 
     function new();
       errors = 0;
@@ -162,6 +271,19 @@ package ym_chain_pkg;
       incomplete_seen = 0;
       records = 0;
       largest = 0;
+      ht_jets = 0;
+      ht_below_pt = 0;
+      ht_beyond_eta = 0;
+      mht_seen = 0;
+      mht_overflows = 0;
+      largest_ht = 0;
+      worst_mht_angle = 0.0;
+      foreach (settings[member]) begin
+        settings[member].seed_pt = JetSeedPtDefault;
+        settings[member].cone_dr2 = JetConeDefault;
+        settings[member].ht_jet_pt = HtJetPtDefault;
+        settings[member].ht_jet_eta = HtJetEtaDefault;
+      end
     endfunction
 
     function void error(string message);
@@ -194,6 +316,8 @@ package ym_chain_pkg;
       ym_chain_event state;
       ym_member_sums_t sums;
       ym_beat_t sums_beat;
+      ym_beat_t event_sums;
+      ym_ht_t ht;
       if (beats.size() != RecordBeats || !beats[BeatHeader][32] || beats[BeatHeader][33]) return;
       records++;
       state = entry(beats[BeatHeader][15:0]);
@@ -223,12 +347,35 @@ package ym_chain_pkg;
       sums.merged_partial = sums_beat[178];
       sums.incomplete = sums_beat[179];
       sums.head = sums_beat[180];
+
+      // HT of the jets formed again, and the event-sums beat
+      ht = record_ht(beats, settings[member]);
+      sums.jets_ht_pt = ht.pt;
+      sums.jets_ht_px = ht.px;
+      sums.jets_ht_py = ht.py;
+      sums.ht_jets = ht.jets;
+      ht_jets += ht.jets;
+      ht_below_pt += ht.below_pt;
+      ht_beyond_eta += ht.beyond_eta;
+      event_sums = beats[BeatEventSums];
+      sums.merged_ht_pt = longint'(event_sums[23:0]);
+      sums.merged_ht_py = sext(longint'(event_sums[48:24]), 25);
+      sums.merged_ht_px = sext(longint'(event_sums[73:49]), 25);
+      sums.mht_mag = longint'(event_sums[89:74]);
+      sums.mht_angle = int'(event_sums[101:90]);
+      sums.mht_ovf = event_sums[102];
+      sums.ht_saturated = event_sums[103];
+      sums.local_ht = longint'(event_sums[127:104]);
+      if (event_sums[255:128] != '0)
+        error($sformatf(
+              "member %0d event %0d: event-sums beat reserved bits set", member, state.event_num));
       state.member[member] = sums;
     endfunction
 
     // Transfer on a member's cascade output
     function void add_transfer(int member, ym_casc_bits_t value);
-      ym_chain_event state = entry(value[91:76]);
+      ym_cascade_t   transfer = ym_cascade_t'(value);
+      ym_chain_event state = entry(transfer.event_num);
       if (state.member[member].sent)
         error($sformatf("member %0d forwarded event %0d twice", member, state.event_num));
       state.member[member].sent = 1;
@@ -244,14 +391,68 @@ package ym_chain_pkg;
       return value < 0 ? -value : value;
     endfunction
 
+    // MHT of merged HT sums: the magnitude by its shift-and-add rule, the angle against atan2
+    function void check_mht(string name, ym_member_sums_t sums);
+      longint a = abs_sum(sums.merged_ht_px);
+      longint b = abs_sum(sums.merged_ht_py);
+      longint larger = a > b ? a : b;
+      longint smaller = a > b ? b : a;
+      longint scaled = 127 * larger + 24 * smaller;
+      longint mag;
+      bit overflow;
+      real expected_angle, angle_error;
+
+      if (106 * larger + 74 * smaller > scaled) scaled = 106 * larger + 74 * smaller;
+      mag = (scaled + 64) >>> 7;
+      overflow = mag > MagMax;
+      if (overflow) mag = MagMax;
+      if (sums.mht_mag != mag || sums.mht_ovf != overflow)
+        error($sformatf(
+              "%s: MHT magnitude %0d overflow %b, expected %0d overflow %b for (%0d, %0d)",
+              name,
+              sums.mht_mag,
+              sums.mht_ovf,
+              mag,
+              overflow,
+              sums.merged_ht_px,
+              sums.merged_ht_py
+              ));
+      if (overflow) mht_overflows++;
+
+      if (larger == 0) begin
+        if (sums.mht_angle != 0)
+          error($sformatf("%s: MHT angle %0d for a zero vector", name, sums.mht_angle));
+        return;
+      end
+      mht_seen++;
+      expected_angle = $atan2(-real'(sums.merged_ht_py), -real'(sums.merged_ht_px)) /
+          (2.0 * 3.14159265358979323846) * 4096.0;
+      angle_error = real'(sums.mht_angle) - expected_angle;
+      while (angle_error > 2048.0) angle_error -= 4096.0;
+      while (angle_error < -2048.0) angle_error += 4096.0;
+      if (angle_error < 0.0) angle_error = -angle_error;
+      if (angle_error > worst_mht_angle) worst_mht_angle = angle_error;
+      if (angle_error > 2.0)
+        error($sformatf(
+              "%s: MHT angle %0d for (%0d, %0d), %.2f LSB from atan2",
+              name,
+              sums.mht_angle,
+              sums.merged_ht_px,
+              sums.merged_ht_py,
+              angle_error
+              ));
+    endfunction
+
     function void check_event(ym_chain_event state);
       int start = 0;
       bit flagged = 0;
       bit whole = 1;
       longint px, py, pt;
+      longint ht_px, ht_py, ht_pt;
       for (int member = 0; member < NumMembers; member++) begin
         ym_member_sums_t sums = state.member[member];
         string name = $sformatf("event %0d member %0d", state.event_num, member);
+        ym_cascade_t transfer;
         if (state.restart[member] && member > 0) start = member;
         if (member >= state.flag_at) flagged = 1;
         if (!sums.present) begin
@@ -276,14 +477,30 @@ package ym_chain_pkg;
                 sums.cand_pt
                 ));
 
-        // Exact sum of the members since the chain last restarted
+        // Local HT is that of the jets formed again
+        if (sums.local_ht != sums.jets_ht_pt)
+          error($sformatf(
+                "%s: local HT %0d, its %0d HT jets add up to %0d",
+                name,
+                sums.local_ht,
+                sums.ht_jets,
+                sums.jets_ht_pt
+                ));
+
+        // Exact sums of the members since the chain last restarted
         px = 0;
         py = 0;
         pt = 0;
+        ht_px = 0;
+        ht_py = 0;
+        ht_pt = 0;
         for (int other = start; other <= member; other++) begin
           px += state.member[other].cand_px;
           py += state.member[other].cand_py;
           pt += state.member[other].cand_pt;
+          ht_px += state.member[other].jets_ht_px;
+          ht_py += state.member[other].jets_ht_py;
+          ht_pt += state.member[other].jets_ht_pt;
         end
         if (sums.merged_px != px || sums.merged_py != py || sums.merged_pt != pt)
           error($sformatf(
@@ -298,8 +515,25 @@ package ym_chain_pkg;
                 py,
                 pt
                 ));
+        if (sums.merged_ht_px != ht_px || sums.merged_ht_py != ht_py || sums.merged_ht_pt != ht_pt)
+          error($sformatf(
+                "%s: merged HT sums (%0d, %0d, %0d), members %0d to %0d add up to (%0d, %0d, %0d)",
+                name,
+                sums.merged_ht_px,
+                sums.merged_ht_py,
+                sums.merged_ht_pt,
+                start,
+                member,
+                ht_px,
+                ht_py,
+                ht_pt
+                ));
+        check_mht(name, sums);
         if (sums.saturated)
           error({name, ": saturated, although eight members of full-scale candidates fit"});
+        if (sums.ht_saturated)
+          error({name, ": ht_saturated, although eight members of full-scale jets fit"});
+        if (sums.merged_ht_pt > largest_ht) largest_ht = sums.merged_ht_pt;
         if (sums.head != (member == 0)) error($sformatf("%s: head flag %b", name, sums.head));
         if (sums.merged_partial != (member > start))
           error($sformatf(
@@ -313,12 +547,18 @@ package ym_chain_pkg;
         if (sums.merged_pt > largest) largest = sums.merged_pt;
 
         // The forwarded partial carries the record's merged sums and flags
+        transfer = ym_cascade_t'(sums.transfer);
         if (!sums.sent) begin
           error({name, ": no cascade transfer"});
-        end else if (sums.transfer[75:51] != 25'(sums.merged_px) ||
-                     sums.transfer[50:26] != 25'(sums.merged_py) ||
-                     sums.transfer[25:2] != 24'(sums.merged_pt) ||
-                     sums.transfer[1] != sums.incomplete || sums.transfer[0] != sums.saturated) begin
+        end else if (transfer.sums.px != SumXyW'(sums.merged_px) ||
+                     transfer.sums.py != SumXyW'(sums.merged_py) ||
+                     transfer.sums.sum != SumPtW'(sums.merged_pt) ||
+                     transfer.ht.px != SumXyW'(sums.merged_ht_px) ||
+                     transfer.ht.py != SumXyW'(sums.merged_ht_py) ||
+                     transfer.ht.sum != SumPtW'(sums.merged_ht_pt) ||
+                     transfer.incomplete != sums.incomplete ||
+                     transfer.saturated != sums.saturated ||
+                     transfer.ht_saturated != sums.ht_saturated) begin
           error($sformatf("%s: cascade transfer %h differs from the record", name, sums.transfer));
         end
       end

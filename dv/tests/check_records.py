@@ -3,11 +3,12 @@
 
 The dump holds one record after another. A record is a line "R <slot> <beats>"
 followed by one line per beat in hexadecimal, the trailer last. A line
-"J <jet_seed_pt> <jet_cone_dr2> <jets_lost>" in decimal may stand before the R
-line and applies to that record only: the JET_SEED_PT and JET_CONE_DR2 of the
-event's bank, and 1 when the testbench removed the event's jet token, so that
-both jet beats must be zero. A record without one is checked with the reset
-values of both settings.
+"J <jet_seed_pt> <jet_cone_dr2> <jets_lost> <ht_jet_pt> <ht_jet_eta>" in
+decimal may stand before the R line and applies to that record only: the
+JET_SEED_PT and JET_CONE_DR2 of the event's bank, 1 when the testbench removed
+the event's jet token, so that both jet beats must be zero, and the HT_JET_PT
+and HT_JET_ETA of the bank. A J line without the last two, or a record without
+a J line, is checked with the reset values of the settings it lacks.
 """
 
 import argparse
@@ -17,21 +18,30 @@ import zlib
 
 import numpy as np
 
-RECORD_BEATS = 54
+RECORD_BEATS = 55
 CAND_BEATS = 48
 BEAT_SUMS = 49
 BEAT_STATUS = 50
 BEAT_JETS = 51
-RECORD_VERSION = 0x11
+BEAT_EVENT_SUMS = 53
+RECORD_VERSION = 0x12
 
 NUM_JETS = 8
 JETS_PER_BEAT = 4
 JET_DELTA_CLAMP = 511
 JET_SETTINGS_RESET = (20, 65536)
+HT_SETTINGS_RESET = (120, 2047)
+
+SUM_XY_MAX = (1 << 24) - 1
+SUM_XY_MIN = -(1 << 24)
+SUM_PT_MAX = (1 << 24) - 1
+MAG_MAX = 65535
 
 # Header fields an empty record keeps: slot, empty, dropped_records, chain_pos, version
 EMPTY_HEADER_MASK = (0xFFFF << 16) | (1 << 33) | (0xFF << 40) | (0x7 << 48) | (0xFF << 56)
 SUMS_LOST = 1 << 181
+MERGED_PARTIAL = 1 << 178
+HEAD = 1 << 180
 PREV_TRUNCATED = 1 << 193
 
 
@@ -43,14 +53,14 @@ def field(value, low, width, signed=False):
 
 
 def read_records(path):
-    """Records as (slot, beats, jet settings or None)."""
+    """Records as (slot, beats, settings or None), the settings a J line gives."""
     records = []
     settings = None
     with open(path) as handle:
         lines = iter(handle)
         for line in lines:
             parts = line.split()
-            if len(parts) == 4 and parts[0] == "J":
+            if len(parts) in (4, 6) and parts[0] == "J":
                 settings = tuple(int(part) for part in parts[1:])
                 continue
             if len(parts) != 3 or parts[0] != "R":
@@ -130,25 +140,96 @@ def record_jets(beats):
 def check_jets(slot, beats, seed_pt, cone_dr2, lost):
     """Compare the jet beats with jets formed again from the candidate beats."""
     locked = field(beats[0], 32, 1)
-    formed = cluster_jets(candidate_slots(beats), seed_pt, cone_dr2) if locked and not lost else []
+    formed = cluster_jets(candidate_slots(beats), seed_pt, cone_dr2) if locked else []
+    shown = [] if lost else formed
     failures = []
     for index, seen in enumerate(record_jets(beats)):
         expected = {"pt": 0, "eta": 0, "phi": 0, "members": 0, "sat": 0, "pt_ovf": 0,
                     "reserved": 0}
-        if index < len(formed):
-            jet = formed[index]
+        if index < len(shown):
+            jet = shown[index]
             expected.update(pt=min(jet["pt"], 65535), eta=jet["eta"], phi=jet["phi"],
                             members=jet["members"], sat=jet["sat"], pt_ovf=int(jet["pt"] > 65535))
         for name, value in expected.items():
             if seen[name] != value:
                 failures.append(f"slot {slot}: jet {index} {name} is {seen[name]}, "
                                 f"expected {value}")
-    return len(formed), failures
+    return formed, failures
+
+
+def ht_sums(jets, ht_jet_pt, ht_jet_eta):
+    """HT, px and py over the jets that pass both HT settings."""
+    chosen = [jet for jet in jets if jet["pt"] >= ht_jet_pt and abs(jet["eta"]) <= ht_jet_eta]
+    return (sum(jet["pt"] for jet in chosen), sum(jet["px"] for jet in chosen),
+            sum(jet["py"] for jet in chosen), len(chosen))
 
 
 def angle_error(angle, x, y):
     reference = math.atan2(y, x) / (2 * math.pi) * 4096
     return abs((angle - reference + 2048) % 4096 - 2048)
+
+
+def check_polar(name, slot, px, py, mag, angle, overflow, worst):
+    """Magnitude and angle of the vector (-px, -py) against hypot and atan2."""
+    failures = []
+    hypot = math.hypot(px, py)
+    if px or py:
+        error = angle_error(angle, -px, -py)
+        worst["angle"] = max(worst["angle"], error)
+        if error > 2:
+            failures.append(f"slot {slot}: {name} angle {angle} for ({px}, {py})")
+    elif angle != 0:
+        failures.append(f"slot {slot}: {name} angle {angle} for a zero sum")
+    if overflow:
+        if mag != MAG_MAX or hypot < MAG_MAX / 1.0127 - 1:
+            failures.append(f"slot {slot}: {name} magnitude overflow flag with hypot {hypot:.1f}")
+    else:
+        # Error in units of the bound, 1.0 at the bound itself
+        worst["magnitude"] = max(worst["magnitude"], abs(mag - hypot) / (0.0127 * hypot + 1))
+        if abs(mag - hypot) > 0.0127 * hypot + 1:
+            failures.append(f"slot {slot}: {name} magnitude {mag} against hypot {hypot:.1f}")
+    return failures
+
+
+def check_event_sums(slot, beats, jets, ht_settings, lost, worst):
+    """HT of the event-sums beat against the jets, and the MHT against floating point."""
+    failures = []
+    sums = beats[BEAT_SUMS]
+    event_sums = beats[BEAT_EVENT_SUMS]
+    merged = (field(event_sums, 0, 24), field(event_sums, 49, 25, True),
+              field(event_sums, 24, 25, True))
+    mag = field(event_sums, 74, 16)
+    angle = field(event_sums, 90, 12)
+    overflow = field(event_sums, 102, 1)
+    saturated = field(event_sums, 103, 1)
+    local_ht = field(event_sums, 104, 24)
+    if event_sums >> 128:
+        failures.append(f"slot {slot}: event-sums beat reserved bits {event_sums >> 128:x}")
+
+    # Local HT from the jets formed again, unless the testbench removed the jets
+    ht, px, py, count = ht_sums(jets, *ht_settings)
+    if not lost:
+        if local_ht != ht:
+            failures.append(f"slot {slot}: local HT {local_ht}, the {count} HT jets add up "
+                            f"to {ht}")
+        if sums & HEAD or not sums & MERGED_PARTIAL:
+            if merged != (ht, px, py):
+                failures.append(f"slot {slot}: merged HT sums {merged} without a partial, "
+                                f"local HT sums are {(ht, px, py)}")
+            if saturated:
+                failures.append(f"slot {slot}: ht_saturated without a partial")
+
+    # A saturated HT sum sits at a limit, and HT never passes the candidate sum
+    limits = (merged[0] == SUM_PT_MAX, merged[1] in (SUM_XY_MAX, SUM_XY_MIN),
+              merged[2] in (SUM_XY_MAX, SUM_XY_MIN))
+    if saturated and not any(limits):
+        failures.append(f"slot {slot}: ht_saturated with merged HT sums {merged}")
+    if merged[0] > field(sums, 74, 24):
+        failures.append(f"slot {slot}: merged HT {merged[0]} above the merged candidate sum "
+                        f"{field(sums, 74, 24)}")
+
+    failures += check_polar("MHT", slot, merged[1], merged[2], mag, angle, overflow, worst)
+    return count, failures
 
 
 def check_empty(slot, beats):
@@ -167,9 +248,14 @@ def check_empty(slot, beats):
 def check(records):
     failures = []
     candidates = 0
-    counts = {"empty": 0, "sums lost": 0, "jets": 0, "jets lost": 0, "reset settings": 0}
-    worst = {"px, py": 0.0, "angle": 0.0, "magnitude": 0.0}
-    for slot, beats, settings in records:
+    counts = {"empty": 0, "sums lost": 0, "jets": 0, "jets lost": 0, "ht jets": 0,
+              "reset settings": 0, "reset ht settings": 0}
+    worst = {"px, py": 0.0, "MET": {"angle": 0.0, "magnitude": 0.0},
+             "MHT": {"angle": 0.0, "magnitude": 0.0}}
+    for number, beats, settings in records:
+        # Name the chain member too, because a chain dump interleaves eight of them
+        position = field(beats[0], 48, 3)
+        slot = f"{number} at chain_pos {position}" if position else number
         sent = len(beats) - 1
         trailer = beats[-1]
         payload = b"".join(beat.to_bytes(32, "little") for beat in beats[:-1])
@@ -181,10 +267,15 @@ def check(records):
             counts["empty"] += 1
             failures += check_empty(slot, beats)
             continue
-        if sent > BEAT_SUMS and beats[BEAT_SUMS] & SUMS_LOST:
+        if field(beats[0], 56, 8) != RECORD_VERSION:
+            failures.append(f"slot {slot}: version {field(beats[0], 56, 8):#x}")
+        sums_lost = sent > BEAT_SUMS and beats[BEAT_SUMS] & SUMS_LOST
+        if sums_lost:
             counts["sums lost"] += 1
             if beats[BEAT_SUMS] != SUMS_LOST:
                 failures.append(f"slot {slot}: sums beat has fields beside sums_lost")
+            if sent > BEAT_EVENT_SUMS and beats[BEAT_EVENT_SUMS]:
+                failures.append(f"slot {slot}: event-sums beat not zero with sums_lost")
         if sent != RECORD_BEATS - 1:
             continue
 
@@ -192,10 +283,14 @@ def check(records):
         if settings is None:
             counts["reset settings"] += 1
             settings = JET_SETTINGS_RESET + (0,)
-        seed_pt, cone_dr2, lost = settings
+        if len(settings) < 5:
+            counts["reset ht settings"] += 1
+            settings = settings + HT_SETTINGS_RESET
+        seed_pt, cone_dr2, lost = settings[:3]
         counts["jets lost"] += lost
-        num_jets, jet_failures = check_jets(slot, beats, seed_pt, cone_dr2, lost)
-        counts["jets"] += num_jets
+        jets, jet_failures = check_jets(slot, beats, seed_pt, cone_dr2, lost)
+        if not lost:
+            counts["jets"] += len(jets)
         failures += jet_failures
 
         # Candidate momenta against floating point
@@ -215,30 +310,21 @@ def check(records):
                 if error > 2:
                     failures.append(f"slot {slot}: candidate pt {pt} phi {phi} has "
                                     f"({px}, {py})")
+        if sums_lost:
+            continue
 
         # MET against atan2 and hypot
         sums = beats[BEAT_SUMS]
-        merged_px = field(sums, 123, 25, True)
-        merged_py = field(sums, 98, 25, True)
-        mag = field(sums, 148, 16)
-        angle = field(sums, 164, 12)
-        overflow = field(sums, 176, 1)
-        hypot = math.hypot(merged_px, merged_py)
-        if merged_px or merged_py:
-            error = angle_error(angle, -merged_px, -merged_py)
-            worst["angle"] = max(worst["angle"], error)
-            if error > 2:
-                failures.append(f"slot {slot}: MET angle {angle} for ({merged_px}, {merged_py})")
-        elif angle != 0:
-            failures.append(f"slot {slot}: MET angle {angle} for a zero sum")
-        if overflow:
-            if mag != 65535 or hypot < 65535 / 1.0127 - 1:
-                failures.append(f"slot {slot}: magnitude overflow flag with hypot {hypot:.1f}")
-        else:
-            # Error in units of the bound, 1.0 at the bound itself
-            worst["magnitude"] = max(worst["magnitude"], abs(mag - hypot) / (0.0127 * hypot + 1))
-        if not overflow and abs(mag - hypot) > 0.0127 * hypot + 1:
-            failures.append(f"slot {slot}: magnitude {mag} against hypot {hypot:.1f}")
+        failures += check_polar("MET", slot, field(sums, 123, 25, True), field(sums, 98, 25, True),
+                                field(sums, 148, 16), field(sums, 164, 12), field(sums, 176, 1),
+                                worst["MET"])
+
+        # HT from the jets, and the MHT
+        ht_jets, ht_failures = check_event_sums(slot, beats, jets, settings[3:5], lost,
+                                                worst["MHT"])
+        if not lost:
+            counts["ht jets"] += ht_jets
+        failures += ht_failures
     return candidates, counts, failures, worst
 
 
@@ -254,6 +340,7 @@ def main():
     if not records:
         print(f"check_records: no records in {args.dump}")
         return 1
+    print(f"check_records: checking {len(records)} records of {args.dump}")
     candidates, counts, failures, worst = check(records)
     for failure in failures[:20]:
         print(f"check_records: {failure}")
@@ -262,11 +349,19 @@ def main():
         print(f"check_records: {counts['reset settings']} records have no jet settings in the "
               f"dump, checked with the reset values JET_SEED_PT {JET_SETTINGS_RESET[0]} and "
               f"JET_CONE_DR2 {JET_SETTINGS_RESET[1]}")
+    if counts["reset ht settings"]:
+        print(f"check_records: {counts['reset ht settings']} records have no HT settings in the "
+              f"dump, checked with the reset values HT_JET_PT {HT_SETTINGS_RESET[0]} and "
+              f"HT_JET_ETA {HT_SETTINGS_RESET[1]}")
     print(f"check_records: {status} {len(records)} records ({counts['empty']} empty, "
           f"{counts['sums lost']} with sums lost, {counts['jets lost']} with jets lost), "
-          f"{candidates} candidates, {counts['jets']} jets, {len(failures)} failures")
+          f"{candidates} candidates, {counts['jets']} jets, {counts['ht jets']} HT jets, "
+          f"{len(failures)} failures")
     print(f"check_records: worst px, py error {worst['px, py']:.3f} LSB, MET angle error "
-          f"{worst['angle']:.3f} LSB, MET magnitude error {worst['magnitude']:.3f} of its bound")
+          f"{worst['MET']['angle']:.3f} LSB, MET magnitude error "
+          f"{worst['MET']['magnitude']:.3f} of its bound, MHT angle error "
+          f"{worst['MHT']['angle']:.3f} LSB, MHT magnitude error "
+          f"{worst['MHT']['magnitude']:.3f} of its bound")
     return 1 if failures else 0
 
 
