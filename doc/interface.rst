@@ -676,9 +676,9 @@ exact pT (HT), and ``ht.px`` and ``ht.py``, the sums of their exact px and py.
 An event with no HT jet, an unlocked event, an empty record and an event lost
 to a watchdog clear have HT sums of zero. The sum tree takes an event's local
 HT sums only from the jets of that event's own slot, in their scheduled cycle
-(R + 248). When an upset removed them, the local HT sums are zero and the
-event's transfer and record carry ``incomplete``, as if a partial were
-missing. The watchdog clears the pipeline for that miss, but an event whose
+(R + 248). When an upset removed them, the local HT sums are zero and, for a
+locked event, the event's transfer and record carry ``incomplete``, as if a
+partial were missing. The watchdog clears the pipeline for that miss, but an event whose
 record is released by the clear still sends its partial and its record. The MHT vector is (-``ht.px``,
 -``ht.py``) of the merged HT sums, and its magnitude and angle follow the
 MET's algorithm below.

@@ -130,24 +130,29 @@ that nothing of a lost event leaves after the clear.
    * - ``ym_sum_tree``
      - Eight ``ym_sum_tree`` instances wired as a chain
      - Phases: random and full-scale events, a partial with a wrong number,
-       early, second early, late and repeated partials, windows of 0 and 47,
-       a held partial meeting a close, merged sums past their width, unlocked
-       events. Event numbers start at 0xFFFA to cross the wrap
+       early, second early, late and repeated partials, windows of 0 and 35,
+       merged sums past their width, HT sums saturating alone and arriving
+       saturated from upstream, a held partial carrying HT sums, unlocked
+       events, jets dropped, sent with another slot, early and late. Event
+       numbers start at 0xFFFA to cross the wrap
      - Merge reports, ``cascade_o`` transfers and discards,
-       and the required number of merges, incomplete and saturated events per
-       phase
+       and the required number of merges, incomplete, saturated and HT
+       saturated events per phase
      - A cycle model of the Sums and cascade section in the testbench
    * - ``ym_met_mag``
      - ``ym_met_mag``
-     - 9382 vectors: zero and small sums, axes and diagonals, random sums
-       over the full range, the saturation edge
+     - 9795 reports, each a MET and an MHT vector: zero and small sums, axes
+       and diagonals, random sums over the full range, the saturation edge,
+       angles within one step of a rounding edge
      - Magnitude, overflow and angle exact, and within the error bounds of
        the specification
      - ``gen.py``, the Missing transverse energy algorithms in numpy
    * - ``ym_out_pack``
      - ``ym_out_pack`` with its RAMs
-     - Random stalls at L = 384, L = 324 and L = 480, a 70-cycle stall, slot
-       counts that wrap, a long stall with cuts and drops
+     - Random stalls at L = 384, L = 352 and L = 508, bursts of 69, 70 and 71
+       stall cycles, 9 and 10 stall cycles per slot, a MET between the sums
+       and event-sums beats, slot counts that wrap, a long stall with cuts and
+       drops
      - Every beat, the cycle of each first offer, each cut and drop, the CRC
        step
      - A model of the Record format section in the testbench, zlib vectors
@@ -155,7 +160,8 @@ that nothing of a lost event leaves after the clear.
    * - ``ym_ctrl``
      - ``ym_ctrl`` with stand-ins for the aligner and the record packer
      - Every register and access type, byte strobes, range limits, the
-       schedule at L = 324, 384 and 480, commits before and after the
+       schedule at L = 352, 384 and 508, the HT settings in both banks,
+       commits before and after the
        read-out and at idle, counter saturation and clear, interrupts. For
        the watchdog, a missing and a spurious token at every step, sum tree
        tokens inside and outside the merge windows, misses at phase 63 and
@@ -337,7 +343,7 @@ every test.
   must have been due for a drop.
 * A record is first offered at its release, or in the cycle after the
   previous record's trailer.
-* A cut comes no earlier than 88 cycles after the release, and a record whose
+* A cut comes no earlier than 124 cycles after the release, and a record whose
   storage was needed is not left uncut.
 * Every beat, including the trailer's CRC, equals the model's record.
 * In each whole, locked record that passed, the jet beats equal the jets that
@@ -358,14 +364,17 @@ every test.
 ``dv/tests/check_records.py`` then reads the dump and checks, without the
 model, the CRC of each record against zlib, the trailer's count and truncated
 flag, each candidate's px and py within 2 LSB of pT cos(phi) and pT sin(phi),
-and the MET within 2 LSB of atan2 and within 1.27% + 1 of the hypot. It also
-forms the jets of every whole, locked record again with NumPy from that
-record's candidate beats and compares every field of the eight jet entries
-with the jet beats. Ahead of each record the scoreboard writes a line
-``J <jet_seed_pt> <jet_cone_dr2> <jets_lost>`` with the event's settings,
-where ``jets_lost`` is 1 for a record whose jet token was removed and whose
-jet beats must then be zero. A record without that line is checked with the
-reset values of both settings, and the script prints how many records it
+and the MET and MHT within 2 LSB of atan2 and within 1.27% + 1 of the hypot.
+It also forms the jets of every whole, locked record again with NumPy from
+that record's candidate beats and compares every field of the eight jet
+entries with the jet beats. From those jets it forms the HT sums for the
+event's HT settings and compares them with the local HT of the event-sums
+beat, and, where no partial was merged, with the merged HT sums. Ahead of
+each record the scoreboard writes a line ``J <jet_seed_pt> <jet_cone_dr2>
+<jets_lost> <ht_jet_pt> <ht_jet_eta>`` with the event's settings, where
+``jets_lost`` is 1 for a record whose jet token was removed and whose jet
+beats must then be zero. A record without that line is checked with the
+reset values of the settings, and the script prints how many records it
 checked that way.
 
 Top-level tests
@@ -406,11 +415,11 @@ switch tests, which holds 40 and 40000.
      - 40 events with no objects, chain position 0
      - Empty events, head instance
    * - ``latency_min``
-     - ``full`` case file, L = 324, chain position 0
+     - ``full`` case file, L = 352, chain position 0
      - Shortest read-out delay
    * - ``latency_max``
-     - ``full`` case file, L = 480, chain position 7, window 47
-     - Longest delay, W + 3k = 68, and two windows forwarding in one cycle
+     - ``full`` case file, L = 508, chain position 7, window 35
+     - Longest delay, W + 3k = 56
    * - ``seam``
      - 36 events of the ``seam`` case file
      - Objects across the phi seam and on the rotation quadrant boundaries
@@ -478,11 +487,11 @@ switch tests, which holds 40 and 40000.
        normal records again from P to P + 62 cycles after each clear
    * - ``watchdog_extra_token``
      - A spurious release token in mid-slot and one in the last cycle of a
-       slot, L = 446, only the watchdog interrupt unmasked
+       slot, L = 474, only the watchdog interrupt unmasked
      - A miss at phase 63 clears in the next cycle, ``irq_o`` follows the
        watchdog bit
    * - ``watchdog_extra_every``
-     - 104 events, L = 446, a spurious token added at each checked step in
+     - 104 events, L = 474, a spurious token added at each checked step in
        turn (aligner, decode, store, linker, weights, rotation, jets, sum
        tree, MET, release) between the step's own tokens, one step every eight
        slots, then
@@ -556,6 +565,30 @@ switch tests, which holds 40 and 40000.
        read-out switched without ``late_commit``, and the event named in its
        read-out cycle unswitched with the next one switched with
        ``late_commit``
+   * - ``ht_mht_random``
+     - 120 events of the ``jets`` case file, the HT settings drawn at random
+       and switched every 12 slots, every third switch committed after the
+       named read-out, upstream partials with HT sums near full scale
+     - HT and MHT of every record, HT saturation from upstream, the MHT
+       magnitude saturated
+   * - ``ht_mht_edges``
+     - 60 events of the ``ht_edges`` case file, built around one jet pT and
+       one seed \|eta\|, with the HT settings switched every 15 slots between
+       those edges, every jet and no jet, and range probes of both settings
+     - A jet whose exact pT equals ``HT_JET_PT`` taken and one a count below
+       left out, a seed \|eta\| equal to ``HT_JET_ETA`` taken and one above
+       left out, every value of both registers accepted
+   * - ``ht_mht_switch``
+     - 60 events, four commits of the HT settings alone, two in the named
+       slot and two after its read-out
+     - The records before the named event keep the old HT settings, the named
+       event (or the next one with ``late_commit``) takes the new ones
+   * - ``backpressure_budget``
+     - 70 events, no random stalls. A burst of 69 stall cycles on one record,
+       then 9 stall cycles on each of the next eight. Bursts of 70 and 71
+       cycles, then one of 190 cycles
+     - No cut within the budget, none at 70 cycles (the trailer is on the bus
+       at the check), a cut at 71 cycles, a cut and a drop at 190 cycles
 
 Reduced configuration
 =====================
@@ -586,7 +619,11 @@ it on the close or set ``incomplete``, and the member models see the same
 hop. Apart from the models, each record's merged sums are checked against the
 exact integer sum of the candidates of all members up the chain, together
 with its ``incomplete``, ``merged_partial`` and ``head`` flags, and
-``saturated`` must never be set.
+``saturated`` must never be set. In the same way the jets of each record are
+formed again from its candidates, its merged HT sums must equal the exact sum
+of the local HT sums of the members whose partials were merged, the MHT
+magnitude must follow the specification's formula and its angle lie within
+2 LSB of atan2, and ``ht_saturated`` must never be set.
 
 .. list-table::
    :header-rows: 1
@@ -598,7 +635,7 @@ with its ``incomplete``, ``merged_partial`` and ``head`` flags, and
    * - ``chain_clean``
      - 300
      - Random traffic on all eight, first event 0xFFD0, L = 384, W = 32, 10%
-       stalls
+       stalls, ``HT_JET_PT`` 60k and ``HT_JET_ETA`` 2047 - 200k on member k
    * - ``chain_saturated``
      - 80 + 40
      - Every object of every link at pT 0x3FFF, first with ``SAT_POLICY`` 0
@@ -611,12 +648,12 @@ with its ``incomplete``, ``merged_partial`` and ``head`` flags, and
        member 2 disabled for 2 slots and enabled again while busy
    * - ``chain_latency``
      - 60 + 40
-     - L = 324 with W = 47 (W + 3k = 68), then L = 480 with W = 0, the last
+     - L = 352 with W = 35 (W + 3k = 56), then L = 508 with W = 0, the last
        member's records first offered at exactly slot start + L
    * - ``chain_mixed_latency``
      - 48 + 48
-     - A different L on each member, first 324, 390, 370, 395, 397, 459,
-       480 and 464 with W = 16, then 384, 404, 406, 374, 373, 384, 370 and 399
+     - A different L on each member, first 352, 418, 398, 423, 425, 487,
+       508 and 492 with W = 16, then 384, 404, 406, 374, 373, 384, 370 and 399
        with W = 8, no stalls
 
 In ``chain_mixed_latency`` the testbench predicts, from each member's L and
@@ -708,11 +745,15 @@ and the unit tests whose stimulus is built for it.
      - A merged sum saturates in an instance down the chain
      - Top-level ``cascade_chain`` and every test at chain position above 0,
        unit ``ym_sum_tree``
-   * - ``c_cascade_overlap``
-     - Two overlapping cascade windows forward in the same cycle, so the newer
-       event's transfer leaves one cycle later
-     - Top-level ``latency_max`` (W + 3k = 68, one window merging in its last
-       cycles while the next opens on a held partial)
+   * - ``c_ht_saturated_chain_sum``
+     - A merged HT sum saturates in an instance down the chain
+     - Top-level ``ht_mht_random`` and every test at chain position above 0
+   * - ``c_ht_saturated_apart``
+     - In one merge, the sums of one set saturate and those of the other do not
+     - Top-level ``ht_mht_random`` and every test at chain position above 0
+   * - ``c_mht_ovf``
+     - The MHT magnitude saturates at 65535
+     - Top-level ``ht_mht_random`` (upstream HT partials near full scale)
    * - ``c_commit_in_named_slot``
      - A write of ``COMMIT`` for event E lands in E's slot before its
        read-out, and E takes the switch without ``late_commit``
@@ -778,6 +819,15 @@ and the unit tests whose stimulus is built for it.
    * - ``c_record_drop``
      - A waiting record is dropped whole (DR-07)
      - Top-level ``backpressure_cut``, unit ``ym_out_pack``
+   * - ``c_stall_at_budget``
+     - A record whose storage is needed finishes exactly 123 cycles after its
+       release and is not cut
+     - Top-level ``backpressure_budget`` (a burst of 69 stall cycles, then 9
+       per slot)
+   * - ``c_trailer_at_check``
+     - The trailer is on the bus in the cycle of the check, 124 cycles after
+       the release, and the record is not cut
+     - Top-level ``backpressure_budget`` (a burst of 70 stall cycles)
 
 Each case of the Design review has its own cover point, except those already
 named above.
@@ -811,7 +861,7 @@ named above.
    * - ``c_dr05_sums_after_next_met``
      - A sums beat sent after the next event's MET is complete (DR-05)
      - Top-level ``backpressure_cut``, and every test at chain position 0,
-       where this holds for every record; unit ``ym_out_pack`` (70-cycle
+       where this holds for every record; unit ``ym_out_pack`` (110-cycle
        stall)
    * - ``c_dr08_faulty_partial_in_chain``
      - A partial discarded by this instance, after which the instance still
@@ -952,6 +1002,33 @@ that event's settings, and from its own commits, range probes and upsets.
    * - ``c_jet_token_spurious``
      - A spurious jet token between the jet steps of two events
      - Top-level ``watchdog_extra_every``
+   * - ``c_ht_jet_pt_equal``
+     - A jet whose exact pT equals ``HT_JET_PT`` is an HT jet
+     - Top-level ``ht_mht_edges``
+   * - ``c_ht_jet_pt_below``
+     - A jet whose exact pT is ``HT_JET_PT`` - 1 is left out of HT
+     - Top-level ``ht_mht_edges``
+   * - ``c_ht_jet_eta_equal``
+     - A jet whose seed \|eta\| equals ``HT_JET_ETA`` is an HT jet
+     - Top-level ``ht_mht_edges`` (both signs)
+   * - ``c_ht_jet_eta_above``
+     - A jet whose seed \|eta\| is ``HT_JET_ETA`` + 1 is left out of HT
+     - Top-level ``ht_mht_edges`` (both signs)
+   * - ``c_ht_every_jet``
+     - An event of two or more jets in which every jet is an HT jet
+     - Top-level ``ht_mht_edges`` (``HT_JET_PT`` 0) and ``ht_mht_switch``
+   * - ``c_ht_no_jet``
+     - An event of two or more jets in which no jet is an HT jet
+     - Top-level ``ht_mht_edges`` (``HT_JET_PT`` at its largest value) and
+       ``ht_mht_switch``
+   * - ``c_ht_settings_switch``
+     - A record whose ``HT_JET_PT`` or ``HT_JET_ETA`` differs from that of the
+       record before it
+     - Top-level ``ht_mht_switch`` and ``ht_mht_random``
+   * - ``c_ht_range_taken``
+     - Writes of 0, the largest value and all ones to ``HT_JET_PT`` and
+       ``HT_JET_ETA``, all taken
+     - Top-level ``ht_mht_edges``
 
 Formal proofs
 =============
@@ -973,7 +1050,7 @@ engines and what they leave out.
        release at slot start + L with its slot count, and no other slot gets
        either
    * - ``formal/out_pack``
-     - With a consumer that is always ready, each release sends 54 beats with
+     - With a consumer that is always ready, each release sends 55 beats with
        one ``tlast`` handshake (the record RAMs are replaced by a stub)
    * - ``formal/event_align``
      - One token per read-out; while locked, each token's number is the
@@ -981,7 +1058,8 @@ engines and what they leave out.
        duplicated); relock exactly at the ``RELOCK``-th read-out; at most one
        accepted header per link per window
    * - ``formal/sum_tree``
-     - The local sums equal the exact sum of the event's candidates
+     - The local sums equal the exact sum of the event's candidates, and the
+       local HT sums equal those given with the event's jets
    * - ``formal/jet_cluster``
      - No candidate slot is claimed by two jets, and every jet holds its own
        seed (at four capture entries)

@@ -483,7 +483,7 @@ module ym_sum_tree
     report.merged     = ctx_local_q;
     report.local_ht   = ctx_ht_q;
     report.merged_ht  = ctx_ht_q;
-    report.incomplete = ctx_event_q.locked && !head_q || ctx_ht_missing_q;
+    report.incomplete = ctx_event_q.locked && (!head_q || ctx_ht_missing_q);
     report.head       = head_q;
     if (take) begin
       report.merged         = merged.sums;

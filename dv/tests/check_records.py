@@ -219,10 +219,11 @@ def check_event_sums(slot, beats, jets, ht_settings, lost, worst):
             if saturated:
                 failures.append(f"slot {slot}: ht_saturated without a partial")
 
-    # A saturated HT sum sits at a limit, and HT never passes the candidate sum
+    # A saturated HT sum sits at a limit, unless the flag came with the partial, and HT never
+    # passes the candidate sum
     limits = (merged[0] == SUM_PT_MAX, merged[1] in (SUM_XY_MAX, SUM_XY_MIN),
               merged[2] in (SUM_XY_MAX, SUM_XY_MIN))
-    if saturated and not any(limits):
+    if saturated and not any(limits) and not sums & MERGED_PARTIAL:
         failures.append(f"slot {slot}: ht_saturated with merged HT sums {merged}")
     if merged[0] > field(sums, 74, 24):
         failures.append(f"slot {slot}: merged HT {merged[0]} above the merged candidate sum "
@@ -261,7 +262,10 @@ def check(records):
         payload = b"".join(beat.to_bytes(32, "little") for beat in beats[:-1])
         if field(trailer, 0, 32) != zlib.crc32(payload):
             failures.append(f"slot {slot}: record CRC differs from zlib")
-        if field(trailer, 33, 6) != sent or field(trailer, 32, 1) != (sent != RECORD_BEATS - 1):
+        # A record cut while its last beat before the trailer is on the bus has every beat
+        # and the truncated flag, so only a shorter record must carry the flag
+        truncated = field(trailer, 32, 1)
+        if field(trailer, 33, 6) != sent or (sent != RECORD_BEATS - 1 and not truncated):
             failures.append(f"slot {slot}: trailer count or truncated flag wrong")
         if field(beats[0], 33, 1):
             counts["empty"] += 1

@@ -263,6 +263,50 @@ class Generator:
         """Seed, jet and cone ties at candidate level, for the settings of jets_ties."""
         return JetTies(self.rng, number).event()
 
+    def ht_edges(self, number):
+        """Isolated track jets at the HT thresholds of ht_mht_edges."""
+        links = [[] for _ in range(5)] + [[pack(0, 0, 0, HT_VERTEX_Z0, 0, 7)]]
+        phi_base = int(self.rng.integers(0, 4096))
+
+        def track(pt, eta, site, dphi=0):
+            phi = (phi_base + HT_SITE_PHI * site + dphi) % 4096
+            z0 = HT_VERTEX_Z0 + int(self.rng.integers(-8, 9))
+            links[int(self.rng.integers(0, 2))].append(
+                pack(pt, eta, phi, z0, int(self.rng.integers(0, 2)), 7))
+
+        def any_eta():
+            return int(self.rng.integers(-HT_EDGE_ETA + 50, HT_EDGE_ETA - 50))
+
+        def hard():
+            return int(self.rng.integers(HT_EDGE_PT + 50, 2000))
+
+        # Exact pT at the threshold, from one track or from a seed and a member
+        if number % 2:
+            track(HT_EDGE_PT, any_eta(), 0)
+        else:
+            eta = any_eta()
+            track(HT_EDGE_PT - 12, eta, 0)
+            track(12, eta + 20, 0, 30)
+        track(HT_EDGE_PT - 1, any_eta(), 1)
+
+        # Seed |eta| at the bound and one past it, on both signs
+        track(hard(), HT_EDGE_ETA, 2)
+        track(hard(), -HT_EDGE_ETA, 3)
+        track(hard(), HT_EDGE_ETA + 1, 4)
+        track(hard(), -HT_EDGE_ETA - 1, 5)
+
+        # A seed at eta 0 just above the threshold, and a jet of random pT and eta
+        track(HT_EDGE_PT + 1, 0, 6)
+        track(int(self.rng.integers(20, 900)), int(self.rng.integers(-1400, 1400)), 7)
+        return links
+
+
+# HT settings of bank variant 0 in ht_mht_edges, with sites far apart in phi so that each
+# track jet stands alone in the default cone
+HT_EDGE_PT = 300
+HT_EDGE_ETA = 1000
+HT_VERTEX_Z0 = 0
+HT_SITE_PHI = 450
 
 # Banked settings of the jets_ties test (bank variant 0 of the testbench)
 TIES_SEED_PT = 50
@@ -417,6 +461,7 @@ MODES = {
     "jets_seam": ("jets_seam", 18, 60, "YmCfgFull"),
     "jets_ties": ("jets_ties", 19, 24, "YmCfgFull"),
     "jets_saturated": ("jets_saturated", 20, 30, "YmCfgFull"),
+    "ht_edges": ("ht_edges", 21, 30, "YmCfgFull"),
 }
 
 
@@ -428,7 +473,7 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     for name, (mode, seed, count, config) in MODES.items():
         generator = Generator(seed, link_caps(config))
-        if mode in ("seam", "saturated", "jets_seam", "jets_ties"):
+        if mode in ("seam", "saturated", "jets_seam", "jets_ties", "ht_edges"):
             events = [getattr(generator, mode)(number) for number in range(count)]
         else:
             events = [getattr(generator, mode)() for _ in range(count)]

@@ -5,7 +5,14 @@ package ym_model_pkg;
   import ym_pkg::*;
 
   typedef bit [RecordW-1:0] ym_beat_t;
-  typedef bit [92:0] ym_casc_bits_t;
+  typedef bit [$bits(ym_cascade_t)-1:0] ym_casc_bits_t;
+
+  // Exact sums of one set, wider than the record fields
+  typedef struct {
+    longint px;
+    longint py;
+    longint sum;
+  } ym_msums_t;
 
   // Input ports as sampled at one clock edge
   typedef struct {
@@ -51,7 +58,6 @@ package ym_model_pkg;
     CovSilentResumeMidFrame,
     CovSaturatedEvent,
     CovSaturatedChainSum,
-    CovCascadeOverlap,
     CovCommitInNamedSlot,
     CovCommitLate,
     CovDropCrc,
@@ -89,6 +95,11 @@ package ym_model_pkg;
     CovR23StaticWriteBusy,
     CovR24CommitUnreadEvent,
     CovR25LateObjects,
+    CovHtSaturatedChainSum,
+    CovHtSaturatedApart,
+    CovMhtOverflow,
+    CovStallAtBudget,
+    CovTrailerAtCheck,
     NumCover
   } ym_cover_e;
 
@@ -99,7 +110,6 @@ package ym_model_pkg;
       "c_silent_resume_mid_frame",
       "c_saturated_event",
       "c_saturated_chain_sum",
-      "c_cascade_overlap",
       "c_commit_in_named_slot",
       "c_commit_late",
       "c_drop_crc",
@@ -136,7 +146,12 @@ package ym_model_pkg;
       "c_r2_2_watchdog_recovery",
       "c_r2_3_static_write_busy",
       "c_r2_4_commit_unread_event",
-      "c_r2_5_late_objects"
+      "c_r2_5_late_objects",
+      "c_ht_saturated_chain_sum",
+      "c_ht_saturated_apart",
+      "c_mht_ovf",
+      "c_stall_at_budget",
+      "c_trailer_at_check"
   };
 
   typedef bit [NumCover-1:0] ym_cover_t;
@@ -170,7 +185,7 @@ package ym_model_pkg;
   };
 
   // Token cycles after the read-out start; the sum tree and MET tokens follow the close
-  localparam int StageOffset[NumStages] = '{2, 36, 68, 76, 136, 160, OffJets, -1, -1, 256};
+  localparam int StageOffset[NumStages] = '{2, 36, 68, 76, 136, 160, OffJets, -1, -1, PipeDepth};
   localparam int OffCapDecided = 47;
   localparam int WatchdogCountMax = 65535;
 
@@ -275,11 +290,15 @@ package ym_model_pkg;
   localparam bit [11:0] AddrLogOffset = 12'h130;
   localparam bit [11:0] AddrJetSeedPt = 12'h134;
   localparam bit [11:0] AddrJetConeDr2 = 12'h138;
+  localparam bit [11:0] AddrHtJetPt = 12'h13C;
   localparam bit [11:0] AddrCommit = 12'h140;
+  localparam bit [11:0] AddrHtJetEta = 12'h144;
   localparam bit [11:0] AddrWtable = 12'h800;
-  localparam int unsigned NumBankRegs = 15;
-  localparam bit [31:0] IdValue = 32'h594D_0101;
-  localparam bit [7:0] RecordVersionValue = 8'h11;
+
+  // Banked registers from 0x100 to 0x144. COMMIT sits at index 16 and is not banked.
+  localparam int unsigned NumBankRegs = 18;
+  localparam bit [31:0] IdValue = 32'h594D_0102;
+  localparam bit [7:0] RecordVersionValue = RecordVersion;
 
   localparam bit [31:0] BankMask[NumBankRegs] = '{
       32'h7FF7_3FFF,
@@ -296,7 +315,10 @@ package ym_model_pkg;
       32'h0000_07FF,
       32'h0000_03FF,
       32'h0000_3FFF,
-      32'h0003_FFFF
+      32'h0003_FFFF,
+      32'h001F_FFFF,
+      32'h0000_0000,
+      32'h0000_07FF
   };
 
   localparam bit [31:0] BankReset[NumBankRegs] = '{
@@ -314,7 +336,10 @@ package ym_model_pkg;
       32'h0000_07FF,
       32'd0,
       32'(JetSeedPtDefault),
-      32'(JetConeDefault)
+      32'(JetConeDefault),
+      32'(HtJetPtDefault),
+      32'd0,
+      32'(HtJetEtaDefault)
   };
 
   localparam int AtanTable[CordicStages] = '{
@@ -698,8 +723,56 @@ package ym_model_pkg;
     return beat;
   endfunction
 
-  // Jet output of the jet unit: jet[j] and exact[j] hold record jet j
-  function automatic ym_jets_t jets_value(ym_mjet_t jets[$], longint slot);
+  // HT jet: exact pT at least the threshold and seed |eta| at most the bound
+  function automatic bit ht_jet(ym_mjet_t jet, int pt_min, int eta_max);
+    return jet.pt >= pt_min && abs_int(jet.eta) <= eta_max;
+  endfunction
+
+  // HT sums of a record's jets
+  function automatic ym_msums_t ht_sums(ym_mjet_t jets[$], int pt_min, int eta_max);
+    ym_msums_t sums = '{px: 0, py: 0, sum: 0};
+    foreach (jets[index]) begin
+      if (!ht_jet(jets[index], pt_min, eta_max)) continue;
+      sums.px += jets[index].px;
+      sums.py += jets[index].py;
+      sums.sum = sums.sum + jets[index].pt;
+    end
+    return sums;
+  endfunction
+
+  function automatic ym_sums_t sums_value(ym_msums_t sums);
+    ym_sums_t value;
+    value.px  = SumXyW'(sums.px);
+    value.py  = SumXyW'(sums.py);
+    value.sum = SumPtW'(sums.sum);
+    return value;
+  endfunction
+
+  function automatic ym_msums_t sums_of(ym_sums_t value);
+    ym_msums_t sums;
+    sums.px  = longint'(value.px);
+    sums.py  = longint'(value.py);
+    sums.sum = longint'(value.sum);
+    return sums;
+  endfunction
+
+  // Add a partial to one set, each sum saturating on its own
+  function automatic ym_msums_t merge_sums(ym_msums_t own, ym_msums_t partial, inout bit saturated);
+    ym_msums_t merged;
+    merged.px  = clamp_signed(own.px + partial.px, SumXyW, saturated);
+    merged.py  = clamp_signed(own.py + partial.py, SumXyW, saturated);
+    merged.sum = own.sum + partial.sum;
+    if (merged.sum > (longint'(1) <<< SumPtW) - 1) begin
+      merged.sum = (longint'(1) <<< SumPtW) - 1;
+      saturated  = 1;
+    end
+    return merged;
+  endfunction
+
+  // Jet output of the jet unit: jet[j] and exact[j] hold record jet j, with the local HT sums
+  function automatic ym_jets_t jets_value(ym_mjet_t jets[$], longint slot,
+                                          int ht_pt_min = HtJetPtDefault,
+                                          int ht_eta_max = HtJetEtaDefault);
     ym_jets_t value = '0;
     value.valid = 1;
     value.slot  = 16'(slot);
@@ -709,6 +782,7 @@ package ym_model_pkg;
       value.exact[index].px = JetExactXyW'(jets[index].px);
       value.exact[index].py = JetExactXyW'(jets[index].py);
     end
+    value.ht = sums_value(ht_sums(jets, ht_pt_min, ht_eta_max));
     return value;
   endfunction
 
@@ -776,6 +850,12 @@ package ym_model_pkg;
     function int jet_cone_dr2();
       return int'(regs[14][17:0]);
     endfunction
+    function int ht_jet_pt();
+      return int'(regs[15][20:0]);
+    endfunction
+    function int ht_jet_eta();
+      return int'(regs[17][10:0]);
+    endfunction
   endclass
 
   // Range of a banked register's value, where it has one
@@ -804,38 +884,41 @@ package ym_model_pkg;
 
   // Expected record
   class ym_record;
-    longint   slot;
-    longint   release_cycle;
-    longint   met_cycle;
-    bit       ready;
-    bit       locked;
-    int       num_tracks;
-    int       num_clusters;
-    ym_beat_t beats         [RecordBeats];
+    longint    slot;
+    longint    release_cycle;
+    longint    met_cycle;
+    bit        ready;
+    bit        locked;
+    int        num_tracks;
+    int        num_clusters;
+    ym_beat_t  beats         [RecordBeats];
 
     // Watchdog view of the event
-    longint   readout_at;
-    longint   token_cycle   [  NumStages];
-    int       received      [   NumLinks];
-    int       dropped       [   NumLinks];
-    int       early_drops   [   NumLinks];
-    int       late_link     [          $];
-    longint   late_cycle    [          $];
-    int       late_stage    [          $];
-    int       cut_stage;
-    bit       cut;
-    bit       empty;
-    bit       sums_lost;
-    bit       sums_missing;
-    bit       jets_lost;
-    int       jet_seed_pt;
-    int       jet_cone_dr2;
-    ym_mjet_t jets          [          $];
-    longint   sums_cycle;
-    bit       irq_pending;
-    longint   merge_first;
-    longint   merge_last;
-    longint   merge_seen;
+    longint    readout_at;
+    longint    token_cycle   [  NumStages];
+    int        received      [   NumLinks];
+    int        dropped       [   NumLinks];
+    int        early_drops   [   NumLinks];
+    int        late_link     [          $];
+    longint    late_cycle    [          $];
+    int        late_stage    [          $];
+    int        cut_stage;
+    bit        cut;
+    bit        empty;
+    bit        sums_lost;
+    bit        sums_missing;
+    bit        jets_lost;
+    int        jet_seed_pt;
+    int        jet_cone_dr2;
+    int        ht_jet_pt;
+    int        ht_jet_eta;
+    ym_mjet_t  jets          [          $];
+    ym_msums_t local_ht;
+    longint    sums_cycle;
+    bit        irq_pending;
+    longint    merge_first;
+    longint    merge_last;
+    longint    merge_seen;
 
     function new();
       foreach (token_cycle[stage]) token_cycle[stage] = -1;
@@ -846,6 +929,9 @@ package ym_model_pkg;
       jets_lost = 0;
       jet_seed_pt = JetSeedPtDefault;
       jet_cone_dr2 = JetConeDefault;
+      ht_jet_pt = HtJetPtDefault;
+      ht_jet_eta = HtJetEtaDefault;
+      local_ht = '{px: 0, py: 0, sum: 0};
       sums_cycle = -1;
       irq_pending = 0;
       merge_first = -1;
@@ -894,20 +980,25 @@ package ym_model_pkg;
       empty = 1;
       ready = 1;
       jets.delete();
+      local_ht = '{px: 0, py: 0, sum: 0};
       foreach (token_cycle[stage]) token_cycle[stage] = -1;
       merge_first = -1;
     endfunction
 
-    // Jets that never reached the packer leave both jet beats zero
+    // Jets that never reached the packer leave both jet beats zero. Their HT sums never reach
+    // the sum tree either, so the event's local HT sums are taken as zero.
     function void lose_jets();
       for (int beat = 0; beat < JetBeats; beat++) beats[BeatJets+beat] = '0;
       jets.delete();
+      local_ht  = '{px: 0, py: 0, sum: 0};
       jets_lost = 1;
     endfunction
 
+    // Lost sums take the event sums with them
     function void lose_sums();
       beats[BeatSums] = '0;
       beats[BeatSums][181] = 1;
+      beats[BeatEventSums] = '0;
       sums_lost = 1;
       ready = 1;
     endfunction
@@ -1378,7 +1469,8 @@ package ym_model_pkg;
           abandon_event(record);
           lost++;
         end else if (record.release_cycle <= cycle && !record.sums_lost &&
-                     (record.sums_missing || record.sums_cycle < 0 || record.sums_cycle >= cycle)) begin
+                     (record.sums_missing || record.sums_cycle < 0 || record.sums_cycle > cycle)) begin
+          // Sums whose MET arrives in the cycle of the clear or earlier are kept
           record.lose_sums();
           abandon_event(record);
           sums_lost++;
@@ -1436,6 +1528,12 @@ package ym_model_pkg;
       return -1;
     endfunction
 
+    // Record of a slot's recent read-out, or null
+    function ym_record readout_of_slot(longint record_slot);
+      foreach (readouts[index]) if (readouts[index].slot == record_slot) return readouts[index];
+      return null;
+    endfunction
+
     // Expected jets of a slot's record, false if the slot has no recent read-out
     function bit jets_of_slot(longint record_slot, ref ym_mjet_t jets[$]);
       jets.delete();
@@ -1449,7 +1547,7 @@ package ym_model_pkg;
 
     // Tokens expected on the nets in this cycle, and the stages that can be checked. The sum
     // tree's token is taken anywhere in its event's interval, as the watchdog takes it, and the
-    // MET token is expected 22 cycles after it.
+    // MET token is expected MetMagLatency cycles after it.
     function ym_stages_t tokens_due(ym_stages_t seen, bit [15:0] seen_slot,
                                     output ym_stages_t care);
       ym_stages_t due = '0;
@@ -2231,6 +2329,11 @@ package ym_model_pkg;
       end
       for (int beat = 0; beat < JetBeats; beat++)
       record.beats[BeatJets+beat] = jet_beat(record.jets, beat);
+
+      // HT sums of the jets, with the same bank
+      record.ht_jet_pt  = settings.ht_jet_pt();
+      record.ht_jet_eta = settings.ht_jet_eta();
+      record.local_ht   = ht_sums(record.jets, record.ht_jet_pt, record.ht_jet_eta);
     endfunction
 
     // Drop decided after the read-out, kept if the event is lost after it
@@ -2267,28 +2370,31 @@ package ym_model_pkg;
 
     // Cascade windows, merges and forwarding
     function void step_cascade(ym_casc_bits_t partial);
+      ym_cascade_t arriving = ym_cascade_t'(partial);
+      ym_cascade_t held = ym_cascade_t'(held_value);
       // Events reaching their local sums; a held partial meets the next locked event and
       // leaves the hold register free for a partial that arrives in the same cycle
       foreach (events[index]) begin
         ym_event state = events[index];
         if (state.done || state.complete_cycle != cycle) continue;
         if (chain_pos == 0) begin
-          finish_event(state, state.local_px, state.local_py, state.local_sum, 0, 0, 0);
-          if (state.locked) send_cascade(cycle + HopLatency, state, 0, 0);
+          finish_event(state, own_sums(state), state.record.local_ht, 0, 0, 0, 0);
+          if (state.locked) send_cascade(cycle + HopLatency, state, 0, 0, 0);
         end else if (state.locked && held_valid) begin
           held_valid = 0;
-          if (held_value[91:76] == state.event_num) merge_partial(state, held_value);
+          if (held.event_num == state.event_num) merge_partial(state, held_value);
           else discard_partial(held_value, "held");
         end
       end
 
       // A partial merges into the open window of its event, or waits in the hold register
-      if (chain_pos != 0 && partial[92]) begin
+      if (chain_pos != 0 && arriving.valid) begin
         ym_event window = null;
         foreach (events[index]) begin
           ym_event state = events[index];
           if (state.locked && !state.merged && !state.done && cycle >= state.complete_cycle &&
-              cycle <= state.close_cycle && state.event_num == partial[91:76] && window == null)
+              cycle <= state.close_cycle && state.event_num == arriving.event_num &&
+              window == null)
             window = state;
         end
         if (window != null) begin
@@ -2296,7 +2402,7 @@ package ym_model_pkg;
         end else if (!held_valid) begin
           held_valid = 1;
           held_value = partial;
-          if (verbose) $display("ym_model: cycle %0d partial %0d held", cycle, partial[91:76]);
+          if (verbose) $display("ym_model: cycle %0d partial %0d held", cycle, arriving.event_num);
         end else begin
           discard_partial(partial, "arriving");
         end
@@ -2306,8 +2412,8 @@ package ym_model_pkg;
       foreach (events[index]) begin
         ym_event state = events[index];
         if (state.done || chain_pos == 0 || state.close_cycle != cycle) continue;
-        finish_event(state, state.local_px, state.local_py, state.local_sum, 0, state.locked, 0);
-        if (state.locked) send_cascade(cycle + HopLatency, state, 1, 0);
+        finish_event(state, own_sums(state), state.record.local_ht, 0, state.locked, 0, 0);
+        if (state.locked) send_cascade(cycle + HopLatency, state, 1, 0, 0);
       end
 
       while (events.size() > 0 && events[0].done && events[0].close_cycle < cycle)
@@ -2315,61 +2421,85 @@ package ym_model_pkg;
     endfunction
 
     function void discard_partial(ym_casc_bits_t partial, string reason);
+      ym_cascade_t value = ym_cascade_t'(partial);
       cascade_discards++;
       discard_before_merge = 1;
       if (verbose)
-        $display("ym_model: cycle %0d partial %0d discarded (%s)", cycle, partial[91:76], reason);
+        $display("ym_model: cycle %0d partial %0d discarded (%s)", cycle, value.event_num, reason);
     endfunction
 
+    function ym_msums_t own_sums(ym_event state);
+      return '{px: state.local_px, py: state.local_py, sum: state.local_sum};
+    endfunction
+
+    // Both sets merge as one, each with its own saturation flag
     function void merge_partial(ym_event state, ym_casc_bits_t partial);
-      longint px, py, sum;
+      ym_cascade_t value = ym_cascade_t'(partial);
+      ym_msums_t merged, merged_ht;
       bit saturated = 0;
-      if (verbose) $display("ym_model: cycle %0d partial %0d merged", cycle, partial[91:76]);
-      px  = clamp_signed(state.local_px + sext(longint'(partial[75:51]), 25), 25, saturated);
-      py  = clamp_signed(state.local_py + sext(longint'(partial[50:26]), 25), 25, saturated);
-      sum = state.local_sum + longint'(partial[25:2]);
-      if (sum > (longint'(1) <<< 24) - 1) begin
-        sum = (longint'(1) <<< 24) - 1;
-        saturated = 1;
-      end
+      bit ht_saturated = 0;
+      if (verbose) $display("ym_model: cycle %0d partial %0d merged", cycle, value.event_num);
+      merged = merge_sums(own_sums(state), sums_of(value.sums), saturated);
+      merged_ht = merge_sums(state.record.local_ht, sums_of(value.ht), ht_saturated);
       if (saturated) cover_now[CovSaturatedChainSum] = 1;
+      if (ht_saturated) cover_now[CovHtSaturatedChainSum] = 1;
+      if (saturated != ht_saturated) cover_now[CovHtSaturatedApart] = 1;
       if (discard_before_merge) cover_now[CovDr08FaultyPartialInChain] = 1;
       discard_before_merge = 0;
       state.merged = 1;
-      finish_event(state, px, py, sum, 1, partial[1], saturated | partial[0]);
-      send_cascade(cycle + HopLatency, state, partial[1], saturated | partial[0]);
+      finish_event(state, merged, merged_ht, 1, value.incomplete, saturated | value.saturated,
+                   ht_saturated | value.ht_saturated);
+      send_cascade(cycle + HopLatency, state, value.incomplete, saturated | value.saturated,
+                   ht_saturated | value.ht_saturated);
     endfunction
 
-    function void finish_event(ym_event state, longint px, longint py, longint sum,
-                               bit merged_partial, bit incomplete, bit saturated);
-      ym_record record = state.record;
-      int mag;
-      bit overflow;
+    function void finish_event(ym_event state, ym_msums_t merged, ym_msums_t merged_ht,
+                               bit merged_partial, bit incomplete, bit saturated, bit ht_saturated);
+      ym_record  record = state.record;
+      ym_msums_t local_ht = record.local_ht;
+      int mag, mht_mag;
+      bit overflow, mht_overflow;
+      incomplete |= record.jets_lost;
       if (!state.locked) begin
-        px = 0;
-        py = 0;
-        sum = 0;
+        merged = '{px: 0, py: 0, sum: 0};
+        merged_ht = '{px: 0, py: 0, sum: 0};
+        local_ht = '{px: 0, py: 0, sum: 0};
         incomplete = 0;
         saturated = 0;
+        ht_saturated = 0;
         merged_partial = 0;
       end
-      met_magnitude(px, py, mag, overflow);
-      record.beats[BeatSums][147:74] = pack_sums(px, py, sum);
+
+      // Sums beat
+      met_magnitude(merged.px, merged.py, mag, overflow);
+      record.beats[BeatSums][147:74] = pack_sums(merged.px, merged.py, merged.sum);
       record.beats[BeatSums][163:148] = 16'(mag);
-      record.beats[BeatSums][175:164] = 12'(cordic_angle(px, py));
+      record.beats[BeatSums][175:164] = 12'(cordic_angle(merged.px, merged.py));
       record.beats[BeatSums][176] = overflow;
       record.beats[BeatSums][177] = saturated;
       record.beats[BeatSums][178] = merged_partial;
       record.beats[BeatSums][179] = incomplete;
       record.beats[BeatSums][180] = chain_pos == 0;
+
+      // Event-sums beat
+      met_magnitude(merged_ht.px, merged_ht.py, mht_mag, mht_overflow);
+      if (mht_overflow) cover_now[CovMhtOverflow] = 1;
+      record.beats[BeatEventSums] = '0;
+      record.beats[BeatEventSums][73:0] = pack_sums(merged_ht.px, merged_ht.py, merged_ht.sum);
+      record.beats[BeatEventSums][89:74] = 16'(mht_mag);
+      record.beats[BeatEventSums][101:90] = 12'(cordic_angle(merged_ht.px, merged_ht.py));
+      record.beats[BeatEventSums][102] = mht_overflow;
+      record.beats[BeatEventSums][103] = ht_saturated;
+      record.beats[BeatEventSums][127:104] = 24'(local_ht.sum);
       record.ready = 1;
       if (verbose)
         $display(
-            "ym_model: cycle %0d slot %0d sums done, incomplete %0d saturated %0d",
+            "ym_model: cycle %0d slot %0d sums done, incomplete %0d saturated %0d ht_saturated %0d",
             cycle,
             record.slot,
             incomplete,
-            saturated
+            saturated,
+            ht_saturated
         );
 
       // The sums go on to the MET two cycles after the merge or the close
@@ -2383,23 +2513,27 @@ package ym_model_pkg;
       events_done++;
     endfunction
 
-    function void send_cascade(longint when, ym_event state, bit incomplete, bit saturated);
+    function void send_cascade(longint when, ym_event state, bit incomplete, bit saturated,
+                               bit ht_saturated);
       ym_casc_out_t transfer;
+      ym_cascade_t  value = '0;
+      value.valid = 1;
+      value.event_num = state.event_num;
+      value.sums = ym_sums_t'(state.record.beats[BeatSums][147:74]);
+      value.ht = ym_sums_t'(state.record.beats[BeatEventSums][73:0]);
+      value.incomplete = incomplete || state.record.jets_lost;
+      value.saturated = saturated;
+      value.ht_saturated = ht_saturated;
       transfer.cycle = when;
-      transfer.value = '0;
-      transfer.value[92] = 1;
-      transfer.value[91:76] = state.event_num;
-      transfer.value[75:2] = state.record.beats[BeatSums][147:74];
-      transfer.value[1] = incomplete;
-      transfer.value[0] = saturated;
+      transfer.value = ym_casc_bits_t'(value);
       transfer.slot = state.record.slot;
 
-      // Overlapping windows that forward in one cycle: the newer event's transfer waits a cycle
+      // Windows never overlap with W + 3k at most 56, but two transfers due in one cycle would
+      // still leave the newer one a cycle later
       foreach (cascade_out[index]) begin
         if (cascade_out[index].cycle != when) continue;
         if (cascade_out[index].slot < transfer.slot) transfer.cycle = when + 1;
         else cascade_out[index].cycle = when + 1;
-        cover_now[CovCascadeOverlap] = 1;
         if (verbose) $display("ym_model: cycle %0d two transfers due at %0d", cycle, when);
       end
       cascade_out.push_back(transfer);
@@ -2470,7 +2604,8 @@ package ym_model_pkg;
         return response;
       end
 
-      if (address >= AddrBankFirst && address < AddrBankFirst + 4 * NumBankRegs) begin
+      if (address >= AddrBankFirst && address < AddrBankFirst + 4 * NumBankRegs &&
+          address != AddrCommit) begin
         bank_reg = int'((address - AddrBankFirst) >> 2);
         value = merge_bytes(bank[!active_bank].regs[bank_reg], in.pwdata, in.pstrb) &
             BankMask[bank_reg];

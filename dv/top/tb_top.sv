@@ -13,6 +13,12 @@ module tb_top #(
   localparam int BusyEdgeReach = 6;
   localparam int BusyEdgeSlots = 6;
 
+  // HT settings that the events of ht_edges.txt are built around
+  localparam int HtEdgePt = 300;
+  localparam int HtEdgeEta = 1000;
+  localparam int HtPtMax = (1 << JetExactPtW) - 1;
+  localparam int HtEtaMax = (1 << (AngleW - 1)) - 1;
+
   // Jet cases of the test plan, set from checked records and from the stimulus
   typedef enum int {
     JetCovEight,
@@ -37,6 +43,14 @@ module tb_top #(
     JetCovCommitAtReadout,
     JetCovTokenLost,
     JetCovTokenSpurious,
+    JetCovHtPtEqual,
+    JetCovHtPtBelow,
+    JetCovHtEtaEqual,
+    JetCovHtEtaAbove,
+    JetCovHtEveryJet,
+    JetCovHtNoJet,
+    JetCovHtSettingsSwitch,
+    JetCovHtRangeTaken,
     NumJetCover
   } jet_cover_e;
 
@@ -64,7 +78,15 @@ module tb_top #(
       "c_jet_range_refused",
       "c_jet_commit_at_readout",
       "c_jet_token_lost",
-      "c_jet_token_spurious"
+      "c_jet_token_spurious",
+      "c_ht_jet_pt_equal",
+      "c_ht_jet_pt_below",
+      "c_ht_jet_eta_equal",
+      "c_ht_jet_eta_above",
+      "c_ht_every_jet",
+      "c_ht_no_jet",
+      "c_ht_settings_switch",
+      "c_ht_range_taken"
   };
 
   // APB request
@@ -190,6 +212,26 @@ module tb_top #(
   bit            [63:0] checked_header       [int];
   int                   prev_seed_pt;
   int                   prev_cone_dr2;
+  int                   prev_ht_pt;
+  int                   prev_ht_eta;
+
+  // Local ht.sum and jet beats of each checked record
+  longint               record_ht            [int];
+  ym_beat_t             checked_jets         [int];
+
+  // HT settings of the bank variants, and the switches whose records are checked afterwards
+  int                   ht_variant;
+  int                   ht_pt_of             [int];
+  int                   ht_eta_of            [int];
+  int                   ht_switch_target     [          $];
+  int                   ht_switch_before     [          $];
+  int                   ht_switch_after      [          $];
+  bit                   ht_switch_late       [          $];
+
+  // Consumer stall bursts per record slot, counted while a beat waits
+  int                   stall_plan           [int];
+  int                   stall_left;
+  bit                   record_open;
 
   // APB master state
   apb_req_t             apb_queue            [          $];
@@ -322,8 +364,25 @@ module tb_top #(
     // Upstream neighbour
     cascade_i <= upstream.drive(now + 1);
 
-    // Record consumer
-    if (now + 1 >= stall_from && now + 1 < stall_until) rec_tready_i <= 1'b0;
+    // Record consumer, with the planned burst of a record from its first offer on
+    if (model.in_reset) begin
+      record_open = 0;
+      stall_left  = 0;
+    end else begin
+      if (rec_tvalid_o === 1'b1 && rec_tready_i === 1'b0 && stall_left > 0) stall_left--;
+      if (rec_tvalid_o === 1'b1 && !record_open) begin
+        record_open = 1;
+        if (stall_plan.exists(int'(rec_tdata_o[31:16]))) begin
+          stall_left = stall_plan[int'(rec_tdata_o[31:16])];
+          stall_plan.delete(int'(rec_tdata_o[31:16]));
+          $display("tb_top: record of slot %0d offered at %0d, stalling it %0d cycles",
+                   rec_tdata_o[31:16], now, stall_left);
+        end
+      end
+      if (rec_tvalid_o === 1'b1 && rec_tready_i === 1'b1 && rec_tlast_o === 1'b1) record_open = 0;
+    end
+    if (stall_left > 0) rec_tready_i <= 1'b0;
+    else if (now + 1 >= stall_from && now + 1 < stall_until) rec_tready_i <= 1'b0;
     else rec_tready_i <= $urandom_range(999, 0) >= stall_permille;
 
     // APB master
@@ -412,7 +471,7 @@ module tb_top #(
     bit done = valid && ready && last;
     bit found = 0;
     bit jets_lost = 0;
-    int seed_pt, cone_dr2;
+    int seed_pt, cone_dr2, ht_pt, ht_eta;
     if (valid && ready) record_beats.push_back(data);
 
     // Take the record's jet settings before the scoreboard retires it
@@ -423,6 +482,8 @@ module tb_top #(
           seed_pt = model.records[index].jet_seed_pt;
           cone_dr2 = model.records[index].jet_cone_dr2;
           jets_lost = model.records[index].jets_lost;
+          ht_pt = model.records[index].ht_jet_pt;
+          ht_eta = model.records[index].ht_jet_eta;
           break;
         end
       end
@@ -440,6 +501,12 @@ module tb_top #(
           jet_cover_now[JetCovSettingsSwitch] = 1;
         prev_seed_pt  = seed_pt;
         prev_cone_dr2 = cone_dr2;
+        if (!jets_lost && !record_beats[BeatSums][181])
+          check_record_ht(record_beats, ht_pt, ht_eta);
+        if (prev_ht_pt >= 0 && (ht_pt != prev_ht_pt || ht_eta != prev_ht_eta))
+          jet_cover_now[JetCovHtSettingsSwitch] = 1;
+        prev_ht_pt  = ht_pt;
+        prev_ht_eta = ht_eta;
       end
     end
     record_beats.delete();
@@ -581,6 +648,61 @@ module tb_top #(
     end
   endfunction
 
+  // HT of the jets in two jet beats, or -1 where a clamped jet pT hides it
+  function automatic longint beats_ht(ym_beat_t first, ym_beat_t second, int ht_pt, int ht_eta);
+    longint total = 0;
+    for (int index = 0; index < NumJets; index++) begin
+      bit [JetW-1:0] jet = index < JetsPerBeat ? first[JetW*index+:JetW] :
+          second[JetW*(index-JetsPerBeat)+:JetW];
+      if (jet[46:40] == 0) continue;
+      if (jet[48]) return -1;
+      if (int'(jet[15:0]) >= ht_pt && abs_int(int'($signed(jet[27:16]))) <= ht_eta)
+        total += jet[15:0];
+    end
+    return total;
+  endfunction
+
+  // Local HT from the record's own jet beats, with the HT cases noted
+  function automatic void check_record_ht(ym_beat_t beats[$], int ht_pt, int ht_eta);
+    bit [15:0] slot16 = beats[BeatHeader][31:16];
+    longint total = 0;
+    longint seen = longint'(beats[BeatEventSums][127:104]);
+    int jets = 0;
+    int taken = 0;
+    bit overflow = 0;
+    for (int index = 0; index < NumJets; index++) begin
+      bit [JetW-1:0] jet = beats[BeatJets+index/JetsPerBeat][JetW*(index%JetsPerBeat)+:JetW];
+      int pt = int'(jet[15:0]);
+      int eta = abs_int(int'($signed(jet[27:16])));
+      if (jet[46:40] == 0) continue;
+      jets++;
+      overflow |= jet[48];
+      if (pt == ht_pt && eta <= ht_eta) jet_cover_now[JetCovHtPtEqual] = 1;
+      if (pt == ht_pt - 1 && eta <= ht_eta) jet_cover_now[JetCovHtPtBelow] = 1;
+      if (eta == ht_eta && pt >= ht_pt) jet_cover_now[JetCovHtEtaEqual] = 1;
+      if (eta == ht_eta + 1 && pt >= ht_pt) jet_cover_now[JetCovHtEtaAbove] = 1;
+      if (pt < ht_pt || eta > ht_eta) continue;
+      taken++;
+      total += pt;
+    end
+    if (jets >= 2 && taken == jets) jet_cover_now[JetCovHtEveryJet] = 1;
+    if (jets >= 2 && taken == 0) jet_cover_now[JetCovHtNoJet] = 1;
+    record_ht[int'(slot16)] = seen;
+    for (int beat = 0; beat < JetBeats; beat++)
+    checked_jets[JetBeats*int'(slot16)+beat] = beats[BeatJets+beat];
+
+    // A jet of pT above 65535 is sent clamped, so its HT cannot be formed from the beats
+    if (!overflow && seen != total)
+      board.error($sformatf(
+                  "slot %0d local HT %0d, its jet beats give %0d with HT_JET_PT %0d HT_JET_ETA %0d",
+                  slot16,
+                  seen,
+                  total,
+                  ht_pt,
+                  ht_eta
+                  ));
+  endfunction
+
   // Cover points, set by the model and the scoreboard one cycle earlier
 
   // Corner cases of the requirements
@@ -596,8 +718,6 @@ module tb_top #(
   cover property (@(posedge clk) cover_hit[CovSaturatedEvent]);
   c_saturated_chain_sum :
   cover property (@(posedge clk) cover_hit[CovSaturatedChainSum]);
-  c_cascade_overlap :
-  cover property (@(posedge clk) cover_hit[CovCascadeOverlap]);
   c_commit_in_named_slot :
   cover property (@(posedge clk) cover_hit[CovCommitInNamedSlot]);
   c_commit_late :
@@ -679,6 +799,18 @@ module tb_top #(
   c_r2_5_late_objects :
   cover property (@(posedge clk) cover_hit[CovR25LateObjects]);
 
+  // HT sums through the chain, and the stall budget
+  c_ht_saturated_chain_sum :
+  cover property (@(posedge clk) cover_hit[CovHtSaturatedChainSum]);
+  c_ht_saturated_apart :
+  cover property (@(posedge clk) cover_hit[CovHtSaturatedApart]);
+  c_mht_ovf :
+  cover property (@(posedge clk) cover_hit[CovMhtOverflow]);
+  c_stall_at_budget :
+  cover property (@(posedge clk) cover_hit[CovStallAtBudget]);
+  c_trailer_at_check :
+  cover property (@(posedge clk) cover_hit[CovTrailerAtCheck]);
+
   // Jets
   c_jet_eight :
   cover property (@(posedge clk) jet_cover_hit[JetCovEight]);
@@ -724,6 +856,24 @@ module tb_top #(
   cover property (@(posedge clk) jet_cover_hit[JetCovTokenLost]);
   c_jet_token_spurious :
   cover property (@(posedge clk) jet_cover_hit[JetCovTokenSpurious]);
+
+  // HT jets
+  c_ht_jet_pt_equal :
+  cover property (@(posedge clk) jet_cover_hit[JetCovHtPtEqual]);
+  c_ht_jet_pt_below :
+  cover property (@(posedge clk) jet_cover_hit[JetCovHtPtBelow]);
+  c_ht_jet_eta_equal :
+  cover property (@(posedge clk) jet_cover_hit[JetCovHtEtaEqual]);
+  c_ht_jet_eta_above :
+  cover property (@(posedge clk) jet_cover_hit[JetCovHtEtaAbove]);
+  c_ht_every_jet :
+  cover property (@(posedge clk) jet_cover_hit[JetCovHtEveryJet]);
+  c_ht_no_jet :
+  cover property (@(posedge clk) jet_cover_hit[JetCovHtNoJet]);
+  c_ht_settings_switch :
+  cover property (@(posedge clk) jet_cover_hit[JetCovHtSettingsSwitch]);
+  c_ht_range_taken :
+  cover property (@(posedge clk) jet_cover_hit[JetCovHtRangeTaken]);
 
   // Test thread helpers, run on the falling edge
 
@@ -813,7 +963,7 @@ module tb_top #(
     if (test_name == "jets_ties") begin
       seed_pt  = 50;
       cone_dr2 = 10001;
-    end else if (test_name != "jets_seam" && test_name != "jets_saturated") begin
+    end else if (test_name != "jets_seam" && test_name != "jets_saturated" && !ht_test()) begin
       case (variant)
         0: ;
         1: begin
@@ -832,10 +982,67 @@ module tb_top #(
     end
   endfunction
 
+  function automatic bit ht_test();
+    return test_name.substr(0, 5) == "ht_mht";
+  endfunction
+
+  // HT settings of a bank variant. Variant 0 keeps the reset values except in ht_mht_edges,
+  // whose events are built around HtEdgePt and HtEdgeEta.
+  function automatic void ht_settings(int variant, output int pt_min, output int eta_max);
+    pt_min  = HtJetPtDefault;
+    eta_max = HtJetEtaDefault;
+    if (ht_pt_of.exists(variant)) begin
+      pt_min  = ht_pt_of[variant];
+      eta_max = ht_eta_of[variant];
+    end else if (test_name == "ht_mht_edges") begin
+      case (variant)
+        0: begin
+          pt_min  = HtEdgePt;
+          eta_max = HtEdgeEta;
+        end
+        1: begin
+          pt_min  = 0;
+          eta_max = HtEtaMax;
+        end
+        2: begin
+          pt_min  = HtPtMax;
+          eta_max = HtEtaMax;
+        end
+        default: begin
+          pt_min  = 0;
+          eta_max = 0;
+        end
+      endcase
+    end else if (test_name == "ht_mht_switch") begin
+      case (variant % 3)
+        0: ;
+        1: begin
+          pt_min  = 0;
+          eta_max = HtEtaMax;
+        end
+        default: begin
+          pt_min  = HtPtMax;
+          eta_max = HtEtaMax;
+        end
+      endcase
+    end
+  endfunction
+
+  // Draw random HT settings for a new bank variant
+  function automatic void draw_ht_settings(int variant);
+    int roll = $urandom_range(99, 0);
+    ht_pt_of[variant] = roll < 50 ? $urandom_range(400, 0) : roll < 70 ? $urandom_range(3000, 0) :
+        roll < 85 ? 0 : roll < 93 ? $urandom_range(HtPtMax, 0) : HtPtMax;
+    roll = $urandom_range(99, 0);
+    ht_eta_of[variant] = roll < 50 ? $urandom_range(HtEtaMax, 0) :
+        roll < 75 ? $urandom_range(800, 0) : HtEtaMax;
+  endfunction
+
   // Banked settings of the tests
   task automatic write_bank(int variant);
     bit [31:0] cut_trk, cut_clu, cut_mu;
     int seed_pt, cone_dr2;
+    int ht_pt, ht_eta;
     cut_trk = variant == 0 ? {1'b0, 11'd1800, 1'b0, 3'd1, 2'b0, 14'd4} :
         {1'b0, 11'd1500, 1'b0, 3'd2, 2'b0, 14'd10};
     cut_clu = variant == 0 ? {1'b0, 11'd1900, 1'b0, 3'd0, 2'b0, 14'd4} :
@@ -858,6 +1065,9 @@ module tb_top #(
     jet_settings(variant, seed_pt, cone_dr2);
     apb_write(AddrJetSeedPt, seed_pt);
     apb_write(AddrJetConeDr2, cone_dr2);
+    ht_settings(variant, ht_pt, ht_eta);
+    apb_write(AddrHtJetPt, ht_pt);
+    apb_write(AddrHtJetEta, ht_eta);
     for (int index = 0; index < 256; index++)
       apb_write(12'(AddrWtable + 4 * index), weight_word(index, variant));
   endtask
@@ -883,10 +1093,10 @@ module tb_top #(
     bit err;
     longint done_cycle;
     apb_read(AddrId, rdata);
-    apb_write(AddrLatency, 323, 1);
-    apb_write(AddrLatency, 481, 1);
+    apb_write(AddrLatency, LatencyMin - 1, 1);
+    apb_write(AddrLatency, LatencyMax + 1, 1);
     apb_write(AddrRelock, 0, 1);
-    apb_write(AddrCascadeWindow, 48, 1);
+    apb_write(AddrCascadeWindow, CascadeWindowMax + 1, 1);
     apb_write(12'h044, 32'h1234, 1);
     apb_read(12'h044, rdata);
 
@@ -973,7 +1183,9 @@ module tb_top #(
       end else if (roll < 20) begin
         plan.fault = FrameTimeout;
         plan.param = $urandom_range(20, 0);
-      end else if (roll < 24 && link != LinkVtx) begin
+      end else if (roll < 24 && link != LinkVtx && slot < num_events - 8) begin
+        // A slow frame outlasts its read-out, so none is sent near the end, where its late
+        // objects would reach no record
         plan.fault = FrameSlow;
         plan.param = 6;
       end
@@ -1057,25 +1269,45 @@ module tb_top #(
   task automatic send_partial(int slot);
     longint complete = slot_start(slot) + (latency - PipeDepth) + OffLocalSums;
     longint close = complete + cascade_window + 3 * chain_pos;
-    ym_casc_bits_t value = '0;
+    ym_cascade_t value = '0;
     int mode = 0;
-    value[92] = 1;
-    value[91:76] = event_of(slot);
-    value[75:51] = 25'($signed($urandom_range(60000, 0)) - 30000);
-    value[50:26] = 25'($signed($urandom_range(60000, 0)) - 30000);
-    value[25:2] = 24'($urandom_range(200000, 0));
-    value[1] = $urandom_range(19, 0) == 0;
-    value[0] = $urandom_range(19, 0) == 0;
+    value.valid = 1;
+    value.event_num = event_of(slot);
+    value.sums.px = SumXyW'(int'($urandom_range(60000, 0)) - 30000);
+    value.sums.py = SumXyW'(int'($urandom_range(60000, 0)) - 30000);
+    value.sums.sum = SumPtW'($urandom_range(200000, 0));
+    value.ht.px = SumXyW'(int'($urandom_range(40000, 0)) - 20000);
+    value.ht.py = SumXyW'(int'($urandom_range(40000, 0)) - 20000);
+    value.ht.sum = SumPtW'($urandom_range(value.sums.sum, 0));
+    value.incomplete = $urandom_range(19, 0) == 0;
+    value.saturated = $urandom_range(19, 0) == 0;
     if (test_name == "cascade_chain") begin
       mode = $urandom_range(6, 0);
       $display("tb_top: slot %0d partial mode %0d, window %0d to %0d", slot, mode, complete, close);
     end
-    // Push a few merged sums past their range
-    if ($urandom_range(19, 0) == 0) value[75:51] = 25'h0FF_FFF0;
-    if ($urandom_range(19, 0) == 0) value[50:26] = 25'h100_0010;
-    if ($urandom_range(19, 0) == 0) value[25:2] = 24'hFF_FFF0;
-    // With W + 3k above 63, let one window merge in its last cycles while the next one
-    // opens on a held partial, so both forward in the same cycle
+
+    // Push a few merged sums of either set past their range. HT jets are candidates, so the HT
+    // sum of a partial never passes its candidate sum.
+    if ($urandom_range(19, 0) == 0) value.sums.px = SumXyW'(25'h0FF_FFF0);
+    if ($urandom_range(19, 0) == 0) value.sums.py = SumXyW'(25'h100_0010);
+    if ($urandom_range(19, 0) == 0) value.sums.sum = SumPtW'(24'hFF_FFF0);
+    if ($urandom_range(19, 0) == 0) value.ht.px = SumXyW'(25'h100_0004);
+    if ($urandom_range(19, 0) == 0) value.ht.py = SumXyW'(25'h0FF_FFFC);
+    if ($urandom_range(19, 0) == 0) begin
+      value.sums.sum = SumPtW'(24'hFF_FFF8);
+      value.ht.sum   = SumPtW'(24'hFF_FFF8);
+    end
+
+    // An upstream HT sum that saturated stays at its limit
+    if ($urandom_range(19, 0) == 0) begin
+      value.sums.sum = '1;
+      value.ht.sum = '1;
+      value.saturated = 1;
+      value.ht_saturated = 1;
+    end
+
+    // A partial that arrives at the next event's C, where it is held or discarded, and an early
+    // one for the event after it
     if (test_name == "latency_max" && slot % 8 == 5) mode = 7;
     if (test_name == "latency_max" && slot % 8 == 6) mode = 1;
 
@@ -1096,12 +1328,13 @@ module tb_top #(
       1: upstream.push(complete - $urandom_range(25, 1), value);
       2: upstream.push(close + $urandom_range(8, 1), value);
       3: begin
-        value[91:76] = value[91:76] + 16'd1;
+        value.event_num = value.event_num + 16'd1;
         upstream.push(complete + $urandom_range(cascade_window, 0), value);
       end
       4: begin
         upstream.push(complete - $urandom_range(25, 10), value);
-        value[75:51] = value[75:51] + 1;
+        value.sums.px = value.sums.px + 1;
+        value.ht.py   = value.ht.py - 1;
         upstream.push(complete - $urandom_range(8, 1), value);
       end
       5: begin
@@ -1151,6 +1384,30 @@ module tb_top #(
         if (slot == 70) switch_jet_bank(3);
       end
       "jets_settings": if (slot == 4) jet_settings_sequence();
+      "ht_mht_random":
+      if (slot >= 6 && slot % 12 == 6 && slot < num_events - 12)
+        switch_ht_bank(slot / 12 + 1, slot % 36 == 30);
+      "ht_mht_edges": begin
+        if (slot == 4) ht_range_probes();
+        if (slot > 0 && slot % 15 == 0 && slot < num_events - 10) switch_ht_bank(slot / 15, 0);
+      end
+      "ht_mht_switch": begin
+        if (slot == 4) switch_ht_bank(1, 0);
+        if (slot == 20) switch_ht_bank(2, 1);
+        if (slot == 36) switch_ht_bank(3, 0);
+        if (slot == 50) switch_ht_bank(4, 1);
+      end
+      "backpressure_budget":
+      if (slot == 2) begin
+        // A burst of the whole budget, then the long-run budget on top of it for eight slots
+        stall_plan[10] = StallBudget - RecordBeats;
+        for (int record = 11; record <= 18; record++) stall_plan[record] = SlotCycles - RecordBeats;
+        // One cycle past: the trailer is on the bus at the check. Two past: a cut. Then a
+        // burst long enough to cut one record and drop the next.
+        stall_plan[30] = StallBudget - RecordBeats + 1;
+        stall_plan[42] = StallBudget - RecordBeats + 2;
+        stall_plan[54] = StallBudget + SlotCycles + 2;
+      end
       "fault_silent": if (slot == 20) extra_sync = slot_start(20) + 20;
       "watchdog_lost_token", "watchdog_extra_token", "watchdog_repeat", "watchdog_switch":
       if (slot == 2) watchdog_sequence();
@@ -1372,8 +1629,10 @@ module tb_top #(
         remove_token(13, StageAlign);
         after_clear();
 
-        // A missing token in the cycle of the clear is not checked
-        remove_token(30, StageLink);
+        // A missing token in the cycle of the clear is not checked. Take the link token of the
+        // first slot whose link step falls in the slot before the release of slot 28, so the
+        // clear comes at that release.
+        remove_token(28 + (PipeDepth - StageOffset[StageLink] - 1) / SlotCycles, StageLink);
         remove_token(28, StageRelease);
         if (model.clear_cycles[$] != slot_start(28) + latency)
           board.error($sformatf(
@@ -1480,6 +1739,103 @@ module tb_top #(
     $display("tb_top: event %0d takes JET_SEED_PT %0d and JET_CONE_DR2 %0d", event_of(target),
              seed_pt, cone_dr2);
   endtask
+
+  // Switch the HT settings alone at a later event, committed in its slot or after its read-out.
+  // The other banked settings are those of variant 0 in both banks.
+  task automatic switch_ht_bank(int variant, bit late);
+    int target, pt_min, eta_max;
+    wait (banks_ready);
+    wait_pending_clear();
+    if (test_name == "ht_mht_random") draw_ht_settings(variant);
+    ht_settings(variant, pt_min, eta_max);
+    apb_write(AddrHtJetPt, pt_min);
+    apb_write(AddrHtJetEta, eta_max);
+    target = current_slot() + 3;
+    if (late) wait_cycle(slot_start(target) + (latency - PipeDepth) + 6);
+    else wait_cycle(slot_start(target) + 5);
+    apb_write(AddrCommit, event_of(target));
+    ht_switch_target.push_back(target);
+    ht_switch_before.push_back(ht_variant);
+    ht_switch_after.push_back(variant);
+    ht_switch_late.push_back(late);
+    ht_variant = variant;
+    $display("tb_top: event %0d %s HT_JET_PT %0d and HT_JET_ETA %0d", event_of(target),
+             late ? "is named too late for" : "takes", pt_min, eta_max);
+  endtask
+
+  // HT settings take every value: the limits, and bits above the fields, which are dropped
+  task automatic ht_range_probes();
+    bit [31:0] rdata;
+    bit err;
+    bit taken = 1;
+    int pt_min, eta_max;
+    longint done_cycle;
+    bit [11:0] addr[6] = '{
+        AddrHtJetPt,
+        AddrHtJetPt,
+        AddrHtJetPt,
+        AddrHtJetEta,
+        AddrHtJetEta,
+        AddrHtJetEta
+    };
+    bit [31:0] value[6] = '{0, HtPtMax, 32'hFFFF_FFFF, 0, HtEtaMax, 32'hFFFF_F800};
+    wait (banks_ready);
+    wait_pending_clear();
+    foreach (addr[index]) begin
+      apb_access(1, addr[index], value[index], 4'hF, 0, rdata, err, done_cycle);
+      if (err) begin
+        board.error($sformatf("write of 0x%0h to 0x%03h was refused", value[index], addr[index]));
+        taken = 0;
+      end
+      apb_read(addr[index], rdata);
+    end
+    if (taken) jet_cover_now[JetCovHtRangeTaken] = 1;
+
+    // Restore the staging copy of variant 0
+    ht_settings(0, pt_min, eta_max);
+    apb_write(AddrHtJetPt, pt_min);
+    apb_write(AddrHtJetEta, eta_max);
+    $display("tb_top: HT setting range probes done at cycle %0d", model.cycle);
+  endtask
+
+  // Records around each HT switch: bank, late flag and local HT from the bench's own settings
+  function automatic void check_ht_switches();
+    foreach (ht_switch_target[index]) begin
+      int first = ht_switch_late[index] ? ht_switch_target[index] + 1 : ht_switch_target[index];
+      for (int slot = first - 2; slot <= first + 1; slot++) begin
+        int variant = slot < first ? ht_switch_before[index] : ht_switch_after[index];
+        int pt_min, eta_max;
+        longint expected;
+        if (!checked_header.exists(slot) || !record_ht.exists(slot)) begin
+          board.error($sformatf("no correct record of slot %0d for the HT switch check", slot));
+          continue;
+        end
+        ht_settings(variant, pt_min, eta_max);
+        expected =
+            beats_ht(checked_jets[JetBeats*slot], checked_jets[JetBeats*slot+1], pt_min, eta_max);
+        if (expected >= 0 && expected != record_ht[slot])
+          board.error($sformatf(
+                      "slot %0d local HT %0d, expected %0d with HT_JET_PT %0d HT_JET_ETA %0d",
+                      slot,
+                      record_ht[slot],
+                      expected,
+                      pt_min,
+                      eta_max
+                      ));
+        if (slot == first && checked_header[slot][35] != ht_switch_late[index])
+          board.error($sformatf(
+                      "slot %0d late_commit %0d after an HT commit for slot %0d",
+                      slot,
+                      checked_header[slot][35],
+                      ht_switch_target[index]
+                      ));
+        if (slot == first && checked_header[slot][34] == checked_header[slot-1][34])
+          board.error($sformatf("slot %0d did not take the HT switch", slot));
+      end
+      $display("tb_top: HT switch for slot %0d checked from slot %0d", ht_switch_target[index],
+               first);
+    end
+  endfunction
 
   // Jet settings outside their ranges, at their limits and after a byte merge
   task automatic jet_range_probes();
@@ -1941,7 +2297,12 @@ module tb_top #(
         cascade_window = CascadeWindowMax;
       end
       "seam": num_events = 36;
-      "jets_random", "jets_settings": num_events = 120;
+      "jets_random", "jets_settings", "ht_mht_random": num_events = 120;
+      "ht_mht_edges", "ht_mht_switch": num_events = 60;
+      "backpressure_budget": begin
+        num_events = 70;
+        stall_permille = 0;
+      end
       "jets_ties": num_events = 48;
       "jets_saturated": num_events = 60;
       "jets_seam": begin
@@ -1970,8 +2331,8 @@ module tb_top #(
 
     // Read-outs start two cycles before phase 0, so a clear abandons one in progress and the
     // next normal record comes P + 62 cycles after the clear
-    if (test_name == "watchdog_extra_token") latency = 446;
-    if (test_name == "watchdog_extra_every") latency = 446;
+    if (test_name == "watchdog_extra_token") latency = PipeDepth + 190;
+    if (test_name == "watchdog_extra_every") latency = PipeDepth + 190;
 
     // A disabled cluster link, and ids other than the link numbers
     if (test_name == "fault_crc") link_enable_map = 6'h3B;
@@ -1984,8 +2345,10 @@ module tb_top #(
     string prefix = Cfg == YmCfgFull ? "/" : "/reduced_";
     case (test_name)
       "clean_full", "latency_min", "latency_max", "fault_overcap", "throughput",
-          "fault_skew", "backpressure_cut", "watchdog_backpressure":
+          "fault_skew", "backpressure_cut", "watchdog_backpressure", "backpressure_budget":
       return {case_dir, prefix, "full.txt"};
+      "ht_mht_random", "ht_mht_switch": return {case_dir, prefix, "jets.txt"};
+      "ht_mht_edges": return {case_dir, prefix, "ht_edges.txt"};
       "seam": return {case_dir, prefix, "seam.txt"};
       "jets_random", "jets_settings": return {case_dir, prefix, "jets.txt"};
       "jets_seam": return {case_dir, prefix, "jets_seam.txt"};
@@ -2047,6 +2410,11 @@ module tb_top #(
     apb_done = 0;
     prev_seed_pt = -1;
     prev_cone_dr2 = -1;
+    prev_ht_pt = -1;
+    prev_ht_eta = -1;
+    ht_variant = 0;
+    stall_left = 0;
+    record_open = 0;
     edge_on_time = -1;
     edge_late = -1;
 
@@ -2119,6 +2487,9 @@ module tb_top #(
     join
     drain();
     if (test_name == "jets_settings") check_commit_edges();
+    if (ht_test()) check_ht_switches();
+    if (test_name == "backpressure_budget" && stall_plan.size() > 0)
+      board.error($sformatf("%0d planned stall bursts never started", stall_plan.size()));
     repeat (2) @(negedge clk);
     board.final_checks();
     if (board.dump_fd != 0) $fclose(board.dump_fd);

@@ -12,7 +12,8 @@ TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mi
   fault_duplicate fault_lock_majority fault_overcap fault_saturated cascade_chain \
   commit_slot backpressure_cut throughput watchdog_lost_token watchdog_extra_token \
   watchdog_extra_every watchdog_repeat watchdog_switch watchdog_backpressure regs_busy_edge \
-  jets_random jets_seam jets_ties jets_saturated jets_settings
+  jets_random jets_seam jets_ties jets_saturated jets_settings ht_mht_random ht_mht_edges \
+  ht_mht_switch backpressure_budget
 
 # Fixed seed per test
 TOP_SEED_clean_full := 101
@@ -48,6 +49,10 @@ TOP_SEED_jets_seam := 152
 TOP_SEED_jets_ties := 153
 TOP_SEED_jets_saturated := 154
 TOP_SEED_jets_settings := 155
+TOP_SEED_ht_mht_random := 161
+TOP_SEED_ht_mht_edges := 162
+TOP_SEED_ht_mht_switch := 163
+TOP_SEED_backpressure_budget := 164
 
 .PHONY: top-build throughput $(addprefix top-,$(TOP_TESTS))
 

@@ -215,8 +215,9 @@ package ym_env_pkg;
 
     function void push(longint cycle, ym_casc_bits_t value);
       ym_casc_out_t transfer;
+      ym_cascade_t partial = ym_cascade_t'(value);
       int position = queue.size();
-      if (verbose) $display("ym_cascade_src: partial %0d for cycle %0d", value[91:76], cycle);
+      if (verbose) $display("ym_cascade_src: partial %0d for cycle %0d", partial.event_num, cycle);
       transfer.cycle = cycle;
       transfer.value = value;
       for (int index = 0; index < queue.size(); index++) begin
@@ -235,9 +236,8 @@ package ym_env_pkg;
     endfunction
   endclass
 
-  // Record storage slots and the stall budget after a release
-  localparam int NumRecordSlots = 3;
-  localparam int StallBudget = 88;
+  // Cycles after a release at which an unfinished record whose storage is needed is cut
+  localparam int StallBudget = 124;
 
   // Record and cascade checks against the model
   class ym_scoreboard;
@@ -373,7 +373,7 @@ package ym_env_pkg;
         return;
       end
 
-      // Records left out before this one were dropped whole at release + 88
+      // Records left out before this one were dropped whole at release + StallBudget
       for (int index = 0; index < position; index++) begin
         ym_record dropped = model.records.pop_front();
         longint   drop_cycle = dropped.release_cycle + StallBudget;
@@ -387,9 +387,10 @@ package ym_env_pkg;
                 ));
         else if (!have_prev || last_done < drop_cycle)
           error($sformatf(
-                "record of slot %0d dropped although the bus was free at %0d (release + 88)",
+                "record of slot %0d dropped although the bus was free at %0d (release + %0d)",
                 dropped.slot,
-                drop_cycle
+                drop_cycle,
+                StallBudget
                 ));
         drop_cycles.push_back(drop_cycle);
         model.irq_set(IrqRecordDrop, drop_cycle - 1, drop_cycle + 2 * NumRecordSlots);
@@ -412,7 +413,7 @@ package ym_env_pkg;
               ));
       start = have_prev && last_done >= release_cycle ? last_done : first_offer;
 
-      // Stall check from release + 88 while a later slot needs the storage
+      // Stall check from release + StallBudget while a later slot needs the storage
       deadline = release_cycle + StallBudget;
       if (storage_needed(expected) && trailer_offer > deadline) begin
         if (start >= deadline) begin
@@ -428,6 +429,14 @@ package ym_env_pkg;
           foreach (accepted[index]) if (accepted[index] < deadline) expected_beats++;
         end
       end
+      // Records that used the whole burst budget, and trailers on the bus at the check
+      if (storage_needed(expected) && !truncated && accepted[$] == deadline - 1)
+        model.cover_now[CovStallAtBudget] = 1;
+      if (storage_needed(expected) && trailer_offer == deadline) begin
+        model.cover_now[CovTrailerAtCheck] = 1;
+        if (model.verbose)
+          $display("tb_top: trailer of slot %0d on the bus at the check, %0d", slot16, deadline);
+      end
       if (truncated) begin
         records_cut++;
         cuts_since_reset++;
@@ -440,7 +449,9 @@ package ym_env_pkg;
               slot16,
               beats_sent,
               expected_beats,
-              truncated ? " (cut at release + 88)" : ""
+              truncated ? $sformatf(
+                  " (cut at release + %0d)", StallBudget
+              ) : ""
               ));
 
       // Fields taken when the record starts; events in that cycle count toward the next.
@@ -485,8 +496,8 @@ package ym_env_pkg;
         if (expected.jets_lost) jets_lost++;
       end
       if (dump_fd != 0) begin
-        $fwrite(dump_fd, "J %0d %0d %0d\n", expected.jet_seed_pt, expected.jet_cone_dr2,
-                expected.jets_lost);
+        $fwrite(dump_fd, "J %0d %0d %0d %0d %0d\n", expected.jet_seed_pt, expected.jet_cone_dr2,
+                expected.jets_lost, expected.ht_jet_pt, expected.ht_jet_eta);
         $fwrite(dump_fd, "R %0d %0d\n", slot16, beats.size());
         foreach (beats[index]) $fwrite(dump_fd, "%h\n", beats[index]);
       end
@@ -642,6 +653,7 @@ package ym_env_pkg;
 
     // Output of the jet unit against the model, in a cycle where its token is set
     function void check_jets(ym_jets_t seen);
+      ym_record record;
       ym_mjet_t jets[$];
       ym_jets_t expected;
       longint slot = -1;
@@ -652,7 +664,8 @@ package ym_env_pkg;
         error($sformatf("jets of slot %0d not expected", seen.slot));
         return;
       end
-      expected = jets_value(jets, slot);
+      record   = model.readout_of_slot(slot);
+      expected = jets_value(jets, slot, record.ht_jet_pt, record.ht_jet_eta);
       if (seen != expected)
         error($sformatf(
               "jets of slot %0d differ\n  seen     %h\n  expected %h", seen.slot, seen, expected));
@@ -661,11 +674,13 @@ package ym_env_pkg;
     // Cascade output, sampled every cycle out of reset
     function void cascade_port(ym_casc_bits_t value);
       longint cycle = model.cycle;
+      ym_cascade_t transfer_seen = ym_cascade_t'(value);
+      bit valid = transfer_seen.valid;
       while (model.cascade_out.size() > 0 && model.cascade_out[0].cycle < cycle) begin
         error($sformatf("cascade_o transfer due at %0d did not come", model.cascade_out[0].cycle));
         void'(model.cascade_out.pop_front());
       end
-      if (value[92]) begin
+      if (valid) begin
         if (model.cascade_out.size() > 0 && model.cascade_out[0].cycle == cycle) begin
           ym_casc_out_t transfer = model.cascade_out.pop_front();
           cascade_seen++;

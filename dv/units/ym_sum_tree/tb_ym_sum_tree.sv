@@ -393,7 +393,7 @@ module tb_ym_sum_tree;
     end else begin
       report.merged = local_sums[k][s];
       report.merged_ht = local_ht[k][s];
-      report.incomplete = locked[k][s] && k != 0 || jets_lost(k, s);
+      report.incomplete = locked[k][s] && (k != 0 || jets_lost(k, s));
     end
     return report;
   endfunction
@@ -837,7 +837,8 @@ module tb_ym_sum_tree;
     for (int i = 0; i < seen_merge[k].size(); i++) begin
       ym_merge_t report;
       report = seen_merge[k][i].merge;
-      if (report.local_sums == local_sums[k][s] && report.local_ht == '0 && report.incomplete) begin
+      if (report.local_sums == local_sums[k][s] && report.local_ht == '0 &&
+          report.incomplete == locked[k][s]) begin
         reported = 1;
         for (int j = 0; j < seen_forward[k].size(); j++) begin
           ym_cascade_t partial;
@@ -1078,7 +1079,7 @@ module tb_ym_sum_tree;
     expect_jets_taken(4, 4);
     expect_jets_taken(3, 6);
     expect_jets_taken(7, 7);
-    want_incomplete = '{1, 1, 1, 2, 3, 4, 4, 5};
+    want_incomplete = '{1, 1, 1, 2, 3, 3, 4, 5};
     for (int unsigned k = 0; k < NumInst; k++) begin
       expect_count("incomplete events", count_flag(k, FlagIncomplete), want_incomplete[k]);
     end
