@@ -1019,14 +1019,14 @@ that event's settings, and from its own commits, range probes and upsets.
      - Top-level ``ht_mht_edges`` (``HT_JET_PT`` 0) and ``ht_mht_switch``
    * - ``c_ht_no_jet``
      - An event of two or more jets in which no jet is an HT jet
-     - Top-level ``ht_mht_edges`` (``HT_JET_PT`` at its largest value) and
-       ``ht_mht_switch``
+     - Top-level ``ht_mht_switch`` and ``ht_mht_edges`` (``HT_JET_PT`` at its
+       largest value)
    * - ``c_ht_settings_switch``
      - A record whose ``HT_JET_PT`` or ``HT_JET_ETA`` differs from that of the
        record before it
      - Top-level ``ht_mht_switch`` and ``ht_mht_random``
    * - ``c_ht_range_taken``
-     - Writes of 0, the largest value and all ones to ``HT_JET_PT`` and
+     - Writes of 0, the largest value and all ones to both ``HT_JET_PT`` and
        ``HT_JET_ETA``, all taken
      - Top-level ``ht_mht_edges``
 
