@@ -1026,8 +1026,8 @@ that event's settings, and from its own commits, range probes and upsets.
        record before it
      - Top-level ``ht_mht_switch`` and ``ht_mht_random``
    * - ``c_ht_range_taken``
-     - Writes of 0, the largest value and all ones to both ``HT_JET_PT`` and
-       ``HT_JET_ETA``, all taken
+     - Writes of 0, the largest value and all ones are taken by
+       both ``HT_JET_PT`` and ``HT_JET_ETA``
      - Top-level ``ht_mht_edges``
 
 Formal proofs
