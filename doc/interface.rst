@@ -8,7 +8,8 @@ slot of 64 cycles, and sends exactly one 55-beat record per slot at a fixed
 latency L after the slot starts. Each record holds up to 96 weighted
 candidates, the local and chained transverse-momentum sums, the missing
 transverse energy (MET), the per-link status of the event, up to eight
-seeded-cone jets, and the chained jet HT and missing HT (MHT). A cascade port
+seeded-cone jets, the chained jet HT and missing HT (MHT), and the chained
+track-only MET. A cascade port
 pair chains the partial sums of the instances of one chip.
 
 This document specifies what you see at the ports and registers, completely
@@ -63,11 +64,11 @@ All ports are synchronous to ``clk``. The link ports are arrays ``[5:0]``.
      - Marks the header word of a frame
    * - ``cascade_i``
      - in
-     - 168
+     - 243
      - Partial sums from the upstream instance, push only (``ym_cascade_t``)
    * - ``cascade_o``
      - out
-     - 168
+     - 243
      - Partial sums to the downstream instance (``ym_cascade_t``); fields other than ``valid`` are undefined while ``valid`` is low
    * - ``paddr_i``
      - in
@@ -122,8 +123,9 @@ All ports are synchronous to ``clk``. The link ports are arrays ``[5:0]``.
      - 1
      - Level interrupt: any bit set in both ``IRQ_STATUS`` and ``IRQ_MASK``
 
-The cascade struct ``ym_cascade_t`` is 168 bits wide. One transfer carries
-every partial of an event: the candidate sums and the HT sums.
+The cascade struct ``ym_cascade_t`` is 243 bits wide. One transfer carries
+every partial of an event: the candidate sums, the HT sums and the track
+sums.
 
 .. list-table:: Cascade transfer
    :header-rows: 1
@@ -131,39 +133,51 @@ every partial of an event: the candidate sums and the HT sums.
    * - Bits
      - Field
      - Description
-   * - 167
+   * - 242
      - ``valid``
      - One cycle per transfer
-   * - 166:151
+   * - 241:226
      - ``event_num``
      - Event number of the partial
-   * - 150:126
+   * - 225:201
      - ``px``
      - Candidate px sum, signed, 0.25 GeV per count
-   * - 125:101
+   * - 200:176
      - ``py``
      - Candidate py sum, signed, 0.25 GeV per count
-   * - 100:77
+   * - 175:152
      - ``sum``
      - Candidate scalar sum, unsigned, 0.25 GeV per count
-   * - 76:52
+   * - 151:127
      - ``ht.px``
      - px sum of the HT jets, signed, 0.25 GeV per count
-   * - 51:27
+   * - 126:102
      - ``ht.py``
      - py sum of the HT jets, signed, 0.25 GeV per count
-   * - 26:3
+   * - 101:78
      - ``ht.sum``
      - HT, unsigned, 0.25 GeV per count
-   * - 2
+   * - 77:53
+     - ``trk.px``
+     - px sum of the vertex candidates, signed, 0.25 GeV per count
+   * - 52:28
+     - ``trk.py``
+     - py sum of the vertex candidates, signed, 0.25 GeV per count
+   * - 27:4
+     - ``trk.sum``
+     - pT sum of the vertex candidates, unsigned, 0.25 GeV per count
+   * - 3
      - ``incomplete``
      - Some instance up the chain left out its upstream partial
-   * - 1
+   * - 2
      - ``saturated``
      - Some candidate sum up the chain saturated
-   * - 0
+   * - 1
      - ``ht_saturated``
      - Some HT sum up the chain saturated
+   * - 0
+     - ``trk_saturated``
+     - Some track sum up the chain saturated
 
 Clock and reset
 ===============
@@ -691,22 +705,27 @@ Local sums
 
 The local candidate sums of an event are px = sum of candidate px, py = sum of
 candidate py, and sum = sum of candidate weighted pT, over all 96 candidate
-slots, exact. The local HT sums are those of the HT and MHT section. Both sets
-have the same widths (25 bits signed, 25 bits signed, 24 bits unsigned), which
+slots, exact. The local HT sums are those of the HT and MHT section. The local
+track sums are the same three sums taken only over the candidate slots whose
+``vertex`` bit is set (see Candidate), so over the charged candidates with
+weight 128 and the claimed muons whose track passes the vertex window, whose
+weighted pT is their pT. They are complete with the candidate sums. The three
+sets have the same widths (25 bits signed, 25 bits signed, 24 bits unsigned), which
 hold eight chained instances of 96 full-scale candidates (8 x 96 x 16383 <
 2^24). A jet's members are candidates of the event and no candidate is in two
 jets, so each HT sum is at most the sum of the magnitudes of the candidates'
-values, which is at most 96 x 16383 per instance.
+values, which is at most 96 x 16383 per instance. The track sums are a part of
+the candidate sums and are bounded in the same way.
 
 Cascade merge
 -------------
 
 ``CHAIN_POS`` k gives the instance's place in the chain, 0 for the head. Let C
 be the cycle in which every local partial of an event is complete: read-out
-start + 250. The candidate sums are complete at R + 212 and the HT sums,
-which need the jets, at R + 250. The hop latency is h = 2. A partial is one
-transfer with both sets, and the rules below apply to both sets together: they
-are merged, held, discarded and forwarded as one.
+start + 250. The candidate and track sums are complete at R + 212 and the HT
+sums, which need the jets, at R + 250. The hop latency is h = 2. A partial is
+one transfer with the three sets, and the rules below apply to the three sets
+together: they are merged, held, discarded and forwarded as one.
 
 * The head (k = 0) ignores ``cascade_i``. At C it drives ``cascade_o`` with its
   local sums for one cycle, two cycles later (at C + 2), and its merged sums
@@ -729,26 +748,28 @@ are merged, held, discarded and forwarded as one.
   which then finds the hold register free. If two open windows carry the
   partial's number, it merges into the older event. A held partial stays held
   across unlocked events and while the timer is stopped.
-* The merged ``incomplete``, ``saturated`` and ``ht_saturated`` flags are the
-  OR of the instance's own and the partial's flags.
+* The merged ``incomplete``, ``saturated``, ``ht_saturated`` and
+  ``trk_saturated`` flags are the OR of the instance's own and the partial's
+  flags.
 * Each merged sum that does not fit its width saturates at the largest value
   of its sign on its own. A candidate sum that saturates sets ``saturated``,
-  and an HT sum that saturates sets ``ht_saturated``.
+  an HT sum ``ht_saturated`` and a track sum ``trk_saturated``.
 * An unlocked event has no window: it neither merges nor forwards, and its
   merged sums equal its local sums (zero).
 
 Because every instance closes h + 1 cycles after the one before it, a partial
 forwarded at an instance's close arrives in the next instance's window. The MET
 must be ready before the sums beat leaves (see Schedule), which bounds W by
-W + 3k <= 57. ``CASCADE_WINDOW`` accepts 0 to 35, which fits a chain of eight.
-Because W + 3k is then at most 56, the windows of two events never overlap.
+W + 3k <= 56. ``CASCADE_WINDOW`` accepts 0 to 35, which fits a chain of eight,
+and the windows of two events then never overlap.
 
 Missing transverse energy
 =========================
 
-The MET vector is (-px, -py) of the merged candidate sums, and the MHT vector
-is (-px, -py) of the merged HT sums. The magnitude and angle of each are
-formed by the same algorithm, given here for the MET. With
+The MET vector is (-px, -py) of the merged candidate sums, the MHT vector is
+(-px, -py) of the merged HT sums, and the track MET vector is (-px, -py) of
+the merged track sums. The magnitude and angle of each are formed by the same
+algorithm, given here for the MET. With
 a = max(\|px\|, \|py\|) and
 b = min(\|px\|, \|py\|):
 
@@ -818,7 +839,7 @@ the trailer. Reserved bits are zero.
    * - 63:56
      - ``version``
      - Release version of the record format, major in [7:4] and minor in
-       [3:0], ``0x12`` for 1.2
+       [3:0], ``0x13`` for 1.3
    * - 73:64
      - ``vtx_z0``
      - Vertex z0 used by the event
@@ -879,6 +900,10 @@ always on beat 40 + m, and slots beyond a collection's cap are empty.
    * - 101
      - ``claimed``
      - Charged slot whose track claimed a muon, or muon slot claimed by a track
+   * - 116
+     - ``vertex``
+     - Charged candidate with weight 128, or claimed muon whose track passes
+       the vertex window; the candidate enters the track sums
    * - 115:102
      - ``pt_raw``
      - pT before weighting (the residual for a neutral)
@@ -893,7 +918,7 @@ named are zero.
    * - Kind
      - Fields
    * - Charged
-     - ``ctype`` 1; ``eta``, ``phi``, ``z0``, ``charge``, ``sat``, ``link`` and ``index`` of the track; ``pt_raw`` the track's pT; ``weight`` 0 or 128; ``pt``, ``px``, ``py`` weighted
+     - ``ctype`` 1; ``eta``, ``phi``, ``z0``, ``charge``, ``sat``, ``link`` and ``index`` of the track; ``pt_raw`` the track's pT; ``weight`` 0 or 128; ``vertex`` 1 when the weight is 128; ``pt``, ``px``, ``py`` weighted
    * - Claimed charged slot
      - ``ctype`` 0; ``claimed`` 1; ``link``, ``index`` and ``pt_raw`` of the track
    * - Neutral
@@ -901,7 +926,7 @@ named are zero.
    * - Standalone muon
      - ``ctype`` 3; ``eta``, ``phi``, ``sat``, ``link``, ``index`` and ``pt_raw`` of the muon; ``weight`` 128; ``pt``, ``px``, ``py``
    * - Claimed muon
-     - ``ctype`` 3; ``claimed`` 1; ``eta``, ``phi``, ``z0``, ``charge``, ``sat`` and ``pt_raw`` of the track; ``link`` and ``index`` of the muon; ``weight`` 128; ``pt``, ``px``, ``py``
+     - ``ctype`` 3; ``claimed`` 1; ``eta``, ``phi``, ``z0``, ``charge``, ``sat`` and ``pt_raw`` of the track; ``link`` and ``index`` of the muon; ``weight`` 128; ``vertex`` 1 when \|z0_t - z0_vertex\| <= ``PV_DZ`` for the track, as for a charged candidate; ``pt``, ``px``, ``py``
 
 The sums beat packs two ``ym_sums_t`` values, each 74 bits with ``px`` in its
 top 25 bits, ``py`` in the next 25 and ``sum`` in its low 24.
@@ -1016,10 +1041,35 @@ section. Both jet beats are zero in an empty record.
    * - 127:104
      - local ``ht.sum``
      - This instance's own HT, unsigned
+   * - 151:128
+     - merged ``trk.sum``
+     - Track pT sum, unsigned
+   * - 176:152
+     - merged ``trk.py``
+     - Signed
+   * - 201:177
+     - merged ``trk.px``
+     - Signed
+   * - 217:202
+     - ``trkmet_mag``
+     - Track MET magnitude, 0.25 GeV
+   * - 229:218
+     - ``trkmet_angle``
+     - Track MET angle, binary
+   * - 230
+     - ``trkmet_ovf``
+     - Track MET magnitude saturated
+   * - 231
+     - ``trk_saturated``
+     - A merged track sum saturated
+   * - 255:232
+     - local ``trk.sum``
+     - This instance's own track pT sum, unsigned
 
 The event-sums beat is zero in an empty record and in a record whose sums beat
 has ``sums_lost`` set. The ``incomplete`` and ``merged_partial`` flags of the
-sums beat cover the HT sums too, because both sets travel in one transfer.
+sums beat cover the HT and track sums too, because the three sets travel in
+one transfer.
 
 .. list-table:: Trailer beat (beat 54)
    :header-rows: 1
@@ -1112,9 +1162,9 @@ are written to and read from the staging bank.
    * - 0x000
      - ``ID``
      - RO
-     - 0x594D0102
+     - 0x594D0103
      - [31:16] block identifier 0x594D, [15:8] major and [7:0] minor release
-       version (1.2)
+       version (1.3)
    * - 0x004
      - ``CTRL``
      - RW
@@ -1472,8 +1522,8 @@ predicted are both misses.
      - merged sums of the event's slot
      - once, from C + 2 to close + 2 (see Cascade merge)
    * - MET
-     - magnitudes and angles of the MET and MHT
-     - 23 cycles after the sum tree's token
+     - magnitudes and angles of the MET, MHT and track MET
+     - 24 cycles after the sum tree's token
    * - Record packer
      - a record that is not empty at its release time
      - R + 284
@@ -1639,8 +1689,10 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - sum tree token, at most close + 2
    * - MHT vector enters the same pipeline
      - one cycle later
-   * - MET and MHT complete, both reaching the record packer in one cycle
-     - sum tree token + 23, at most close + 25 and at most 332
+   * - Track MET vector enters the same pipeline
+     - two cycles later
+   * - MET, MHT and track MET complete, reaching the record packer in one cycle
+     - sum tree token + 24, at most close + 26 and at most 332
    * - Record released
      - P = 284
    * - Sums beat offered, earliest
@@ -1689,7 +1741,7 @@ one, or within its own reuse interval:
    * - Sum accumulators
      - 160 to 212
      - 64
-   * - Candidate sums waiting for C
+   * - Candidate and track sums waiting for C
      - 212 to 250
      - 64
    * - Jet capture (double)
@@ -1702,7 +1754,7 @@ one, or within its own reuse interval:
      - 208 to 248
      - 64
    * - Cascade window and merged sums
-     - 250 to 309
+     - 250 to 310
      - 64
    * - Record storage slot
      - 160 to 284 + 124

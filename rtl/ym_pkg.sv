@@ -88,7 +88,7 @@ package ym_pkg;
   localparam int unsigned JetBeats = 2;
   localparam int unsigned BeatEventSums = 53;
   localparam int unsigned BeatTrailer = 54;
-  localparam logic [7:0] RecordVersion = 8'h12;
+  localparam logic [7:0] RecordVersion = 8'h13;
   localparam int unsigned NumRecordSlots = 4;
 
   // Jets
@@ -136,7 +136,7 @@ package ym_pkg;
   localparam int unsigned OffUnpackToken = 36;
   localparam int unsigned MergeLatency = 2;
   localparam int unsigned VectorLatency = 22;
-  localparam int unsigned MetVectors = 2;
+  localparam int unsigned MetVectors = 3;
   localparam int unsigned MetMagLatency = VectorLatency + MetVectors - 1;
   localparam int unsigned MetLatency = MergeLatency + MetMagLatency;
   localparam int unsigned RxLatency = 2;
@@ -279,7 +279,8 @@ package ym_pkg;
   } ym_ctype_e;
 
   typedef struct packed {
-    logic [11:0]              reserved;
+    logic [10:0]              reserved;
+    logic                     vertex;
     logic [PtW-1:0]           pt_raw;
     logic                     claimed;
     logic                     absorbed;
@@ -345,15 +346,17 @@ package ym_pkg;
     ym_sums_t                    ht;
   } ym_jets_t;
 
-  // One transfer per event: candidate sums and HT sums
+  // One transfer per event: candidate, HT and track sums
   typedef struct packed {
     logic              valid;
     logic [EventW-1:0] event_num;
     ym_sums_t          sums;
     ym_sums_t          ht;
+    ym_sums_t          trk;
     logic              incomplete;
     logic              saturated;
     logic              ht_saturated;
+    logic              trk_saturated;
   } ym_cascade_t;
 
   typedef struct packed {
@@ -363,10 +366,13 @@ package ym_pkg;
     ym_sums_t         merged;
     ym_sums_t         local_ht;
     ym_sums_t         merged_ht;
+    ym_sums_t         local_trk;
+    ym_sums_t         merged_trk;
     logic             merged_partial;
     logic             incomplete;
     logic             saturated;
     logic             ht_saturated;
+    logic             trk_saturated;
     logic             head;
   } ym_merge_t;
 
@@ -378,19 +384,23 @@ package ym_pkg;
   } ym_polar_t;
 
   typedef struct packed {
-    logic              valid;
-    logic [SlotW-1:0]  slot;
-    ym_sums_t          local_sums;
-    ym_sums_t          merged;
-    ym_sums_t          local_ht;
-    ym_sums_t          merged_ht;
-    logic              merged_partial;
-    logic              incomplete;
-    logic              saturated;
-    logic              ht_saturated;
-    logic              head;
-    ym_polar_t         met;
-    ym_polar_t         mht;
+    logic             valid;
+    logic [SlotW-1:0] slot;
+    ym_sums_t         local_sums;
+    ym_sums_t         merged;
+    ym_sums_t         local_ht;
+    ym_sums_t         merged_ht;
+    ym_sums_t         local_trk;
+    ym_sums_t         merged_trk;
+    logic             merged_partial;
+    logic             incomplete;
+    logic             saturated;
+    logic             ht_saturated;
+    logic             trk_saturated;
+    logic             head;
+    ym_polar_t        met;
+    ym_polar_t        mht;
+    ym_polar_t        trkmet;
   } ym_met_t;
 
   // Record beats
@@ -434,7 +444,12 @@ package ym_pkg;
   } ym_status_beat_t;
 
   typedef struct packed {
-    logic [127:0]      reserved;
+    logic [SumPtW-1:0] local_trk;
+    logic              trk_saturated;
+    logic              trkmet_ovf;
+    logic [AngleW-1:0] trkmet_angle;
+    logic [MetW-1:0]   trkmet_mag;
+    ym_sums_t          merged_trk;
     logic [SumPtW-1:0] local_ht;
     logic              ht_saturated;
     logic              mht_ovf;
