@@ -10,7 +10,9 @@ with the requirements and the interface specification only, added R3-1 to
 R3-8. The plan of the later features (jets, HT and MHT, track-only MET) was
 reviewed in the same way and added DR-15 to DR-20. The specification of the
 HT and MHT was reviewed, with the requirements, the plan and the
-specification only, before its RTL was changed, and added R4-1 to R4-5. The
+specification only, before its RTL was changed, and added R4-1 to R4-5, and
+the specification of the track-only MET was reviewed in the same way and added
+R5-1 to R5-3. The
 table gives each case, its severity,
 the fix that the specification now carries, and the test or run that covers
 it. A test is named by its folder under ``dv/units/`` or by its top-level test
@@ -296,3 +298,29 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - The register map says that ``COMMIT`` is written after every banked
        register and table word of the new setting.
      - ``ht_mht_switch``
+   * - R5-1
+     - An instance whose vertex link fails uses ``DEFAULT_Z0``, so its track
+       sums select the wrong tracks. The instance's own record shows
+       ``vtx_missing``, but the chained track MET of the last instance carries
+       no flag for it. The MET has had the same gap through the charged
+       weights since release 1.0.
+     - minor
+     - Not fixed. The cascade transfer would need a ``vtx_missing`` bit merged
+       like ``incomplete``. Listed in the README's known issues.
+     - Not covered
+   * - R5-2
+     - An upset removes the jets, the clear comes at the event's release, and
+       the event's window is still open then. One sentence said the event
+       still sends its partial, the Clear section says the sum tree drops it.
+     - serious
+     - The partial is sent only if the sum tree forwarded it before the
+       clear, as the Clear section says.
+     - ``watchdog_lost_token``
+   * - R5-3
+     - A lost jets token sets ``incomplete``, which covers every set of the
+       transfer, while its meaning said only that a partial was left out.
+     - minor
+     - The meaning of ``incomplete`` now names the lost jets too. A flag per
+       set was not added.
+     - ``ym_sum_tree`` (jets dropped), ``watchdog_lost_token``
+

@@ -157,7 +157,8 @@ every partial of an event: the candidate sums and the HT sums.
      - HT, unsigned, 0.25 GeV per count
    * - 2
      - ``incomplete``
-     - Some instance up the chain left out its upstream partial
+     - Some instance up the chain left out its upstream partial or lost its
+       jets
    * - 1
      - ``saturated``
      - Some candidate sum up the chain saturated
@@ -678,10 +679,11 @@ to a watchdog clear have HT sums of zero. The sum tree takes an event's local
 HT sums only from the jets of that event's own slot, in their scheduled cycle
 (R + 248). When an upset removed them, the local HT sums are zero and, for a
 locked event, the event's transfer and record carry ``incomplete``, as if a
-partial were missing. The watchdog clears the pipeline for that miss, but an event whose
-record is released by the clear still sends its partial and its record. The MHT vector is (-``ht.px``,
--``ht.py``) of the merged HT sums, and its magnitude and angle follow the
-MET's algorithm below.
+partial were missing. The watchdog clears the pipeline for that miss. An event
+whose record is released by the clear still sends its record, and it sends its
+partial only if the sum tree forwarded it before the clear (see Watchdog,
+Clear). The MHT vector is (-``ht.px``, -``ht.py``) of the merged HT sums, and
+its magnitude and angle follow the MET's algorithm below.
 
 Sums and cascade
 ================
@@ -947,7 +949,8 @@ top 25 bits, ``py`` in the next 25 and ``sum`` in its low 24.
      - An upstream partial was merged
    * - 179
      - ``incomplete``
-     - The upstream partial was left out, here or up the chain
+     - The upstream partial was left out, or an instance lost its jets to an
+       upset, here or up the chain
    * - 180
      - ``head``
      - ``CHAIN_POS`` is 0
@@ -1639,7 +1642,7 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - sum tree token, at most close + 2
    * - MHT vector enters the same pipeline
      - one cycle later
-   * - MET and MHT complete, both reaching the record packer in one cycle
+   * - MET and MHT complete, together in one cycle
      - sum tree token + 23, at most close + 25 and at most 332
    * - Record released
      - P = 284
