@@ -800,16 +800,18 @@ event waiting for its jets, one event context and one held partial.
    * - Cycle
      - Step
    * - R + 161 + k
-     - Add the two candidates of beat k
+     - Add the two candidates of beat k, and apart from them the two whose
+       ``vertex`` bit is set
    * - R + 162 + k
      - Accumulate, restarting at beat 0
    * - R + 212
-     - Keep the candidate sums, with the event's number, slot and lock
+     - Keep the candidate and track sums, with the event's number, slot and
+       lock
    * - R + 248
      - Take the HT sums from the jets of the waiting event's slot, or zero
        and mark the event incomplete when they did not come
    * - C = R + 250
-     - Load both sets into the context, then count its age
+     - Load the three sets into the context, then count its age
    * - C to close
      - Merge a partial whose number matches and that arrives inside the
        window, saturating each sum. Forward the merged sums and report the
@@ -832,8 +834,8 @@ partial is merged as if it arrived then when its number matches, and discarded
 otherwise. Its match against the opening context is registered a cycle ahead,
 from the next state of the hold register and the context, so the choice
 between the held and the incoming partial leaves a flop and not a compare.
-The two sets merge as one transfer, and each of the six sums saturates on
-its own, setting ``saturated`` or ``ht_saturated``. The discard pulse for ``CASCADE_DISCARDS`` is a held partial that the opening
+The three sets merge as one transfer, and each of the nine sums saturates on
+its own, setting ``saturated``, ``ht_saturated`` or ``trk_saturated``. The discard pulse for ``CASCADE_DISCARDS`` is a held partial that the opening
 context does not take, or an unmatched partial that finds the hold register
 full.
 
@@ -858,9 +860,10 @@ ym_met_mag
 ----------
 
 The MET unit takes the merge report and computes the magnitude and angle of
-the MET and MHT vectors through one 22-cycle pipeline. The MET vector enters
-in the report's cycle and the MHT vector one cycle later, so both results
-leave together 23 cycles after the report. The magnitude path takes the
+the MET, MHT and track MET vectors through one 22-cycle pipeline. The MET
+vector enters in the report's cycle, the MHT vector one cycle later and the
+track MET vector two cycles later, so the three results leave together 24
+cycles after the report. The magnitude path takes the
 magnitudes of px and py, orders them, forms the shifted terms of
 127a + 24b and 106a + 74b and adds them over three stages, takes the larger,
 rounds and saturates at 65535. The angle path is ``ym_cordic_vec``, which shifts the
@@ -868,12 +871,12 @@ major component so that its leading one sits at bit 27, runs 16 vectoring
 stages, rounds and unfolds the octant. Each stage adds x and y both ways and
 the sign of y picks the results, which keeps the sign out of the adder
 operands. The two paths run side by side and the magnitude is padded to the
-angle's length. The MET result waits one cycle for the MHT behind it. The
+angle's length. The MET and MHT results wait for the track MET behind them. The
 reports of two events are at least eight cycles apart. A
 watchdog clear drops every result in flight. There is no storage.
 
-The assertions check that reports are at least two cycles apart, that both
-paths finish together, that the latency is 23 and that the result has no
+The assertions check that reports are at least three cycles apart, that both
+paths finish together, that the latency is 24 and that the result has no
 unknown bits.
 
 ym_out_pack
@@ -903,9 +906,9 @@ candidate beats and the two jet beats.
      - Write jet beat 1 (jets 4 to 7) into word 51
    * - R + 250
      - Read candidate beat 0 ahead again
-   * - Sum tree report + 23
-     - Store the MET and MHT fields as the sums and event-sums beats and mark
-       the sums arrived
+   * - Sum tree report + 24
+     - Store the MET, MHT and track MET fields as the sums and event-sums
+       beats and mark the sums arrived
    * - R + 284 (release)
      - Offer the header, built from the event registers, on an idle bus, or
        queue the record behind the one being sent
@@ -1010,7 +1013,7 @@ store, linker, weights, rotation, jets and release) and opens the sum tree
 window of each event from C + 2 to close + 2. The prediction of the jet token
 at R + 248 also leaves as ``jet_due_o`` and tells the record packer in which
 cycle to take jets. It is held low in the clear cycle, in which the read-outs
-that could be due are forgotten. The MET token is checked against a 23-cycle
+that could be due are forgotten. The MET token is checked against a 24-cycle
 delay line fed by every sum tree token, and the end of that line
 (``met_due_o``) also tells the record packer in which cycle to take a MET. Any
 mismatch sets a pending flag, and the clear is a one-cycle pulse from a flop

@@ -86,6 +86,7 @@ module ym_met_mag
   logic      [       AngleW-1:0] angle;
   ym_polar_t                     vector_result;
   ym_polar_t                     met_q;
+  ym_polar_t                     mht_q;
 
   // Track the merge through the unit, dropping it at a clear
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -124,11 +125,19 @@ module ym_met_mag
 
   assign fields = held_q[read_sel_q];
 
-  // Send the MET vector in the report's cycle and the MHT vector in the next
+  // Send the MET vector in the report's cycle, then the MHT and track MET
+  // vectors from the held report
   always_comb begin
-    vector_valid = merge_i.valid || valid_q[0];
-    vector_px = merge_i.valid ? merge_i.merged.px : held_q[!write_sel_q].merged_ht.px;
-    vector_py = merge_i.valid ? merge_i.merged.py : held_q[!write_sel_q].merged_ht.py;
+    vector_valid = merge_i.valid || valid_q[0] || valid_q[1];
+    vector_px = held_q[!write_sel_q].merged_trk.px;
+    vector_py = held_q[!write_sel_q].merged_trk.py;
+    if (merge_i.valid) begin
+      vector_px = merge_i.merged.px;
+      vector_py = merge_i.merged.py;
+    end else if (valid_q[0]) begin
+      vector_px = held_q[!write_sel_q].merged_ht.px;
+      vector_py = held_q[!write_sel_q].merged_ht.py;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -239,7 +248,7 @@ module ym_met_mag
       .angle_o     (angle)
   );
 
-  // Keep the MET a cycle for the MHT behind it
+  // Keep the MET and MHT until the track MET behind them is done
   always_comb begin
     vector_result.mag     = mag_q[VectorLatency-1];
     vector_result.angle   = angle;
@@ -249,6 +258,9 @@ module ym_met_mag
   always_ff @(posedge clk_i) begin
     if (valid_q[VectorLatency-1]) begin
       met_q <= vector_result;
+    end
+    if (valid_q[VectorLatency]) begin
+      mht_q <= vector_result;
     end
   end
 
@@ -261,13 +273,17 @@ module ym_met_mag
     met_o.merged         = fields.merged;
     met_o.local_ht       = fields.local_ht;
     met_o.merged_ht      = fields.merged_ht;
+    met_o.local_trk      = fields.local_trk;
+    met_o.merged_trk     = fields.merged_trk;
     met_o.merged_partial = fields.merged_partial;
     met_o.incomplete     = fields.incomplete;
     met_o.saturated      = fields.saturated;
     met_o.ht_saturated   = fields.ht_saturated;
+    met_o.trk_saturated  = fields.trk_saturated;
     met_o.head           = fields.head;
     met_o.met            = met_q;
-    met_o.mht            = vector_result;
+    met_o.mht            = mht_q;
+    met_o.trkmet         = vector_result;
   end
 
   // Checks
@@ -279,7 +295,7 @@ module ym_met_mag
 
   a_merged_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) merge_i.valid |-> !$isunknown(
-      {merge_i.merged, merge_i.merged_ht}
+      {merge_i.merged, merge_i.merged_ht, merge_i.merged_trk}
   ));
 
   int unsigned in_flight;
@@ -291,16 +307,19 @@ module ym_met_mag
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       merge_i.valid && !pipe_clear_i |-> in_flight <= 1);
 
-  a_second_slot_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) merge_i.valid |-> !valid_q[0]);
+  a_vector_slots_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      merge_i.valid |-> valid_q[MetVectors-2:0] == '0);
 
   a_paths_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) angle_valid == vector_q[VectorLatency-1]);
 
-  a_mht_behind_met :
+  a_vectors_in_a_row :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       met_o.valid |-> vector_q[VectorLatency-1] && $past(
       vector_q[VectorLatency-1]
+  ) && $past(
+      vector_q[VectorLatency-1], 2
   ));
 
   a_latency :
@@ -317,7 +336,7 @@ module ym_met_mag
 
   a_result_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) met_o.valid |-> !$isunknown(
-      {met_o.met, met_o.mht}
+      {met_o.met, met_o.mht, met_o.trkmet}
   ));
 `endif
 

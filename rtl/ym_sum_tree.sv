@@ -54,11 +54,19 @@ module ym_sum_tree
   } pair_t;
 
   typedef struct packed {
+    logic signed [PxW-1:0] px;
+    logic signed [PxW-1:0] py;
+    logic [PtW-1:0]        pt;
+  } lane_t;
+
+  typedef struct packed {
     ym_sums_t sums;
     ym_sums_t ht;
+    ym_sums_t trk;
     logic     incomplete;
     logic     saturated;
     logic     ht_saturated;
+    logic     trk_saturated;
   } payload_t;
 
   typedef struct packed {
@@ -113,6 +121,12 @@ module ym_sum_tree
   ym_sums_t                   acc_next;
   ym_sums_t                   pair_sums;
   ym_sums_t                   acc_q;
+  lane_t                      upper_trk;
+  lane_t                      lower_trk;
+  pair_t                      trk_pair_q;
+  ym_sums_t                   trk_acc_next;
+  ym_sums_t                   trk_pair_sums;
+  ym_sums_t                   trk_acc_q;
   logic                       pending_q;
   logic      [KeepCountW-1:0] count_q;
   event_t                     pending_event_q;
@@ -123,6 +137,7 @@ module ym_sum_tree
   logic      [     WaitW-1:0] cand_wait_q;
   event_t                     cand_event_q;
   ym_sums_t                   cand_sums_q;
+  ym_sums_t                   cand_trk_q;
   logic                       jets_due;
   logic                       jets_take;
   logic                       load_q;
@@ -137,6 +152,7 @@ module ym_sum_tree
   event_t                     ctx_event_q;
   ym_sums_t                   ctx_local_q;
   ym_sums_t                   ctx_ht_q;
+  ym_sums_t                   ctx_trk_q;
   logic                       ctx_merged_q;
 
   // Partial input
@@ -166,6 +182,7 @@ module ym_sum_tree
   payload_t                   source;
   sat_sums_t                  merged;
   sat_sums_t                  merged_ht;
+  sat_sums_t                  merged_trk;
   age_t                       close_age;
   logic                       closing;
   logic                       close_forward;
@@ -209,6 +226,27 @@ module ym_sum_tree
     end
   end
 
+  // Zero the candidates outside the vertex window
+  always_comb begin
+    upper_trk = '0;
+    lower_trk = '0;
+    if (beat_i.upper.vertex) begin
+      upper_trk = '{px: beat_i.upper.px, py: beat_i.upper.py, pt: beat_i.upper.pt};
+    end
+    if (beat_i.lower.vertex) begin
+      lower_trk = '{px: beat_i.lower.px, py: beat_i.lower.py, pt: beat_i.lower.pt};
+    end
+  end
+
+  // Add the two vertex candidates of a beat
+  always_ff @(posedge clk_i) begin
+    if (beat_take) begin
+      trk_pair_q.px <= (PxW + 1)'(upper_trk.px) + (PxW + 1)'(lower_trk.px);
+      trk_pair_q.py <= (PxW + 1)'(upper_trk.py) + (PxW + 1)'(lower_trk.py);
+      trk_pair_q.pt <= (PtW + 1)'(upper_trk.pt) + (PtW + 1)'(lower_trk.pt);
+    end
+  end
+
   // Accumulate the event, restarting at its first beat
   always_comb begin
     pair_sums.px  = sum_xy_t'(pair_q.px);
@@ -232,6 +270,32 @@ module ym_sum_tree
       acc_q <= '0;
     end else if (pair_valid_q) begin
       acc_q <= acc_next;
+    end
+  end
+
+  // Accumulate the track sums alongside
+  always_comb begin
+    trk_pair_sums.px  = sum_xy_t'(trk_pair_q.px);
+    trk_pair_sums.py  = sum_xy_t'(trk_pair_q.py);
+    trk_pair_sums.sum = sum_pt_t'(trk_pair_q.pt);
+  end
+
+  always_comb begin
+    trk_acc_next = trk_acc_q;
+    if (pair_start_q) begin
+      trk_acc_next = trk_pair_sums;
+    end else begin
+      trk_acc_next.px  = trk_acc_q.px + trk_pair_sums.px;
+      trk_acc_next.py  = trk_acc_q.py + trk_pair_sums.py;
+      trk_acc_next.sum = trk_acc_q.sum + trk_pair_sums.sum;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trk_acc_q <= '0;
+    end else if (pair_valid_q) begin
+      trk_acc_q <= trk_acc_next;
     end
   end
 
@@ -266,8 +330,8 @@ module ym_sum_tree
 
   assign keep = pending_q && count_q == KeepCountW'(KeepCount) && !pipe_clear_i;
 
-  // Keep the candidate sums until the jets of the event come. The next token
-  // restarts the accumulator before then.
+  // Keep the candidate and track sums until the jets of the event come. The
+  // next token restarts the accumulators before then.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cand_valid_q <= 1'b0;
@@ -290,6 +354,7 @@ module ym_sum_tree
     if (keep) begin
       cand_event_q <= pending_event_q;
       cand_sums_q  <= acc_q;
+      cand_trk_q   <= trk_acc_q;
     end
   end
 
@@ -338,9 +403,11 @@ module ym_sum_tree
           payload: '{
               sums: cascade_i.sums,
               ht: cascade_i.ht,
+              trk: cascade_i.trk,
               incomplete: cascade_i.incomplete,
               saturated: cascade_i.saturated,
-              ht_saturated: cascade_i.ht_saturated
+              ht_saturated: cascade_i.ht_saturated,
+              trk_saturated: cascade_i.trk_saturated
           }
       };
     end
@@ -395,10 +462,11 @@ module ym_sum_tree
     end
   end
 
-  // Add the partial to both local sets
+  // Add the partial to the three local sets
   assign source = held_hit_q ? held_q.payload : in_q.payload;
   assign merged = add_saturating(ctx_local_q, source.sums);
   assign merged_ht = add_saturating(ctx_ht_q, source.ht);
+  assign merged_trk = add_saturating(ctx_trk_q, source.trk);
 
   // Close the window in the cycle after it. An unlocked event has no window
   // and closes at once.
@@ -442,6 +510,7 @@ module ym_sum_tree
       ctx_event_q <= cand_event_q;
       ctx_local_q <= cand_sums_q;
       ctx_ht_q    <= ht_q;
+      ctx_trk_q   <= cand_trk_q;
     end
   end
 
@@ -450,16 +519,19 @@ module ym_sum_tree
     forward = '0;
     forward.event_num = ctx_event_q.event_num;
     if (take) begin
-      forward.valid        = 1'b1;
-      forward.sums         = merged.sums;
-      forward.ht           = merged_ht.sums;
-      forward.incomplete   = source.incomplete || ctx_ht_missing_q;
-      forward.saturated    = source.saturated || merged.overflow;
-      forward.ht_saturated = source.ht_saturated || merged_ht.overflow;
+      forward.valid         = 1'b1;
+      forward.sums          = merged.sums;
+      forward.ht            = merged_ht.sums;
+      forward.trk           = merged_trk.sums;
+      forward.incomplete    = source.incomplete || ctx_ht_missing_q;
+      forward.saturated     = source.saturated || merged.overflow;
+      forward.ht_saturated  = source.ht_saturated || merged_ht.overflow;
+      forward.trk_saturated = source.trk_saturated || merged_trk.overflow;
     end else if (close_forward) begin
       forward.valid      = 1'b1;
       forward.sums       = ctx_local_q;
       forward.ht         = ctx_ht_q;
+      forward.trk        = ctx_trk_q;
       forward.incomplete = !head_q || ctx_ht_missing_q;
     end
   end
@@ -483,15 +555,19 @@ module ym_sum_tree
     report.merged     = ctx_local_q;
     report.local_ht   = ctx_ht_q;
     report.merged_ht  = ctx_ht_q;
+    report.local_trk  = ctx_trk_q;
+    report.merged_trk = ctx_trk_q;
     report.incomplete = ctx_event_q.locked && (!head_q || ctx_ht_missing_q);
     report.head       = head_q;
     if (take) begin
       report.merged         = merged.sums;
       report.merged_ht      = merged_ht.sums;
+      report.merged_trk     = merged_trk.sums;
       report.merged_partial = 1'b1;
       report.incomplete     = source.incomplete || ctx_ht_missing_q;
       report.saturated      = source.saturated || merged.overflow;
       report.ht_saturated   = source.ht_saturated || merged_ht.overflow;
+      report.trk_saturated  = source.trk_saturated || merged_trk.overflow;
     end
   end
 
@@ -521,6 +597,7 @@ module ym_sum_tree
   logic     forward_now;
   ym_sums_t expect_sums;
   ym_sums_t expect_ht;
+  ym_sums_t expect_trk;
 
   // Note whether the context has sent its partial and report
   always_comb begin
@@ -531,6 +608,9 @@ module ym_sum_tree
     expect_ht.px    = ctx_ht_q.px + source.ht.px;
     expect_ht.py    = ctx_ht_q.py + source.ht.py;
     expect_ht.sum   = ctx_ht_q.sum + source.ht.sum;
+    expect_trk.px   = ctx_trk_q.px + source.trk.px;
+    expect_trk.py   = ctx_trk_q.py + source.trk.py;
+    expect_trk.sum  = ctx_trk_q.sum + source.trk.sum;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -573,6 +653,15 @@ module ym_sum_tree
       pair_valid_q && pair_start_q |=> acc_q == $past(
       pair_sums
   ));
+
+  a_track_accumulator_cleared :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pair_valid_q && pair_start_q |=> trk_acc_q == $past(
+      trk_pair_sums
+  ));
+
+  a_track_within_candidates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) keep |-> trk_acc_q.sum <= acc_q.sum);
 
   a_one_event_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) keep |-> !cand_valid_q);
@@ -659,6 +748,14 @@ module ym_sum_tree
   a_ht_overflow_saturates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take && merged_ht.overflow |-> report.ht_saturated);
+
+  a_merged_trk_is_local_plus_partial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && !merged_trk.overflow |-> report.merged_trk == expect_trk);
+
+  a_trk_overflow_saturates :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      take && merged_trk.overflow |-> report.trk_saturated);
 `endif
 
 endmodule

@@ -60,8 +60,10 @@ module sum_tree_fv
   logic                    report_now;
   logic                    reported_q;
   ym_sums_t                beat_sums;
+  ym_sums_t                beat_trk_sums;
   ym_sums_t                expect_q;
   ym_sums_t                expect_ht_q;
+  ym_sums_t                expect_trk_q;
   logic        [ AgeW-1:0] close_age;
   logic                    watch_start;
 
@@ -99,6 +101,21 @@ module sum_tree_fv
     beat_sums.px  = sum_xy_t'(beat_i.upper.px) + sum_xy_t'(beat_i.lower.px);
     beat_sums.py  = sum_xy_t'(beat_i.upper.py) + sum_xy_t'(beat_i.lower.py);
     beat_sums.sum = sum_pt_t'(beat_i.upper.pt) + sum_pt_t'(beat_i.lower.pt);
+  end
+
+  // Add the vertex candidates of a beat exactly
+  always_comb begin
+    beat_trk_sums = '0;
+    if (beat_i.upper.vertex) begin
+      beat_trk_sums.px  = sum_xy_t'(beat_i.upper.px);
+      beat_trk_sums.py  = sum_xy_t'(beat_i.upper.py);
+      beat_trk_sums.sum = sum_pt_t'(beat_i.upper.pt);
+    end
+    if (beat_i.lower.vertex) begin
+      beat_trk_sums.px  = beat_trk_sums.px + sum_xy_t'(beat_i.lower.px);
+      beat_trk_sums.py  = beat_trk_sums.py + sum_xy_t'(beat_i.lower.py);
+      beat_trk_sums.sum = beat_trk_sums.sum + sum_pt_t'(beat_i.lower.pt);
+    end
   end
 
   // Window close of the chain position, in cycles after the context load
@@ -163,8 +180,9 @@ module sum_tree_fv
       loaded_q    <= 1'b0;
       report_q    <= 1'b0;
       reported_q  <= 1'b0;
-      expect_q    <= '0;
-      expect_ht_q <= '0;
+      expect_q     <= '0;
+      expect_ht_q  <= '0;
+      expect_trk_q <= '0;
     end else if (watch_start) begin
       watched_q  <= 1'b1;
       watching_q <= 1'b1;
@@ -173,7 +191,8 @@ module sum_tree_fv
       loaded_q   <= 1'b0;
       report_q   <= 1'b0;
       reported_q <= 1'b0;
-      expect_q   <= beat_sums;
+      expect_q     <= beat_sums;
+      expect_trk_q <= beat_trk_sums;
     end else if (watching_q && pipe_clear_i) begin
       watching_q <= 1'b0;
       loaded_q   <= 1'b0;
@@ -182,9 +201,12 @@ module sum_tree_fv
     end else if (watching_q) begin
       age_q <= (age_q == AgeMax) ? age_q : age_q + 1'b1;
       if (age_q <= LastBeatAge) begin
-        expect_q.px  <= expect_q.px + beat_sums.px;
-        expect_q.py  <= expect_q.py + beat_sums.py;
-        expect_q.sum <= expect_q.sum + beat_sums.sum;
+        expect_q.px      <= expect_q.px + beat_sums.px;
+        expect_q.py      <= expect_q.py + beat_sums.py;
+        expect_q.sum     <= expect_q.sum + beat_sums.sum;
+        expect_trk_q.px  <= expect_trk_q.px + beat_trk_sums.px;
+        expect_trk_q.py  <= expect_trk_q.py + beat_trk_sums.py;
+        expect_trk_q.sum <= expect_trk_q.sum + beat_trk_sums.sum;
       end
       if (age_q == JetsAge) begin
         expect_ht_q <= jets_ht_i;
@@ -243,13 +265,14 @@ module sum_tree_fv
     end
   end
 
-  // Check the local sums of the watched event when it is reported
+  // Check the local and track sums of the watched event when it is reported
   always_comb begin
     if (rst_ni && report_q) begin
       assert (merge.valid);
       assert (merge.slot == slot_q);
       assert (merge.local_sums == expect_q);
       assert (merge.local_ht == expect_ht_q);
+      assert (merge.local_trk == expect_trk_q);
     end
     if (rst_ni && watching_q && age_q > ReportAgeMax) begin
       assert (reported_q);
@@ -260,7 +283,8 @@ module sum_tree_fv
   always_comb begin
     if (rst_ni && report_q) begin
       cover (merge.local_sums.px != '0 && merge.local_sums.py != '0 && merge.local_sums.sum != '0 &&
-             merge.local_ht.px != '0 && merge.local_ht.py != '0 && merge.local_ht.sum != '0);
+             merge.local_ht.px != '0 && merge.local_ht.py != '0 && merge.local_ht.sum != '0 &&
+             merge.local_trk.sum != '0 && merge.local_trk.sum != merge.local_sums.sum);
     end
     if (rst_ni) begin
       cover (watching_q && loaded_q && !reported_q && pipe_clear_i);
@@ -314,10 +338,13 @@ module sum_tree_fv
       end
       if (age_q <= LastBeatAge + 1) begin
         assert (u_sum_tree.acc_next == expect_q);
+        assert (u_sum_tree.trk_acc_next == expect_trk_q);
       end else if (age_q <= KeepAge) begin
         assert (u_sum_tree.acc_q == expect_q);
+        assert (u_sum_tree.trk_acc_q == expect_trk_q);
       end else if (age_q <= LoadAge) begin
         assert (u_sum_tree.cand_sums_q == expect_q);
+        assert (u_sum_tree.cand_trk_q == expect_trk_q);
         assert (u_sum_tree.cand_event_q.slot == slot_q);
       end
       if (age_q == LoadAge) begin
@@ -329,6 +356,7 @@ module sum_tree_fv
         assert (!u_sum_tree.ctx_merged_q);
         assert (u_sum_tree.ctx_local_q == expect_q);
         assert (u_sum_tree.ctx_ht_q == expect_ht_q);
+        assert (u_sum_tree.ctx_trk_q == expect_trk_q);
         assert (u_sum_tree.ctx_event_q.slot == slot_q);
         assert (u_sum_tree.ctx_age_q == 6'(age_q - ContextAge));
         assert (age_q <= ContextAge + close_age + AgeW'(1));
@@ -343,7 +371,7 @@ module sum_tree_fv
   a_local_sums_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       report_q |-> merge.valid && merge.slot == slot_q && merge.local_sums == expect_q &&
-      merge.local_ht == expect_ht_q);
+      merge.local_ht == expect_ht_q && merge.local_trk == expect_trk_q);
 
   a_quiet_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_q |-> !merge.valid && !cascade.valid);

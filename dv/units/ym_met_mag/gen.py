@@ -150,8 +150,9 @@ def main():
     mag, overflow = magnitude(px, py)
     turn = angle(px, py)
     check(px, py, mag, overflow, turn)
-    # Pair every vector as a MET with another one as the MHT of the same report
-    partner = rng.permutation(px.size)
+    # Send every vector as a MET, with two others as the MHT and track MET of the same report
+    mht_partner = rng.permutation(px.size)
+    trk_partner = rng.permutation(px.size)
     mask = (1 << SUM_W) - 1
 
     def fields(i):
@@ -160,8 +161,8 @@ def main():
 
     with open(outdir / "met.txt", "w") as out:
         for i in range(px.size):
-            out.write(f"{fields(i)} {fields(partner[i])}\n")
-    print(f"gen: {px.size} MET and MHT pairs in {outdir / 'met.txt'}")
+            out.write(f"{fields(i)} {fields(mht_partner[i])} {fields(trk_partner[i])}\n")
+    print(f"gen: {px.size} MET, MHT and track MET vectors in {outdir / 'met.txt'}")
 
 if __name__ == "__main__":
     main()

@@ -19,22 +19,23 @@ module tb_ym_met_mag;
   typedef struct {
     vector_t met;
     vector_t mht;
-  } pair_t;
+    vector_t trk;
+  } report_vectors_t;
 
-  logic               clk = 1'b0;
-  logic               rst_ni = 1'b0;
-  logic               pipe_clear = 1'b0;
-  ym_merge_t          merge;
-  ym_met_t            met;
-  pair_t              pairs                      [$];
+  logic                   clk = 1'b0;
+  logic                   rst_ni = 1'b0;
+  logic                   pipe_clear = 1'b0;
+  ym_merge_t              merge;
+  ym_met_t                met;
+  report_vectors_t        reports                    [$];
 
-  ym_met_t            expected                   [$];
-  int unsigned        due                        [$];
-  int unsigned        cycle = 0;
-  int unsigned        errors = 0;
-  int unsigned        checked = 0;
-  int unsigned        saturated = 0;
-  logic        [31:0] rand_state = 32'h0bad_cafe;
+  ym_met_t                expected                   [$];
+  int unsigned            due                        [$];
+  int unsigned            cycle = 0;
+  int unsigned            errors = 0;
+  int unsigned            checked = 0;
+  int unsigned            saturated = 0;
+  logic            [31:0] rand_state = 32'h0bad_cafe;
 
   ym_met_mag dut (
       .clk_i       (clk),
@@ -79,7 +80,10 @@ module tb_ym_met_mag;
                  int'(want.merged.py), met.met, want.met);
           $error("cycle %0d: MHT px %0d py %0d gives %p, expected %p", cycle,
                  int'(want.merged_ht.px), int'(want.merged_ht.py), met.mht, want.mht);
-          if (met.slot !== want.slot || met.merged_ht !== want.merged_ht) begin
+          $error("cycle %0d: track MET px %0d py %0d gives %p, expected %p", cycle,
+                 int'(want.merged_trk.px), int'(want.merged_trk.py), met.trkmet, want.trkmet);
+          if (met.slot !== want.slot || met.merged_ht !== want.merged_ht ||
+              met.merged_trk !== want.merged_trk) begin
             $error("cycle %0d: report fields differ", cycle);
           end
         end
@@ -101,14 +105,16 @@ module tb_ym_met_mag;
   endtask
 
   // Send one merge and queue its result unless a clear will drop it
-  task automatic send(input pair_t pair, input bit dropped = 1'b0);
+  task automatic send(input report_vectors_t vectors, input bit dropped = 1'b0);
     ym_met_t want;
     merge = random_merge();
     merge.valid = 1'b1;
-    merge.merged.px = pair.met.px;
-    merge.merged.py = pair.met.py;
-    merge.merged_ht.px = pair.mht.px;
-    merge.merged_ht.py = pair.mht.py;
+    merge.merged.px = vectors.met.px;
+    merge.merged.py = vectors.met.py;
+    merge.merged_ht.px = vectors.mht.px;
+    merge.merged_ht.py = vectors.mht.py;
+    merge.merged_trk.px = vectors.trk.px;
+    merge.merged_trk.py = vectors.trk.py;
     want = '{
         valid: 1'b1,
         slot: merge.slot,
@@ -116,18 +122,23 @@ module tb_ym_met_mag;
         merged: merge.merged,
         local_ht: merge.local_ht,
         merged_ht: merge.merged_ht,
+        local_trk: merge.local_trk,
+        merged_trk: merge.merged_trk,
         merged_partial: merge.merged_partial,
         incomplete: merge.incomplete,
         saturated: merge.saturated,
         ht_saturated: merge.ht_saturated,
+        trk_saturated: merge.trk_saturated,
         head: merge.head,
-        met: pair.met.polar,
-        mht: pair.mht.polar
+        met: vectors.met.polar,
+        mht: vectors.mht.polar,
+        trkmet: vectors.trk.polar
     };
     if (!dropped) begin
       expected.push_back(want);
       due.push_back(cycle + Latency);
-      saturated += pair.met.polar.mag_ovf + pair.mht.polar.mag_ovf;
+      saturated += vectors.met.polar.mag_ovf + vectors.mht.polar.mag_ovf +
+          vectors.trk.polar.mag_ovf;
     end
     tick();
     merge = random_merge();
@@ -137,8 +148,9 @@ module tb_ym_met_mag;
   // Send a merge and clear the pipeline a given number of cycles later. The
   // result is dropped when it would leave after the clear. A merge sent
   // right after the clear goes through.
-  task automatic send_and_clear(input pair_t dropped_or_kept, input pair_t after,
-                                input int unsigned offset, output int unsigned results);
+  task automatic send_and_clear(input report_vectors_t dropped_or_kept,
+                                input report_vectors_t after, input int unsigned offset,
+                                output int unsigned results);
     bit dropped;
     dropped = offset < Latency;
     results = dropped ? 1 : 2;
@@ -162,7 +174,7 @@ module tb_ym_met_mag;
     static int unsigned cleared_results = 0;
     static int unsigned paired_results = 0;
     int unsigned results;
-    pair_t pair;
+    report_vectors_t vectors;
     logic [SumXyW-1:0] met_px;
     logic [SumXyW-1:0] met_py;
     logic [SumXyW-1:0] mht_px;
@@ -173,6 +185,11 @@ module tb_ym_met_mag;
     logic [MetW-1:0] mht_mag;
     logic [AngleW-1:0] mht_angle;
     logic mht_ovf;
+    logic [SumXyW-1:0] trk_px;
+    logic [SumXyW-1:0] trk_py;
+    logic [MetW-1:0] trk_mag;
+    logic [AngleW-1:0] trk_angle;
+    logic trk_ovf;
 
     if (!$value$plusargs("cases=%s", cases)) $fatal(1, "tb_ym_met_mag: +cases=DIR is missing");
     fd = $fopen({cases, "/met.txt"}, "r");
@@ -185,7 +202,7 @@ module tb_ym_met_mag;
     // Send one merge per gap of Latency to MaxGap cycles
     while ($fscanf(
         fd,
-        "%h %h %h %h %d %h %h %h %h %d",
+        "%h %h %h %h %d %h %h %h %h %d %h %h %h %h %d",
         met_px,
         met_py,
         met_mag,
@@ -195,19 +212,25 @@ module tb_ym_met_mag;
         mht_py,
         mht_mag,
         mht_angle,
-        mht_ovf
-    ) == 10) begin
-      pair.met = '{met_px, met_py, '{met_mag, met_angle, met_ovf}};
-      pair.mht = '{mht_px, mht_py, '{mht_mag, mht_angle, mht_ovf}};
-      pairs.push_back(pair);
-      send(pair);
+        mht_ovf,
+        trk_px,
+        trk_py,
+        trk_mag,
+        trk_angle,
+        trk_ovf
+    ) == 15) begin
+      vectors.met = '{met_px, met_py, '{met_mag, met_angle, met_ovf}};
+      vectors.mht = '{mht_px, mht_py, '{mht_mag, mht_angle, mht_ovf}};
+      vectors.trk = '{trk_px, trk_py, '{trk_mag, trk_angle, trk_ovf}};
+      reports.push_back(vectors);
+      send(vectors);
       sent++;
       repeat (Latency - 1 + next_random() % (MaxGap - Latency + 1)) tick();
     end
     $fclose(fd);
     repeat (Latency + 2) tick();
 
-    if (sent == 0) $fatal(1, "tb_ym_met_mag: no pairs in %s/met.txt", cases);
+    if (sent == 0) $fatal(1, "tb_ym_met_mag: no reports in %s/met.txt", cases);
     if (checked != sent) begin
       errors++;
       $error("%0d results for %0d merges", checked, sent);
@@ -215,28 +238,28 @@ module tb_ym_met_mag;
 
     // Clear in the merge cycle, in every cycle of the pipeline and just after
     for (int unsigned offset = 0; offset <= Latency + 1; offset++) begin
-      send_and_clear(pairs[(2*offset)%pairs.size()], pairs[(2*offset+1)%pairs.size()], offset,
-                     results);
+      send_and_clear(reports[(2*offset)%reports.size()], reports[(2*offset+1)%reports.size()],
+                     offset, results);
       cleared_results += results;
     end
     $display("tb_ym_met_mag: clear at %0d offsets, %0d results expected, %0d checked in all",
              Latency + 2, cleared_results, checked);
 
-    // Two merges in flight at every gap from the two vector slots up to the
+    // Two merges in flight at every gap from the three vector slots up to the
     // latency, as when a late merge of one event meets the C of the next
     for (int unsigned gap = MinGap; gap < Latency; gap++) begin
-      send(pairs[(3*gap)%pairs.size()]);
+      send(reports[(3*gap)%reports.size()]);
       repeat (gap - 1) tick();
-      send(pairs[(3*gap+1)%pairs.size()]);
+      send(reports[(3*gap+1)%reports.size()]);
       repeat (Latency + 2) tick();
       paired_results += 2;
     end
 
     // A clear as the first of two results leaves keeps it and drops the other
     for (int unsigned gap = MinGap; gap < Latency; gap += 10) begin
-      send(pairs[(5*gap)%pairs.size()]);
+      send(reports[(5*gap)%reports.size()]);
       repeat (gap - 1) tick();
-      send(pairs[(5*gap+1)%pairs.size()], 1'b1);
+      send(reports[(5*gap+1)%reports.size()], 1'b1);
       repeat (Latency - gap - 1) tick();
       pipe_clear = 1'b1;
       tick();

@@ -32,7 +32,8 @@ module tb_ym_sum_tree;
   typedef enum int unsigned {
     FlagIncomplete,
     FlagSaturated,
-    FlagHtSaturated
+    FlagHtSaturated,
+    FlagTrkSaturated
   } flag_e;
 
   typedef enum int unsigned {
@@ -89,9 +90,11 @@ module tb_ym_sum_tree;
   logic signed    [   PxW-1:0] cand_py                    [  NumInst] [MaxEvents] [NumCands];
   logic           [   PtW-1:0] cand_pt                    [  NumInst] [MaxEvents] [NumCands];
   bit                          in_ht                      [  NumInst] [MaxEvents] [NumCands];
+  bit                          vertex                     [  NumInst] [MaxEvents] [NumCands];
   ym_sums_t                    local_sums                 [  NumInst] [MaxEvents];
   ym_sums_t                    local_ht                   [  NumInst] [MaxEvents];
   ym_sums_t                    sent_ht                    [  NumInst] [MaxEvents];
+  ym_sums_t                    local_trk                  [  NumInst] [MaxEvents];
   jets_fault_e                 jets_fault                 [  NumInst] [MaxEvents];
   bit                          jets_checks_off = 1'b0;
   injection_t                  injections                 [        $];
@@ -245,7 +248,8 @@ module tb_ym_sum_tree;
         corrupt[k][s] = 1'b0;
         jets_fault[k][s] = JetsOnTime;
         for (int unsigned i = 0; i < NumCands; i++) begin
-          in_ht[k][s][i] = (fill == FillRandom) ? next_random() % 3 != 0 : 1'b1;
+          in_ht[k][s][i]  = (fill == FillRandom) ? next_random() % 3 != 0 : 1'b1;
+          vertex[k][s][i] = (fill == FillRandom) ? next_random() % 2 != 0 : 1'b1;
           unique case (fill)
             FillFullScale: begin
               cand_px[k][s][i] = (s % 2 == 0) ? PxW'(PxMax) : -PxW'(PxMax);
@@ -275,13 +279,14 @@ module tb_ym_sum_tree;
       cand_px[k][s][i] = '0;
       cand_py[k][s][i] = '0;
       cand_pt[k][s][i] = '0;
+      vertex[k][s][i]  = 1'b0;
     end
   endtask
 
-  task automatic inject_ht(input int unsigned k, input int unsigned t,
-                           input logic [EventW-1:0] number, input ym_sums_t sums,
-                           input ym_sums_t ht, input bit incomplete, input bit saturated,
-                           input bit ht_saturated);
+  task automatic inject_sets(input int unsigned k, input int unsigned t,
+                             input logic [EventW-1:0] number, input ym_sums_t sums,
+                             input ym_sums_t ht, input ym_sums_t trk, input bit incomplete,
+                             input bit saturated, input bit ht_saturated, input bit trk_saturated);
     injection_t entry;
     entry.k = k;
     entry.t = t;
@@ -290,11 +295,20 @@ module tb_ym_sum_tree;
         event_num: number,
         sums: sums,
         ht: ht,
+        trk: trk,
         incomplete: incomplete,
         saturated: saturated,
-        ht_saturated: ht_saturated
+        ht_saturated: ht_saturated,
+        trk_saturated: trk_saturated
     };
     injections.push_back(entry);
+  endtask
+
+  task automatic inject_ht(input int unsigned k, input int unsigned t,
+                           input logic [EventW-1:0] number, input ym_sums_t sums,
+                           input ym_sums_t ht, input bit incomplete, input bit saturated,
+                           input bit ht_saturated);
+    inject_sets(k, t, number, sums, ht, random_sums(), incomplete, saturated, ht_saturated, 1'b0);
   endtask
 
   task automatic inject(input int unsigned k, input int unsigned t, input logic [EventW-1:0] number,
@@ -315,8 +329,9 @@ module tb_ym_sum_tree;
     return jets_fault[k][s] != JetsOnTime;
   endfunction
 
-  // Exact local sums, and HT sums over the candidates of the event's HT jets.
-  // The instance keeps zero HT sums for an event whose jets it lost.
+  // Exact local sums, HT sums over the candidates of the event's HT jets and
+  // track sums over its vertex candidates. The instance keeps zero HT sums
+  // for an event whose jets it lost.
   task automatic compute_local_sums();
     for (int unsigned k = 0; k < NumInst; k++) begin
       for (int unsigned s = 0; s < num_events; s++) begin
@@ -326,6 +341,9 @@ module tb_ym_sum_tree;
         longint ht_px = 0;
         longint ht_py = 0;
         longint ht_sum = 0;
+        longint trk_px = 0;
+        longint trk_py = 0;
+        longint trk_sum = 0;
         for (int unsigned i = 0; i < NumCands; i++) begin
           px += longint'(cand_px[k][s][i]);
           py += longint'(cand_py[k][s][i]);
@@ -335,6 +353,11 @@ module tb_ym_sum_tree;
             ht_py += longint'(cand_py[k][s][i]);
             ht_sum += longint'(cand_pt[k][s][i]);
           end
+          if (vertex[k][s][i]) begin
+            trk_px += longint'(cand_px[k][s][i]);
+            trk_py += longint'(cand_py[k][s][i]);
+            trk_sum += longint'(cand_pt[k][s][i]);
+          end
         end
         local_sums[k][s].px  = SumXyW'(px);
         local_sums[k][s].py  = SumXyW'(py);
@@ -343,6 +366,9 @@ module tb_ym_sum_tree;
         sent_ht[k][s].py     = SumXyW'(ht_py);
         sent_ht[k][s].sum    = SumPtW'(ht_sum);
         local_ht[k][s]       = jets_lost(k, s) ? '0 : sent_ht[k][s];
+        local_trk[k][s].px   = SumXyW'(trk_px);
+        local_trk[k][s].py   = SumXyW'(trk_py);
+        local_trk[k][s].sum  = SumPtW'(trk_sum);
       end
     end
   endtask
@@ -382,17 +408,21 @@ module tb_ym_sum_tree;
     report.slot = slot[s];
     report.local_sums = local_sums[k][s];
     report.local_ht = local_ht[k][s];
+    report.local_trk = local_trk[k][s];
     report.head = k == 0;
     report.merged_partial = merged;
     if (merged) begin
       report.merged = partial.sums;
       report.merged_ht = partial.ht;
+      report.merged_trk = partial.trk;
       report.incomplete = partial.incomplete;
       report.saturated = partial.saturated;
       report.ht_saturated = partial.ht_saturated;
+      report.trk_saturated = partial.trk_saturated;
     end else begin
       report.merged = local_sums[k][s];
       report.merged_ht = local_ht[k][s];
+      report.merged_trk = local_trk[k][s];
       report.incomplete = locked[k][s] && (k != 0 || jets_lost(k, s));
     end
     return report;
@@ -406,6 +436,7 @@ module tb_ym_sum_tree;
     partial.event_num = event_num[s];
     partial.sums = local_sums[k][s];
     partial.ht = local_ht[k][s];
+    partial.trk = local_trk[k][s];
     partial.incomplete = k != 0 || jets_lost(k, s);
     return partial;
   endfunction
@@ -508,6 +539,7 @@ module tb_ym_sum_tree;
                                ref timed_partial_t forwards[$], ref timed_merge_t reports[$]);
     bit overflow;
     bit ht_overflow;
+    bit trk_overflow;
     ym_cascade_t sent;
     merged[s] = 1;
     sent = '0;
@@ -515,9 +547,11 @@ module tb_ym_sum_tree;
     sent.event_num = event_num[s];
     sent.sums = add_sums(local_sums[k][s], partial.sums, overflow);
     sent.ht = add_sums(local_ht[k][s], partial.ht, ht_overflow);
+    sent.trk = add_sums(local_trk[k][s], partial.trk, trk_overflow);
     sent.incomplete = partial.incomplete || jets_lost(k, s);
     sent.saturated = partial.saturated || overflow;
     sent.ht_saturated = partial.ht_saturated || ht_overflow;
+    sent.trk_saturated = partial.trk_saturated || trk_overflow;
     forwards.push_back('{t + HopLatency, sent, s});
     reports.push_back('{t + MergeLatency, merge_report(k, s, 1, sent), s});
   endtask
@@ -548,9 +582,11 @@ module tb_ym_sum_tree;
           b.lower.px = cand_px[k][s][2*j];
           b.lower.py = cand_py[k][s][2*j];
           b.lower.pt = cand_pt[k][s][2*j];
+          b.lower.vertex = vertex[k][s][2*j];
           b.upper.px = cand_px[k][s][2*j+1];
           b.upper.py = cand_py[k][s][2*j+1];
           b.upper.pt = cand_pt[k][s][2*j+1];
+          b.upper.vertex = vertex[k][s][2*j+1];
         end
         if (j == 0) begin
           token_valid[k] = 1'b1;
@@ -620,7 +656,10 @@ module tb_ym_sum_tree;
 
   function automatic string describe_partial(input ym_cascade_t partial);
     return $sformatf(
-        "event %h px %0d py %0d sum %0d ht px %0d py %0d sum %0d incomplete %b saturated %b %b",
+        {
+          "event %h px %0d py %0d sum %0d ht px %0d py %0d sum %0d trk px %0d py %0d sum %0d ",
+          "incomplete %b saturated %b %b %b"
+        },
         partial.event_num,
         int'(partial.sums.px),
         int'(partial.sums.py),
@@ -628,9 +667,13 @@ module tb_ym_sum_tree;
         int'(partial.ht.px),
         int'(partial.ht.py),
         int'(partial.ht.sum),
+        int'(partial.trk.px),
+        int'(partial.trk.py),
+        int'(partial.trk.sum),
         partial.incomplete,
         partial.saturated,
-        partial.ht_saturated
+        partial.ht_saturated,
+        partial.trk_saturated
     );
   endfunction
 
@@ -638,7 +681,8 @@ module tb_ym_sum_tree;
     return $sformatf(
         {
           "slot %h local px %0d merged px %0d py %0d sum %0d local ht %0d merged ht px %0d ",
-          "py %0d sum %0d partial %b incomplete %b saturated %b %b"
+          "py %0d sum %0d local trk %0d merged trk px %0d py %0d sum %0d partial %b ",
+          "incomplete %b saturated %b %b %b"
         },
         merge.slot,
         int'(merge.local_sums.px),
@@ -649,10 +693,15 @@ module tb_ym_sum_tree;
         int'(merge.merged_ht.px),
         int'(merge.merged_ht.py),
         int'(merge.merged_ht.sum),
+        int'(merge.local_trk.sum),
+        int'(merge.merged_trk.px),
+        int'(merge.merged_trk.py),
+        int'(merge.merged_trk.sum),
         merge.merged_partial,
         merge.incomplete,
         merge.saturated,
-        merge.ht_saturated
+        merge.ht_saturated,
+        merge.trk_saturated
     );
   endfunction
 
@@ -714,6 +763,7 @@ module tb_ym_sum_tree;
     int unsigned incomplete_reports = 0;
     int unsigned saturated_reports = 0;
     int unsigned ht_saturated_reports = 0;
+    int unsigned trk_saturated_reports = 0;
     int unsigned discards = 0;
 
     compute_local_sums();
@@ -741,12 +791,13 @@ module tb_ym_sum_tree;
         incomplete_reports += seen_merge[k][i].merge.incomplete;
         saturated_reports += seen_merge[k][i].merge.saturated;
         ht_saturated_reports += seen_merge[k][i].merge.ht_saturated;
+        trk_saturated_reports += seen_merge[k][i].merge.trk_saturated;
       end
     end
     $display("tb_ym_sum_tree: %s: W %0d, %0d events, %0d merged, %0d incomplete", phase_name,
              window, num_events, merged_reports, incomplete_reports);
-    $display("tb_ym_sum_tree: %s: %0d saturated, %0d HT saturated", phase_name, saturated_reports,
-             ht_saturated_reports);
+    $display("tb_ym_sum_tree: %s: %0d saturated, %0d HT saturated, %0d track saturated",
+             phase_name, saturated_reports, ht_saturated_reports, trk_saturated_reports);
     $display("tb_ym_sum_tree: %s: %0d discards, %0d errors so far", phase_name, discards, errors);
   endtask
 
@@ -770,7 +821,8 @@ module tb_ym_sum_tree;
       unique case (flag)
         FlagIncomplete: n += seen_merge[k][i].merge.incomplete;
         FlagSaturated: n += seen_merge[k][i].merge.saturated;
-        default: n += seen_merge[k][i].merge.ht_saturated;
+        FlagHtSaturated: n += seen_merge[k][i].merge.ht_saturated;
+        default: n += seen_merge[k][i].merge.trk_saturated;
       endcase
     end
     return n;
@@ -788,11 +840,12 @@ module tb_ym_sum_tree;
   // Require one forward or discard at a given cycle, to pin a scenario down
   task automatic expect_forward(input int unsigned k, input int unsigned t,
                                 input logic [EventW-1:0] number, input ym_sums_t sums,
-                                input ym_sums_t ht);
+                                input ym_sums_t ht, input ym_sums_t trk);
     bit found = 0;
     for (int i = 0; i < seen_forward[k].size(); i++) begin
       if (seen_forward[k][i].t == t && seen_forward[k][i].partial.event_num == number &&
-          seen_forward[k][i].partial.sums == sums && seen_forward[k][i].partial.ht == ht) begin
+          seen_forward[k][i].partial.sums == sums && seen_forward[k][i].partial.ht == ht &&
+          seen_forward[k][i].partial.trk == trk) begin
         found = 1;
       end
     end
@@ -830,7 +883,8 @@ module tb_ym_sum_tree;
   endfunction
 
   // Require the report of an event whose jets were lost, with its candidate
-  // sums, no local HT and incomplete set, and a forward of its merged sums
+  // and track sums, no local HT and incomplete set, and a forward of its
+  // merged sums
   task automatic expect_jets_lost(input int unsigned k, input int unsigned s);
     bit reported = 0;
     bit forwarded = !locked[k][s];
@@ -838,13 +892,14 @@ module tb_ym_sum_tree;
       ym_merge_t report;
       report = seen_merge[k][i].merge;
       if (report.local_sums == local_sums[k][s] && report.local_ht == '0 &&
-          report.incomplete == locked[k][s]) begin
+          report.local_trk == local_trk[k][s] && report.incomplete == locked[k][s]) begin
         reported = 1;
         for (int j = 0; j < seen_forward[k].size(); j++) begin
           ym_cascade_t partial;
           partial = seen_forward[k][j].partial;
           forwarded |= partial.event_num == event_num[s] && partial.sums == report.merged &&
-              partial.ht == report.merged_ht && partial.incomplete;
+              partial.ht == report.merged_ht && partial.trk == report.merged_trk &&
+              partial.incomplete;
         end
       end
     end
@@ -860,7 +915,8 @@ module tb_ym_sum_tree;
     bit found = 0;
     for (int i = 0; i < seen_merge[k].size(); i++) begin
       found |= seen_merge[k][i].merge.local_sums == local_sums[k][s] &&
-          seen_merge[k][i].merge.local_ht == sent_ht[k][s];
+          seen_merge[k][i].merge.local_ht == sent_ht[k][s] &&
+          seen_merge[k][i].merge.local_trk == local_trk[k][s];
     end
     if (!found || sent_ht[k][s] == '0) begin
       errors++;
@@ -879,6 +935,7 @@ module tb_ym_sum_tree;
     ym_sums_t late_sums;
     ym_sums_t early_ht;
     ym_sums_t late_ht;
+    ym_sums_t early_trk;
     int unsigned c;
     int unsigned want_incomplete[NumInst];
 
@@ -903,7 +960,8 @@ module tb_ym_sum_tree;
     for (int unsigned s = 0; s < num_events; s++) event_num[s] = EventW'(16'hFFFE + s);
     corrupt[1][2] = 1'b1;
     run_phase();
-    expect_forward(1, close_of(1, 2) + HopLatency, event_num[2], local_sums[1][2], local_ht[1][2]);
+    expect_forward(1, close_of(1, 2) + HopLatency, event_num[2], local_sums[1][2], local_ht[1][2],
+                   local_trk[1][2]);
     expect_count("merged events at position 1", count_merged(1), 4);
     expect_count("incomplete events at position 7", count_flag(7, FlagIncomplete), 1);
     for (int unsigned k = 2; k < NumInst; k++) expect_count("merged events", count_merged(k), 5);
@@ -943,8 +1001,8 @@ module tb_ym_sum_tree;
     expect_count("saturated events at position 7", count_flag(7, FlagSaturated), 1);
 
     // A partial 52 cycles before its C, inside the window of the event before,
-    // is held with its HT sums and merged at C; the second partial of that
-    // event is discarded
+    // is held with its HT and track sums and merged at C. The second partial
+    // of that event is discarded.
     new_phase("held across a window", 4, CascadeWindowMax, FillRandom);
     c = complete_of(2);
     suppress[3][2] = 1'b1;
@@ -952,12 +1010,13 @@ module tb_ym_sum_tree;
     late_sums = random_sums();
     early_ht = random_sums();
     late_ht = random_sums();
-    inject_ht(3, c - 52, event_num[2], early_sums, early_ht, 1'b0, 1'b0, 1'b0);
+    early_trk = random_sums();
+    inject_sets(3, c - 52, event_num[2], early_sums, early_ht, early_trk, 1'b0, 1'b0, 1'b0, 1'b0);
     inject_ht(3, c - 14, event_num[2], late_sums, late_ht, 1'b0, 1'b0, 1'b0);
     run_phase();
     expect_count("merged events at position 3", count_merged(3), 4);
     expect_forward(3, c + HopLatency, event_num[2], plus(local_sums[3][2], early_sums), plus(
-                   local_ht[3][2], early_ht));
+                   local_ht[3][2], early_ht), plus(local_trk[3][2], early_trk));
     expect_discard(3, c - 14 + HopLatency);
     expect_count("discards at position 3", seen_discard[3].size(), 1);
 
@@ -1018,7 +1077,7 @@ module tb_ym_sum_tree;
     run_phase();
     expect_count("merged events at position 7", count_merged(7), 3);
 
-    // Merged sums beyond their width, both sets at once
+    // Merged sums beyond their width, the three sets at once
     new_phase("saturation", 3, CascadeWindowDefault, FillExtreme);
     run_phase();
     expect_count("saturated events at position 4", count_flag(4, FlagSaturated), 0);
@@ -1027,6 +1086,9 @@ module tb_ym_sum_tree;
     expect_count("HT saturated events at position 4", count_flag(4, FlagHtSaturated), 0);
     expect_count("HT saturated events at position 5", count_flag(5, FlagHtSaturated), 3);
     expect_count("HT saturated events at position 7", count_flag(7, FlagHtSaturated), 3);
+    expect_count("track saturated events at position 4", count_flag(4, FlagTrkSaturated), 0);
+    expect_count("track saturated events at position 5", count_flag(5, FlagTrkSaturated), 3);
+    expect_count("track saturated events at position 7", count_flag(7, FlagTrkSaturated), 3);
 
     // HT sums that saturate alone at position 4, and an HT saturation flag
     // from upstream at position 2
@@ -1045,6 +1107,28 @@ module tb_ym_sum_tree;
     expect_count("HT saturated events at position 4", count_flag(4, FlagHtSaturated), 2);
     expect_count("HT saturated events at position 7", count_flag(7, FlagHtSaturated), 2);
     expect_count("saturated events at position 7", count_flag(7, FlagSaturated), 0);
+    expect_count("track saturated events at position 7", count_flag(7, FlagTrkSaturated), 0);
+
+    // Track sums that saturate alone at position 4, and a track saturation
+    // flag from upstream at position 2
+    new_phase("track saturation", 4, CascadeWindowDefault, FillRandom);
+    suppress[4][1] = 1'b1;
+    sums = '{
+        px: SumXyW'(SumXyMin + 100),
+        py: SumXyW'(SumXyMax - 100),
+        sum: SumPtW'(SumPtMax - 10)
+    };
+    inject_sets(4, complete_of(1) + 5, event_num[1], random_sums(), random_sums(), sums, 1'b0, 1'b0,
+                1'b0, 1'b0);
+    suppress[2][2] = 1'b1;
+    inject_sets(2, complete_of(2) + 3, event_num[2], random_sums(), random_sums(), random_sums(),
+                1'b0, 1'b0, 1'b0, 1'b1);
+    run_phase();
+    expect_count("track saturated events at position 2", count_flag(2, FlagTrkSaturated), 1);
+    expect_count("track saturated events at position 4", count_flag(4, FlagTrkSaturated), 2);
+    expect_count("track saturated events at position 7", count_flag(7, FlagTrkSaturated), 2);
+    expect_count("saturated events at position 7", count_flag(7, FlagSaturated), 0);
+    expect_count("HT saturated events at position 7", count_flag(7, FlagHtSaturated), 0);
 
     // Unlocked events neither merge nor forward
     new_phase("unlocked", 5, CascadeWindowDefault, FillRandom);
@@ -1164,14 +1248,16 @@ module tb_ym_sum_tree;
     suppress[5][3] = 1'b1;
     early_sums = random_sums();
     early_ht = random_sums();
-    inject_ht(5, complete_of(1) + 20, event_num[3], early_sums, early_ht, 1'b0, 1'b0, 1'b0);
+    early_trk = random_sums();
+    inject_sets(5, complete_of(1) + 20, event_num[3], early_sums, early_ht, early_trk, 1'b0, 1'b0,
+                1'b0, 1'b0);
     clear_at[5] = int'(first_beat[3]) - 5;
     suppress[6][2] = 1'b1;
     inject(6, complete_of(1) + 22, event_num[2], random_sums(), 1'b0, 1'b0);
     clear_at[6] = int'(first_beat[3]) - 5;
     run_phase();
     expect_forward(5, complete_of(3) + HopLatency, event_num[3], plus(local_sums[5][3], early_sums),
-                   plus(local_ht[5][3], early_ht));
+                   plus(local_ht[5][3], early_ht), plus(local_trk[5][3], early_trk));
     expect_count("merge reports at position 5", seen_merge[5].size(), 3);
     expect_count("merged events at position 5", count_merged(5), 3);
     expect_discard(5, complete_of(2) + 6 * HopLatency);
@@ -1203,7 +1289,8 @@ module tb_ym_sum_tree;
     expect_count("merge reports at position 2", seen_merge[2].size(), 1);
     expect_count("merge reports at position 3", seen_merge[3].size(), 2);
     expect_count("incomplete events at position 3", count_flag(3, FlagIncomplete), 1);
-    expect_forward(3, close_of(3, 1) + HopLatency, event_num[1], local_sums[3][1], local_ht[3][1]);
+    expect_forward(3, close_of(3, 1) + HopLatency, event_num[1], local_sums[3][1], local_ht[3][1],
+                   local_trk[3][1]);
     expect_count("merged events at position 4", count_merged(4), 2);
     for (int unsigned k = 4; k < NumInst; k++) begin
       if (k > 4) expect_count("merged events", count_merged(k), 3);
