@@ -531,7 +531,9 @@ accumulator and one index unit per cluster rank, and the two weight tables.
        fraction, look up the reciprocal (``ym_pu_recip_rom``), multiply,
        shift, and add to the 52-bit sum
    * - R + 124
-     - Capture the neutrals (with their eta zone) and muons into the buffer
+     - Capture the neutrals (with their eta zone) and muons into the buffer,
+       and test the track of each claimed muon against the vertex
+       (``PV_DZ``)
    * - R + 129 to R + 132
      - ``ym_pu_index`` per cluster: pick the top nonzero 16-bit group of the
        sum, find the leading one and four fraction bits, subtract
@@ -550,7 +552,10 @@ carries in, and the carry out of the lower 26 bits picks one. A zero sum
 gives a log of 0 and so index 0 without a special case (DR-03). A table byte
 above 128 is clamped at the lookup (DR-14). Beat k pairs charged slot k with
 neutral slot k or muon slot k - 40, so one table read per beat is enough
-(DR-13). Muon slot m is on beat 40 + m in both configurations.
+(DR-13). Muon slot m is on beat 40 + m in both configurations. A claimed
+muon's ``vertex`` bit is decided at the capture, because the next event's
+token and settings are loaded at R + 140, before the muon beats leave (DR-19).
+A charged candidate's ``vertex`` bit is its weight test.
 
 The charged slots are written into one ``ym_ram_1r1w`` per buffer half (48
 words of 61 bits, which the wrapper builds from flops). The neutrals and muons

@@ -112,6 +112,7 @@ module ym_pu_weight
   typedef struct packed {
     logic                     valid;
     logic                     claimed;
+    logic                     vertex;
     logic [PtW-1:0]           pt;
     logic signed [AngleW-1:0] eta;
     logic [AngleW-1:0]        phi;
@@ -136,6 +137,7 @@ module ym_pu_weight
     logic [LinkW-1:0]         link;
     logic [ObjIndexW-1:0]     index;
     logic [WeightW-1:0]       weight;
+    logic                     vertex;
   } slot_t;
 
   // Event control
@@ -160,8 +162,6 @@ module ym_pu_weight
   logic slot_a_q;
   logic first_a_q;
   logic [TrkAddrW-1:0] track_a_q;
-  logic signed [DzW-1:0] dz;
-  logic [DzW-1:0] dz_abs;
   logic vertex_a;
   charged_t charged_wdata;
   logic [Pt2W-1:0] pt2_b_q;
@@ -227,6 +227,17 @@ module ym_pu_weight
     return ZoneW'(3);
   endfunction
 
+  // Vertex window test
+  function automatic logic in_window(input logic signed [Z0W-1:0] z0,
+                                     input logic signed [Z0W-1:0] vtx_z0,
+                                     input logic [Z0W-1:0] pv_dz);
+    logic signed [DzW-1:0] dz;
+    logic [DzW-1:0] dz_abs;
+    dz = DzW'(z0) - DzW'(vtx_z0);
+    dz_abs = dz[DzW-1] ? DzW'(-dz) : DzW'(dz);
+    return dz_abs <= DzW'(pv_dz);
+  endfunction
+
   // Candidate from a slot and its weighted pT product
   function automatic ym_cand_t make_cand(input slot_t slot,
                                          input logic [WeightProductW-1:0] product);
@@ -246,6 +257,7 @@ module ym_pu_weight
     cand.link = slot.link;
     cand.index = slot.index;
     cand.weight = slot.weight;
+    cand.vertex = slot.vertex;
     cand.pt = PtW'(rounded >> WeightShift);
     return cand;
   endfunction
@@ -328,9 +340,7 @@ module ym_pu_weight
   end
 
   // Test the track against the vertex and store its charged slot
-  assign dz = DzW'($signed(res_q.obj.z0)) - DzW'($signed(token_q.vtx_z0));
-  assign dz_abs = dz[DzW-1] ? DzW'(-dz) : DzW'(dz);
-  assign vertex_a = dz_abs <= DzW'(pv_dz_q);
+  assign vertex_a = in_window(res_q.obj.z0, token_q.vtx_z0, pv_dz_q);
 
   always_comb begin
     charged_wdata         = '0;
@@ -425,6 +435,8 @@ module ym_pu_weight
     end
   end
 
+  // Test each claiming track against the vertex at capture, not at emission, because the next
+  // event's token and PV_DZ can be loaded before the muon beats leave.
   always_comb begin
     for (int unsigned m = 0; m < MuCap; m++) begin
       muon_wdata[m]         = '0;
@@ -439,6 +451,7 @@ module ym_pu_weight
         muon_wdata[m].z0     = muon_i[m].track.z0;
         muon_wdata[m].charge = muon_i[m].track.charge;
         muon_wdata[m].sat    = muon_i[m].track.sat;
+        muon_wdata[m].vertex = in_window(muon_i[m].track.z0, token_q.vtx_z0, pv_dz_q);
       end else begin
         muon_wdata[m].pt  = muon_i[m].obj.pt;
         muon_wdata[m].eta = muon_i[m].obj.eta;
@@ -562,6 +575,7 @@ module ym_pu_weight
         lower_e1.charge = charged_e1.charge;
         lower_e1.sat    = charged_e1.sat;
         lower_e1.weight = charged_e1.vertex ? WeightFull : '0;
+        lower_e1.vertex = charged_e1.vertex;
       end
     end
   end
@@ -590,6 +604,7 @@ module ym_pu_weight
       upper_e1.link    = muon_e1.link;
       upper_e1.index   = muon_e1.index;
       upper_e1.weight  = WeightFull;
+      upper_e1.vertex  = muon_e1.vertex;
     end
   end
 
@@ -745,6 +760,12 @@ module ym_pu_weight
       !write_half_q && !slot_a_q && !first_a_q && track_a_q == '0 && !vertex_b_q && !first_b_q &&
       !emitting_q && beat_q == '0 && !read_half_q && !valid_e1_q && !valid_e2_q && !valid_e3_q &&
       !first_e1_q && !first_e2_q && !first_e3_q);
+
+  a_vertex_kinds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_o.valid |-> beat_o.lower.vertex == (beat_o.lower.ctype == CandCharged &&
+      beat_o.lower.weight == WeightFull) && (!beat_o.upper.vertex ||
+      (beat_o.upper.ctype == CandMuon && beat_o.upper.claimed)));
 
   a_beats_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -25,7 +25,7 @@ FIELDS = {
     "z0": (40, 10), "charge": (50, 1), "weight": (51, 8), "px": (59, 16),
     "py": (75, 16), "link": (91, 3), "index": (94, 5), "sat": (99, 1),
     "absorbed": (100, 1), "claimed": (101, 1), "pt_raw": (102, 14),
-    "reserved": (116, 12),
+    "vertex": (116, 1), "reserved": (117, 11),
 }
 
 
@@ -102,6 +102,7 @@ def main():
     if error > BOUND:
         sys.exit(f"gen: case error {error:.3f} LSB exceeds {BOUND}")
     mask = (1 << PX_W) - 1
+    vertex_set = 0
     with open(outdir / "cands.txt", "w") as out:
         for i in range(pt.size):
             # Random other fields, and junk in px and py that the rotation replaces
@@ -109,7 +110,8 @@ def main():
             fields["pt"] = pt[i]
             fields["phi"] = phi[i]
             out.write(f"{pack(fields):032x} {int(px[i]) & mask:04x} {int(py[i]) & mask:04x}\n")
-    print(f"gen: {pt.size} candidates in {outdir / 'cands.txt'}")
+            vertex_set += int(fields["vertex"])
+    print(f"gen: {pt.size} candidates in {outdir / 'cands.txt'}, {vertex_set} with the vertex bit")
 
 
 if __name__ == "__main__":

@@ -44,6 +44,8 @@ module tb_ym_cordic_xy;
   int unsigned             errors = 0;
   int unsigned             beats_checked = 0;
   int unsigned             tokens_checked = 0;
+  int unsigned             vertex_set = 0;
+  int unsigned             vertex_clear = 0;
   logic          [   31:0] rand_state = 32'h1234_5678;
 
   ym_cordic_xy dut (
@@ -198,12 +200,18 @@ module tb_ym_cordic_xy;
       beats_checked++;
       if (beat_out !== want_beat[c]) begin
         errors++;
-        $error("cycle %0d beat %0d: px, py %0d %0d and %0d %0d, expected %0d %0d and %0d %0d", c,
-               beat_out.beat, int'(beat_out.upper.px), int'(beat_out.upper.py),
-               int'(beat_out.lower.px), int'(beat_out.lower.py), int'(want_beat[c].upper.px),
-               int'(want_beat[c].upper.py), int'(want_beat[c].lower.px),
-               int'(want_beat[c].lower.py));
+        $error(
+            "cycle %0d beat %0d: px, py %0d %0d and %0d %0d, expected %0d %0d and %0d %0d, vertex %b %b, expected %b %b",
+            c, beat_out.beat, int'(beat_out.upper.px), int'(beat_out.upper.py),
+            int'(beat_out.lower.px), int'(beat_out.lower.py), int'(want_beat[c].upper.px),
+            int'(want_beat[c].upper.py), int'(want_beat[c].lower.px), int'(want_beat[c].lower.py),
+            beat_out.upper.vertex, beat_out.lower.vertex, want_beat[c].upper.vertex,
+            want_beat[c].lower.vertex);
       end
+
+      // Count the vertex bits carried through
+      vertex_set += int'(want_beat[c].upper.vertex) + int'(want_beat[c].lower.vertex);
+      vertex_clear += int'(!want_beat[c].upper.vertex) + int'(!want_beat[c].lower.vertex);
       if (beats_checked % ProgressBeats == 0) begin
         $display("tb_ym_cordic_xy: %0d beats checked at cycle %0d", beats_checked, c);
       end
@@ -250,6 +258,11 @@ module tb_ym_cordic_xy;
       $fatal(1, "tb_ym_cordic_xy: nothing checked, or no clear");
     end
     $display("tb_ym_cordic_xy: %0d beats and %0d tokens checked", beats_checked, tokens_checked);
+    $display("tb_ym_cordic_xy: %0d candidates with the vertex bit set and %0d with it clear",
+             vertex_set, vertex_clear);
+    if (vertex_set == 0 || vertex_clear == 0) begin
+      $fatal(1, "tb_ym_cordic_xy: the vertex bit never took both values");
+    end
     if (errors != 0) $fatal(1, "tb_ym_cordic_xy: %0d mismatches", errors);
     $display("PASS tb_ym_cordic_xy");
     $finish;

@@ -3,7 +3,8 @@
 
 The expected beats come from the Weights, Neutral pile-up weight and Record
 format sections of the interface specification, written here in plain
-integers. One set of files is written per configuration (full and reduced).
+integers, the vertex bit of each candidate included. One set of files is
+written per configuration (full and reduced).
 """
 
 import random
@@ -245,13 +246,25 @@ def pile_up_index(ev, c, bank, cov):
 
 def cand(**fields):
     c = {k: 0 for k in ("ctype", "pt", "eta", "phi", "z0", "charge", "weight", "link", "index", "sat",
-                        "absorbed", "claimed", "pt_raw")}
+                        "absorbed", "claimed", "pt_raw", "vertex")}
     c.update(fields)
     return c
 
 
 def weighted(pt, w):
     return (pt * w + 64) >> 7
+
+
+def window_set_by_bank(dz):
+    low, high = sorted(b["pv_dz"] for b in BANKS)
+    return low < abs(dz) <= high
+
+
+def muon_window_set_by_bank(ev):
+    """A claimed muon that one bank puts inside the vertex window and the other outside."""
+    return ev["locked"] and any(
+        m["valid"] and m["claimed"] and window_set_by_bank(m["track"]["z0"] - ev["vtx_z0"])
+        for m in ev["muons"])
 
 
 def expected_beats(cfg, ev, tables, cov):
@@ -274,7 +287,7 @@ def expected_beats(cfg, ev, tables, cov):
             cov.hit("dz at -(PV_DZ + 1)", dz == -bank["pv_dz"] - 1)
             lower[j] = cand(ctype=1, pt=weighted(t["pt"], w), eta=t["eta"], phi=t["phi"], z0=t["z0"],
                             charge=t["charge"], weight=w, link=t["link"], index=t["index"], sat=t["sat"],
-                            pt_raw=t["pt"])
+                            pt_raw=t["pt"], vertex=int(w == WEIGHT_ONE))
         for c, n in enumerate(ev["neutrals"]):
             if not n["valid"]:
                 continue
@@ -294,11 +307,22 @@ def expected_beats(cfg, ev, tables, cov):
             src = mu["track"] if mu["claimed"] else mu
             cov.hit("claimed muon", mu["claimed"])
             cov.hit("standalone muon", not mu["claimed"])
+            vertex = 0
+            if mu["claimed"]:
+                dz = src["z0"] - ev["vtx_z0"]
+                vertex = int(abs(dz) <= bank["pv_dz"])
+                cov.hit("claimed muon in window", vertex)
+                cov.hit("claimed muon outside window", not vertex)
+                cov.hit("muon dz at +PV_DZ", dz == bank["pv_dz"])
+                cov.hit("muon dz at -PV_DZ", dz == -bank["pv_dz"])
+                cov.hit("muon dz at +(PV_DZ + 1)", dz == bank["pv_dz"] + 1)
+                cov.hit("muon dz at -(PV_DZ + 1)", dz == -bank["pv_dz"] - 1)
+                cov.hit(f"muon window set by bank {ev['bank']}", window_set_by_bank(dz))
             upper[MUON_BEAT0 + m] = cand(
                 ctype=3, pt=weighted(src["pt"], WEIGHT_ONE), eta=src["eta"], phi=src["phi"],
                 z0=src["z0"] if mu["claimed"] else 0, charge=src["charge"] if mu["claimed"] else 0,
                 weight=WEIGHT_ONE, link=mu["link"], index=mu["index"], sat=src["sat"],
-                claimed=mu["claimed"], pt_raw=src["pt"])
+                claimed=mu["claimed"], pt_raw=src["pt"], vertex=vertex)
     else:
         cov.hit("unlocked event")
     edge_beats = {cfg["trk_cap"] - 1, cfg["clu_cap"] - 1, 39, MUON_BEAT0, MUON_BEAT0 + cfg["mu_cap"] - 1, 47}
@@ -324,6 +348,21 @@ def directed_events(cfg, rng):
             if j < trk:
                 set_track(ev, j, rng, z0=z0)
         events.append(ev)
+
+    # Claimed muons at the window edges and at dz 30, which only bank 0 accepts. The events
+    # alternate banks and vertices one slot apart, so the next event's settings are loaded
+    # before the muon beats leave.
+    offsets = [[b["pv_dz"], b["pv_dz"] + 1, -b["pv_dz"], -b["pv_dz"] - 1, 30, -30, 0, 300] for b in BANKS]
+    for r in range(0, len(offsets[0]), mu):
+        for b, vtx_z0 in ((0, 10), (1, -100)):
+            ev = empty_event(cfg, rng, b)
+            ev["vtx_z0"] = vtx_z0
+            ev["back_to_back"] = True
+            for m, dz in enumerate(offsets[b][r:r + mu]):
+                set_track(ev, m, rng, z0=vtx_z0 + dz)
+                set_muon(ev, m, rng)
+                claim(ev, m, m)
+            events.append(ev)
 
     # Cone edges, zones and sums in both banks
     for b in range(2):
@@ -405,7 +444,7 @@ def obj_fields(o):
 
 def cand_fields(c):
     return [c[k] for k in ("ctype", "pt", "eta", "phi", "z0", "charge", "weight", "link", "index", "sat",
-                           "absorbed", "claimed", "pt_raw")]
+                           "absorbed", "claimed", "pt_raw", "vertex")]
 
 
 def write_config(outdir, name, cfg, rng, tables):
@@ -418,8 +457,13 @@ def write_config(outdir, name, cfg, rng, tables):
     starts = []
     for i in range(len(events)):
         starts.append(start)
-        gap = rng.random()
+        gap = 0 if events[i].get("back_to_back") else rng.random()
         start += SLOT if gap < 0.8 else (2 * SLOT if gap < 0.9 else SLOT + rng.randrange(1, 40))
+
+    # Claimed muons that the next event's bank would decide otherwise
+    for ev, following, t0, t1 in zip(events, events[1:], starts, starts[1:]):
+        cov.hit("muon test, bank switch",
+                muon_window_set_by_bank(ev) and following["bank"] != ev["bank"] and t1 - t0 == SLOT)
 
     with open(outdir / f"{name}_banks.txt", "w") as out:
         for bank in BANKS:
@@ -453,7 +497,10 @@ def write_config(outdir, name, cfg, rng, tables):
                 "index 255 from the top", "index 0 below the offset", "weight clamped", "zone 0", "zone 1",
                 "zone 2", "zone 3", "dr2 below minimum", "dr2 at minimum", "dr2 at cone - 1", "dr2 at cone",
                 "dr2 0 with minimum 0", "claimed track in cone", "claimed charged slot", "claimed muon",
-                "standalone muon", "absorbed neutral", "index inside the table", "unlocked event", "bank 0",
+                "standalone muon", "claimed muon in window", "claimed muon outside window",
+                "muon dz at +PV_DZ", "muon dz at -PV_DZ", "muon dz at +(PV_DZ + 1)", "muon dz at -(PV_DZ + 1)",
+                "muon window set by bank 0", "muon window set by bank 1", "muon test, bank switch",
+                "absorbed neutral", "index inside the table", "unlocked event", "bank 0",
                 "bank 1",
                 f"beat {cfg['trk_cap'] - 1} charged", f"beat {cfg['clu_cap'] - 1} upper",
                 f"beat {MUON_BEAT0 + cfg['mu_cap'] - 1} upper", f"beat {MUON_BEAT0} upper"]

@@ -24,7 +24,7 @@ module tb_ym_pu_weight_bench
   localparam int unsigned IdleTail = 80;
   localparam int unsigned MaxErrors = 20;
   localparam int unsigned ObjFields = 9;
-  localparam int unsigned CandFields = 13;
+  localparam int unsigned CandFields = 14;
   localparam int unsigned RandomW = 2048;
 
   // Clears, counted from an event's first track result: with it, early, among the tracks, with
@@ -176,17 +176,18 @@ module tb_ym_pu_weight_bench
     cand.absorbed = 1'(read_int(fd, "absorbed"));
     cand.claimed  = 1'(read_int(fd, "claimed"));
     cand.pt_raw   = PtW'(read_int(fd, "pt_raw"));
+    cand.vertex   = 1'(read_int(fd, "vertex"));
     return cand;
   endfunction
 
   function automatic string cand_text(input ym_cand_t c);
     return $sformatf(
-        "ctype %0d pt %0d eta %0d phi %0d z0 %0d q %0d w %0d link %0d index %0d sat %0d abs %0d clm %0d raw %0d px %0d py %0d",
+        "ctype %0d pt %0d eta %0d phi %0d z0 %0d q %0d w %0d link %0d index %0d sat %0d abs %0d clm %0d raw %0d vtx %0d px %0d py %0d",
         c.ctype,
         c.pt,
-        c.eta,
+        int'(c.eta),
         c.phi,
-        c.z0,
+        int'(c.z0),
         c.charge,
         c.weight,
         c.link,
@@ -195,8 +196,9 @@ module tb_ym_pu_weight_bench
         c.absorbed,
         c.claimed,
         c.pt_raw,
-        c.px,
-        c.py
+        c.vertex,
+        int'(c.px),
+        int'(c.py)
     );
   endfunction
 
@@ -413,6 +415,9 @@ module tb_ym_pu_weight_bench
     int unsigned events;
     int unsigned last_cycle;
     int unsigned checked = 0;
+    int unsigned charged_vertex = 0;
+    int unsigned muon_vertex = 0;
+    int unsigned muon_outside = 0;
     int unsigned pipe_bank[int unsigned];
     int unsigned beat_event[int unsigned];
     int unsigned beat_index[int unsigned];
@@ -486,6 +491,14 @@ module tb_ym_pu_weight_bench
             fail($sformatf("beat control %b %b %0d", beat.valid, beat.first, beat.beat));
           end
         end
+
+        // Count the vertex bits checked
+        if (expected.lower.vertex) charged_vertex++;
+        if (expected.upper.ctype == CandMuon && expected.upper.claimed) begin
+          if (expected.upper.vertex) muon_vertex++;
+          else muon_outside++;
+        end
+
         if (token_valid_out !== (k == 0))
           fail($sformatf("token valid %b on beat %0d", token_valid_out, k));
         if (k == 0 && token_out !== event_token[e]) begin
@@ -557,6 +570,10 @@ module tb_ym_pu_weight_bench
       if (clear_count[p] == 0) fail("a clear phase was never exercised");
     end
     if (tight_count == 0) fail("no event followed a clear at once");
+    $display(
+        "tb_ym_pu_weight %s: vertex bit set on %0d charged candidates and %0d claimed muons, clear on %0d claimed muons",
+        Name, charged_vertex, muon_vertex, muon_outside);
+    if (muon_vertex == 0 || muon_outside == 0) fail("no claimed muon on one side of the window");
     $display("tb_ym_pu_weight %s: %0d events checked whole, port traffic throughout", Name,
              checked);
   endtask
