@@ -902,13 +902,13 @@ always on beat 40 + m, and slots beyond a collection's cap are empty.
    * - 101
      - ``claimed``
      - Charged slot whose track claimed a muon, or muon slot claimed by a track
+   * - 115:102
+     - ``pt_raw``
+     - pT before weighting (the residual for a neutral)
    * - 116
      - ``vertex``
      - Charged candidate with weight 128, or claimed muon whose track passes
        the vertex window; the candidate enters the track sums
-   * - 115:102
-     - ``pt_raw``
-     - pT before weighting (the residual for a neutral)
 
 The fields of each kind of candidate are filled as follows. Fields not
 named are zero.

@@ -10,6 +10,7 @@ module tb_chain;
   localparam int unsigned SyncBase = 40;
   localparam longint CycleLimitPerEvent = 400;
   localparam int SlotTableSize = 64;
+  localparam int CleanPvDz[NumMembers] = '{40, 0, 8, 20, 80, 160, 400, 1023};
 
   logic                                     clk;
   logic                                     rst_ni;
@@ -438,7 +439,7 @@ module tb_chain;
       apb_write(member, AddrLinkDr2, 1024);
       apb_write(member, AddrEnergyMargin, 400);
       apb_write(member, AddrMuonDr2, 256);
-      apb_write(member, AddrPvDz, 40);
+      apb_write(member, AddrPvDz, chain.settings[member].pv_dz);
       apb_write(member, AddrConeDr2, 16384);
       apb_write(member, AddrMinDr2, 16);
       apb_write(member, AddrZoneEta01, {5'b0, 11'd1000, 5'b0, 11'd500});
@@ -984,11 +985,13 @@ module tb_chain;
     chain = new();
     cases = new();
 
-    // Give every member its own HT settings in the clean chain, from every jet to a narrow cut
+    // Give every member its own HT settings and vertex window in the clean chain, from every
+    // jet to a narrow cut and from a closed window to one that takes every track
     if (test_name == "chain_clean") begin
       foreach (chain.settings[member]) begin
         chain.settings[member].ht_jet_pt  = 60 * member;
         chain.settings[member].ht_jet_eta = HtJetEtaDefault - 200 * member;
+        chain.settings[member].pv_dz      = CleanPvDz[member];
       end
     end
     for (int member = 0; member < NumMembers; member++) begin
@@ -1102,7 +1105,14 @@ module tb_chain;
     $display(
         "tb_chain: largest merged HT %0d, %0d MHT angles, worst %.3f LSB from atan2, %0d MHT overflows",
         chain.largest_ht, chain.mht_seen, chain.worst_mht_angle, chain.mht_overflows);
+    $display(
+        "tb_chain: %0d vertex candidates, %0d claimed muons inside the vertex window, %0d outside",
+        chain.vertex_candidates, chain.muons_inside, chain.muons_outside);
+    $display(
+        "tb_chain: largest merged track sum %0d, %0d track MET angles, worst %.3f LSB from atan2, %0d track MET overflows",
+        chain.largest_trk, chain.trkmet_seen, chain.worst_trkmet_angle, chain.trkmet_overflows);
     if (chain.ht_jets == 0 || chain.mht_seen == 0) ran = 0;
+    if (chain.vertex_candidates == 0 || chain.trkmet_seen == 0) ran = 0;
     if (test_name == "chain_clean" && (chain.ht_below_pt == 0 || chain.ht_beyond_eta == 0)) ran = 0;
     if (check_offer) $display("tb_chain: %0d records first offered at exactly L", offers_checked);
     if (check_arrival) begin

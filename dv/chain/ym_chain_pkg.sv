@@ -7,6 +7,7 @@ package ym_chain_pkg;
 
   localparam int NumMembers = 8;
   localparam longint MagMax = (longint'(1) << MetW) - 1;
+  localparam int PvDzReset = 40;
 
   // Random numbers of one member, the same in every simulator
   class ym_random;
@@ -107,12 +108,13 @@ package ym_chain_pkg;
     bit        err;
   endclass
 
-  // Jet and HT settings of one member's bank
+  // Banked settings of one member that the chain check uses
   typedef struct {
     int seed_pt;
     int cone_dr2;
     int ht_jet_pt;
     int ht_jet_eta;
+    int pv_dz;
   } ym_jet_settings_t;
 
   // HT sums over jets formed again from a record's own candidate slots
@@ -194,6 +196,66 @@ package ym_chain_pkg;
     return ht;
   endfunction
 
+  // Track sums over the vertex candidates of a record's own slots
+  typedef struct {
+    longint pt;
+    longint px;
+    longint py;
+    int     vertex;
+    int     muons_inside;
+    int     muons_outside;
+    int     wrong_bits;
+    string  first_wrong;
+  } ym_trk_t;
+
+  function automatic ym_trk_t record_tracks(ym_beat_t beats[$], int pv_dz);
+    int vtx_z0 = int'($signed(beats[BeatHeader][73:64]));
+    ym_trk_t trk;
+    trk.pt = 0;
+    trk.px = 0;
+    trk.py = 0;
+    trk.vertex = 0;
+    trk.muons_inside = 0;
+    trk.muons_outside = 0;
+    trk.wrong_bits = 0;
+    trk.first_wrong = "";
+
+    for (int slot = 0; slot < 2 * CandBeats; slot++) begin
+      bit [CandW-1:0] cand = beats[1+slot/2][CandW*(slot%2)+:CandW];
+      int z0 = int'($signed(cand[49:40]));
+      bit window = magnitude(z0 - vtx_z0) <= pv_dz;
+      bit claimed_muon = cand[1:0] == 2'd3 && cand[101];
+      bit vertex = (cand[1:0] == 2'd1 && cand[58:51] == 8'(WeightOne)) || (claimed_muon && window);
+
+      // Count the claimed muons on each side of the window
+      if (claimed_muon && window) trk.muons_inside++;
+      if (claimed_muon && !window) trk.muons_outside++;
+
+      // Note the first slot whose vertex bit breaks the rule
+      if (cand[116] != vertex) begin
+        if (trk.wrong_bits == 0)
+          trk.first_wrong = $sformatf(
+              "slot %0d (ctype %0d, claimed %b, z0 %0d, weight %0d) has vertex %b with vtx_z0 %0d",
+              slot,
+              cand[1:0],
+              cand[101],
+              z0,
+              cand[58:51],
+              cand[116],
+              vtx_z0
+          );
+        trk.wrong_bits++;
+      end
+      if (!vertex) continue;
+
+      trk.vertex++;
+      trk.pt += longint'(cand[15:2]);
+      trk.px += sext(longint'(cand[74:59]), 16);
+      trk.py += sext(longint'(cand[90:75]), 16);
+    end
+    return trk;
+  endfunction
+
   // Sums and flags of one member's record of one event
   typedef struct {
     bit            present;
@@ -218,6 +280,17 @@ package ym_chain_pkg;
     int            mht_angle;
     bit            mht_ovf;
     bit            ht_saturated;
+    longint        trk_px;
+    longint        trk_py;
+    longint        trk_pt;
+    longint        local_trk;
+    longint        merged_trk_px;
+    longint        merged_trk_py;
+    longint        merged_trk_pt;
+    longint        trkmet_mag;
+    int            trkmet_angle;
+    bit            trkmet_ovf;
+    bit            trk_saturated;
     bit            saturated;
     bit            merged_partial;
     bit            incomplete;
@@ -245,8 +318,8 @@ package ym_chain_pkg;
 
   // Sums across the chain, from the records and cascade transfers of every member
   class ym_chain_check;
-    ym_chain_event           events[bit                    [15:0]];
-    bit               [15:0] order           [         $];
+    ym_chain_event           events[bit                       [15:0]];
+    bit               [15:0] order              [         $];
     int                      errors;
     int                      checked;
     int                      complete;
@@ -254,7 +327,7 @@ package ym_chain_pkg;
     int                      incomplete_seen;
     int                      records;
     longint                  largest;
-    ym_jet_settings_t        settings        [NumMembers];
+    ym_jet_settings_t        settings           [NumMembers];
     int                      ht_jets;
     int                      ht_below_pt;
     int                      ht_beyond_eta;
@@ -262,6 +335,13 @@ package ym_chain_pkg;
     int                      mht_overflows;
     longint                  largest_ht;
     real                     worst_mht_angle;
+    int                      vertex_candidates;
+    int                      muons_inside;
+    int                      muons_outside;
+    int                      trkmet_seen;
+    int                      trkmet_overflows;
+    longint                  largest_trk;
+    real                     worst_trkmet_angle;
 
     function new();
       errors = 0;
@@ -278,11 +358,19 @@ package ym_chain_pkg;
       mht_overflows = 0;
       largest_ht = 0;
       worst_mht_angle = 0.0;
+      vertex_candidates = 0;
+      muons_inside = 0;
+      muons_outside = 0;
+      trkmet_seen = 0;
+      trkmet_overflows = 0;
+      largest_trk = 0;
+      worst_trkmet_angle = 0.0;
       foreach (settings[member]) begin
         settings[member].seed_pt = JetSeedPtDefault;
         settings[member].cone_dr2 = JetConeDefault;
         settings[member].ht_jet_pt = HtJetPtDefault;
         settings[member].ht_jet_eta = HtJetEtaDefault;
+        settings[member].pv_dz = PvDzReset;
       end
     endfunction
 
@@ -318,6 +406,7 @@ package ym_chain_pkg;
       ym_beat_t sums_beat;
       ym_beat_t event_sums;
       ym_ht_t ht;
+      ym_trk_t trk;
       if (beats.size() != RecordBeats || !beats[BeatHeader][32] || beats[BeatHeader][33]) return;
       records++;
       state = entry(beats[BeatHeader][15:0]);
@@ -366,9 +455,32 @@ package ym_chain_pkg;
       sums.mht_ovf = event_sums[102];
       sums.ht_saturated = event_sums[103];
       sums.local_ht = longint'(event_sums[127:104]);
-      if (event_sums[255:128] != '0)
+
+      // Track sums of the vertex candidates, and the track fields of the event-sums beat
+      trk = record_tracks(beats, settings[member].pv_dz);
+      if (trk.wrong_bits > 0)
         error($sformatf(
-              "member %0d event %0d: event-sums beat reserved bits set", member, state.event_num));
+              "member %0d event %0d: %0d vertex bits wrong with PV_DZ %0d, first %s",
+              member,
+              state.event_num,
+              trk.wrong_bits,
+              settings[member].pv_dz,
+              trk.first_wrong
+              ));
+      vertex_candidates += trk.vertex;
+      muons_inside += trk.muons_inside;
+      muons_outside += trk.muons_outside;
+      sums.trk_pt = trk.pt;
+      sums.trk_px = trk.px;
+      sums.trk_py = trk.py;
+      sums.merged_trk_pt = longint'(event_sums[151:128]);
+      sums.merged_trk_py = sext(longint'(event_sums[176:152]), 25);
+      sums.merged_trk_px = sext(longint'(event_sums[201:177]), 25);
+      sums.trkmet_mag = longint'(event_sums[217:202]);
+      sums.trkmet_angle = int'(event_sums[229:218]);
+      sums.trkmet_ovf = event_sums[230];
+      sums.trk_saturated = event_sums[231];
+      sums.local_trk = longint'(event_sums[255:232]);
       state.member[member] = sums;
     endfunction
 
@@ -391,10 +503,12 @@ package ym_chain_pkg;
       return value < 0 ? -value : value;
     endfunction
 
-    // MHT of merged HT sums: the magnitude by its shift-and-add rule, the angle against atan2
-    function void check_mht(string name, ym_member_sums_t sums);
-      longint a = abs_sum(sums.merged_ht_px);
-      longint b = abs_sum(sums.merged_ht_py);
+    // Magnitude of a merged vector by its shift-and-add rule, and its angle against atan2. The
+    // angle error is returned, or -1 for a zero vector.
+    function real check_polar(string name, string kind, longint px, longint py, longint seen_mag,
+                              int seen_angle, bit seen_ovf);
+      longint a = abs_sum(px);
+      longint b = abs_sum(py);
       longint larger = a > b ? a : b;
       longint smaller = a > b ? b : a;
       longint scaled = 127 * larger + 24 * smaller;
@@ -406,41 +520,72 @@ package ym_chain_pkg;
       mag = (scaled + 64) >>> 7;
       overflow = mag > MagMax;
       if (overflow) mag = MagMax;
-      if (sums.mht_mag != mag || sums.mht_ovf != overflow)
+      if (seen_mag != mag || seen_ovf != overflow)
         error($sformatf(
-              "%s: MHT magnitude %0d overflow %b, expected %0d overflow %b for (%0d, %0d)",
+              "%s: %s magnitude %0d overflow %b, expected %0d overflow %b for (%0d, %0d)",
               name,
-              sums.mht_mag,
-              sums.mht_ovf,
+              kind,
+              seen_mag,
+              seen_ovf,
               mag,
               overflow,
-              sums.merged_ht_px,
-              sums.merged_ht_py
+              px,
+              py
               ));
-      if (overflow) mht_overflows++;
 
       if (larger == 0) begin
-        if (sums.mht_angle != 0)
-          error($sformatf("%s: MHT angle %0d for a zero vector", name, sums.mht_angle));
-        return;
+        if (seen_angle != 0)
+          error($sformatf("%s: %s angle %0d for a zero vector", name, kind, seen_angle));
+        return -1.0;
       end
-      mht_seen++;
-      expected_angle = $atan2(-real'(sums.merged_ht_py), -real'(sums.merged_ht_px)) /
-          (2.0 * 3.14159265358979323846) * 4096.0;
-      angle_error = real'(sums.mht_angle) - expected_angle;
+      expected_angle = $atan2(-real'(py), -real'(px)) / (2.0 * 3.14159265358979323846) * 4096.0;
+      angle_error = real'(seen_angle) - expected_angle;
       while (angle_error > 2048.0) angle_error -= 4096.0;
       while (angle_error < -2048.0) angle_error += 4096.0;
       if (angle_error < 0.0) angle_error = -angle_error;
-      if (angle_error > worst_mht_angle) worst_mht_angle = angle_error;
       if (angle_error > 2.0)
         error($sformatf(
-              "%s: MHT angle %0d for (%0d, %0d), %.2f LSB from atan2",
+              "%s: %s angle %0d for (%0d, %0d), %.2f LSB from atan2",
               name,
-              sums.mht_angle,
-              sums.merged_ht_px,
-              sums.merged_ht_py,
+              kind,
+              seen_angle,
+              px,
+              py,
               angle_error
               ));
+      return angle_error;
+    endfunction
+
+    function void check_mht(string name, ym_member_sums_t sums);
+      real angle_error = check_polar(
+          name,
+          "MHT",
+          sums.merged_ht_px,
+          sums.merged_ht_py,
+          sums.mht_mag,
+          sums.mht_angle,
+          sums.mht_ovf
+      );
+      if (sums.mht_ovf) mht_overflows++;
+      if (angle_error < 0.0) return;
+      mht_seen++;
+      if (angle_error > worst_mht_angle) worst_mht_angle = angle_error;
+    endfunction
+
+    function void check_trkmet(string name, ym_member_sums_t sums);
+      real angle_error = check_polar(
+          name,
+          "track MET",
+          sums.merged_trk_px,
+          sums.merged_trk_py,
+          sums.trkmet_mag,
+          sums.trkmet_angle,
+          sums.trkmet_ovf
+      );
+      if (sums.trkmet_ovf) trkmet_overflows++;
+      if (angle_error < 0.0) return;
+      trkmet_seen++;
+      if (angle_error > worst_trkmet_angle) worst_trkmet_angle = angle_error;
     endfunction
 
     function void check_event(ym_chain_event state);
@@ -449,6 +594,7 @@ package ym_chain_pkg;
       bit whole = 1;
       longint px, py, pt;
       longint ht_px, ht_py, ht_pt;
+      longint trk_px, trk_py, trk_pt;
       for (int member = 0; member < NumMembers; member++) begin
         ym_member_sums_t sums = state.member[member];
         string name = $sformatf("event %0d member %0d", state.event_num, member);
@@ -487,6 +633,15 @@ package ym_chain_pkg;
                 sums.jets_ht_pt
                 ));
 
+        // Local track pT sum is that of the vertex candidates
+        if (sums.local_trk != sums.trk_pt)
+          error($sformatf(
+                "%s: local track sum %0d, its vertex candidates add up to %0d",
+                name,
+                sums.local_trk,
+                sums.trk_pt
+                ));
+
         // Exact sums of the members since the chain last restarted
         px = 0;
         py = 0;
@@ -494,6 +649,9 @@ package ym_chain_pkg;
         ht_px = 0;
         ht_py = 0;
         ht_pt = 0;
+        trk_px = 0;
+        trk_py = 0;
+        trk_pt = 0;
         for (int other = start; other <= member; other++) begin
           px += state.member[other].cand_px;
           py += state.member[other].cand_py;
@@ -501,6 +659,9 @@ package ym_chain_pkg;
           ht_px += state.member[other].jets_ht_px;
           ht_py += state.member[other].jets_ht_py;
           ht_pt += state.member[other].jets_ht_pt;
+          trk_px += state.member[other].trk_px;
+          trk_py += state.member[other].trk_py;
+          trk_pt += state.member[other].trk_pt;
         end
         if (sums.merged_px != px || sums.merged_py != py || sums.merged_pt != pt)
           error($sformatf(
@@ -528,12 +689,32 @@ package ym_chain_pkg;
                 ht_py,
                 ht_pt
                 ));
+        if (sums.merged_trk_px != trk_px || sums.merged_trk_py != trk_py ||
+            sums.merged_trk_pt != trk_pt)
+          error($sformatf(
+                "%s: merged track sums (%0d, %0d, %0d), members %0d to %0d add up to (%0d, %0d, %0d)",
+                name,
+                sums.merged_trk_px,
+                sums.merged_trk_py,
+                sums.merged_trk_pt,
+                start,
+                member,
+                trk_px,
+                trk_py,
+                trk_pt
+                ));
         check_mht(name, sums);
+        check_trkmet(name, sums);
         if (sums.saturated)
           error({name, ": saturated, although eight members of full-scale candidates fit"});
         if (sums.ht_saturated)
           error({name, ": ht_saturated, although eight members of full-scale jets fit"});
+        if (sums.trk_saturated)
+          error({name, ": trk_saturated, although eight members of full-scale candidates fit"});
         if (sums.merged_ht_pt > largest_ht) largest_ht = sums.merged_ht_pt;
+        if (abs_sum(sums.merged_trk_px) > largest_trk) largest_trk = abs_sum(sums.merged_trk_px);
+        if (abs_sum(sums.merged_trk_py) > largest_trk) largest_trk = abs_sum(sums.merged_trk_py);
+        if (sums.merged_trk_pt > largest_trk) largest_trk = sums.merged_trk_pt;
         if (sums.head != (member == 0)) error($sformatf("%s: head flag %b", name, sums.head));
         if (sums.merged_partial != (member > start))
           error($sformatf(
@@ -556,9 +737,13 @@ package ym_chain_pkg;
                      transfer.ht.px != SumXyW'(sums.merged_ht_px) ||
                      transfer.ht.py != SumXyW'(sums.merged_ht_py) ||
                      transfer.ht.sum != SumPtW'(sums.merged_ht_pt) ||
+                     transfer.trk.px != SumXyW'(sums.merged_trk_px) ||
+                     transfer.trk.py != SumXyW'(sums.merged_trk_py) ||
+                     transfer.trk.sum != SumPtW'(sums.merged_trk_pt) ||
                      transfer.incomplete != sums.incomplete ||
                      transfer.saturated != sums.saturated ||
-                     transfer.ht_saturated != sums.ht_saturated) begin
+                     transfer.ht_saturated != sums.ht_saturated ||
+                     transfer.trk_saturated != sums.trk_saturated) begin
           error($sformatf("%s: cascade transfer %h differs from the record", name, sums.transfer));
         end
       end

@@ -3,12 +3,14 @@
 
 The dump holds one record after another. A record is a line "R <slot> <beats>"
 followed by one line per beat in hexadecimal, the trailer last. A line
-"J <jet_seed_pt> <jet_cone_dr2> <jets_lost> <ht_jet_pt> <ht_jet_eta>" in
-decimal may stand before the R line and applies to that record only: the
+"J <jet_seed_pt> <jet_cone_dr2> <jets_lost> <ht_jet_pt> <ht_jet_eta> <pv_dz>"
+in decimal may stand before the R line and applies to that record only: the
 JET_SEED_PT and JET_CONE_DR2 of the event's bank, 1 when the testbench removed
-the event's jet token, so that both jet beats must be zero, and the HT_JET_PT
-and HT_JET_ETA of the bank. A J line without the last two, or a record without
-a J line, is checked with the reset values of the settings it lacks.
+the event's jet token, so that both jet beats must be zero, and the HT_JET_PT,
+HT_JET_ETA and PV_DZ of the bank. A J line without the HT settings, or a record
+without a J line, is checked with the reset values of the jet settings it
+lacks. A record without PV_DZ skips the vertex window of its claimed muons and
+takes their vertex bits as sent.
 """
 
 import argparse
@@ -24,7 +26,7 @@ BEAT_SUMS = 49
 BEAT_STATUS = 50
 BEAT_JETS = 51
 BEAT_EVENT_SUMS = 53
-RECORD_VERSION = 0x12
+RECORD_VERSION = 0x13
 
 NUM_JETS = 8
 JETS_PER_BEAT = 4
@@ -36,6 +38,9 @@ SUM_XY_MAX = (1 << 24) - 1
 SUM_XY_MIN = -(1 << 24)
 SUM_PT_MAX = (1 << 24) - 1
 MAG_MAX = 65535
+WEIGHT_ONE = 128
+CTYPE_CHARGED = 1
+CTYPE_MUON = 3
 
 # Header fields an empty record keeps: slot, empty, dropped_records, chain_pos, version
 EMPTY_HEADER_MASK = (0xFFFF << 16) | (1 << 33) | (0xFF << 40) | (0x7 << 48) | (0xFF << 56)
@@ -60,7 +65,7 @@ def read_records(path):
         lines = iter(handle)
         for line in lines:
             parts = line.split()
-            if len(parts) in (4, 6) and parts[0] == "J":
+            if len(parts) in (4, 6, 7) and parts[0] == "J":
                 settings = tuple(int(part) for part in parts[1:])
                 continue
             if len(parts) != 3 or parts[0] != "R":
@@ -74,13 +79,19 @@ def read_records(path):
 
 def candidate_slots(beats):
     """Fields of the 96 candidate slots: slot 2k is the lower half of beat k."""
-    names = ("pt", "eta", "phi", "px", "py", "sat")
+    names = ("ctype", "pt", "eta", "phi", "z0", "weight", "px", "py", "sat", "claimed",
+             "vertex")
     slots = {name: np.zeros(2 * CAND_BEATS, dtype=np.int64) for name in names}
     for beat_index, beat in enumerate(beats[1:1 + CAND_BEATS]):
         for half in range(2):
             cand = field(beat, 128 * half, 128)
             slot = 2 * beat_index + half
+            slots["ctype"][slot] = field(cand, 0, 2)
             slots["pt"][slot] = field(cand, 2, 14)
+            slots["z0"][slot] = field(cand, 40, 10, True)
+            slots["weight"][slot] = field(cand, 51, 8)
+            slots["claimed"][slot] = field(cand, 101, 1)
+            slots["vertex"][slot] = field(cand, 116, 1)
             slots["eta"][slot] = field(cand, 16, 12, True)
             slots["phi"][slot] = field(cand, 28, 12)
             slots["px"][slot] = field(cand, 59, 16, True)
@@ -203,8 +214,6 @@ def check_event_sums(slot, beats, jets, ht_settings, lost, worst):
     overflow = field(event_sums, 102, 1)
     saturated = field(event_sums, 103, 1)
     local_ht = field(event_sums, 104, 24)
-    if event_sums >> 128:
-        failures.append(f"slot {slot}: event-sums beat reserved bits {event_sums >> 128:x}")
 
     # Local HT from the jets formed again, unless the testbench removed the jets
     ht, px, py, count = ht_sums(jets, *ht_settings)
@@ -233,6 +242,68 @@ def check_event_sums(slot, beats, jets, ht_settings, lost, worst):
     return count, failures
 
 
+def vertex_slots(slots, vtx_z0, pv_dz):
+    """Slots that enter the track sums, and the claimed muons the window test skipped."""
+    charged = (slots["ctype"] == CTYPE_CHARGED) & (slots["weight"] == WEIGHT_ONE)
+    claimed_muons = (slots["ctype"] == CTYPE_MUON) & (slots["claimed"] == 1)
+    if pv_dz is None:
+        return charged | (claimed_muons & (slots["vertex"] == 1)), int(claimed_muons.sum())
+    window = np.abs(slots["z0"] - vtx_z0) <= pv_dz
+    return charged | (claimed_muons & window), 0
+
+
+def check_tracks(slot, beats, pv_dz, worst):
+    """Vertex bits, track sums and track MET from the record's own candidates."""
+    failures = []
+    slots = candidate_slots(beats)
+    vtx_z0 = field(beats[0], 64, 10, True)
+    vertex, skipped = vertex_slots(slots, vtx_z0, pv_dz)
+
+    # Compare the vertex bit of every slot, and the weight of every charged candidate
+    for index in np.flatnonzero(slots["vertex"] != vertex):
+        failures.append(f"slot {slot}: candidate slot {index} (ctype {slots['ctype'][index]}, "
+                        f"claimed {slots['claimed'][index]}, z0 {slots['z0'][index]}, weight "
+                        f"{slots['weight'][index]}) has vertex {slots['vertex'][index]}, "
+                        f"expected {int(vertex[index])} with vtx_z0 {vtx_z0}" +
+                        ("" if pv_dz is None else f" and PV_DZ {pv_dz}"))
+    if pv_dz is not None:
+        charged = slots["ctype"] == CTYPE_CHARGED
+        window = np.abs(slots["z0"] - vtx_z0) <= pv_dz
+        expected_weight = np.where(window, WEIGHT_ONE, 0)
+        for index in np.flatnonzero(charged & (slots["weight"] != expected_weight)):
+            failures.append(f"slot {slot}: charged slot {index} z0 {slots['z0'][index]} has "
+                            f"weight {slots['weight'][index]} with vtx_z0 {vtx_z0} and PV_DZ "
+                            f"{pv_dz}")
+
+    # Form the local track sums
+    pt = int(slots["pt"][vertex].sum())
+    px = int(slots["px"][vertex].sum())
+    py = int(slots["py"][vertex].sum())
+
+    sums = beats[BEAT_SUMS]
+    event_sums = beats[BEAT_EVENT_SUMS]
+    merged = (field(event_sums, 128, 24), field(event_sums, 177, 25, True),
+              field(event_sums, 152, 25, True))
+    mag = field(event_sums, 202, 16)
+    angle = field(event_sums, 218, 12)
+    overflow = field(event_sums, 230, 1)
+    saturated = field(event_sums, 231, 1)
+    local_pt = field(event_sums, 232, 24)
+
+    if local_pt != pt:
+        failures.append(f"slot {slot}: local track sum {local_pt}, the {int(vertex.sum())} "
+                        f"vertex candidates add up to {pt}")
+    if sums & HEAD or not sums & MERGED_PARTIAL:
+        if merged != (pt, px, py):
+            failures.append(f"slot {slot}: merged track sums {merged} without a partial, "
+                            f"local track sums are {(pt, px, py)}")
+        if saturated:
+            failures.append(f"slot {slot}: trk_saturated without a partial")
+
+    failures += check_polar("track MET", slot, merged[1], merged[2], mag, angle, overflow, worst)
+    return int(vertex.sum()), skipped, failures
+
+
 def check_empty(slot, beats):
     """An empty record carries its slot and the fixed fields only."""
     failures = []
@@ -250,9 +321,11 @@ def check(records):
     failures = []
     candidates = 0
     counts = {"empty": 0, "sums lost": 0, "jets": 0, "jets lost": 0, "ht jets": 0,
-              "reset settings": 0, "reset ht settings": 0}
+              "reset settings": 0, "reset ht settings": 0, "no pv_dz": 0, "vertex": 0,
+              "window skipped": 0}
     worst = {"px, py": 0.0, "MET": {"angle": 0.0, "magnitude": 0.0},
-             "MHT": {"angle": 0.0, "magnitude": 0.0}}
+             "MHT": {"angle": 0.0, "magnitude": 0.0},
+             "track MET": {"angle": 0.0, "magnitude": 0.0}}
     for number, beats, settings in records:
         # Name the chain member too, because a chain dump interleaves eight of them
         position = field(beats[0], 48, 3)
@@ -329,6 +402,15 @@ def check(records):
         if not lost:
             counts["ht jets"] += ht_jets
         failures += ht_failures
+
+        # Track sums and track MET, with the window test of claimed muons only given PV_DZ
+        pv_dz = settings[5] if len(settings) > 5 else None
+        if pv_dz is None:
+            counts["no pv_dz"] += 1
+        vertex, skipped, track_failures = check_tracks(slot, beats, pv_dz, worst["track MET"])
+        counts["vertex"] += vertex
+        counts["window skipped"] += skipped
+        failures += track_failures
     return candidates, counts, failures, worst
 
 
@@ -357,15 +439,17 @@ def main():
         print(f"check_records: {counts['reset ht settings']} records have no HT settings in the "
               f"dump, checked with the reset values HT_JET_PT {HT_SETTINGS_RESET[0]} and "
               f"HT_JET_ETA {HT_SETTINGS_RESET[1]}")
+    if counts["no pv_dz"]:
+        print(f"check_records: {counts['no pv_dz']} records have no PV_DZ in the dump, so the "
+              f"vertex window of their {counts['window skipped']} claimed muons was not checked")
     print(f"check_records: {status} {len(records)} records ({counts['empty']} empty, "
           f"{counts['sums lost']} with sums lost, {counts['jets lost']} with jets lost), "
-          f"{candidates} candidates, {counts['jets']} jets, {counts['ht jets']} HT jets, "
-          f"{len(failures)} failures")
-    print(f"check_records: worst px, py error {worst['px, py']:.3f} LSB, MET angle error "
-          f"{worst['MET']['angle']:.3f} LSB, MET magnitude error "
-          f"{worst['MET']['magnitude']:.3f} of its bound, MHT angle error "
-          f"{worst['MHT']['angle']:.3f} LSB, MHT magnitude error "
-          f"{worst['MHT']['magnitude']:.3f} of its bound")
+          f"{candidates} candidates, {counts['vertex']} vertex candidates, {counts['jets']} "
+          f"jets, {counts['ht jets']} HT jets, {len(failures)} failures")
+    print(f"check_records: worst px, py error {worst['px, py']:.3f} LSB")
+    for name in ("MET", "MHT", "track MET"):
+        print(f"check_records: worst {name} angle error {worst[name]['angle']:.3f} LSB, "
+              f"magnitude error {worst[name]['magnitude']:.3f} of its bound")
     return 1 if failures else 0
 
 
