@@ -54,7 +54,7 @@ module ym_ctrl
   localparam int unsigned StrobeW = DataW / 8;
   localparam int unsigned CounterW = 16;
   localparam int unsigned IrqW = 6;
-  localparam logic [DataW-1:0] BlockId = 32'h594D_0102;
+  localparam logic [DataW-1:0] BlockId = 32'h594D_0103;
   localparam logic [LatencyW-1:0] LatencyLow = LatencyW'(LatencyMin);
   localparam logic [LatencyW-1:0] LatencyHigh = LatencyW'(LatencyMax);
   localparam logic [5:0] CascadeWindowHigh = 6'(CascadeWindowMax);

@@ -237,13 +237,20 @@ module ym_out_pack
   end
 
   always_comb begin
-    event_sums_in              = '0;
-    event_sums_in.merged_ht    = met_i.merged_ht;
-    event_sums_in.mht_mag      = met_i.mht.mag;
-    event_sums_in.mht_angle    = met_i.mht.angle;
-    event_sums_in.mht_ovf      = met_i.mht.mag_ovf;
-    event_sums_in.ht_saturated = met_i.ht_saturated;
-    event_sums_in.local_ht     = met_i.local_ht.sum;
+    event_sums_in               = '0;
+    event_sums_in.merged_ht     = met_i.merged_ht;
+    event_sums_in.mht_mag       = met_i.mht.mag;
+    event_sums_in.mht_angle     = met_i.mht.angle;
+    event_sums_in.mht_ovf       = met_i.mht.mag_ovf;
+    event_sums_in.ht_saturated  = met_i.ht_saturated;
+    event_sums_in.local_ht      = met_i.local_ht.sum;
+
+    event_sums_in.merged_trk    = met_i.merged_trk;
+    event_sums_in.trkmet_mag    = met_i.trkmet.mag;
+    event_sums_in.trkmet_angle  = met_i.trkmet.angle;
+    event_sums_in.trkmet_ovf    = met_i.trkmet.mag_ovf;
+    event_sums_in.trk_saturated = met_i.trk_saturated;
+    event_sums_in.local_trk     = met_i.local_trk.sum;
   end
 
   // Take jets only in the cycle the watchdog predicts them, and only for a

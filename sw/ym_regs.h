@@ -7,7 +7,7 @@
 
 /* Block identification: [31:16] 0x594D, [15:8] major, [7:0] minor release */
 #define YM_ID                      0x000u
-#define YM_ID_VALUE                0x594D0102u
+#define YM_ID_VALUE                0x594D0103u
 
 /* Control and status */
 #define YM_CTRL                    0x004u

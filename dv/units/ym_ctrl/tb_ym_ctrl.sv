@@ -53,7 +53,7 @@ module tb_ym_ctrl;
   localparam int IrqCascadeIncomplete = 4;
   localparam int IrqWatchdog = 5;
 
-  localparam logic [31:0] IdValue = 32'h594D_0102;
+  localparam logic [31:0] IdValue = 32'h594D_0103;
   localparam int JetSeedMax = 16383;
   localparam int JetConeMax = 261121;
   localparam int HtJetPtReset = 120;
@@ -296,7 +296,7 @@ module tb_ym_ctrl;
   // specification, section Watchdog: the aligner's at R + 2, decode R + 36,
   // collection store R + 68, linker R + 76, weights R + 136, rotation R + 160,
   // jets R + 248, the sum tree's once in its window from R + 252 and the MET
-  // 23 cycles after it, and the release at R + 284. A clear at T loses the
+  // 24 cycles after it, and the release at R + 284. A clear at T loses the
   // events read out at T - 2 or earlier, whose later tokens and reports are
   // never sent.
   typedef enum int {
@@ -315,7 +315,7 @@ module tb_ym_ctrl;
   localparam int NumFixedKinds = 8;
   localparam int TokenOffset[NumFixedKinds] = '{2, 36, 68, 76, 136, 160, 248, 284};
   localparam int WindowOpen = 252;
-  localparam int MetDelay = 23;
+  localparam int MetDelay = 24;
   localparam int CarryMax = 4095;
   localparam int LinkObjects = 32;
   localparam int FirstUnpackPort = 12;

@@ -5,7 +5,7 @@ module tb_ym_out_pack;
 
   localparam int unsigned CrcW = 32;
   localparam int unsigned Deadline = 124;
-  localparam int unsigned MetEarliest = 275;
+  localparam int unsigned MetEarliest = 276;
   localparam int unsigned MetLatest = 332;
   localparam int unsigned MaxCycles = 100000;
   localparam int unsigned GapCycles = 20;
@@ -14,7 +14,7 @@ module tb_ym_out_pack;
   localparam int unsigned FormatBeats = 55;
   localparam int unsigned FormatJetBeat = 51;
   localparam int unsigned FormatEventSumsBeat = 53;
-  localparam logic [7:0] FormatVersion = 8'h12;
+  localparam logic [7:0] FormatVersion = 8'h13;
   localparam int unsigned StorageSlots = 4;
   localparam int unsigned StallPhase = 20;
 
@@ -147,6 +147,8 @@ module tb_ym_out_pack;
   int           jets_missing_sent;
   int           cuts_on_jets;
   int           cuts_on_event_sums;
+  int           event_sums_sent;
+  int           track_saturated_sent;
   int           spurious_jets;
 
   function automatic logic [CrcW-1:0] crc_step(input logic [CrcW-1:0] state, input beat_t data);
@@ -190,6 +192,17 @@ module tb_ym_out_pack;
 
   function automatic logic [31:0] random32();
     return $urandom();
+  endfunction
+
+  // Draw the track fields from their own xorshift generator, so they leave
+  // the stimulus of every other field as it was
+  logic [31:0] track_state = 32'h1357_9BDF;
+
+  function automatic logic [31:0] track_random32();
+    track_state ^= track_state << 13;
+    track_state ^= track_state >> 17;
+    track_state ^= track_state << 5;
+    return track_state;
   endfunction
 
   function automatic beat_t random_beat();
@@ -271,6 +284,16 @@ module tb_ym_out_pack;
     r.met.mht.mag = 16'(random32());
     r.met.mht.angle = 12'(random32());
     r.met.mht.mag_ovf = 1'($urandom_range(1));
+    r.met.local_trk.px = 25'(track_random32());
+    r.met.local_trk.py = 25'(track_random32());
+    r.met.local_trk.sum = 24'(track_random32());
+    r.met.merged_trk.px = 25'(track_random32());
+    r.met.merged_trk.py = 25'(track_random32());
+    r.met.merged_trk.sum = 24'(track_random32());
+    r.met.trk_saturated = track_random32() >= 32'h8000_0000;
+    r.met.trkmet.mag = 16'(track_random32());
+    r.met.trkmet.angle = 12'(track_random32());
+    r.met.trkmet.mag_ovf = track_random32() >= 32'h8000_0000;
     case ($urandom_range(
         3
     ))
@@ -310,6 +333,14 @@ module tb_ym_out_pack;
     r.event_sums[102]     = r.met.mht.mag_ovf;
     r.event_sums[103]     = r.met.ht_saturated;
     r.event_sums[127:104] = r.met.local_ht.sum;
+    r.event_sums[151:128] = r.met.merged_trk.sum;
+    r.event_sums[176:152] = r.met.merged_trk.py;
+    r.event_sums[201:177] = r.met.merged_trk.px;
+    r.event_sums[217:202] = r.met.trkmet.mag;
+    r.event_sums[229:218] = r.met.trkmet.angle;
+    r.event_sums[230]     = r.met.trkmet.mag_ovf;
+    r.event_sums[231]     = r.met.trk_saturated;
+    r.event_sums[255:232] = r.met.local_trk.sum;
 
     for (int l = 0; l < NumLinks; l++) begin
       r.status[32*l+:8]     = r.token.link[l].fault;
@@ -499,6 +530,10 @@ module tb_ym_out_pack;
         try_start(now);
       end else begin
         if (cur_beat == BeatSums && !cur_empty && recs[cur].sums_lost) sums_lost_sent++;
+        if (cur_beat == FormatEventSumsBeat && !cur_empty && !recs[cur].sums_lost) begin
+          event_sums_sent++;
+          track_saturated_sent += recs[cur].met.trk_saturated;
+        end
         if (cur_beat == BeatJets && !cur_empty) begin
           if (recs[cur].jets_taken) jet_records++;
           else jets_missing_sent++;
@@ -642,23 +677,25 @@ module tb_ym_out_pack;
     end
     clear_cycle = (clear_slot >= 0) ? emit_cycle(clear_slot) + clear_offset : -1;
     apply_clear();
-    cur                = -1;
-    whole              = 0;
-    cut_records        = 0;
-    drop_records       = 0;
-    empties            = 0;
-    starts_at_emit     = 0;
-    dropped_reported   = 0;
-    prev_cut_reported  = 0;
-    late_sums          = 0;
-    sums_lost_sent     = 0;
-    full_releases      = 0;
-    jet_records        = 0;
-    jets_missing_sent  = 0;
-    cuts_on_jets       = 0;
-    cuts_on_event_sums = 0;
-    spurious_jets      = 0;
-    last_emit          = start_cycle + SlotCycles * (num_active - 1) + latency;
+    cur                  = -1;
+    whole                = 0;
+    cut_records          = 0;
+    drop_records         = 0;
+    empties              = 0;
+    starts_at_emit       = 0;
+    dropped_reported     = 0;
+    prev_cut_reported    = 0;
+    late_sums            = 0;
+    sums_lost_sent       = 0;
+    full_releases        = 0;
+    jet_records          = 0;
+    jets_missing_sent    = 0;
+    cuts_on_jets         = 0;
+    cuts_on_event_sums   = 0;
+    event_sums_sent      = 0;
+    track_saturated_sent = 0;
+    spurious_jets        = 0;
+    last_emit            = start_cycle + SlotCycles * (num_active - 1) + latency;
 
     while (cycle <= last_emit || cur >= 0 || waiting.size() != 0) begin
       @(posedge clk);
@@ -688,6 +725,8 @@ module tb_ym_out_pack;
     $display(
         "tb_ym_out_pack: %s: %0d records with jets, %0d without, %0d cut on a jet beat, %0d cut on the event-sums beat, %0d jets without jet_due_i",
         name, jet_records, jets_missing_sent, cuts_on_jets, cuts_on_event_sums, spurious_jets);
+    $display("tb_ym_out_pack: %s: %0d event-sums beats with sums, %0d of them with trk_saturated",
+             name, event_sums_sent, track_saturated_sent);
   endtask
 
   function automatic void expect_count(input string what, input int actual, input int low,
@@ -707,7 +746,7 @@ module tb_ym_out_pack;
         BeatEventSums != FormatEventSumsBeat || BeatTrailer != FormatBeats - 1 ||
         RecordVersion != FormatVersion || NumRecordSlots != StorageSlots) begin
       errors++;
-      $error("package record layout differs from the 55-beat format of release 1.2");
+      $error("package record layout differs from the 55-beat format of release 1.3");
     end
 
     static_cfg           = '0;
@@ -725,6 +764,8 @@ module tb_ym_out_pack;
     expect_count("empty records", empties, 1, 1);
     expect_count("starts at release", starts_at_emit, 1, 40);
     expect_count("late sums beats", late_sums, 1, 40);
+    expect_count("event-sums beats with sums", event_sums_sent, 39, 39);
+    expect_count("event-sums beats with trk_saturated", track_saturated_sent, 1, 38);
 
     missing.delete();
     run_phase("shortest latency", LatencyMin, 12, 100, 0, 0, 0);

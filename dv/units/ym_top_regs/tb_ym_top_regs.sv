@@ -41,8 +41,8 @@ module tb_ym_top_regs;
   localparam logic [11:0] AddrWtable = 12'h800;
   localparam int WtableWords = 256;
 
-  localparam logic [31:0] IdValue = 32'h594D_0102;
-  localparam logic [7:0] RecordVersionValue = 8'h12;
+  localparam logic [31:0] IdValue = 32'h594D_0103;
+  localparam logic [7:0] RecordVersionValue = 8'h13;
   localparam int RecordLength = 55;
   localparam int FirstJetBeat = 51;
   localparam int EventSumsBeat = 53;
