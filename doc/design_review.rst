@@ -251,8 +251,11 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - A track outside the vertex window that claims a muon would add a
        pile-up track to the track-only MET.
      - minor
-     - The candidate carries the track's window bit to the sum tree.
-     - Covered when the track-only MET lands
+     - Every candidate carries a ``vertex`` bit, set on a claimed muon only
+       when its track passes the vertex window, and the track sums take only
+       candidates with that bit.
+     - ``ym_pu_weight`` (claimed muons at the window edges), ``trkmet_pileup``,
+       record check of every test
    * - DR-20
      - If the jet token came when the loop stops, its cycle would vary with
        the data. A seed setting or cone of 0 lets a seed that never claims
