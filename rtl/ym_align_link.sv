@@ -303,9 +303,8 @@ module ym_align_link
     end
   end
 
-  assign lane_valid = lane_read_q && lane_used_i &&
-      CountW'(lane_index_q) < region_q[lane_region_q].received;
-  assign lane_o = lane_q;
+  assign lane_valid = lane_read_q && CountW'(lane_index_q) < region_q[lane_region_q].received;
+  assign lane_o = lane_used_i ? lane_q : '0;
 
   // Report drops, holding a garbage word back for a cycle behind a read-out report
   always_comb begin

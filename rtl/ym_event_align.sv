@@ -450,8 +450,9 @@ module ym_event_align
     end
   end
 
-  // Use the cut decision for word 0 and the registered one after it
-  assign lane_used = cut_q ? used : abandon ? '0 : used_q;
+  // Gate the lanes with the registered decision as they leave. The vote of the cut cycle would
+  // otherwise sit in front of the lane registers, and it missed the clock there.
+  assign lane_used = used_q;
 
   assign token_valid_o = token_valid_q;
   assign token_o = token_q;
