@@ -1,26 +1,33 @@
 # yurt-met
 
-Version 1.1. The `ID` register reads 0x594D0101 and every record carries
-version 0x11.
+Version 1.2. The `ID` register reads 0x594D0102 and every record carries
+version 0x12.
 
 yurt-met is one phi-sector instance of a Level-1 trigger correlator for a
 hadron-collider experiment. It takes six 64-bit AXI4-Stream links (tracks,
 calorimeter clusters, muons and the primary vertex), accepts one event every
 64-cycle slot at 384 MHz, links tracks to clusters, weights every candidate
-against pile-up, and sends one 54-beat record per slot at a fixed latency with
+against pile-up, and sends one 55-beat record per slot at a fixed latency with
 up to 96 weighted candidates, the chained transverse-momentum sums, the
-missing transverse energy (MET) and up to eight seeded-cone jets. Instances
-of one chip chain their partial sums through a cascade port.
+missing transverse energy (MET), up to eight seeded-cone jets, and the
+chained jet HT and missing HT (MHT). Instances of one chip chain their partial
+sums through a cascade port.
 
 ```
  links 0-5 ─> ym_link_rx x6 ─> ym_event_align ─> ym_unpack ─> ym_obj_store ─> ym_pf_link ─> ym_pu_weight ─> ym_cordic_xy
-                                                                                                         │            │
-                                                                                                         v            │
-                                                     jets  ┌──────────────────────────────────────── ym_jet_cluster <───┤
-                                                           │     candidates  ┌────────────────────────────────────────┤
-                                                           v                 v                                        v
- rec_* <────────────────────────────────────────────── ym_out_pack <── ym_met_mag <── ym_sum_tree <── cascade_i
-                                                                                          └──> cascade_o
+                                                                                                 │               │ candidates
+                                                                                                 v               │
+                                                                                             ym_jet_cluster <────┤
+                                                                                               │        │        │
+                                                                                       HT sums │        │ jets   │
+                                                                                               │        │        │
+                                                                                               v        │        │
+                                                                             cascade_i ─> ym_sum_tree <─┼────────┤
+                                                                             cascade_o <─┘     │        │        │
+                                                                                               v        │        │
+                                                                                          ym_met_mag    │        │
+                                                                                      MET, MHT v        │        │
+                                                                                rec_* <── ym_out_pack <─┴────────┘
  APB4, slot_sync_i ─> ym_ctrl (registers, setting banks, counters, slot timer, watchdog) ─> every unit, irq_o
 ```
 
@@ -40,13 +47,17 @@ of one chip chain their partial sums through a cascade port.
   accumulators, a reciprocal table, a log2 index and four zone tables.
 - Two 16-stage rotation CORDIC lanes, an exact sum tree with a cascade merge
   window, an alpha-max-beta-min magnitude and a vectoring CORDIC angle.
-- Records at exactly the programmed latency (324 to 480 cycles, default 384),
-  three record slots against backpressure, a defined cut and drop beyond the
+- Records at exactly the programmed latency (352 to 508 cycles, default 384),
+  four record slots against backpressure, a defined cut and drop beyond the
   stall budget, and an empty record for any slot whose event was lost.
 - Seeded-cone jets on the weighted candidates: up to eight per event, seeded
   from the hardest unclaimed candidate by a pipelined max tree, with one
   distance unit per candidate slot, exact member sums and a sort by pT, in two
   record beats.
+- HT and MHT over the jets that pass the programmable `HT_JET_PT` and
+  `HT_JET_ETA`, exact, chained through the one cascade transfer of each event
+  with the candidate sums, with the MHT magnitude and angle from the MET's
+  pipeline, in an event-sums beat.
 - APB4 registers with two setting banks switched at a named event number,
   per-link and per-reason drop counters, and an interrupt.
 - A watchdog that checks every unit's event token against the schedule and,
@@ -115,43 +126,48 @@ The site tools and how they are called are described in
 ## Measured results
 
 Every figure below names the make target that measured it. The checks of
-`.ci/run` come from one run on a clean clone of this version on an 8-core
+`.ci/run` come from one run on a clean clone of commit 5d51454 on an 8-core
 machine (`make lint elab test formal coverage mutants` with an empty home
-folder, 18 minutes 34 seconds from start to end). `make synth`, `make pnr`, `make eq` and
-`make gls` ran on the same RTL in a second checkout beside it. The run was of
-the commit before the one that wrote these figures, which changes only this
-README and the mutant results file.
+folder, 18 minutes 16 seconds from start to end). In that run `make coverage`
+failed, because four of its exclusions named the lines of `rtl/ym_ctrl.sv`
+before the HT registers moved them and two test plan rows began with a name
+that is not a cover point. Both were fixed in the files of the coverage
+script alone, and the figures below come from merging the coverage data of
+that same run again with the fixed files. `make synth`, `make pnr`, `make eq`
+and `make gls` ran in a second clean clone of commit 7be86f0, whose RTL is
+the same.
 
 | Target | Requirement | Result |
 |---|---|---|
-| `.ci/run` | CI near half an hour | 18 minutes 34 seconds on 8 cores |
-| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator (128 runs) | 128 passed, 0 failed |
-| `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record bit-identical to the model, jet beats included, 5% random stalls |
-| `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 324, 384, 446 and 480, in every fault, watchdog and jet test, and at each member's own L (324 to 480) in `chain_mixed_latency` |
+| `.ci/run` | CI near half an hour | 18 minutes 16 seconds on 8 cores |
+| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator (136 runs) | 136 passed, 0 failed |
+| `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record bit-identical to the model, jet and event-sums beats included, 5% random stalls |
+| `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 352, 384, 474 and 508, in every fault, watchdog, jet and HT test, and at each member's own L (352 to 508) in `chain_mixed_latency` |
 | `make test` (`throughput`, four-state run, record check) | Candidate px, py within 2 LSB of floating point | worst 0.556 LSB |
-| `make test` (`throughput`, four-state run, record check) | MET angle within 2 LSB of atan2 | worst 0.517 LSB |
-| `make test` (`throughput`, four-state run, record check) | MET magnitude within the bound 1.27% of hypot + 1 LSB | worst 0.990 of the bound |
-| `make test` (record check of every top-level and chain test) | Jets equal to an independent NumPy clustering of each record's own candidates | every jet of every locked record equal, 64,500 jets in `throughput` |
-| `make gls` (record check) | The same bounds on the reduced netlist | worst 0.524 LSB, 0.500 LSB and 0.887 of the bound |
-| `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum 12,582,144 (8 x 96 x 16383) in 24 bits, no `saturated` flag |
-| `make formal` | Proofs of the slot timer, record packer, aligner, sum tree and jet unit, with the watchdog clear left free | 5 of 5 proved by induction (unbounded), each with its cover task |
-| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.5% of lines, 98.9% of branches after exclusions, every RTL file at 90% or more on its own (the jet unit files 95.1% or more); 66 of 66 cover points hit |
-| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 33 faults, M36 to M39 in the jet unit: 29 killed, 4 survivors (M10, M31, M33, M38) that `dv/mutants_survivors.tsv` records as proved equivalent, 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants` |
-| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 634,305 cells, 120,142 registers, 95,539 um2; worst setup slack +21.3 ps before buffering (aligner, `port_slot_q` to `token_q`) and +1.8 ps by the layout estimate, 0 failing endpoints |
-| `make pnr` | Reduced build (`ym_top_pnr`) with the jet unit, both corners, every net routed, no DRC, no negative slack | 212,697 cells; 306,603 of 306,603 nets routed, 0 DRC; setup +88.2 ps WC, +885.0 ps BC; hold +35.2 ps WC, +6.5 ps BC |
+| `make test` (`throughput`, four-state run, record check) | MET and MHT angle within 2 LSB of atan2 | worst 0.518 LSB (MET), 0.518 LSB (MHT) |
+| `make test` (`throughput`, four-state run, record check) | MET and MHT magnitude within the bound 1.27% of hypot + 1 LSB | worst 0.988 of the bound (MET), 0.988 (MHT) |
+| `make test` (record check of every top-level and chain test) | Jets, HT and HT px and py equal to an independent NumPy clustering of each record's own candidates | every jet and every local HT of every locked record equal, 64,500 jets and 53,750 HT jets in `throughput` |
+| `make test` (`backpressure_budget`) | No record cut within the stall budget of 69 cycles in a burst and 9 per slot | no cut at 69 and 70 stall cycles in a burst nor at 9 per slot after it, a cut at 71 |
+| `make gls` (record check) | The same bounds on the reduced netlist | worst 0.524 LSB, MET 0.492 LSB and 0.809 of the bound, MHT 0.507 LSB and 0.982 of the bound |
+| `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum and largest merged HT 12,582,144 (8 x 96 x 16383) in 24 bits, no `saturated` or `ht_saturated` flag |
+| `make formal` | Proofs of the slot timer, record packer, aligner, sum tree (with the HT sums) and jet unit, with the watchdog clear left free | 5 of 5 proved by induction (unbounded), each with its cover task |
+| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.7% of lines, 99.2% of branches after exclusions, every RTL file at 90% or more on its own (`ym_jet_cluster` 95.3% of branches is the lowest); 78 of 78 cover points of the test plan found and hit |
+| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 38 faults: 33 killed, 5 survivors (M10, M31, M33, M38, M45) that `dv/mutants_survivors.tsv` records as proved equivalent, 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants` |
+| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 676,525 cells, 130,649 registers, 103,648 um2; worst setup slack +18.9 ps before buffering (pile-up reciprocal product) and +1.0 ps by the layout estimate, 0 failing endpoints |
+| `make pnr` | Reduced build (`ym_top_pnr`) with the jet and HT units, both corners, every net routed, no DRC, no negative slack | 233,113 cells; 334,894 of 334,894 nets routed, 0 DRC; setup +155.4 ps WC, +736.4 ps BC; hold +56.5 ps WC, +3.7 ps BC |
 | `make eq` | Routed reduced netlist equal to its RTL | equivalent |
-| `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records bit-identical to the model, 0 of 7,290 cycles with an unknown control output |
+| `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records bit-identical to the model, 0 of 7,353 cycles with an unknown control output |
 
 The five largest units of the full design, from `make synth` (`units.txt`;
 each combinational cell counts for the unit of the first register it feeds):
 
 | Unit | Cells | Registers |
 |---|---|---|
-| `u_obj_store` | 236,847 | 40,519 |
-| `u_pu_weight` | 130,733 | 22,316 |
-| `u_jet_cluster` | 102,385 | 17,108 |
-| `u_pf_link` | 56,254 | 15,545 |
-| `u_cordic_xy` | 24,475 | 7,091 |
+| `u_obj_store` | 235,801 | 40,519 |
+| `u_jet_cluster` | 136,544 | 25,437 |
+| `u_pu_weight` | 130,640 | 22,316 |
+| `u_pf_link` | 56,187 | 15,545 |
+| `u_ctrl` | 28,223 | 5,562 |
 
 The layout runs the reduced configuration of `rtl/ym_pkg.sv` (8 tracks, 8
 clusters, 2 muons per event, 18 jet capture entries) through
@@ -161,13 +177,14 @@ clusters, 2 muons per event, 18 jet capture entries) through
 
 | Item | Reason |
 |---|---|
-| HT and MHT, track-only MET, isolation sums, top-N output | Later features, not built yet. |
-| Exact jet px and py have no reader yet | The jet unit sums the px and py of each jet for the HT and MHT, which are not built yet. Synthesis removes the unread px and py capture and sums, so `make synth`, `make pnr`, `make eq` and the cell count of `u_jet_cluster` leave them out. They are checked in simulation (unit test of `ym_jet_cluster`). |
-| Reduced layout build is above 40,000 cells | 212,697 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 6 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. |
-| Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 99.7 ps before buffering at 16 endpoints of the pile-up reciprocal product (`pt2_mant_c_q` to `product_d_q`), and meets by 7.1 ps by the layout estimate and after routing (see `make pnr` above). The worst path starts in the copy of pT^2 of one cluster lane and ends in the product of another, so synthesis merges the per-lane copies that are there to split the fan-out. The full design has no negative path before buffering, but its margin by the layout estimate is only 1.8 ps. |
+| Track-only MET, isolation sums, top-N output | Later features, not built yet. |
+| Reduced layout build is above 40,000 cells | 233,113 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 5 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. |
+| Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 121.5 ps before buffering at 21 endpoints of the pile-up reciprocal product (`pt2_mant_c_q` to `product_d_q`), and meets by 14.5 ps by the layout estimate and after routing (see `make pnr` above). The worst path starts in the copy of pT^2 of one cluster lane and ends in the product of another, so synthesis merges the per-lane copies that are there to split the fan-out. The full design has no negative path before buffering, but its margin by the layout estimate is only 1.0 ps. |
+| An upstream default vertex is not flagged down the chain | An instance whose vertex link fails uses `DEFAULT_Z0` and flags `vtx_missing` in its own record, but its charged weights, and so the merged sums of every instance below it, carry no flag for it (design review case R5-1). The cascade transfer has no bit for it. |
 | Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. Verilator turns the bench's own cover properties off with them, whatever scope is named, so the bench holds its jet cover hits until the assertions are back on. |
 | Jet proof is partial | `formal/jet_cluster` proves at four capture entries that no slot joins two jets and that every jet holds its own seed. The choice of the seed, the cone test, the sums and the sort are checked in simulation only. |
-| The `ym_ctrl` unit test's carry check depends on its stimulus | The check of the carry across two clears also requires that every link lost objects in the cleared events, so that a zero carry cannot pass unnoticed. With another random stream it can stop on a zero count without a design fault. |
+| The `ym_ctrl` unit test's carry check depends on its stimulus | The check of the carry across two clears also requires that the cleared events lost objects on some link, so that a zero carry cannot pass unnoticed. With another random stream it can stop on a zero count without a design fault. |
+| Sum tree assertions off in the jet upset phases | The `ym_sum_tree` unit test turns off the two jets-timing assertions for its phases that drop or move jets. Verilator turns every assertion off with them, so in those phases the unit's other assertions run only in the four-state simulator. |
 | Coverage leaves out the chain and reduced tests | `make coverage` measures the unit tests and the full-configuration top-level tests only. |
 
 The tool versions and the steps each tool runs are in
