@@ -109,7 +109,9 @@ that nothing of a lost event leaves after the clear.
    * - ``ym_pu_weight``
      - ``ym_pu_weight`` with its buffer, accumulators and tables, both
        configurations
-     - 170 events each: vertex and cone edges in both banks, zones, sums
+     - 172 events (full) and 178 (reduced): vertex and cone edges in both
+       banks, claimed muons at the vertex window edges in events that switch
+       bank one slot apart, zones, sums
        aimed at index 0 and 255, clamped table bytes, claimed and standalone
        muons, an unlocked event, back-to-back events, APB traffic to the other
        bank throughout. 18 clears: with the first result, early, among the
@@ -117,14 +119,16 @@ that nothing of a lost event leaves after the clear.
        the next event's first result, among the beats, at the last beat and
        at random, followed by the next event at once or later, with or
        without the cleared events' inputs
-     - Every candidate beat bit for bit, token, weight table read-back, and
+     - Every candidate beat bit for bit (the ``vertex`` bit included), token,
+       weight table read-back, and
        that nothing of a cleared event leaves after the clear
      - ``gen.py``, the Weights section in Python integers
    * - ``ym_cordic_xy``
      - ``ym_cordic_xy``
      - 10528 beats back to back: pT 0, 1 and 16383 at the seam and quadrant
        angles, sweeps, 8000 random
-     - px and py exact, the other fields unchanged, tokens
+     - px and py exact, the other fields unchanged, the ``vertex`` bit set and
+       clear among them, tokens
      - ``gen.py``, the Candidate momentum algorithm in numpy, checked within
        2 LSB of cos and sin
    * - ``ym_sum_tree``
@@ -295,7 +299,9 @@ Upstream neighbour, consumer and APB master
 When the chain position is above 0, ``ym_cascade_src`` sends one partial per
 slot inside the window. One partial in twenty has ``incomplete`` set and one
 in twenty ``saturated``, and each of its sums is pushed close to its limit one
-time in twenty so that the merge saturates. The ``cascade_chain`` test also
+time in twenty so that the merge saturates. Each partial also carries track
+sums, and one in twenty arrives with its track pT sum at full scale and
+``trk_saturated`` set. The ``cascade_chain`` test also
 sends partials that are early, late, wrongly numbered, doubled, or that land
 on the close. The record consumer holds ``rec_tready_i`` low at random, 10% of
 cycles by default, and for fixed stretches in ``backpressure_cut``. The APB
@@ -309,7 +315,8 @@ specification. It steps once per clock edge with the sampled inputs and models
 the timer, the six receivers, the aligner with its lock and accounting, the
 register file with both banks, and the cascade windows. At each read-out it
 computes the event in one call (decode, cuts, collections, linking, weights,
-momenta, local sums and jets) and files the expected record. The record takes
+momenta, vertex bits, local and track sums and jets) and files the expected
+record. The record takes
 its merged sums and MET when the event's cascade window settles, and its
 send-time fields when the port sends it. The jets are formed from the record's
 own candidate beats with the settings of the event's bank, by
@@ -353,6 +360,10 @@ every test.
   the model's jets.
 * In each whole record, received equals used plus dropped for each link,
   and the local sums equal the sums of the candidates' px and py.
+* In each whole record, the ``vertex`` bit and weight of every charged
+  candidate and claimed muon follow \|z0 - ``vtx_z0``\| <= ``PV_DZ``, and the
+  local ``trk.sum`` of the event-sums beat equals the pT sum of the
+  candidates with ``vertex`` set.
 * Every ``cascade_o`` transfer comes in the expected cycle with the expected
   value.
 * At the end, no record or transfer is owed, ``STATUS`` shows the block idle,
@@ -364,18 +375,27 @@ every test.
 ``dv/tests/check_records.py`` then reads the dump and checks, without the
 model, the CRC of each record against zlib, the trailer's count and truncated
 flag, each candidate's px and py within 2 LSB of pT cos(phi) and pT sin(phi),
-and the MET and MHT within 2 LSB of atan2 and within 1.27% + 1 of the hypot.
-It also forms the jets of every whole, locked record again with NumPy from
-that record's candidate beats and compares every field of the eight jet
-entries with the jet beats. From those jets it forms the HT sums for the
+and the MET, MHT and track MET within 2 LSB of atan2 and within 1.27% + 1 of
+the hypot. It also forms the jets of every whole, locked record again with
+NumPy from that record's candidate beats and compares every field of the eight
+jet entries with the jet beats. From those jets it forms the HT sums for the
 event's HT settings and compares them with the local HT of the event-sums
-beat, and, where no partial was merged, with the merged HT sums. Ahead of
-each record the scoreboard writes a line ``J <jet_seed_pt> <jet_cone_dr2>
-<jets_lost> <ht_jet_pt> <ht_jet_eta>`` with the event's settings, where
-``jets_lost`` is 1 for a record whose jet token was removed and whose jet
-beats must then be zero. A record without that line is checked with the
-reset values of the settings, and the script prints how many records it
-checked that way.
+beat, and, where no partial was merged, with the merged HT sums. In the same
+record it finds the vertex candidates again: the charged candidates with
+weight 128 and the claimed muons whose z0 lies within ``PV_DZ`` of the
+header's ``vtx_z0``. Every candidate's ``vertex`` bit must match, every charged
+candidate's weight must follow the same window, and the pT, px and py of the
+vertex candidates must add up to the local track pT sum of the event-sums
+beat and, where no partial was merged, to the merged track sums, with
+``trk_saturated`` clear. Ahead of each record the scoreboard writes a line
+``J <jet_seed_pt> <jet_cone_dr2> <jets_lost> <ht_jet_pt> <ht_jet_eta>
+<pv_dz>`` with the event's settings, where ``jets_lost`` is 1 for a record
+whose jet token was removed and whose jet beats must then be zero. A record
+without that line is checked with the reset values of the jet and HT settings.
+A record without ``pv_dz`` takes the ``vertex`` bits of its claimed muons as
+sent and skips their window test, and the script prints how many records it
+checked in either way. It ends with the worst angle and magnitude errors of
+the MET, MHT and track MET.
 
 Top-level tests
 ===============
@@ -589,6 +609,40 @@ switch tests, which holds 40 and 40000.
        cycles, then one of 190 cycles
      - No cut within the budget, none at 70 cycles (the trailer is on the bus
        at the check), a cut at 71 cycles, a cut and a drop at 190 cycles
+   * - ``trkmet_random``
+     - 120 events. ``PV_DZ`` drawn at random (mostly 0 to 120, also 0, 41
+       and 1023) and switched every 12 slots, every third switch committed
+       after the named read-out. One upstream partial in four carries track
+       sums of up to 2^22 in px and py
+     - Vertex bits, local and merged track sums and the track MET of every
+       record, track sums saturated here and up the chain, the track MET
+       magnitude saturated
+   * - ``trkmet_pileup``
+     - 60 events of the ``trkmet_pileup`` case file, ``PV_DZ`` 40. Around a
+       vertex z0 of -250 to 250, each event has 20 to 27 tracks 42 to 149
+       counts off the vertex, tracks at \|dz\| 40 and 41 on both sides and
+       on the vertex, and 4 to 8 isolated muons, each claimed by a track off
+       the vertex, at the window edge or on the vertex
+     - A muon claimed by a track outside the window keeps weight 128 with
+       ``vertex`` 0 and stays out of the track sums. A track at \|dz\|
+       equal to ``PV_DZ`` is inside the window and one a count further is
+       outside
+   * - ``trkmet_pv_switch``
+     - 60 events of the ``trkmet_pileup`` case file, four commits of
+       ``PV_DZ`` alone (41, 39, 0 and 1023), two in the named slot and two
+       after its read-out
+     - The records before the named event follow the old ``PV_DZ`` and the
+       named event (or the next one, with ``late_commit``) the new one. The
+       testbench checks this from the records' own z0 fields and requires a
+       candidate whose ``vertex`` bit differs between the two settings
+   * - ``trkmet_no_vertex``
+     - Four runs of the ``trkmet_no_vertex`` case file (20, 20, 20 and 30
+       events) with ``DEFAULT_Z0`` -7, 150, -250 and 330, written between the
+       runs. The vertex frame is silent in 30% of the slots, has a CRC error
+       in 15% and is short in 15%, and every fourth slot sends a good vertex
+       frame with no object
+     - ``vtx_missing`` and ``DEFAULT_Z0`` as the vertex, with tracks at
+       \|dz\| 40 (inside) and 41 (outside) around every ``DEFAULT_Z0``
 
 Reduced configuration
 =====================
@@ -623,7 +677,17 @@ with its ``incomplete``, ``merged_partial`` and ``head`` flags, and
 formed again from its candidates, its merged HT sums must equal the exact sum
 of the local HT sums of the members whose partials were merged, the MHT
 magnitude must follow the specification's formula and its angle lie within
-2 LSB of atan2, and ``ht_saturated`` must never be set.
+2 LSB of atan2, and ``ht_saturated`` must never be set. The track sums are
+checked the same way. Each record's vertex candidates are found again from its
+candidates, ``vtx_z0`` and the member's ``PV_DZ``, their ``vertex`` bits must
+match, and their pT must add up to the record's local track pT sum. The merged
+track sums must equal the exact sum of those candidates over the members whose
+partials were merged, so a lost or late partial leaves out its track sums
+together with the other two sets and sets ``incomplete``. The track MET is
+held to the MHT's rules, ``trk_saturated`` must never be set, and every
+``cascade_o`` transfer must carry the record's merged sums of all three sets
+and its four flags. A chain test fails when no vertex candidate or no nonzero
+track MET was seen.
 
 .. list-table::
    :header-rows: 1
@@ -635,12 +699,13 @@ magnitude must follow the specification's formula and its angle lie within
    * - ``chain_clean``
      - 300
      - Random traffic on all eight, first event 0xFFD0, L = 384, W = 32, 10%
-       stalls, ``HT_JET_PT`` 60k and ``HT_JET_ETA`` 2047 - 200k on member k
+       stalls, ``HT_JET_PT`` 60k and ``HT_JET_ETA`` 2047 - 200k on member k,
+       ``PV_DZ`` 40, 0, 8, 20, 80, 160, 400 and 1023 on members 0 to 7
    * - ``chain_saturated``
      - 80 + 40
      - Every object of every link at pT 0x3FFF, first with ``SAT_POLICY`` 0
-       on every member (largest merged sum 8 x 96 x 16383), then with a mix of
-       drop and keep
+       on every member (largest merged sum 8 x 96 x 16383, every track inside
+       the reset ``PV_DZ`` of 40), then with a mix of drop and keep
    * - ``chain_faults``
      - 128
      - W = 24, 31 hop faults (lost, late by 1 to 4 cycles, on the close,
@@ -754,6 +819,26 @@ and the unit tests whose stimulus is built for it.
    * - ``c_mht_ovf``
      - The MHT magnitude saturates at 65535
      - Top-level ``ht_mht_random`` (upstream HT partials near full scale)
+   * - ``c_muon_claimed_vertex``
+     - A claimed muon whose track passes the vertex window has ``vertex`` 1
+     - Top-level ``trkmet_pileup``, ``trkmet_no_vertex`` and every test with
+       the full, random or ``jets`` case file
+   * - ``c_muon_claimed_off_vertex``
+     - A claimed muon whose track fails the vertex window has weight 128 and
+       ``vertex`` 0
+     - Top-level ``trkmet_pileup``, ``trkmet_no_vertex`` and every test with
+       the full, random or ``jets`` case file
+   * - ``c_trk_saturated_upstream``
+     - A merged partial carries ``trk_saturated`` from an instance up the
+       chain
+     - Top-level ``trkmet_random`` and every test at chain position above 0
+   * - ``c_trk_saturated_chain_sum``
+     - A merged track sum saturates in an instance down the chain
+     - Top-level ``trkmet_random`` and every test at chain position above 0
+   * - ``c_trkmet_ovf``
+     - The track MET magnitude saturates at 65535
+     - Top-level ``trkmet_random`` (upstream track sums of up to 2^22) and
+       every test at chain position above 0
    * - ``c_commit_in_named_slot``
      - A write of ``COMMIT`` for event E lands in E's slot before its
        read-out, and E takes the switch without ``late_commit``

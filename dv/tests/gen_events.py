@@ -300,6 +300,87 @@ class Generator:
         track(int(self.rng.integers(20, 900)), int(self.rng.integers(-1400, 1400)), 7)
         return links
 
+    def split_tracks(self, links, tracks):
+        """Deal (pt, eta, phi, z0) tracks over both track links, up to their caps."""
+        for pt, eta, phi, z0 in tracks:
+            link = int(self.rng.integers(0, 2))
+            if len(links[link]) >= self.caps[link]:
+                link = 1 - link
+            if len(links[link]) < self.caps[link]:
+                links[link].append(pack(pt, eta, phi % 4096, z0, int(self.rng.integers(0, 2)), 7))
+
+    def claimed_muons(self, links, count, dz_choices, z0_of):
+        """Isolated muons, each with a track close enough to claim it."""
+        tracks = []
+        phi_base = int(self.rng.integers(0, 4096))
+        for index in range(count):
+            eta = int(self.rng.integers(-1200, 1201))
+            phi = (phi_base + 500 * index) % 4096
+            links[4].append(pack(int(self.rng.integers(20, 400)), eta, phi, 0, 0, 7))
+            dz = dz_choices[index % len(dz_choices)]
+            tracks.append((int(self.rng.integers(10, 600)), eta + int(self.rng.integers(-8, 9)),
+                           phi + int(self.rng.integers(-8, 9)), z0_of(index, dz)))
+        return tracks
+
+    def clusters(self, links, count):
+        for link in (2, 3):
+            eta = self.rng.integers(-1600, 1600, count)
+            phi = self.rng.integers(0, 4096, count)
+            pt = self.pt(50, count) + 4
+            links[link].extend(pack(*fields, 0, 0, 7) for fields in zip(pt, eta, phi))
+
+    def trkmet_pileup(self, number):
+        """Mostly pile-up tracks, tracks at the vertex window edge and tracks that claim muons."""
+        vertex_z0 = int(self.rng.integers(-250, 251))
+        links = [[] for _ in range(5)] + [[pack(0, 0, 0, vertex_z0, 0, 7)]]
+
+        def far():
+            return int(self.rng.choice([-1, 1]) * self.rng.integers(TRK_PV_DZ + 2, 150))
+
+        # Claiming tracks off the vertex, at both edges and on it
+        edges = [far(), TRK_PV_DZ, -TRK_PV_DZ - 1, far(), -TRK_PV_DZ, TRK_PV_DZ + 1, 0]
+        shift = number % len(edges)
+        tracks = self.claimed_muons(links, int(self.rng.integers(4, 9)),
+                                    edges[shift:] + edges[:shift],
+                                    lambda index, dz: vertex_z0 + dz)
+
+        # Free tracks at the edges, then pile-up, then a few on the vertex
+        for dz in (TRK_PV_DZ, -TRK_PV_DZ, TRK_PV_DZ + 1, -TRK_PV_DZ - 1, 0):
+            tracks.append((int(self.rng.integers(10, 500)), int(self.rng.integers(-1600, 1600)),
+                           int(self.rng.integers(0, 4096)), vertex_z0 + dz))
+        for _ in range(int(self.rng.integers(20, 28))):
+            tracks.append((int(self.pt(40, 1)[0]) + 4, int(self.rng.integers(-1600, 1600)),
+                           int(self.rng.integers(0, 4096)), vertex_z0 + far()))
+        for _ in range(int(self.rng.integers(3, 9))):
+            tracks.append((int(self.pt(30, 1)[0]) + 4, int(self.rng.integers(-1600, 1600)),
+                           int(self.rng.integers(0, 4096)),
+                           vertex_z0 + int(self.rng.integers(-TRK_PV_DZ + 1, TRK_PV_DZ))))
+        order = self.rng.permutation(len(tracks))
+        self.split_tracks(links, [tracks[index] for index in order])
+        self.clusters(links, int(self.rng.integers(4, 16)))
+        return links
+
+    def trkmet_no_vertex(self, number):
+        """Tracks at and around the window edges of every DEFAULT_Z0 of trkmet_no_vertex."""
+        vertex_z0 = int(self.rng.integers(-300, 301))
+        links = [[] for _ in range(5)] + [[pack(0, 0, 0, vertex_z0, 0, 7)]]
+        dz_choices = [TRK_PV_DZ, -TRK_PV_DZ - 1, 0, TRK_PV_DZ + 1]
+        tracks = self.claimed_muons(
+            links, 3, dz_choices,
+            lambda index, dz: NO_VERTEX_Z0[(number + index) % len(NO_VERTEX_Z0)] + dz)
+        for default in NO_VERTEX_Z0:
+            for dz in (TRK_PV_DZ, -TRK_PV_DZ, TRK_PV_DZ + 1, -TRK_PV_DZ - 1, 0):
+                tracks.append((int(self.rng.integers(10, 400)),
+                               int(self.rng.integers(-1600, 1600)),
+                               int(self.rng.integers(0, 4096)), default + dz))
+        for _ in range(int(self.rng.integers(6, 12))):
+            tracks.append((int(self.pt(40, 1)[0]) + 4, int(self.rng.integers(-1600, 1600)),
+                           int(self.rng.integers(0, 4096)), int(self.rng.integers(-400, 401))))
+        order = self.rng.permutation(len(tracks))
+        self.split_tracks(links, [tracks[index] for index in order])
+        self.clusters(links, int(self.rng.integers(4, 12)))
+        return links
+
 
 # HT settings of bank variant 0 in ht_mht_edges, with sites far apart in phi so that each
 # track jet stands alone in the default cone
@@ -307,6 +388,10 @@ HT_EDGE_PT = 300
 HT_EDGE_ETA = 1000
 HT_VERTEX_Z0 = 0
 HT_SITE_PHI = 450
+
+# PV_DZ of bank variant 0 in the trkmet tests, and DEFAULT_Z0 of each run of trkmet_no_vertex
+TRK_PV_DZ = 40
+NO_VERTEX_Z0 = [-7, 150, -250, 330]
 
 # Banked settings of the jets_ties test (bank variant 0 of the testbench)
 TIES_SEED_PT = 50
@@ -462,6 +547,8 @@ MODES = {
     "jets_ties": ("jets_ties", 19, 24, "YmCfgFull"),
     "jets_saturated": ("jets_saturated", 20, 30, "YmCfgFull"),
     "ht_edges": ("ht_edges", 21, 30, "YmCfgFull"),
+    "trkmet_pileup": ("trkmet_pileup", 22, 30, "YmCfgFull"),
+    "trkmet_no_vertex": ("trkmet_no_vertex", 23, 30, "YmCfgFull"),
 }
 
 
@@ -473,7 +560,8 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     for name, (mode, seed, count, config) in MODES.items():
         generator = Generator(seed, link_caps(config))
-        if mode in ("seam", "saturated", "jets_seam", "jets_ties", "ht_edges"):
+        if mode in ("seam", "saturated", "jets_seam", "jets_ties", "ht_edges", "trkmet_pileup",
+                    "trkmet_no_vertex"):
             events = [getattr(generator, mode)(number) for number in range(count)]
         else:
             events = [getattr(generator, mode)() for _ in range(count)]

@@ -100,6 +100,11 @@ package ym_model_pkg;
     CovMhtOverflow,
     CovStallAtBudget,
     CovTrailerAtCheck,
+    CovMuonClaimedVertex,
+    CovMuonClaimedOffVertex,
+    CovTrkSaturatedUpstream,
+    CovTrkSaturatedChainSum,
+    CovTrkMetOverflow,
     NumCover
   } ym_cover_e;
 
@@ -151,7 +156,12 @@ package ym_model_pkg;
       "c_ht_saturated_apart",
       "c_mht_ovf",
       "c_stall_at_budget",
-      "c_trailer_at_check"
+      "c_trailer_at_check",
+      "c_muon_claimed_vertex",
+      "c_muon_claimed_off_vertex",
+      "c_trk_saturated_upstream",
+      "c_trk_saturated_chain_sum",
+      "c_trkmet_ovf"
   };
 
   typedef bit [NumCover-1:0] ym_cover_t;
@@ -297,7 +307,7 @@ package ym_model_pkg;
 
   // Banked registers from 0x100 to 0x144. COMMIT sits at index 16 and is not banked.
   localparam int unsigned NumBankRegs = 18;
-  localparam bit [31:0] IdValue = 32'h594D_0102;
+  localparam bit [31:0] IdValue = 32'h594D_0103;
   localparam bit [7:0] RecordVersionValue = RecordVersion;
 
   localparam bit [31:0] BankMask[NumBankRegs] = '{
@@ -564,7 +574,7 @@ package ym_model_pkg;
 
   function automatic bit [127:0] pack_cand(int ctype, int pt, int eta, int phi, int z0, bit charge,
                                            int weight, int px, int py, int link, int index, bit sat,
-                                           bit absorbed, bit claimed, int pt_raw);
+                                           bit absorbed, bit claimed, int pt_raw, bit vertex = 0);
     bit [127:0] cand = '0;
     cand[1:0]     = 2'(ctype);
     cand[15:2]    = 14'(pt);
@@ -581,6 +591,7 @@ package ym_model_pkg;
     cand[100]     = absorbed;
     cand[101]     = claimed;
     cand[115:102] = 14'(pt_raw);
+    cand[116]     = vertex;
     return cand;
   endfunction
 
@@ -914,6 +925,8 @@ package ym_model_pkg;
     int        ht_jet_eta;
     ym_mjet_t  jets          [          $];
     ym_msums_t local_ht;
+    ym_msums_t local_trk;
+    int        pv_dz;
     longint    sums_cycle;
     bit        irq_pending;
     longint    merge_first;
@@ -932,6 +945,8 @@ package ym_model_pkg;
       ht_jet_pt = HtJetPtDefault;
       ht_jet_eta = HtJetEtaDefault;
       local_ht = '{px: 0, py: 0, sum: 0};
+      local_trk = '{px: 0, py: 0, sum: 0};
+      pv_dz = int'(BankReset[7]);
       sums_cycle = -1;
       irq_pending = 0;
       merge_first = -1;
@@ -980,7 +995,8 @@ package ym_model_pkg;
       empty = 1;
       ready = 1;
       jets.delete();
-      local_ht = '{px: 0, py: 0, sum: 0};
+      local_ht  = '{px: 0, py: 0, sum: 0};
+      local_trk = '{px: 0, py: 0, sum: 0};
       foreach (token_cycle[stage]) token_cycle[stage] = -1;
       merge_first = -1;
     endfunction
@@ -1994,11 +2010,12 @@ package ym_model_pkg;
       int num_objects, num_saturated;
       bit [127:0] charged[48], neutral[40], muon_cand[8];
       longint sum_px, sum_py, sum_pt;
-      int track_weight      [48];
-      bit track_claims      [48];
-      int claim_of_muon     [ 8];
-      int cluster_link_sum  [40];
-      int cluster_link_count[40];
+      ym_msums_t trk_sums;
+      int        track_weight      [48];
+      bit        track_claims      [48];
+      int        claim_of_muon     [ 8];
+      int        cluster_link_sum  [40];
+      int        cluster_link_count[40];
 
       for (int link = 0; link < NumLinks; link++) used[link] = 0;
       foreach (charged[index]) charged[index] = '0;
@@ -2157,9 +2174,10 @@ package ym_model_pkg;
       end
 
       // Charged candidates
-      sum_px = 0;
-      sum_py = 0;
-      sum_pt = 0;
+      sum_px   = 0;
+      sum_py   = 0;
+      sum_pt   = 0;
+      trk_sums = '{px: 0, py: 0, sum: 0};
       foreach (tracks[rank]) begin
         ym_mobj_t track = tracks[rank];
         int weight, pt, px, py;
@@ -2187,11 +2205,13 @@ package ym_model_pkg;
             track.sat,
             0,
             0,
-            track.pt
+            track.pt,
+            weight == WeightOne
         );
         sum_px += px;
         sum_py += py;
         sum_pt += pt;
+        if (weight == WeightOne) add_trk(trk_sums, px, py, pt);
       end
 
       // Neutral candidates
@@ -2253,6 +2273,7 @@ package ym_model_pkg;
         int px, py;
         if (claim_of_muon[rank] >= 0) begin
           ym_mobj_t track = tracks[claim_of_muon[rank]];
+          bit vertex = track_weight[claim_of_muon[rank]] == WeightOne;
           cordic_rotate(track.pt, track.phi, px, py);
           muon_cand[rank] = pack_cand(
               3,
@@ -2269,9 +2290,15 @@ package ym_model_pkg;
               track.sat,
               0,
               1,
-              track.pt
+              track.pt,
+              vertex
           );
           sum_pt += track.pt;
+
+          // The muon keeps weight 128 off the vertex, but stays out of the track sums
+          if (vertex) add_trk(trk_sums, px, py, track.pt);
+          if (vertex) cover_now[CovMuonClaimedVertex] = 1;
+          else cover_now[CovMuonClaimedOffVertex] = 1;
         end else begin
           cordic_rotate(muon.pt, muon.phi, px, py);
           muon_cand[rank] = pack_cand(
@@ -2317,6 +2344,8 @@ package ym_model_pkg;
         end
       end
       record.beats[BeatSums][73:0] = pack_sums(sum_px, sum_py, sum_pt);
+      record.local_trk = trk_sums;
+      record.pv_dz = settings.pv_dz();
 
       // Jets from the record's own candidates, with the event's bank
       record.jet_seed_pt = settings.jet_seed_pt();
@@ -2334,6 +2363,12 @@ package ym_model_pkg;
       record.ht_jet_pt  = settings.ht_jet_pt();
       record.ht_jet_eta = settings.ht_jet_eta();
       record.local_ht   = ht_sums(record.jets, record.ht_jet_pt, record.ht_jet_eta);
+    endfunction
+
+    function void add_trk(ref ym_msums_t sums, input int px, input int py, input int pt);
+      sums.px += px;
+      sums.py += py;
+      sums.sum = sums.sum + pt;
     endfunction
 
     // Drop decided after the read-out, kept if the event is lost after it
@@ -2378,8 +2413,9 @@ package ym_model_pkg;
         ym_event state = events[index];
         if (state.done || state.complete_cycle != cycle) continue;
         if (chain_pos == 0) begin
-          finish_event(state, own_sums(state), state.record.local_ht, 0, 0, 0, 0);
-          if (state.locked) send_cascade(cycle + HopLatency, state, 0, 0, 0);
+          finish_event(state, own_sums(state), state.record.local_ht, state.record.local_trk, 0, 0,
+                       0, 0, 0);
+          if (state.locked) send_cascade(cycle + HopLatency, state, 0, 0, 0, 0);
         end else if (state.locked && held_valid) begin
           held_valid = 0;
           if (held.event_num == state.event_num) merge_partial(state, held_value);
@@ -2412,8 +2448,9 @@ package ym_model_pkg;
       foreach (events[index]) begin
         ym_event state = events[index];
         if (state.done || chain_pos == 0 || state.close_cycle != cycle) continue;
-        finish_event(state, own_sums(state), state.record.local_ht, 0, state.locked, 0, 0);
-        if (state.locked) send_cascade(cycle + HopLatency, state, 1, 0, 0);
+        finish_event(state, own_sums(state), state.record.local_ht, state.record.local_trk, 0,
+                     state.locked, 0, 0, 0);
+        if (state.locked) send_cascade(cycle + HopLatency, state, 1, 0, 0, 0);
       end
 
       while (events.size() > 0 && events[0].done && events[0].close_cycle < cycle)
@@ -2432,41 +2469,51 @@ package ym_model_pkg;
       return '{px: state.local_px, py: state.local_py, sum: state.local_sum};
     endfunction
 
-    // Both sets merge as one, each with its own saturation flag
+    // The three sets merge as one, each with its own saturation flag
     function void merge_partial(ym_event state, ym_casc_bits_t partial);
       ym_cascade_t value = ym_cascade_t'(partial);
-      ym_msums_t merged, merged_ht;
+      ym_msums_t merged, merged_ht, merged_trk;
       bit saturated = 0;
       bit ht_saturated = 0;
+      bit trk_saturated = 0;
       if (verbose) $display("ym_model: cycle %0d partial %0d merged", cycle, value.event_num);
       merged = merge_sums(own_sums(state), sums_of(value.sums), saturated);
       merged_ht = merge_sums(state.record.local_ht, sums_of(value.ht), ht_saturated);
+      merged_trk = merge_sums(state.record.local_trk, sums_of(value.trk), trk_saturated);
       if (saturated) cover_now[CovSaturatedChainSum] = 1;
       if (ht_saturated) cover_now[CovHtSaturatedChainSum] = 1;
       if (saturated != ht_saturated) cover_now[CovHtSaturatedApart] = 1;
+      if (trk_saturated) cover_now[CovTrkSaturatedChainSum] = 1;
+      if (value.trk_saturated && state.locked) cover_now[CovTrkSaturatedUpstream] = 1;
       if (discard_before_merge) cover_now[CovDr08FaultyPartialInChain] = 1;
       discard_before_merge = 0;
       state.merged = 1;
-      finish_event(state, merged, merged_ht, 1, value.incomplete, saturated | value.saturated,
-                   ht_saturated | value.ht_saturated);
+      finish_event(state, merged, merged_ht, merged_trk, 1, value.incomplete,
+                   saturated | value.saturated, ht_saturated | value.ht_saturated,
+                   trk_saturated | value.trk_saturated);
       send_cascade(cycle + HopLatency, state, value.incomplete, saturated | value.saturated,
-                   ht_saturated | value.ht_saturated);
+                   ht_saturated | value.ht_saturated, trk_saturated | value.trk_saturated);
     endfunction
 
     function void finish_event(ym_event state, ym_msums_t merged, ym_msums_t merged_ht,
-                               bit merged_partial, bit incomplete, bit saturated, bit ht_saturated);
+                               ym_msums_t merged_trk, bit merged_partial, bit incomplete,
+                               bit saturated, bit ht_saturated, bit trk_saturated);
       ym_record  record = state.record;
       ym_msums_t local_ht = record.local_ht;
-      int mag, mht_mag;
-      bit overflow, mht_overflow;
+      ym_msums_t local_trk = record.local_trk;
+      int mag, mht_mag, trkmet_mag;
+      bit overflow, mht_overflow, trkmet_overflow;
       incomplete |= record.jets_lost;
       if (!state.locked) begin
         merged = '{px: 0, py: 0, sum: 0};
         merged_ht = '{px: 0, py: 0, sum: 0};
+        merged_trk = '{px: 0, py: 0, sum: 0};
         local_ht = '{px: 0, py: 0, sum: 0};
+        local_trk = '{px: 0, py: 0, sum: 0};
         incomplete = 0;
         saturated = 0;
         ht_saturated = 0;
+        trk_saturated = 0;
         merged_partial = 0;
       end
 
@@ -2491,15 +2538,27 @@ package ym_model_pkg;
       record.beats[BeatEventSums][102] = mht_overflow;
       record.beats[BeatEventSums][103] = ht_saturated;
       record.beats[BeatEventSums][127:104] = 24'(local_ht.sum);
+
+      // Track sums and track MET
+      met_magnitude(merged_trk.px, merged_trk.py, trkmet_mag, trkmet_overflow);
+      if (trkmet_overflow) cover_now[CovTrkMetOverflow] = 1;
+      record.beats[BeatEventSums][201:128] =
+          pack_sums(merged_trk.px, merged_trk.py, merged_trk.sum);
+      record.beats[BeatEventSums][217:202] = 16'(trkmet_mag);
+      record.beats[BeatEventSums][229:218] = 12'(cordic_angle(merged_trk.px, merged_trk.py));
+      record.beats[BeatEventSums][230] = trkmet_overflow;
+      record.beats[BeatEventSums][231] = trk_saturated;
+      record.beats[BeatEventSums][255:232] = 24'(local_trk.sum);
       record.ready = 1;
       if (verbose)
         $display(
-            "ym_model: cycle %0d slot %0d sums done, incomplete %0d saturated %0d ht_saturated %0d",
+            "ym_model: cycle %0d slot %0d sums done, incomplete %0d, saturated %0d %0d %0d",
             cycle,
             record.slot,
             incomplete,
             saturated,
-            ht_saturated
+            ht_saturated,
+            trk_saturated
         );
 
       // The sums go on to the MET two cycles after the merge or the close
@@ -2514,16 +2573,18 @@ package ym_model_pkg;
     endfunction
 
     function void send_cascade(longint when, ym_event state, bit incomplete, bit saturated,
-                               bit ht_saturated);
+                               bit ht_saturated, bit trk_saturated);
       ym_casc_out_t transfer;
       ym_cascade_t  value = '0;
       value.valid = 1;
       value.event_num = state.event_num;
       value.sums = ym_sums_t'(state.record.beats[BeatSums][147:74]);
       value.ht = ym_sums_t'(state.record.beats[BeatEventSums][73:0]);
+      value.trk = ym_sums_t'(state.record.beats[BeatEventSums][201:128]);
       value.incomplete = incomplete || state.record.jets_lost;
       value.saturated = saturated;
       value.ht_saturated = ht_saturated;
+      value.trk_saturated = trk_saturated;
       transfer.cycle = when;
       transfer.value = ym_casc_bits_t'(value);
       transfer.slot = state.record.slot;

@@ -19,6 +19,14 @@ module tb_top #(
   localparam int HtPtMax = (1 << JetExactPtW) - 1;
   localparam int HtEtaMax = (1 << (AngleW - 1)) - 1;
 
+  // Vertex window that the track cases of gen_events.py are built around, and the DEFAULT_Z0
+  // of each run of trkmet_no_vertex
+  localparam int PvDzEdge = 40;
+  localparam int PvDzMax = (1 << Z0W) - 1;
+  localparam int NoVertexRuns = 4;
+  localparam int NoVertexSlots = 20;
+  localparam int NoVertexZ0[NoVertexRuns] = '{-7, 150, -250, 330};
+
   // Jet cases of the test plan, set from checked records and from the stimulus
   typedef enum int {
     JetCovEight,
@@ -227,6 +235,16 @@ module tb_top #(
   int                   ht_switch_before     [          $];
   int                   ht_switch_after      [          $];
   bit                   ht_switch_late       [          $];
+
+  // PV_DZ of the bank variants, the PV_DZ switches, and |dz| * 2 + vertex of the charged
+  // candidates and claimed muons of each checked record
+  int                   pv_of                [int];
+  int                   pv_variant;
+  int                   pv_switch_target     [          $];
+  int                   pv_switch_before     [          $];
+  int                   pv_switch_after      [          $];
+  bit                   pv_switch_late       [          $];
+  int                   vertex_dz            [int]         [$];
 
   // Consumer stall bursts per record slot, counted while a beat waits
   int                   stall_plan           [int];
@@ -493,6 +511,7 @@ module tb_top #(
 
     if (found && board.errors == errors_before) begin
       checked_header[int'(record_beats[0][31:16])] = record_beats[0][63:0];
+      if (record_beats.size() == RecordBeats) keep_vertex_dz(record_beats);
       if (record_beats.size() == RecordBeats && !record_beats[BeatHeader][33] &&
           record_beats[BeatHeader][32]) begin
         if (jets_lost) jet_cover_now[JetCovTokenLost] = 1;
@@ -510,6 +529,19 @@ module tb_top #(
       end
     end
     record_beats.delete();
+  endfunction
+
+  // |dz| and the vertex bit of every charged candidate and claimed muon of a record
+  function automatic void keep_vertex_dz(ym_beat_t beats[$]);
+    int slot16 = int'(beats[BeatHeader][31:16]);
+    int vtx_z0 = sext(longint'(beats[BeatHeader][73:64]), 10);
+    vertex_dz[slot16].delete();
+    for (int slot = 0; slot < NumCandSlots; slot++) begin
+      bit [127:0] cand = cand_of_slot(beats, slot);
+      if (cand[1:0] != CandCharged && !(cand[1:0] == CandMuon && cand[101])) continue;
+      vertex_dz[slot16].push_back(2 * abs_int(sext(longint'(cand[49:40]), 10) - vtx_z0
+                                  ) + int'(cand[116]));
+    end
   endfunction
 
   // Seed to candidate distance, with the seam wrap and the clamp noted
@@ -811,6 +843,18 @@ module tb_top #(
   c_trailer_at_check :
   cover property (@(posedge clk) cover_hit[CovTrailerAtCheck]);
 
+  // Vertex bit and track sums
+  c_muon_claimed_vertex :
+  cover property (@(posedge clk) cover_hit[CovMuonClaimedVertex]);
+  c_muon_claimed_off_vertex :
+  cover property (@(posedge clk) cover_hit[CovMuonClaimedOffVertex]);
+  c_trk_saturated_upstream :
+  cover property (@(posedge clk) cover_hit[CovTrkSaturatedUpstream]);
+  c_trk_saturated_chain_sum :
+  cover property (@(posedge clk) cover_hit[CovTrkSaturatedChainSum]);
+  c_trkmet_ovf :
+  cover property (@(posedge clk) cover_hit[CovTrkMetOverflow]);
+
   // Jets
   c_jet_eight :
   cover property (@(posedge clk) jet_cover_hit[JetCovEight]);
@@ -1038,6 +1082,24 @@ module tb_top #(
         roll < 75 ? $urandom_range(800, 0) : HtEtaMax;
   endfunction
 
+  function automatic bit trkmet_test();
+    return test_name.substr(0, 6) == "trkmet_";
+  endfunction
+
+  // PV_DZ of a bank variant. The track tests keep the edge of their case files in variant 0.
+  function automatic int pv_setting(int variant);
+    if (pv_of.exists(variant)) return pv_of[variant];
+    if (variant == 0 || trkmet_test()) return PvDzEdge;
+    return 25;
+  endfunction
+
+  // Draw a random PV_DZ for a new bank variant
+  function automatic void draw_pv_setting(int variant);
+    int roll = $urandom_range(99, 0);
+    pv_of[variant] = roll < 50 ? $urandom_range(120, 0) :
+        roll < 70 ? $urandom_range(PvDzMax, 0) : roll < 80 ? 0 : roll < 90 ? PvDzMax : PvDzEdge + 1;
+  endfunction
+
   // Banked settings of the tests
   task automatic write_bank(int variant);
     bit [31:0] cut_trk, cut_clu, cut_mu;
@@ -1056,7 +1118,7 @@ module tb_top #(
     apb_write(AddrLinkDr2, variant == 0 ? 1024 : 600);
     apb_write(AddrEnergyMargin, variant == 0 ? 400 : 100);
     apb_write(AddrMuonDr2, 256);
-    apb_write(AddrPvDz, variant == 0 ? 40 : 25);
+    apb_write(AddrPvDz, pv_setting(variant));
     apb_write(AddrConeDr2, variant == 0 ? 16384 : 9000);
     apb_write(AddrMinDr2, variant == 0 ? 16 : 0);
     apb_write(AddrZoneEta01, {5'b0, 11'd1000, 5'b0, 11'd500});
@@ -1120,12 +1182,12 @@ module tb_top #(
     apb_write(AddrRelock, relock);
     apb_write(AddrTimeout, timeout_cycles);
     apb_write(AddrSatPolicy, sat_policy);
-    apb_write(AddrDefaultZ0, 10'(-7));
+    apb_write(AddrDefaultZ0, 10'(NoVertexZ0[0]));
 
     // Write one byte lane only, then restore
     apb_access(1, AddrDefaultZ0, 32'h0000_0105, 4'b0010, 0, rdata, err, done_cycle);
     apb_read(AddrDefaultZ0, rdata);
-    apb_write(AddrDefaultZ0, 10'(-7));
+    apb_write(AddrDefaultZ0, 10'(NoVertexZ0[0]));
     apb_write(AddrIrqStatus, 32'h3F);
     apb_write(AddrIrqMask, 6'h3F);
     apb_read(AddrId, rdata);
@@ -1216,6 +1278,15 @@ module tb_top #(
         plan.fault = FrameEventOffset;
         plan.param = roll < 15 ? $urandom_range(5, 1) : -$urandom_range(5, 1);
       end
+      "trkmet_no_vertex":
+      if (link == LinkVtx && roll < 30) begin
+        plan.fault = FrameSilent;
+      end else if (link == LinkVtx && roll < 45) begin
+        plan.fault = FrameCrc;
+        plan.param = $urandom_range(31, 0);
+      end else if (link == LinkVtx && roll < 60) begin
+        plan.fault = FrameShort;
+      end
       "fault_lock_majority": begin
         if (link == 3) begin
           plan.fault = FrameEventOffset;
@@ -1256,6 +1327,11 @@ module tb_top #(
       if (test_name == "empty") objects.delete();
       else cases.objects(case_index, link, phi_offset, objects);
       if (plan.fault == FrameDuplicate) while (objects.size() > 8) void'(objects.pop_back());
+
+      // A good vertex frame with no object also leaves the event on DEFAULT_Z0
+      if (test_name == "trkmet_no_vertex" && link == LinkVtx && plan.fault == FrameNormal &&
+          slot >= 3 && slot % 4 == 1)
+        objects.delete();
       if (plan.fault == FrameOvercap) begin
         while (objects.size() < model.link_cap(link))
             objects.push_back(objects.size() > 0 ? objects[0] : 64'h1_0001);
@@ -1279,6 +1355,9 @@ module tb_top #(
     value.ht.px = SumXyW'(int'($urandom_range(40000, 0)) - 20000);
     value.ht.py = SumXyW'(int'($urandom_range(40000, 0)) - 20000);
     value.ht.sum = SumPtW'($urandom_range(value.sums.sum, 0));
+    value.trk.px = SumXyW'(int'($urandom_range(40000, 0)) - 20000);
+    value.trk.py = SumXyW'(int'($urandom_range(40000, 0)) - 20000);
+    value.trk.sum = SumPtW'($urandom_range(value.sums.sum, 0));
     value.incomplete = $urandom_range(19, 0) == 0;
     value.saturated = $urandom_range(19, 0) == 0;
     if (test_name == "cascade_chain") begin
@@ -1304,6 +1383,21 @@ module tb_top #(
       value.ht.sum = '1;
       value.saturated = 1;
       value.ht_saturated = 1;
+    end
+
+    // Track sums near full scale, so the track MET saturates, and a track sum that saturated up
+    // the chain. The track sums are part of the candidate sums, so those saturate with them.
+    if ($urandom_range(trkmet_test() ? 3 : 19, 0) == 0) begin
+      value.trk.px = SumXyW'(int'($urandom_range(1 << 23, 0)) - (1 << 22));
+      value.trk.py = SumXyW'(int'($urandom_range(1 << 23, 0)) - (1 << 22));
+    end
+    if ($urandom_range(19, 0) == 0) value.trk.px = SumXyW'(25'h0FF_FFF8);
+    if ($urandom_range(19, 0) == 0) value.trk.py = SumXyW'(25'h100_0008);
+    if ($urandom_range(19, 0) == 0) begin
+      value.sums.sum = '1;
+      value.trk.sum = '1;
+      value.saturated = 1;
+      value.trk_saturated = 1;
     end
 
     // A partial that arrives at the next event's C, where it is held or discarded, and an early
@@ -1396,6 +1490,15 @@ module tb_top #(
         if (slot == 20) switch_ht_bank(2, 1);
         if (slot == 36) switch_ht_bank(3, 0);
         if (slot == 50) switch_ht_bank(4, 1);
+      end
+      "trkmet_random":
+      if (slot >= 6 && slot % 12 == 6 && slot < num_events - 12)
+        switch_pv_bank(slot / 12 + 1, slot % 36 == 30);
+      "trkmet_pv_switch": begin
+        if (slot == 4) switch_pv_bank(1, 0);
+        if (slot == 20) switch_pv_bank(2, 1);
+        if (slot == 36) switch_pv_bank(3, 0);
+        if (slot == 50) switch_pv_bank(4, 1);
       end
       "backpressure_budget":
       if (slot == 2) begin
@@ -1837,6 +1940,109 @@ module tb_top #(
     end
   endfunction
 
+  // Switch PV_DZ alone at a later event, committed in its slot or after its read-out. The other
+  // banked settings are those of variant 0 in both banks.
+  task automatic switch_pv_bank(int variant, bit late);
+    int target;
+    wait (banks_ready);
+    wait_pending_clear();
+    if (test_name == "trkmet_random") draw_pv_setting(variant);
+    if (test_name == "trkmet_pv_switch") pv_of[variant] = pv_switch_value(variant);
+    apb_write(AddrPvDz, pv_setting(variant));
+    target = current_slot() + 3;
+    if (late) wait_cycle(slot_start(target) + (latency - PipeDepth) + 6);
+    else wait_cycle(slot_start(target) + 5);
+    apb_write(AddrCommit, event_of(target));
+    pv_switch_target.push_back(target);
+    pv_switch_before.push_back(pv_variant);
+    pv_switch_after.push_back(variant);
+    pv_switch_late.push_back(late);
+    pv_variant = variant;
+    $display("tb_top: event %0d %s PV_DZ %0d", event_of(target),
+             late ? "is named too late for" : "takes", pv_setting(variant));
+  endtask
+
+  // Each step moves the window across the tracks at the edge of the case file: one count
+  // wider, two narrower, closed, then wide open
+  function automatic int pv_switch_value(int variant);
+    case (variant)
+      1: return PvDzEdge + 1;
+      2: return PvDzEdge - 1;
+      3: return 0;
+      default: return PvDzMax;
+    endcase
+  endfunction
+
+  // Vertex bits of a checked record against a PV_DZ: the number of wrong bits, and in changed
+  // the number of candidates that another PV_DZ would set differently
+  function automatic int vertex_errors(int slot, int pv_dz, int other_dz, output int changed);
+    int errors = 0;
+    int values[$] = vertex_dz[slot];
+    changed = 0;
+    foreach (values[index]) begin
+      int dz = values[index] / 2;
+      bit vertex = values[index] % 2 == 1;
+      if (vertex != (dz <= pv_dz)) errors++;
+      if ((dz <= pv_dz) != (dz <= other_dz)) changed++;
+    end
+    return errors;
+  endfunction
+
+  // Records around each PV_DZ switch: bank, late flag and vertex bits from the bench's settings
+  function automatic void check_pv_switches();
+    foreach (pv_switch_target[index]) begin
+      int first = pv_switch_late[index] ? pv_switch_target[index] + 1 : pv_switch_target[index];
+      int pv_old = pv_setting(pv_switch_before[index]);
+      int pv_new = pv_setting(pv_switch_after[index]);
+      int visible = 0;
+      for (int slot = first - 2; slot <= first + 1; slot++) begin
+        int pv_dz = slot < first ? pv_old : pv_new;
+        int other = slot < first ? pv_new : pv_old;
+        int changed, errors;
+        if (!checked_header.exists(slot) || !vertex_dz.exists(slot)) begin
+          board.error($sformatf("no correct record of slot %0d for the PV_DZ switch check", slot));
+          continue;
+        end
+        errors = vertex_errors(slot, pv_dz, other, changed);
+        visible += changed;
+        if (errors > 0)
+          board.error(
+              $sformatf(
+              "slot %0d has %0d vertex bits that do not follow PV_DZ %0d", slot, errors, pv_dz));
+        if (slot == first && checked_header[slot][35] != pv_switch_late[index])
+          board.error($sformatf(
+                      "slot %0d late_commit %0d after a PV_DZ commit for slot %0d",
+                      slot,
+                      checked_header[slot][35],
+                      pv_switch_target[index]
+                      ));
+        if (slot == first && checked_header[slot][34] == checked_header[slot-1][34])
+          board.error($sformatf("slot %0d did not take the PV_DZ switch", slot));
+      end
+      if (test_name == "trkmet_pv_switch" && visible == 0)
+        board.error($sformatf(
+                    "no candidate around slot %0d tells PV_DZ %0d from %0d", first, pv_old, pv_new
+                    ));
+      $display("tb_top: PV_DZ switch from %0d to %0d checked from slot %0d, %0d candidates differ",
+               pv_old, pv_new, first, visible);
+    end
+  endfunction
+
+  // Runs of trkmet_no_vertex, one per DEFAULT_Z0 but the last, which the main run takes
+  task automatic default_z0_runs();
+    longint limit;
+    for (int run = 0; run < NoVertexRuns - 1; run++) begin
+      $display("tb_top: run %0d with DEFAULT_Z0 %0d", run, NoVertexZ0[run]);
+      run_slots(0, NoVertexSlots, 1);
+      limit = slot_start(NoVertexSlots) + latency + 8 * SlotCycles;
+      while ((model.records.size() > 0 || model.busy()) && model.cycle < limit) @(negedge clk);
+      wait_cycle(model.cycle + 4);
+      apb_write(AddrDefaultZ0, 10'(NoVertexZ0[run+1]));
+      restart_block(NoVertexSlots);
+    end
+    $display("tb_top: last run with DEFAULT_Z0 %0d", NoVertexZ0[NoVertexRuns-1]);
+  endtask
+
   // Jet settings outside their ranges, at their limits and after a byte merge
   task automatic jet_range_probes();
     bit [31:0] rdata;
@@ -2040,8 +2246,8 @@ module tb_top #(
   endtask
 
   // Start the next run, whose events continue the numbers
-  task automatic restart_block();
-    first_event = event_of(BusyEdgeSlots);
+  task automatic restart_block(int slots = BusyEdgeSlots);
+    first_event = event_of(slots);
     enable_block();
     $display("tb_top: enabled again, first slot starts at cycle %0d", first_start);
   endtask
@@ -2299,6 +2505,9 @@ module tb_top #(
       "seam": num_events = 36;
       "jets_random", "jets_settings", "ht_mht_random": num_events = 120;
       "ht_mht_edges", "ht_mht_switch": num_events = 60;
+      "trkmet_random": num_events = 120;
+      "trkmet_pileup", "trkmet_pv_switch": num_events = 60;
+      "trkmet_no_vertex": num_events = 30;
       "backpressure_budget": begin
         num_events = 70;
         stall_permille = 0;
@@ -2349,6 +2558,8 @@ module tb_top #(
       return {case_dir, prefix, "full.txt"};
       "ht_mht_random", "ht_mht_switch": return {case_dir, prefix, "jets.txt"};
       "ht_mht_edges": return {case_dir, prefix, "ht_edges.txt"};
+      "trkmet_pileup", "trkmet_pv_switch": return {case_dir, prefix, "trkmet_pileup.txt"};
+      "trkmet_no_vertex": return {case_dir, prefix, "trkmet_no_vertex.txt"};
       "seam": return {case_dir, prefix, "seam.txt"};
       "jets_random", "jets_settings": return {case_dir, prefix, "jets.txt"};
       "jets_seam": return {case_dir, prefix, "jets_seam.txt"};
@@ -2413,6 +2624,7 @@ module tb_top #(
     prev_ht_pt = -1;
     prev_ht_eta = -1;
     ht_variant = 0;
+    pv_variant = 0;
     stall_left = 0;
     record_open = 0;
     edge_on_time = -1;
@@ -2444,6 +2656,8 @@ module tb_top #(
     if (test_name == "clean_random") first_event = 16'hFFC0;
     cycle_limit = 20000 + CycleLimitPerEvent * num_events;
     if (test_name == "regs_busy_edge") cycle_limit += 2 * (2 * BusyEdgeReach + 1) * 1200;
+    if (test_name == "trkmet_no_vertex")
+      cycle_limit += (NoVertexRuns - 1) * (CycleLimitPerEvent * NoVertexSlots + 2000);
     $display("tb_top: test %s, %0d events, L = %0d, chain position %0d, first event %0d",
              test_name, num_events, latency, chain_pos, first_event);
     $display("tb_top: caps of %0d tracks, %0d clusters and %0d muons, link caps %0d, %0d and %0d",
@@ -2480,6 +2694,7 @@ module tb_top #(
       commit_edge_sweep();
       restart_block();
     end
+    if (test_name == "trkmet_no_vertex") default_z0_runs();
 
     fork
       run_slots(0, num_events, 1);
@@ -2488,6 +2703,7 @@ module tb_top #(
     drain();
     if (test_name == "jets_settings") check_commit_edges();
     if (ht_test()) check_ht_switches();
+    if (trkmet_test()) check_pv_switches();
     if (test_name == "backpressure_budget" && stall_plan.size() > 0)
       board.error($sformatf("%0d planned stall bursts never started", stall_plan.size()));
     repeat (2) @(negedge clk);

@@ -487,7 +487,7 @@ package ym_env_pkg;
                 ));
         end
       end
-      structure_checks(slot16, beats_sent);
+      structure_checks(slot16, beats_sent, expected.pv_dz);
       check_recovery(expected);
 
       // The event's jet settings, and whether its jets were lost, go ahead of its beats
@@ -496,8 +496,8 @@ package ym_env_pkg;
         if (expected.jets_lost) jets_lost++;
       end
       if (dump_fd != 0) begin
-        $fwrite(dump_fd, "J %0d %0d %0d %0d %0d\n", expected.jet_seed_pt, expected.jet_cone_dr2,
-                expected.jets_lost, expected.ht_jet_pt, expected.ht_jet_eta);
+        $fwrite(dump_fd, "J %0d %0d %0d %0d %0d %0d\n", expected.jet_seed_pt, expected.jet_cone_dr2,
+                expected.jets_lost, expected.ht_jet_pt, expected.ht_jet_eta, expected.pv_dz);
         $fwrite(dump_fd, "R %0d %0d\n", slot16, beats.size());
         foreach (beats[index]) $fwrite(dump_fd, "%h\n", beats[index]);
       end
@@ -529,14 +529,17 @@ package ym_env_pkg;
       trailer_noted = 0;
     endfunction
 
-    // Checks that need only the record itself
-    function void structure_checks(bit [15:0] slot16, int beats_sent);
+    // Checks that need only the record itself and the event's PV_DZ
+    function void structure_checks(bit [15:0] slot16, int beats_sent, int pv_dz);
       int used[NumLinks];
-      longint px, py;
+      longint px, py, trk_sum;
+      int vtx_z0;
       if (beats_sent < RecordBeats - 1 || beats[BeatHeader][33]) return;
       foreach (used[link]) used[link] = 0;
       px = 0;
       py = 0;
+      trk_sum = 0;
+      vtx_z0 = sext(longint'(beats[BeatHeader][73:64]), 10);
       for (int beat = 1; beat <= CandBeats; beat++) begin
         if (beat > 40 && beats[beat][1:0] != CandEmpty && beats[beat][129:128] == CandMuon)
           model.cover_now[CovDr13MuonBeats] = 1;
@@ -545,6 +548,8 @@ package ym_env_pkg;
           if (cand[1:0] != 0 || cand[101]) used[cand[93:91]]++;
           px += sext(longint'(cand[74:59]), 16);
           py += sext(longint'(cand[90:75]), 16);
+          if (cand[116]) trk_sum += cand[15:2];
+          check_vertex(slot16, 2 * (beat - 1) + half, cand, vtx_z0, pv_dz);
         end
       end
       if (!beats[BeatHeader][36]) used[LinkVtx]++;
@@ -568,6 +573,53 @@ package ym_env_pkg;
               longint'(beats[BeatSums][48:24]), 25
           )))
         error($sformatf("slot %0d local sums differ from the candidates' sums", slot16));
+      if (!beats[BeatSums][181] && trk_sum != longint'(beats[BeatEventSums][255:232]))
+        error($sformatf(
+              "slot %0d local track pT sum %0d, its vertex candidates give %0d",
+              slot16,
+              beats[BeatEventSums][255:232],
+              trk_sum
+              ));
+    endfunction
+
+    // Vertex bit of one candidate slot against the record's own z0 fields
+    function void check_vertex(bit [15:0] slot16, int slot, bit [127:0] cand, int vtx_z0,
+                               int pv_dz);
+      bit in_window = abs_int(sext(longint'(cand[49:40]), 10) - vtx_z0) <= pv_dz;
+      bit expected = 0;
+      if (cand[1:0] == CandCharged) begin
+        expected = in_window;
+        if (cand[58:51] != (in_window ? 8'(WeightOne) : 8'd0))
+          error($sformatf(
+                "slot %0d candidate %0d has weight %0d with z0 %0d, vertex %0d, PV_DZ %0d",
+                slot16,
+                slot,
+                cand[58:51],
+                sext(
+                    longint'(cand[49:40]), 10
+                ),
+                vtx_z0,
+                pv_dz
+                ));
+      end else if (cand[1:0] == CandMuon && cand[101]) begin
+        expected = in_window;
+        if (cand[58:51] != 8'(WeightOne))
+          error($sformatf("slot %0d claimed muon %0d has weight %0d", slot16, slot, cand[58:51]));
+      end
+      if (cand[116] != expected)
+        error($sformatf(
+              "slot %0d candidate %0d (type %0d, claimed %0d) vertex %0d with z0 %0d, vertex %0d, PV_DZ %0d",
+              slot16,
+              slot,
+              cand[1:0],
+              cand[101],
+              cand[116],
+              sext(
+                  longint'(cand[49:40]), 10
+              ),
+              vtx_z0,
+              pv_dz
+              ));
     endfunction
 
     // The first normal record after a clear is released P to P + 62 cycles after it

@@ -1,7 +1,7 @@
 # yurt-met
 
-Version 1.2. The `ID` register reads 0x594D0102 and every record carries
-version 0x12.
+Version 1.3. The `ID` register reads 0x594D0103 and every record carries
+version 0x13.
 
 yurt-met is one phi-sector instance of a Level-1 trigger correlator for a
 hadron-collider experiment. It takes six 64-bit AXI4-Stream links (tracks,
@@ -9,9 +9,9 @@ calorimeter clusters, muons and the primary vertex), accepts one event every
 64-cycle slot at 384 MHz, links tracks to clusters, weights every candidate
 against pile-up, and sends one 55-beat record per slot at a fixed latency with
 up to 96 weighted candidates, the chained transverse-momentum sums, the
-missing transverse energy (MET), up to eight seeded-cone jets, and the
-chained jet HT and missing HT (MHT). Instances of one chip chain their partial
-sums through a cascade port.
+missing transverse energy (MET), up to eight seeded-cone jets, the chained
+jet HT and missing HT (MHT), and the chained track-only MET. Instances of one
+chip chain their partial sums through a cascade port.
 
 ```
  links 0-5 ─> ym_link_rx x6 ─> ym_event_align ─> ym_unpack ─> ym_obj_store ─> ym_pf_link ─> ym_pu_weight ─> ym_cordic_xy
@@ -26,7 +26,7 @@ sums through a cascade port.
                                                                              cascade_o <─┘     │        │        │
                                                                                                v        │        │
                                                                                           ym_met_mag    │        │
-                                                                                      MET, MHT v        │        │
+                                                                                 MET, MHT, trk v        │        │
                                                                                 rec_* <── ym_out_pack <─┴────────┘
  APB4, slot_sync_i ─> ym_ctrl (registers, setting banks, counters, slot timer, watchdog) ─> every unit, irq_o
 ```
@@ -58,6 +58,10 @@ sums through a cascade port.
   `HT_JET_ETA`, exact, chained through the one cascade transfer of each event
   with the candidate sums, with the MHT magnitude and angle from the MET's
   pipeline, in an event-sums beat.
+- A track-only MET from the candidates of vertex tracks: every candidate
+  carries a `vertex` bit (charged with weight 1, or a claimed muon whose track
+  passes the vertex window), and the exact track sums ride in the same
+  cascade transfer, with their magnitude and angle from the same pipeline.
 - APB4 registers with two setting banks switched at a named event number,
   per-link and per-reason drop counters, and an interrupt.
 - A watchdog that checks every unit's event token against the schedule and,
@@ -177,10 +181,10 @@ clusters, 2 muons per event, 18 jet capture entries) through
 
 | Item | Reason |
 |---|---|
-| Track-only MET, isolation sums, top-N output | Later features, not built yet. |
+| Isolation sums, top-N output | Later features, not built yet. |
 | Reduced layout build is above 40,000 cells | 233,113 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 5 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. |
 | Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 121.5 ps before buffering at 21 endpoints of the pile-up reciprocal product (`pt2_mant_c_q` to `product_d_q`), and meets by 14.5 ps by the layout estimate and after routing (see `make pnr` above). The worst path starts in the copy of pT^2 of one cluster lane and ends in the product of another, so synthesis merges the per-lane copies that are there to split the fan-out. The full design has no negative path before buffering, but its margin by the layout estimate is only 1.0 ps. |
-| An upstream default vertex is not flagged down the chain | An instance whose vertex link fails uses `DEFAULT_Z0` and flags `vtx_missing` in its own record, but its charged weights, and so the merged sums of every instance below it, carry no flag for it (design review case R5-1). The cascade transfer has no bit for it. |
+| An upstream default vertex is not flagged down the chain | An instance whose vertex link fails uses `DEFAULT_Z0` and flags `vtx_missing` in its own record, but its charged weights and track sums, and so the merged sums and track MET of every instance below it, carry no flag for it (design review case R5-1). The cascade transfer has no bit for it. |
 | Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. Verilator turns the bench's own cover properties off with them, whatever scope is named, so the bench holds its jet cover hits until the assertions are back on. |
 | Jet proof is partial | `formal/jet_cluster` proves at four capture entries that no slot joins two jets and that every jet holds its own seed. The choice of the seed, the cone test, the sums and the sort are checked in simulation only. |
 | The `ym_ctrl` unit test's carry check depends on its stimulus | The check of the carry across two clears also requires that the cleared events lost objects on some link, so that a zero carry cannot pass unnoticed. With another random stream it can stop on a zero count without a design fault. |
