@@ -824,8 +824,8 @@ and the unit tests whose stimulus is built for it.
      - Top-level ``trkmet_pileup``, ``trkmet_no_vertex`` and every test with
        the full, random or ``jets`` case file
    * - ``c_muon_claimed_off_vertex``
-     - A claimed muon whose track fails the vertex window has weight 128 and
-       ``vertex`` 0
+     - A claimed muon whose track fails the vertex window has weight 128
+       and a ``vertex`` bit of 0
      - Top-level ``trkmet_pileup``, ``trkmet_no_vertex`` and every test with
        the full, random or ``jets`` case file
    * - ``c_trk_saturated_upstream``
