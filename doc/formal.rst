@@ -160,9 +160,10 @@ Sum tree
 The harness picks one event and adds the px, py and weighted pT of both
 candidates of its 48 beats. The proof shows that the event's report on
 ``merge_o`` carries its slot and local sums equal to these exact sums, and
-that the report comes at most 148 cycles after the token. The jets come 88
-cycles after their token, and the report's ``local_ht`` equals the HT sums
-given with them. The proof takes
+that the report comes at most 148 cycles after the token. It shows in the
+same way that the report's local track sums equal the exact sums over the
+candidates whose ``vertex`` bit is set. The jets come 88 cycles after their
+token, and the report's ``local_ht`` equals the HT sums given with them. The proof takes
 the candidate fields at their full widths with no restriction on their
 values. The 25-bit and 24-bit sums cannot wrap, because 96 candidates of at
 most 2^15 in magnitude sum to less than 2^22.

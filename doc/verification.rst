@@ -1143,8 +1143,9 @@ engines and what they leave out.
        duplicated); relock exactly at the ``RELOCK``-th read-out; at most one
        accepted header per link per window
    * - ``formal/sum_tree``
-     - The local sums equal the exact sum of the event's candidates, and the
-       local HT sums equal those given with the event's jets
+     - The local sums equal the exact sum of the event's candidates, the
+       local track sums the exact sum of its candidates whose ``vertex`` bit is
+       set, and the local HT sums equal those given with the event's jets
    * - ``formal/jet_cluster``
      - No candidate slot is claimed by two jets, and every jet holds its own
        seed (at four capture entries)
