@@ -74,7 +74,7 @@ were measured on 8 cores, with both tasks of a file running at once.
      - ``ym_sum_tree``
      - smtbmc with yices, k-induction, depth 4
      - 3 s
-     - 70 s (depth 95)
+     - 115 s (depth 95)
    * - ``jet_cluster``
      - ``ym_jet_cluster`` and its parts
      - smtbmc with yices, k-induction, depth 3
