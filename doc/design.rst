@@ -289,7 +289,10 @@ lag the port by two cycles. The word reported in that cycle reached the port
 before the read-out and so still belongs to the event. The expected number is
 kept as an offset from the slot count, so it advances in slots without a
 read-out. Majority voting uses a 6 x 6 equality matrix registered at R, so the
-vote at R + 1 is a few adders and comparators.
+vote at R + 1 is a few adders and comparators. The lane registers of each
+link are loaded whatever the vote, and the registered use decision gates them
+as they leave, because the vote in front of the lane registers missed the
+clock.
 
 Each link buffer is a ``ym_ram_1r1w`` of 4 x cap words of 64 bits. Links 0 to
 3 use the 128 x 64 register-file macro. The muon and vertex buffers are small
