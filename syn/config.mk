@@ -19,10 +19,10 @@ export ADDITIONAL_LIBS = $(foreach macro,$(RAM_MACROS),$(PLATFORM_DIR)/lib/NLDM/
 # The RAM macros have an abstract view only, so the GDS merge leaves them empty
 export GDS_ALLOW_EMPTY = fake.*
 
-# Repair hold with 15 ps to spare. The routed wires took 6 to 11 ps off the
-# hold slack that repair saw before routing, which with less margin left a path
-# about 1 ps short at the fast corner.
-export HOLD_SLACK_MARGIN = 15
+# Repair hold with 25 ps to spare. The routed wires took 6 to 17 ps off the
+# hold slack that repair saw before routing, which with 15 ps of margin left a
+# path between two token registers 2.2 ps short at the fast corner.
+export HOLD_SLACK_MARGIN = 25
 
 # Floorplan
 export CORE_UTILIZATION = 45
