@@ -130,35 +130,36 @@ The site tools and how they are called are described in
 ## Measured results
 
 Every figure below names the make target that measured it. The checks of
-`.ci/run` come from one run on a clean clone of commit 5d51454 on an 8-core
+`.ci/run` come from one run on a clean clone of commit a8c915e on an 8-core
 machine (`make lint elab test formal coverage mutants` with an empty home
-folder, 18 minutes 16 seconds from start to end). In that run `make coverage`
-failed, because four of its exclusions named the lines of `rtl/ym_ctrl.sv`
-before the HT registers moved them and two test plan rows began with a name
-that is not a cover point. Both were fixed in the files of the coverage
-script alone, and the figures below come from merging the coverage data of
-that same run again with the fixed files. `make synth`, `make pnr`, `make eq`
-and `make gls` ran in a second clean clone of commit 7be86f0, whose RTL is
-the same.
+folder, 27 minutes 41 seconds from start to end, with the layout running
+beside it). In that run `make coverage` failed, because one of its exclusions
+named the lines of `rtl/ym_out_pack.sv` before the track fields moved them.
+The exclusion was fixed in the coverage script's file alone, and the coverage
+figures below come from merging the data of that same run again with the
+fixed file. `make pnr`, `make eq`, `make gls` and `make synth` ran in a second
+clean clone of commit 08c149e. The commits after a8c915e change no RTL: they
+change the documents, the layout's hold margin, the coverage exclusion and
+this README.
 
 | Target | Requirement | Result |
 |---|---|---|
-| `.ci/run` | CI near half an hour | 18 minutes 16 seconds on 8 cores |
-| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator (136 runs) | 136 passed, 0 failed |
+| `.ci/run` | CI near half an hour | 27 minutes 41 seconds on 8 cores, shared with the layout |
+| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator (144 runs) | 144 passed, 0 failed |
 | `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record bit-identical to the model, jet and event-sums beats included, 5% random stalls |
-| `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 352, 384, 474 and 508, in every fault, watchdog, jet and HT test, and at each member's own L (352 to 508) in `chain_mixed_latency` |
+| `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 352, 384, 474 and 508, in every fault, watchdog, jet, HT and track MET test, and at each member's own L (352 to 508) in `chain_mixed_latency` |
 | `make test` (`throughput`, four-state run, record check) | Candidate px, py within 2 LSB of floating point | worst 0.556 LSB |
-| `make test` (`throughput`, four-state run, record check) | MET and MHT angle within 2 LSB of atan2 | worst 0.518 LSB (MET), 0.518 LSB (MHT) |
-| `make test` (`throughput`, four-state run, record check) | MET and MHT magnitude within the bound 1.27% of hypot + 1 LSB | worst 0.988 of the bound (MET), 0.988 (MHT) |
-| `make test` (record check of every top-level and chain test) | Jets, HT and HT px and py equal to an independent NumPy clustering of each record's own candidates | every jet and every local HT of every locked record equal, 64,500 jets and 53,750 HT jets in `throughput` |
+| `make test` (`throughput`, four-state run, record check) | MET, MHT and track MET angle within 2 LSB of atan2 | worst 0.520 LSB (MET), 0.516 LSB (MHT), 0.519 LSB (track MET) |
+| `make test` (`throughput`, four-state run, record check) | MET, MHT and track MET magnitude within the bound 1.27% of hypot + 1 LSB | worst 0.990 of the bound (MET), 0.989 (MHT), 0.987 (track MET) |
+| `make test` (record check of every top-level and chain test) | Jets, HT sums, vertex bits and track sums equal to an independent NumPy computation from each record's own candidates | all equal in every locked record, with 64,500 jets, 53,750 HT jets and 463,750 vertex candidates in `throughput` |
 | `make test` (`backpressure_budget`) | No record cut within the stall budget of 69 cycles in a burst and 9 per slot | no cut at 69 and 70 stall cycles in a burst nor at 9 per slot after it, a cut at 71 |
-| `make gls` (record check) | The same bounds on the reduced netlist | worst 0.524 LSB, MET 0.492 LSB and 0.809 of the bound, MHT 0.507 LSB and 0.982 of the bound |
-| `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum and largest merged HT 12,582,144 (8 x 96 x 16383) in 24 bits, no `saturated` or `ht_saturated` flag |
-| `make formal` | Proofs of the slot timer, record packer, aligner, sum tree (with the HT sums) and jet unit, with the watchdog clear left free | 5 of 5 proved by induction (unbounded), each with its cover task |
-| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.7% of lines, 99.2% of branches after exclusions, every RTL file at 90% or more on its own (`ym_jet_cluster` 95.3% of branches is the lowest); 78 of 78 cover points of the test plan found and hit |
-| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 38 faults: 33 killed, 5 survivors (M10, M31, M33, M38, M45) that `dv/mutants_survivors.tsv` records as proved equivalent, 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants` |
-| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 676,525 cells, 130,649 registers, 103,648 um2; worst setup slack +18.9 ps before buffering (pile-up reciprocal product) and +1.0 ps by the layout estimate, 0 failing endpoints |
-| `make pnr` | Reduced build (`ym_top_pnr`) with the jet and HT units, both corners, every net routed, no DRC, no negative slack | 233,113 cells; 334,894 of 334,894 nets routed, 0 DRC; setup +155.4 ps WC, +736.4 ps BC; hold +56.5 ps WC, +3.7 ps BC |
+| `make gls` (record check) | The same bounds on the reduced netlist | worst px, py 0.524 LSB; MET 0.503 LSB and 0.968 of the bound, MHT 0.490 LSB and 0.950, track MET 0.475 LSB and 0.978 |
+| `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum and merged HT 12,582,144 (8 x 96 x 16383) and largest merged track sum 6,291,072, all in 24 bits, with no saturation flag |
+| `make formal` | Proofs of the slot timer, record packer, aligner, sum tree (with the HT and track sums) and jet unit, with the watchdog clear left free | 5 of 5 proved by induction (unbounded), each with its cover task |
+| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.7% of lines, 99.3% of branches after exclusions, every RTL file at 90% or more on its own (`ym_jet_cluster` 95.3% of branches is the lowest); 83 of 83 cover points of the test plan found and hit |
+| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 42 faults: 37 killed, 5 survivors (M10, M31, M33, M38, M45) that `dv/mutants_survivors.tsv` records as proved equivalent, 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants` |
+| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 684,861 cells, 132,124 registers, 104,718 um2; worst setup slack +6.1 ps before buffering (aligner, `cut_region_q` to `token_q`) and +14.9 ps by the layout estimate, 0 failing endpoints |
+| `make pnr` | Reduced build (`ym_top_pnr`) with the jet, HT and track units, both corners, every net routed, no DRC, no negative slack | 237,965 cells; 381,542 of 381,542 nets routed, 0 DRC; setup +73.5 ps WC, +733.5 ps BC; hold +28.7 ps WC, +5.7 ps BC, on the second layout (see Known issues) |
 | `make eq` | Routed reduced netlist equal to its RTL | equivalent |
 | `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records bit-identical to the model, 0 of 7,353 cycles with an unknown control output |
 
@@ -167,11 +168,11 @@ each combinational cell counts for the unit of the first register it feeds):
 
 | Unit | Cells | Registers |
 |---|---|---|
-| `u_obj_store` | 235,801 | 40,519 |
-| `u_jet_cluster` | 136,544 | 25,437 |
-| `u_pu_weight` | 130,640 | 22,316 |
-| `u_pf_link` | 56,187 | 15,545 |
-| `u_ctrl` | 28,223 | 5,562 |
+| `u_obj_store` | 236,735 | 40,591 |
+| `u_jet_cluster` | 137,880 | 25,437 |
+| `u_pu_weight` | 131,697 | 22,336 |
+| `u_pf_link` | 56,287 | 15,545 |
+| `u_ctrl` | 28,535 | 5,562 |
 
 The layout runs the reduced configuration of `rtl/ym_pkg.sv` (8 tracks, 8
 clusters, 2 muons per event, 18 jet capture entries) through
@@ -182,8 +183,9 @@ clusters, 2 muons per event, 18 jet capture entries) through
 | Item | Reason |
 |---|---|
 | Isolation sums, top-N output | Later features, not built yet. |
-| Reduced layout build is above 40,000 cells | 233,113 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 5 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. |
-| Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 121.5 ps before buffering at 21 endpoints of the pile-up reciprocal product (`pt2_mant_c_q` to `product_d_q`), and meets by 14.5 ps by the layout estimate and after routing (see `make pnr` above). The worst path starts in the copy of pT^2 of one cluster lane and ends in the product of another, so synthesis merges the per-lane copies that are there to split the fan-out. The full design has no negative path before buffering, but its margin by the layout estimate is only 1.0 ps. |
+| Reduced layout build is above 40,000 cells | 237,965 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 8 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. |
+| Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 68.9 ps before buffering at 18 endpoints of the pile-up reciprocal product (`pt2_mant_c_q` to `product_d_q`), and meets by 22.7 ps by the layout estimate and after routing (see `make pnr` above). The worst path starts in the copy of pT^2 of one cluster lane and ends in the product of another, so synthesis merges the per-lane copies that are there to split the fan-out. The full design has no negative path before buffering, but its margin is only 6.1 ps before buffering, in the aligner. |
+| The first layout missed hold | The first `make pnr` of this release, with the layout's hold margin at 15 ps, left one path 2.2 ps short of hold at the fast corner (`u_unpack.token_q` to `u_obj_store.token_q`), because routing took 17 ps off the slack that hold repair had left. The margin is now 25 ps (`syn/config.mk`), and the second layout met every goal. |
 | An upstream default vertex is not flagged down the chain | An instance whose vertex link fails uses `DEFAULT_Z0` and flags `vtx_missing` in its own record, but its charged weights and track sums, and so the merged sums and track MET of every instance below it, carry no flag for it (design review case R5-1). The cascade transfer has no bit for it. |
 | Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. Verilator turns the bench's own cover properties off with them, whatever scope is named, so the bench holds its jet cover hits until the assertions are back on. |
 | Jet proof is partial | `formal/jet_cluster` proves at four capture entries that no slot joins two jets and that every jet holds its own seed. The choice of the seed, the cone test, the sums and the sort are checked in simulation only. |
