@@ -130,21 +130,16 @@ The site tools and how they are called are described in
 ## Measured results
 
 Every figure below names the make target that measured it. The checks of
-`.ci/run` come from one run on a clean clone of commit a8c915e on an 8-core
+`.ci/run` come from one run on a clean clone of commit 2badffb on an 8-core
 machine (`make lint elab test formal coverage mutants` with an empty home
-folder, 27 minutes 41 seconds from start to end, with the layout running
-beside it). In that run `make coverage` failed, because one of its exclusions
-named the lines of `rtl/ym_out_pack.sv` before the track fields moved them.
-The exclusion was fixed in the coverage script's file alone, and the coverage
-figures below come from merging the data of that same run again with the
-fixed file. `make pnr`, `make eq`, `make gls` and `make synth` ran in a second
-clean clone of commit 08c149e. The commits after a8c915e change no RTL: they
-change the documents, the layout's hold margin, the coverage exclusion and
-this README.
+folder, 17 minutes 59 seconds from start to end, every check passed). The
+commit after it changes only this paragraph. `make pnr`, `make eq`, `make gls`
+and `make synth` ran in a second clean clone of commit 08c149e, whose RTL is
+the same.
 
 | Target | Requirement | Result |
 |---|---|---|
-| `.ci/run` | CI near half an hour | 27 minutes 41 seconds on 8 cores, shared with the layout |
+| `.ci/run` | CI near half an hour | 17 minutes 59 seconds on 8 cores |
 | `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator (144 runs) | 144 passed, 0 failed |
 | `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record bit-identical to the model, jet and event-sums beats included, 5% random stalls |
 | `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 352, 384, 474 and 508, in every fault, watchdog, jet, HT and track MET test, and at each member's own L (352 to 508) in `chain_mixed_latency` |
