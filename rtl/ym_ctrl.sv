@@ -145,7 +145,14 @@ module ym_ctrl
       jet_seed_pt: PtW'(JetSeedPtDefault),
       jet_cone_dr2: JetDr2W'(JetConeDefault),
       ht_jet_pt: JetExactPtW'(HtJetPtDefault),
-      ht_jet_eta: (AngleW - 1)'(HtJetEtaDefault)
+      ht_jet_eta: (AngleW - 1)'(HtJetEtaDefault),
+      iso_e_pt: PtW'(IsoEPtDefault),
+      iso_g_pt: PtW'(IsoGPtDefault),
+      iso_tau_pt: PtW'(IsoTauPtDefault),
+      iso_eg_cone_dr2: JetDr2W'(IsoEgConeDefault),
+      iso_eg_inner_dr2: JetDr2W'(IsoEgInnerDefault),
+      iso_tau_cone_dr2: JetDr2W'(IsoTauConeDefault),
+      iso_tau_inner_dr2: JetDr2W'(IsoTauInnerDefault)
   };
 
   // Map a byte address to a register

@@ -547,6 +547,7 @@ module ym_pf_link
           rank: res_rank_q,
           linked: res_linked_q,
           cluster: res_cluster_q,
+          em: 1'b0,
           claimed: res_claimed_q,
           muon: res_muon_q
       };

@@ -78,7 +78,7 @@ package ym_pkg;
 
   // Record
   localparam int unsigned RecordW = 256;
-  localparam int unsigned RecordBeats = 55;
+  localparam int unsigned RecordBeats = 56;
   localparam int unsigned CandBeats = 48;
   localparam int unsigned CandW = 128;
   localparam int unsigned BeatHeader = 0;
@@ -87,8 +87,9 @@ package ym_pkg;
   localparam int unsigned BeatJets = 51;
   localparam int unsigned JetBeats = 2;
   localparam int unsigned BeatEventSums = 53;
-  localparam int unsigned BeatTrailer = 54;
-  localparam logic [7:0] RecordVersion = 8'h13;
+  localparam int unsigned BeatIso = 54;
+  localparam int unsigned BeatTrailer = 55;
+  localparam logic [7:0] RecordVersion = 8'h14;
   localparam int unsigned NumRecordSlots = 4;
 
   // Jets
@@ -106,6 +107,22 @@ package ym_pkg;
   localparam int unsigned JetConeDefault = 65536;
   localparam int unsigned HtJetPtDefault = 120;
   localparam int unsigned HtJetEtaDefault = 2047;
+
+  // Isolation: three electron, three photon and two tau seeds per event
+  localparam int unsigned NumIsoE = 3;
+  localparam int unsigned NumIsoG = 3;
+  localparam int unsigned NumIsoTau = 2;
+  localparam int unsigned NumIso = NumIsoE + NumIsoG + NumIsoTau;
+  localparam int unsigned IsoFirstG = NumIsoE;
+  localparam int unsigned IsoFirstTau = NumIsoE + NumIsoG;
+  localparam int unsigned IsoSumW = 16;
+  localparam int unsigned IsoEPtDefault = 40;
+  localparam int unsigned IsoGPtDefault = 40;
+  localparam int unsigned IsoTauPtDefault = 60;
+  localparam int unsigned IsoEgConeDefault = 36864;
+  localparam int unsigned IsoEgInnerDefault = 64;
+  localparam int unsigned IsoTauConeDefault = 65536;
+  localparam int unsigned IsoTauInnerDefault = 4096;
 
   // Schedule
   localparam int unsigned SlotCycles = 64;
@@ -235,6 +252,7 @@ package ym_pkg;
     logic                     charge;
     logic [QualW-1:0]         quality;
     logic                     sat;
+    logic                     em;
     logic [2:0]               link;
     logic [4:0]               index;
   } ym_obj_t;
@@ -251,6 +269,7 @@ package ym_pkg;
     logic [5:0] rank;
     logic       linked;
     logic [5:0] cluster;
+    logic       em;
     logic       claimed;
     logic [2:0] muon;
   } ym_trk_res_t;
@@ -279,7 +298,8 @@ package ym_pkg;
   } ym_ctype_e;
 
   typedef struct packed {
-    logic [10:0]              reserved;
+    logic [9:0]               reserved;
+    logic                     em;
     logic                     vertex;
     logic [PtW-1:0]           pt_raw;
     logic                     claimed;
@@ -330,6 +350,22 @@ package ym_pkg;
     logic signed [JetExactXyW-1:0] py;
   } ym_jet_exact_t;
 
+  // Isolation entry of a record beat; kind 0 is a missing seed
+  typedef enum logic [1:0] {
+    IsoNone     = 2'd0,
+    IsoElectron = 2'd1,
+    IsoPhoton   = 2'd2,
+    IsoTau      = 2'd3
+  } ym_iso_kind_e;
+
+  typedef struct packed {
+    logic [5:0]           reserved;
+    ym_iso_kind_e         kind;
+    logic [CandSlotW-1:0] slot;
+    logic                 ovf;
+    logic [IsoSumW-1:0]   sum;
+  } ym_iso_t;
+
   // Sums: px, py and the scalar sum
   typedef struct packed {
     logic signed [SumXyW-1:0] px;
@@ -344,6 +380,7 @@ package ym_pkg;
     ym_jet_t [NumJets-1:0]       jet;
     ym_jet_exact_t [NumJets-1:0] exact;
     ym_sums_t                    ht;
+    ym_iso_t [NumIso-1:0]        iso;
   } ym_jets_t;
 
   // One transfer per event: candidate, HT and track sums
@@ -357,6 +394,7 @@ package ym_pkg;
     logic              saturated;
     logic              ht_saturated;
     logic              trk_saturated;
+    logic              vtx_missing;
   } ym_cascade_t;
 
   typedef struct packed {
@@ -373,6 +411,7 @@ package ym_pkg;
     logic             saturated;
     logic             ht_saturated;
     logic             trk_saturated;
+    logic             vtx_missing;
     logic             head;
   } ym_merge_t;
 
@@ -397,6 +436,7 @@ package ym_pkg;
     logic             saturated;
     logic             ht_saturated;
     logic             trk_saturated;
+    logic             vtx_missing;
     logic             head;
     ym_polar_t        met;
     ym_polar_t        mht;
@@ -423,7 +463,8 @@ package ym_pkg;
   } ym_hdr_beat_t;
 
   typedef struct packed {
-    logic [73:0]       reserved;
+    logic [72:0]       reserved;
+    logic              chain_vtx_missing;
     logic              sums_lost;
     logic              head;
     logic              incomplete;
@@ -457,6 +498,8 @@ package ym_pkg;
     logic [MetW-1:0]   mht_mag;
     ym_sums_t          merged_ht;
   } ym_event_sums_beat_t;
+
+  typedef ym_iso_t [NumIso-1:0] ym_iso_beat_t;
 
   typedef struct packed {
     logic [216:0] reserved;
@@ -532,6 +575,13 @@ package ym_pkg;
     logic [JetDr2W-1:0]     jet_cone_dr2;
     logic [JetExactPtW-1:0] ht_jet_pt;
     logic [AngleW-2:0]      ht_jet_eta;
+    logic [PtW-1:0]         iso_e_pt;
+    logic [PtW-1:0]         iso_g_pt;
+    logic [PtW-1:0]         iso_tau_pt;
+    logic [JetDr2W-1:0]     iso_eg_cone_dr2;
+    logic [JetDr2W-1:0]     iso_eg_inner_dr2;
+    logic [JetDr2W-1:0]     iso_tau_cone_dr2;
+    logic [JetDr2W-1:0]     iso_tau_inner_dr2;
   } ym_bank_t;
 
   // Neutral weight table word, one byte per eta zone
@@ -585,6 +635,34 @@ package ym_pkg;
       end
     end
     return NumCandSlots;
+  endfunction
+
+  // Compare in a tree of greater and equal pairs, so the depth grows with the
+  // log of the width. Left to synthesis, a compare ripples through the key.
+  // Narrower keys are zero-extended, and their constant top bits fold away.
+  localparam int unsigned CompareW = 32;
+
+  typedef struct packed {
+    logic greater;
+    logic equal;
+  } ym_order_t;
+
+  function automatic ym_order_t compare_tree(input logic [CompareW-1:0] a,
+                                             input logic [CompareW-1:0] b);
+    logic [CompareW-1:0] greater;
+    logic [CompareW-1:0] equal;
+    int unsigned width;
+    greater = a & ~b;
+    equal   = ~(a ^ b);
+    width   = CompareW;
+    for (int unsigned level = 0; level < $clog2(CompareW); level++) begin
+      for (int unsigned i = 0; i < width / 2; i++) begin
+        greater[i] = greater[2*i+1] | (equal[2*i+1] & greater[2*i]);
+        equal[i]   = equal[2*i+1] & equal[2*i];
+      end
+      width = width / 2;
+    end
+    return '{greater: greater[0], equal: equal[0]};
   endfunction
 
   // Checks between units
