@@ -4,12 +4,13 @@ yurt-met interface
 
 yurt-met is one phi-sector instance of a Level-1 particle-flow and pile-up
 correlator. It takes six 64-bit AXI4-Stream input links, accepts one event per
-slot of 64 cycles, and sends exactly one 55-beat record per slot at a fixed
+slot of 64 cycles, and sends exactly one 56-beat record per slot at a fixed
 latency L after the slot starts. Each record holds up to 96 weighted
 candidates, the local and chained transverse-momentum sums, the missing
 transverse energy (MET), the per-link status of the event, up to eight
-seeded-cone jets, the chained jet HT and missing HT (MHT), and the chained
-track-only MET. A cascade port
+seeded-cone jets, the chained jet HT and missing HT (MHT), the chained
+track-only MET, and the isolation sums of up to eight electron, photon and
+tau seeds. A cascade port
 pair chains the partial sums of the instances of one chip.
 
 This document specifies what you see at the ports and registers, completely
@@ -64,11 +65,11 @@ All ports are synchronous to ``clk``. The link ports are arrays ``[5:0]``.
      - Marks the header word of a frame
    * - ``cascade_i``
      - in
-     - 243
+     - 244
      - Partial sums from the upstream instance, push only (``ym_cascade_t``)
    * - ``cascade_o``
      - out
-     - 243
+     - 244
      - Partial sums to the downstream instance (``ym_cascade_t``); fields other than ``valid`` are undefined while ``valid`` is low
    * - ``paddr_i``
      - in
@@ -123,9 +124,9 @@ All ports are synchronous to ``clk``. The link ports are arrays ``[5:0]``.
      - 1
      - Level interrupt: any bit set in both ``IRQ_STATUS`` and ``IRQ_MASK``
 
-The cascade struct ``ym_cascade_t`` is 243 bits wide. One transfer carries
+The cascade struct ``ym_cascade_t`` is 244 bits wide. One transfer carries
 every partial of an event: the candidate sums, the HT sums and the track
-sums.
+sums, with the flags that cover them.
 
 .. list-table:: Cascade transfer
    :header-rows: 1
@@ -133,52 +134,56 @@ sums.
    * - Bits
      - Field
      - Description
-   * - 242
+   * - 243
      - ``valid``
      - One cycle per transfer
-   * - 241:226
+   * - 242:227
      - ``event_num``
      - Event number of the partial
-   * - 225:201
+   * - 226:202
      - ``px``
      - Candidate px sum, signed, 0.25 GeV per count
-   * - 200:176
+   * - 201:177
      - ``py``
      - Candidate py sum, signed, 0.25 GeV per count
-   * - 175:152
+   * - 176:153
      - ``sum``
      - Candidate scalar sum, unsigned, 0.25 GeV per count
-   * - 151:127
+   * - 152:128
      - ``ht.px``
      - px sum of the HT jets, signed, 0.25 GeV per count
-   * - 126:102
+   * - 127:103
      - ``ht.py``
      - py sum of the HT jets, signed, 0.25 GeV per count
-   * - 101:78
+   * - 102:79
      - ``ht.sum``
      - HT, unsigned, 0.25 GeV per count
-   * - 77:53
+   * - 78:54
      - ``trk.px``
      - px sum of the vertex candidates, signed, 0.25 GeV per count
-   * - 52:28
+   * - 53:29
      - ``trk.py``
      - py sum of the vertex candidates, signed, 0.25 GeV per count
-   * - 27:4
+   * - 28:5
      - ``trk.sum``
      - pT sum of the vertex candidates, unsigned, 0.25 GeV per count
-   * - 3
+   * - 4
      - ``incomplete``
      - Some instance up the chain left out its upstream partial or lost its
        jets
-   * - 2
+   * - 3
      - ``saturated``
      - Some candidate sum up the chain saturated
-   * - 1
+   * - 2
      - ``ht_saturated``
      - Some HT sum up the chain saturated
-   * - 0
+   * - 1
      - ``trk_saturated``
      - Some track sum up the chain saturated
+   * - 0
+     - ``vtx_missing``
+     - Some instance up the chain, the sender included, used ``DEFAULT_Z0``
+       for the event
 
 Clock and reset
 ===============
@@ -313,6 +318,11 @@ clear. Bits not listed are sent as zero and ignored on receipt.
      - yes
      - yes
      - yes
+   * - 52
+     - em, set by the calorimeter clustering for an electromagnetic shower
+     - ignored
+     - clusters only
+     - ignored
 
 .. list-table:: Trailer word
    :header-rows: 1
@@ -699,6 +709,78 @@ partial only if the sum tree forwarded it before the clear (see Watchdog,
 Clear). The MHT vector is (-``ht.px``, -``ht.py``) of the merged HT sums, and
 its magnitude and angle follow the MET's algorithm below.
 
+Isolation
+---------
+
+Up to eight candidates of an event are isolation seeds, and each one gets the
+sum of the weighted pT around it. The seeds are taken from the candidate slots
+in slot order, and each slot is of at most one kind:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 40 30 16
+
+   * - Kind
+     - Candidate
+     - Bounds
+     - Entries
+   * - electron (1)
+     - ``ctype`` 1, ``vertex`` 1, ``em`` 1, ``pt`` >= ``ISO_E_PT``
+     - ``ISO_EG_INNER_DR2``, ``ISO_EG_CONE_DR2``
+     - 0 to 2
+   * - photon (2)
+     - ``ctype`` 2, ``em`` 1, ``pt`` >= ``ISO_G_PT``
+     - ``ISO_EG_INNER_DR2``, ``ISO_EG_CONE_DR2``
+     - 3 to 5
+   * - tau (3)
+     - ``ctype`` 1, ``vertex`` 1, ``em`` 0, ``pt`` >= ``ISO_TAU_PT``
+     - ``ISO_TAU_INNER_DR2``, ``ISO_TAU_CONE_DR2``
+     - 6 and 7
+
+The first three electrons fill entries 0 to 2, the first three photons entries
+3 to 5 and the first two taus entries 6 and 7. Further seeds of a kind are
+ignored. Charged slots are in track rank order, and the weighted pT of a
+vertex candidate is its track's pT, so the electrons and taus are the hardest
+of their kind. Photons are neutral slots, which are in the rank order of the
+cluster's decoded pT, not of its weighted pT, so the three photons taken need
+not be the three with the highest weighted pT. All settings come from the
+event's bank, and the thresholds are at least 1, so an empty candidate is
+never a seed.
+
+For a seed s with bounds INNER and CONE, the isolation sum is the sum of the
+``pt`` of every other candidate slot c with ``pt`` > 0 and
+INNER <= dR2(c, s) < CONE, where dR2 is the one of the Jets section (both
+differences clamped to 511, so every cone up to 261121 is exact). The seed
+itself never counts, so an INNER of 0 leaves out only the seed. Jet membership
+plays no part, and another seed counts like any other candidate. An INNER at
+or above CONE gives a sum of 0. The exact sum is at most 95 x 16383 and has 21
+bits. The entry carries it saturated at 65535, with ``ovf`` set when it
+exceeded 65535.
+
+.. list-table:: Isolation entry (32 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - ``sum``
+     - Isolation sum, 0.25 GeV, saturated at 65535
+   * - 16
+     - ``ovf``
+     - The exact sum exceeded 65535
+   * - 23:17
+     - ``slot``
+     - Candidate slot of the seed
+   * - 25:24
+     - ``kind``
+     - 0 no seed, 1 electron, 2 photon, 3 tau
+
+An entry with no seed is all zero. An unlocked event, an empty record and an
+event lost to a watchdog clear have no seeds. The isolation sums ride with the
+jets, so a released record whose jets never reached the packer has no
+isolation entries either.
+
 Sums and cascade
 ================
 
@@ -750,9 +832,12 @@ together: they are merged, held, discarded and forwarded as one.
   which then finds the hold register free. If two open windows carry the
   partial's number, it merges into the older event. A held partial stays held
   across unlocked events and while the timer is stopped.
-* The merged ``incomplete``, ``saturated``, ``ht_saturated`` and
-  ``trk_saturated`` flags are the OR of the instance's own and the partial's
-  flags.
+* The merged ``incomplete``, ``saturated``, ``ht_saturated``,
+  ``trk_saturated`` and ``vtx_missing`` flags are the OR of the instance's own
+  and the merged partial's flags. The instance's own ``vtx_missing`` is that of
+  its record header. When no partial merges, the merged ``vtx_missing`` is the
+  instance's own, and ``incomplete`` tells you that the upstream part is
+  unknown.
 * Each merged sum that does not fit its width saturates at the largest value
   of its sign on its own. A candidate sum that saturates sets ``saturated``,
   an HT sum ``ht_saturated`` and a track sum ``trk_saturated``.
@@ -797,9 +882,9 @@ The result is within 2 LSB of atan2.
 Record format
 =============
 
-A record is 55 beats of 256 bits, in this order: a header beat, 48 candidate
-beats, a sums beat, a status beat, two jet beats, an event-sums beat and a
-trailer beat. ``rec_tlast_o`` is set on
+A record is 56 beats of 256 bits, in this order: a header beat, 48 candidate
+beats, a sums beat, a status beat, two jet beats, an event-sums beat, an
+isolation beat and a trailer beat. ``rec_tlast_o`` is set on
 the trailer. Reserved bits are zero.
 
 .. list-table:: Header beat (beat 0)
@@ -841,7 +926,7 @@ the trailer. Reserved bits are zero.
    * - 63:56
      - ``version``
      - Release version of the record format, major in [7:4] and minor in
-       [3:0], ``0x13`` for 1.3
+       [3:0], ``0x14`` for 1.4
    * - 73:64
      - ``vtx_z0``
      - Vertex z0 used by the event
@@ -909,6 +994,10 @@ always on beat 40 + m, and slots beyond a collection's cap are empty.
      - ``vertex``
      - Charged candidate with weight 128, or claimed muon whose track passes
        the vertex window; the candidate enters the track sums
+   * - 117
+     - ``em``
+     - Neutral whose cluster has ``em`` set, or charged candidate whose track
+       linked to such a cluster
 
 The fields of each kind of candidate are filled as follows. Fields not
 named are zero.
@@ -920,11 +1009,11 @@ named are zero.
    * - Kind
      - Fields
    * - Charged
-     - ``ctype`` 1; ``eta``, ``phi``, ``z0``, ``charge``, ``sat``, ``link`` and ``index`` of the track; ``pt_raw`` the track's pT; ``weight`` 0 or 128; ``vertex`` 1 when the weight is 128; ``pt``, ``px``, ``py`` weighted
+     - ``ctype`` 1; ``eta``, ``phi``, ``z0``, ``charge``, ``sat``, ``link`` and ``index`` of the track; ``pt_raw`` the track's pT; ``weight`` 0 or 128; ``vertex`` 1 when the weight is 128; ``em`` of the cluster the track linked to, 0 when it linked to none; ``pt``, ``px``, ``py`` weighted
    * - Claimed charged slot
      - ``ctype`` 0; ``claimed`` 1; ``link``, ``index`` and ``pt_raw`` of the track
    * - Neutral
-     - ``ctype`` 2; ``eta``, ``phi``, ``sat``, ``link`` and ``index`` of the cluster; ``pt_raw`` the residual; ``absorbed``; ``weight`` the pile-up weight; ``pt``, ``px``, ``py`` weighted
+     - ``ctype`` 2; ``eta``, ``phi``, ``sat``, ``link`` and ``index`` of the cluster; ``pt_raw`` the residual; ``absorbed``; ``em`` of the cluster; ``weight`` the pile-up weight; ``pt``, ``px``, ``py`` weighted
    * - Standalone muon
      - ``ctype`` 3; ``eta``, ``phi``, ``sat``, ``link``, ``index`` and ``pt_raw`` of the muon; ``weight`` 128; ``pt``, ``px``, ``py``
    * - Claimed muon
@@ -982,6 +1071,11 @@ top 25 bits, ``py`` in the next 25 and ``sum`` in its low 24.
    * - 181
      - ``sums_lost``
      - The record's sums never reached the packer, because a watchdog clear came after its release or an upset removed them; every other field of the beat is zero
+   * - 182
+     - ``chain_vtx_missing``
+     - This instance or one up the chain whose partial was merged used
+       ``DEFAULT_Z0`` for the event (the merged ``vtx_missing`` of Cascade
+       merge)
 
 .. list-table:: Status beat (beat 50)
    :header-rows: 1
@@ -1074,7 +1168,13 @@ has ``sums_lost`` set. The ``incomplete`` and ``merged_partial`` flags of the
 sums beat cover the HT and track sums too, because the three sets travel in
 one transfer.
 
-.. list-table:: Trailer beat (beat 54)
+The isolation beat (beat 54) carries the eight isolation entries of the
+Isolation section, entry i in bits 32i + 31 to 32i: electrons in entries 0 to
+2, photons in 3 to 5 and taus in 6 and 7. It is zero in an empty record, in an
+unlocked event and in a record whose jet beats are zero because its jets never
+reached the packer.
+
+.. list-table:: Trailer beat (beat 55)
    :header-rows: 1
 
    * - Bits
@@ -1100,11 +1200,11 @@ The block keeps four records. A record is assembled while the three before it
 wait. The storage of the record of slot s is written from R + 160, and the
 record of slot s + 4 writes the same storage from R + 4 x 64 + 160, which is
 132 cycles after the release of slot s. A cut decided 124 cycles after the
-release leaves the cut and its trailer inside that margin. A record of 55 beats
-sent within 124 cycles of its release therefore allows 124 - 55 = 69 stall
-cycles in a burst, and 64 - 55 = 9 stall cycles per slot in the long run. The
+release leaves the cut and its trailer inside that margin. A record of 56 beats
+sent within 124 cycles of its release therefore allows 124 - 56 = 68 stall
+cycles in a burst, and 64 - 56 = 8 stall cycles per slot in the long run. The
 consumer may stall (hold ``rec_tready_i`` low while ``rec_tvalid_o`` is high)
-for at most 9 cycles per slot in the long run and 69 cycles in a burst. No
+for at most 8 cycles per slot in the long run and 68 cycles in a burst. No
 record is cut while every record finishes within 124 cycles of its release
 time. When the block needs the storage of a record that has not finished 124
 cycles after its release time:
@@ -1125,7 +1225,7 @@ The fields of a record that depend on when it is sent (``sync_error``,
 ``dropped_records``, ``prev_truncated``) are taken in the cycle the record
 starts: the cycle of its first offer on an idle bus, or the cycle the previous
 trailer is accepted. Events in that same cycle count toward the next record.
-An empty record has all-zero candidate, sums, jet and event-sums beats, and its status
+An empty record has all-zero candidate, sums, jet, event-sums and isolation beats, and its status
 beat carries only ``prev_truncated``. A pending ``sync_error`` is kept for the next
 record that is not empty.
 
@@ -1138,8 +1238,10 @@ Registers
 The APB4 port has no wait states: ``pready_o`` is high in the access phase of
 every transfer out of reset, except the one wait state of a transfer whose
 setup phase fell in reset. A write with ``pstrb_i`` not all ones writes only
-the enabled bytes, and a range check applies to the value after the bytes are
-merged. A read returns the register as it stood in the setup phase of the
+the enabled bytes, and a range check applies to the field's value after the
+bytes are merged. Reserved bits of the written word are ignored by the range
+check too, so a write with reserved bits set around an in-range field is
+accepted and reads back as the field alone. A read returns the register as it stood in the setup phase of the
 transfer, and a write is checked and takes effect in its access phase. So a
 read of ``STATUS`` with its setup phase in the cycle before a static write's
 access phase can still show ``busy`` set although the write is accepted.
@@ -1165,9 +1267,9 @@ are written to and read from the staging bank.
    * - 0x000
      - ``ID``
      - RO
-     - 0x594D0103
+     - 0x594D0104
      - [31:16] block identifier 0x594D, [15:8] major and [7:0] minor release
-       version (1.3)
+       version (1.4)
    * - 0x004
      - ``CTRL``
      - RW
@@ -1361,6 +1463,41 @@ are written to and read from the staging bank.
      - banked
      - 2047
      - [10:0] maximum seed \|eta\| for HT and MHT
+   * - 0x148
+     - ``ISO_E_PT``
+     - banked
+     - 40
+     - [13:0] minimum electron seed pT, 1 to 16383
+   * - 0x14C
+     - ``ISO_G_PT``
+     - banked
+     - 40
+     - [13:0] minimum photon seed pT, 1 to 16383
+   * - 0x150
+     - ``ISO_TAU_PT``
+     - banked
+     - 60
+     - [13:0] minimum tau seed pT, 1 to 16383
+   * - 0x154
+     - ``ISO_EG_CONE_DR2``
+     - banked
+     - 36864
+     - [17:0] isolation cone bound of electrons and photons, 1 to 261121
+   * - 0x158
+     - ``ISO_EG_INNER_DR2``
+     - banked
+     - 64
+     - [17:0] inner bound of electrons and photons, 0 to 261121
+   * - 0x15C
+     - ``ISO_TAU_CONE_DR2``
+     - banked
+     - 65536
+     - [17:0] isolation cone bound of taus, 1 to 261121
+   * - 0x160
+     - ``ISO_TAU_INNER_DR2``
+     - banked
+     - 4096
+     - [17:0] inner bound of taus, 0 to 261121
    * - 0x400 + 64l + 4r
      - ``DROPS[l][r]``
      - RO
@@ -1576,7 +1713,7 @@ rules (cut and drop) apply to them as before. If the sums of such a record had
 not reached the packer by T (a MET that arrives in cycle T has), its sums
 beat is all zero except ``sums_lost``.
 If the jets of a released record never reached the packer, because an upset
-removed their token, both of its jet beats are zero.
+removed their token, both of its jet beats and its isolation beat are zero.
 The first event read out at T - 1 or later is processed normally, and its
 record is released P - 1 to P + 62 cycles after T. A spurious token can make
 the unit that receives it work on whatever its inputs hold until the clear,
@@ -1682,7 +1819,11 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - 212
    * - Jet loop, seed j
      - 184 + 6j, j = 0 to 7
-   * - Jets and local HT sums complete
+   * - Isolation seeds taken from candidate beat k
+     - 136 + k
+   * - Isolation request i through the jets' distance units
+     - 188 + i for i = 0 to 4, 189 + i for i = 5 to 7
+   * - Jets, isolation sums and local HT sums complete
      - 248
    * - Every local partial complete (C)
      - 250
@@ -1704,6 +1845,8 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - 335 and 336
    * - Event-sums beat offered, earliest
      - 337
+   * - Isolation beat offered, earliest
+     - 338
 
 Every resource is free for the next event 64 cycles after it took the last
 one, or within its own reuse interval:
@@ -1752,6 +1895,9 @@ one, or within its own reuse interval:
      - 128
    * - Jet loop (claim mask, seed select, distance units)
      - 184 to 231
+     - 64
+   * - Isolation seed set
+     - 136 to 196
      - 64
    * - Jet member sums, sort and HT sums
      - 208 to 248
