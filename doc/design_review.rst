@@ -12,7 +12,10 @@ reviewed in the same way and added DR-15 to DR-20. The specification of the
 HT and MHT was reviewed, with the requirements, the plan and the
 specification only, before its RTL was changed, and added R4-1 to R4-5, and
 the specification of the track-only MET was reviewed in the same way and added
-R5-1 to R5-3. The
+R5-1 to R5-3. The plan of the isolation sums and the top-N output was
+reviewed and added DR-21 to DR-24, and the specification of the isolation sums
+was reviewed, with the requirements, the plan and the specification only,
+before its tests were run, and added R6-1 to R6-4. The
 table gives each case, its severity,
 the fix that the specification now carries, and the test or run that covers
 it. A test is named by its folder under ``dv/units/`` or by its top-level test
@@ -308,9 +311,9 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
        no flag for it. The MET has had the same gap through the charged
        weights since release 1.0.
      - minor
-     - Not fixed. The cascade transfer would need a ``vtx_missing`` bit merged
-       like ``incomplete``. Listed in the README's known issues.
-     - Not covered
+     - The cascade transfer carries ``vtx_missing``, merged like
+       ``incomplete``, and the sums beat reports it as ``chain_vtx_missing``.
+     - ``ym_sum_tree`` (chain vertex flag), ``chain_vtx_missing``
    * - R5-2
      - An upset removes the jets, the clear comes at the event's release, and
        the event's window is still open then. One sentence said the event
@@ -326,4 +329,67 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - The meaning of ``incomplete`` now names the lost jets too. A flag per
        set was not added.
      - ``ym_sum_tree`` (jets dropped), ``watchdog_lost_token``
-
+   * - DR-21
+     - A watchdog clear after an event's top-N record has left would have to
+       send that record empty, and a sorter reset could drop the top-N
+       ``tvalid`` within a record.
+     - serious
+     - Fixed in the plan of the top-N output: each stream keeps its own loss
+       point. The top-N output is not built yet.
+     - Not covered, the top-N output is not built
+   * - DR-22
+     - An isolation mask summed through the px and py trees at R + 188 would
+       read px and py that are still being written, and would fire the jet
+       unit's rule against early reads on every locked event.
+     - minor
+     - Isolation masks enter only the pT tree, which is complete at R + 184.
+       The px, py and member-count trees sum jet masks only, from R + 208,
+       and the assertion keeps that rule for jet masks.
+     - ``ym_jet_cluster`` (isolation beside full jet loops), ``iso_random``
+   * - DR-23
+     - Isolation requests issued late in the jet loop would read a seed set
+       that the next event's capture, from R + 200, has already overwritten.
+     - minor
+     - All eight requests are issued from R + 188 to R + 196, before the next
+       capture starts, and the schedule's hold table lists the seed set.
+     - ``ym_jet_cluster`` (back-to-back events), ``iso_random``,
+       ``throughput``
+   * - DR-24
+     - With saturated pT on every object the top-N record would list 16
+       candidates at 16383 with nothing to mark them as saturated.
+     - minor
+     - Fixed in the plan of the top-N output: the entry carries ``sat``. The
+       top-N output is not built yet.
+     - Not covered, the top-N output is not built
+   * - R6-1
+     - "Released" meant the first offer of a record in one section and its
+       release time in others. With a dropped switching record, the first
+       reading leaves the bank switch pending, and every bank write refused,
+       for as long as the block runs.
+     - serious
+     - A record is released when its release time, slot start + L, comes,
+       whether it is then sent, delayed, cut or dropped. The bank switch
+       completes at that time. This is what the design already did.
+     - ``watchdog_switch``, ``iso_switch``
+   * - R6-2
+     - The cascade port table said that ``vtx_missing`` and the saturation
+       flags cover every instance up the chain, but a partial left out as late
+       takes its flags with it.
+     - minor
+     - The flags cover the sender and the partials merged on the way, and
+       ``incomplete`` tells that the rest is unknown.
+     - ``chain_vtx_missing``
+   * - R6-3
+     - The reduced build was mentioned but its caps were not given, so a frame
+       of 12 tracks could be read as good (and cut to 8 by the sort) or as
+       over the link cap.
+     - minor
+     - The specification gives the reduced build's collection and link caps.
+     - ``reduced_fault_overcap``
+   * - R6-4
+     - The largest dR2 (2 x 511^2 = 522242) needs 19 bits. Cut to 18 bits, a
+       candidate at deta = dphi = 400 would pass a cone of 65536.
+     - minor
+     - The specification states the 19-bit range. The distance units add the
+       squares in 19 bits.
+     - ``ym_jet_cluster`` (far candidates)

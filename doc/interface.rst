@@ -169,21 +169,22 @@ sums, with the flags that cover them.
      - pT sum of the vertex candidates, unsigned, 0.25 GeV per count
    * - 4
      - ``incomplete``
-     - Some instance up the chain left out its upstream partial or lost its
-       jets
+     - The sender, or an instance whose partial was merged on the way, left
+       out its upstream partial or lost its jets
    * - 3
      - ``saturated``
-     - Some candidate sum up the chain saturated
+     - A candidate sum saturated in the sender or in a partial merged on the
+       way
    * - 2
      - ``ht_saturated``
-     - Some HT sum up the chain saturated
+     - An HT sum saturated in the sender or in a partial merged on the way
    * - 1
      - ``trk_saturated``
-     - Some track sum up the chain saturated
+     - A track sum saturated in the sender or in a partial merged on the way
    * - 0
      - ``vtx_missing``
-     - Some instance up the chain, the sender included, used ``DEFAULT_Z0``
-       for the event
+     - The sender, or an instance whose partial was merged on the way, used
+       ``DEFAULT_Z0`` for the event
 
 Clock and reset
 ===============
@@ -247,10 +248,13 @@ The legal range of L is 352 to 508 (D from 68 to 224). D is at least 68 so
 that a frame whose header arrives at phase 31 with 32 objects (ending at phase
 65) is complete. D is at most 224 because the link buffer keeps four slots.
 
-Release means that the first beat of the record is offered on ``rec_tdata_o``
-at exactly slot start + L if the record before it has been fully sent,
-otherwise in the cycle after that record's last beat is accepted. The latency
-is measured as the cycle of that first offer with the bus idle.
+The release time of a record is slot start + L. Its first beat is offered on
+``rec_tdata_o`` at exactly the release time if the record before it has been
+fully sent, otherwise in the cycle after that record's last beat is accepted.
+The latency is measured as the cycle of that first offer with the bus idle.
+Where this document says that a record is released, it means that its release
+time has come, whether the record is then sent at once, delayed, cut or
+dropped.
 
 Input frames
 ============
@@ -528,6 +532,11 @@ descending, ties broken by the lower key, where the key of an object is
 beyond the cap are dropped (reason ``CAP``). The rank of an object is its
 position in this order, 0 for the hardest.
 
+The reduced build that is laid out has caps of 8 tracks, 8 clusters and 2
+muons, and link caps of 8 objects on the track and cluster links and 4 on the
+muon link (1 on the vertex link). Every rule of this document applies to it
+with these numbers, and its record layout is that of the full build.
+
 Linking
 =======
 
@@ -646,7 +655,9 @@ For a seed s and a candidate c:
 * each of \|deta\| and \|dphi\| is clamped to 511, and dR2 = deta^2 + dphi^2.
 
 Because ``JET_CONE_DR2`` is at most 261121 (511^2), a clamped difference never
-passes the cone test, and the cone is exact for every pair.
+passes the cone test, and the cone is exact for every pair. Note that dR2
+itself reaches 2 x 511^2 = 522242 and needs 19 bits, one more than the cone
+and isolation bounds.
 
 Every slot starts unclaimed. The jets are formed one at a time, at most eight:
 
@@ -1535,8 +1546,8 @@ lands in the slot of event E before E's read-out starts therefore applies to E,
 and one that lands after applies to the next event, flagged late. Unlocked
 events use the active bank and never take a switch.
 
-The switch stays pending until the record of the switching event has been
-released. A write is refused when a switch is pending in either the setup or
+The switch stays pending until the release time of the switching event's
+record, whether that record is then sent at once, delayed, cut or dropped. A write is refused when a switch is pending in either the setup or
 the access phase of the transfer. While it is pending, a write to a banked
 register, to the weight table or to ``COMMIT`` returns ``pslverr_o`` and
 changes nothing, and a read of the weight table returns zero with
@@ -1547,8 +1558,8 @@ is clear completes without waiting for an event. The switch is pending in
 cycle c + 1 only, and the staging bank is active from cycle c + 2. A banked
 write whose setup phase is in cycle c + 1 is therefore refused, and one whose
 setup phase is in cycle c + 2 or later goes to the new staging bank. Clearing
-``CTRL.enable`` does not cancel a pending switch. The switch completes when
-the switching event's record leaves or, if no further event is read out, in
+``CTRL.enable`` does not cancel a pending switch. The switch completes at
+the release time of the switching event's record or, if no further event is read out, in
 the first cycle in which ``STATUS.busy`` reads clear, and the staging bank is
 active from the cycle after.
 
