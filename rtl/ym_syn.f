@@ -27,6 +27,7 @@ rtl/ym_out_pack.sv
 rtl/ym_ctrl_timer.sv
 rtl/ym_ctrl_counters.sv
 rtl/ym_ctrl_watchdog.sv
+rtl/ym_ctrl_regs.sv
 rtl/ym_ctrl.sv
 rtl/ym_jet_add_tree.sv
 rtl/ym_jet_capture.sv

@@ -7,7 +7,7 @@
 
 /* Block identification: [31:16] 0x594D, [15:8] major, [7:0] minor release */
 #define YM_ID                      0x000u
-#define YM_ID_VALUE                0x594D0103u
+#define YM_ID_VALUE                0x594D0104u
 
 /* Control and status */
 #define YM_CTRL                    0x004u
@@ -153,6 +153,30 @@
 #define YM_HT_JET_ETA              0x144u
 #define YM_HT_JET_ETA_MASK         0x7FFu
 #define YM_HT_JET_ETA_RESET        2047u
+
+/* Isolation seeds and their dR2 bounds: a write outside the range is refused */
+#define YM_ISO_E_PT                0x148u
+#define YM_ISO_G_PT                0x14Cu
+#define YM_ISO_TAU_PT              0x150u
+#define YM_ISO_PT_MASK             0x3FFFu
+#define YM_ISO_PT_MIN              1u
+#define YM_ISO_PT_MAX              16383u
+#define YM_ISO_E_PT_RESET          40u
+#define YM_ISO_G_PT_RESET          40u
+#define YM_ISO_TAU_PT_RESET        60u
+
+#define YM_ISO_EG_CONE_DR2         0x154u
+#define YM_ISO_EG_INNER_DR2        0x158u
+#define YM_ISO_TAU_CONE_DR2        0x15Cu
+#define YM_ISO_TAU_INNER_DR2       0x160u
+#define YM_ISO_DR2_MASK            0x3FFFFu
+#define YM_ISO_CONE_DR2_MIN        1u
+#define YM_ISO_INNER_DR2_MIN       0u
+#define YM_ISO_DR2_MAX             261121u
+#define YM_ISO_EG_CONE_DR2_RESET   36864u
+#define YM_ISO_EG_INNER_DR2_RESET  64u
+#define YM_ISO_TAU_CONE_DR2_RESET  65536u
+#define YM_ISO_TAU_INNER_DR2_RESET 4096u
 
 /* Drop counters per link and reason, read-only, 16 bits, saturating */
 #define YM_DROPS(link, reason)     (0x400u + 64u * (link) + 4u * (reason))

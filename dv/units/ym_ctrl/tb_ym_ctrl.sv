@@ -38,6 +38,13 @@ module tb_ym_ctrl;
   localparam logic [11:0] AddrHtJetPt = 12'h13C;
   localparam logic [11:0] AddrCommit = 12'h140;
   localparam logic [11:0] AddrHtJetEta = 12'h144;
+  localparam logic [11:0] AddrIsoEPt = 12'h148;
+  localparam logic [11:0] AddrIsoGPt = 12'h14C;
+  localparam logic [11:0] AddrIsoTauPt = 12'h150;
+  localparam logic [11:0] AddrIsoEgConeDr2 = 12'h154;
+  localparam logic [11:0] AddrIsoEgInnerDr2 = 12'h158;
+  localparam logic [11:0] AddrIsoTauConeDr2 = 12'h15C;
+  localparam logic [11:0] AddrIsoTauInnerDr2 = 12'h160;
   localparam logic [11:0] AddrDrops = 12'h400;
   localparam logic [11:0] AddrWtable = 12'h800;
 
@@ -53,13 +60,54 @@ module tb_ym_ctrl;
   localparam int IrqCascadeIncomplete = 4;
   localparam int IrqWatchdog = 5;
 
-  localparam logic [31:0] IdValue = 32'h594D_0103;
+  localparam logic [31:0] IdValue = 32'h594D_0104;
   localparam int JetSeedMax = 16383;
   localparam int JetConeMax = 261121;
   localparam int HtJetPtReset = 120;
   localparam int HtJetEtaReset = 2047;
   localparam logic [31:0] HtJetPtMask = 32'h1F_FFFF;
   localparam logic [31:0] HtJetEtaMask = 32'h7FF;
+
+  // Isolation settings: thresholds, then cone and inner bounds
+  localparam int NumIso = 7;
+  localparam logic [11:0] IsoAddr[NumIso] = '{
+      12'h148,
+      12'h14C,
+      12'h150,
+      12'h154,
+      12'h158,
+      12'h15C,
+      12'h160
+  };
+  localparam string IsoName[NumIso] = '{
+      "ISO_E_PT",
+      "ISO_G_PT",
+      "ISO_TAU_PT",
+      "ISO_EG_CONE_DR2",
+      "ISO_EG_INNER_DR2",
+      "ISO_TAU_CONE_DR2",
+      "ISO_TAU_INNER_DR2"
+  };
+  localparam logic [31:0] IsoMask[NumIso] = '{
+      32'h3FFF,
+      32'h3FFF,
+      32'h3FFF,
+      32'h3FFFF,
+      32'h3FFFF,
+      32'h3FFFF,
+      32'h3FFFF
+  };
+  localparam int IsoLow[NumIso] = '{1, 1, 1, 1, 0, 1, 0};
+  localparam int IsoHigh[NumIso] = '{
+      JetSeedMax,
+      JetSeedMax,
+      JetSeedMax,
+      JetConeMax,
+      JetConeMax,
+      JetConeMax,
+      JetConeMax
+  };
+  localparam int IsoReset[NumIso] = '{40, 40, 60, 36864, 64, 65536, 4096};
 
   typedef enum {
     KindRo,
@@ -903,6 +951,13 @@ module tb_ym_ctrl;
       12'h138: word = 32'(b.jet_cone_dr2);
       12'h13C: word = 32'(b.ht_jet_pt);
       12'h144: word = 32'(b.ht_jet_eta);
+      12'h148: word = 32'(b.iso_e_pt);
+      12'h14C: word = 32'(b.iso_g_pt);
+      12'h150: word = 32'(b.iso_tau_pt);
+      12'h154: word = 32'(b.iso_eg_cone_dr2);
+      12'h158: word = 32'(b.iso_eg_inner_dr2);
+      12'h15C: word = 32'(b.iso_tau_cone_dr2);
+      12'h160: word = 32'(b.iso_tau_inner_dr2);
       default: word = 'x;
     endcase
     return word;
@@ -930,14 +985,14 @@ module tb_ym_ctrl;
     add_reg(12'h00C, "IRQ_STATUS", KindW1c, 0);
     add_reg(12'h010, "IRQ_MASK", KindRw, 0, 32'h3F, 32'h2D);
     add_reg(12'h014, "COUNTER_CLEAR", KindWo, 0);
-    add_reg(12'h020, "LATENCY", KindStatic, 384, 32'h1FF, 400);
+    add_reg(12'h020, "LATENCY", KindStatic, 384, 32'h1FF, 400, 352, 508);
     add_reg(12'h024, "LINK_ENABLE", KindStatic, 32'h3F, 32'h3F, 32'h15);
     add_reg(12'h028, "LINK_ID", KindStatic, 32'h2C688, 32'h3FFFF, 32'h12345);
     add_reg(12'h02C, "CHAIN_POS", KindStatic, 0, 32'h7, 5);
-    add_reg(12'h030, "RELOCK", KindStatic, 4, 32'hFF, 200);
-    add_reg(12'h034, "TIMEOUT", KindStatic, 16, 32'hFF, 77);
+    add_reg(12'h030, "RELOCK", KindStatic, 4, 32'hFF, 200, 1, 255);
+    add_reg(12'h034, "TIMEOUT", KindStatic, 16, 32'hFF, 77, 1, 255);
     add_reg(12'h038, "SAT_POLICY", KindStatic, 0, 32'h3F, 32'h2A);
-    add_reg(12'h03C, "CASCADE_WINDOW", KindStatic, 32, 32'h3F, 35);
+    add_reg(12'h03C, "CASCADE_WINDOW", KindStatic, 32, 32'h3F, 35, 0, 35);
     add_reg(12'h040, "DEFAULT_Z0", KindStatic, 0, 32'h3FF, 32'h3A5);
     add_reg(12'h050, "SLOT_COUNT", KindRo, 0);
     add_reg(12'h054, "SYNC_ERRORS", KindRo, 0);
@@ -963,6 +1018,10 @@ module tb_ym_ctrl;
     add_reg(12'h13C, "HT_JET_PT", KindBanked, HtJetPtReset, HtJetPtMask);
     add_reg(12'h140, "COMMIT", KindWo, 0);
     add_reg(12'h144, "HT_JET_ETA", KindBanked, HtJetEtaReset, HtJetEtaMask);
+    for (int i = 0; i < NumIso; i++) begin
+      add_reg(IsoAddr[i], IsoName[i], KindBanked, IsoReset[i], IsoMask[i], 0, IsoLow[i],
+              IsoHigh[i]);
+    end
   endfunction
 
   // Reset values of every register, then each access type
@@ -975,7 +1034,8 @@ module tb_ym_ctrl;
         12'h044,
         12'h068,
         12'h0FC,
-        12'h148,
+        12'h164,
+        12'h168,
         12'h3FC,
         12'h580,
         12'h7FC,
@@ -1213,6 +1273,112 @@ module tb_ym_ctrl;
     $display("tb_ym_ctrl: HT_JET_PT and HT_JET_ETA take every value in the staging bank");
   endtask
 
+  // Range model: only the field counts, reserved bits are dropped
+  function automatic bit field_legal(input reg_t r, input logic [31:0] word);
+    longint field = longint'(word & r.mask);
+    return field >= r.low && field <= r.high;
+  endfunction
+
+  // The register's copy in the block: the static output or both banks
+  task automatic check_held(input reg_t r, input logic [31:0] held, input string what);
+    int staging = !bank_active;
+    if (r.kind == KindStatic) begin
+      if (static_word(r.addr, static_cfg) !== held) begin
+        errors++;
+        $error("%s %s: static output %08h, expected %08h", r.name, what, static_word(
+               r.addr, static_cfg), held);
+      end
+    end else if (bank_word(
+            r.addr, bank[staging]
+        ) !== held || bank_word(
+            r.addr, bank[!staging]
+        ) !== r.reset) begin
+      errors++;
+      $error("%s %s: staging bank %08h, active bank %08h, expected %08h and %08h", r.name, what,
+             bank_word(r.addr, bank[staging]), bank_word(r.addr, bank[!staging]), held, r.reset);
+    end
+  endtask
+
+  // Write a word and compare the response and the register with the model
+  task automatic model_write(input reg_t r, input logic [31:0] data, input logic [3:0] strobe,
+                             inout logic [31:0] held, inout int refused);
+    logic [31:0] merged = held;
+    bit legal;
+    for (int b = 0; b < 4; b++) begin
+      if (strobe[b]) merged[8*b+:8] = data[8*b+:8];
+    end
+    legal = field_legal(r, merged);
+    write_reg(r.addr, data, !legal, strobe);
+    if (legal) held = merged & r.mask;
+    else refused++;
+    expect_reg(r.addr, held, $sformatf("%s after writing %08h with strobes %b", r.name, data, strobe
+               ));
+    check_held(r, held, $sformatf("after writing %08h with strobes %b", data, strobe));
+  endtask
+
+  // Both ends of each range and past them, with and without reserved bits
+  task automatic check_range_edges(input reg_t r);
+    logic [31:0] held = r.reset;
+    int refused = 0;
+    logic [31:0] mid = 32'($urandom_range(r.high, r.low));
+    logic [31:0] values[$];
+    values = '{
+        r.low,
+        r.high,
+        32'(r.high) + 1,
+        r.mask,
+        ~r.mask | r.low,
+        ~r.mask | r.high,
+        (r.mask + 1) | mid,
+        32'hFFFF_FFFF,
+        ~r.mask,
+        ($urandom() & ~r.mask) | mid,
+        0
+    };
+    if (r.low > 0) values.push_front(32'(r.low - 1));
+    expect_reg(r.addr, r.reset, {r.name, " before the range checks"});
+    foreach (values[i]) model_write(r, values[i], 4'hF, held, refused);
+    if (refused == 0) begin
+      errors++;
+      $error("%s: no value past the range was tried", r.name);
+    end
+    write_reg(r.addr, r.reset);
+    expect_reg(r.addr, r.reset, {r.name, " restored"});
+  endtask
+
+  // Byte writes, of which some leave the merged field out of range
+  task automatic check_range_strobes(input reg_t r);
+    logic [31:0] held = r.reset;
+    int refused = 0;
+    for (int b = 0; b < 4; b++) begin
+      model_write(r, 32'h0000_0000, 4'(1 << b), held, refused);
+      model_write(r, 32'hFFFF_FFFF, 4'(1 << b), held, refused);
+      model_write(r, r.reset, 4'hF, held, refused);
+    end
+    model_write(r, 32'hFFFF_FFFF, 4'b0110, held, refused);
+    model_write(r, r.reset, 4'hF, held, refused);
+    repeat (12) model_write(r, $urandom(), 4'($urandom()), held, refused);
+    if (refused == 0) begin
+      errors++;
+      $error("%s: no byte write left the field out of range", r.name);
+    end
+    write_reg(r.addr, r.reset);
+    expect_reg(r.addr, r.reset, {r.name, " restored"});
+  endtask
+
+  task automatic check_all_ranges();
+    int ranged = 0;
+    foreach (regs[i]) begin
+      if (regs[i].high >= 0) begin
+        check_range_edges(regs[i]);
+        check_range_strobes(regs[i]);
+        ranged++;
+      end
+    end
+    $display("tb_ym_ctrl: edges, reserved bits and byte writes of %0d ranged registers checked",
+             ranged);
+  endtask
+
   // One sync at whatever phase the timer is in
   task automatic inject_sync();
     @(negedge clk);
@@ -1302,11 +1468,26 @@ module tb_ym_ctrl;
              latency, active_slots, latency - PipeDepth, latency);
   endtask
 
+  // Isolation settings of one bank against the expected words
+  task automatic expect_iso_bank(input int b, input logic [31:0] expected[NumIso],
+                                 input string what);
+    for (int i = 0; i < NumIso; i++) begin
+      if (bank_word(IsoAddr[i], bank[b]) !== expected[i]) begin
+        errors++;
+        $error("%s: %s of bank %0d is %08h, expected %08h", what, IsoName[i], b, bank_word(
+               IsoAddr[i], bank[b]), expected[i]);
+      end
+    end
+  endtask
+
   // Bank switches named before and after the event's read-out
   task automatic check_commits();
     logic [31:0] data;
     int old_active;
     int event_slot;
+    logic [31:0] iso_staged[NumIso] = '{123, JetSeedMax, 1, JetConeMax, 0, 1, JetConeMax};
+    logic [31:0] iso_reset[NumIso];
+    foreach (iso_reset[i]) iso_reset[i] = IsoReset[i];
     aligner_on = 1'b1;
     sync_on    = 1'b1;
     write_reg(AddrCtrl, 1);
@@ -1320,6 +1501,10 @@ module tb_ym_ctrl;
     write_reg(AddrHtJetPt, 32'h1A_2B3C);
     write_reg(AddrHtJetEta, 700);
     write_reg(AddrWtable + 12'h020, 32'h5566_7788);
+    for (int i = 0; i < NumIso; i++) begin
+      write_reg(IsoAddr[i], iso_staged[i] | ~IsoMask[i]);
+      expect_reg(IsoAddr[i], iso_staged[i], {IsoName[i], " staged"});
+    end
     wait_slot_start(2);
     write_reg(AddrCommit, EventBase + 3);
     read_reg(AddrStatus, data);
@@ -1336,8 +1521,18 @@ module tb_ym_ctrl;
     write_reg(AddrCommit, EventBase + 9, 1'b1);
     write_reg(AddrWtable, 32'h1, 1'b1);
     expect_reg(AddrWtable + 12'h020, 0, "WTABLE read while pending", 1'b1);
-    do @(negedge clk); while (!switch_take);
+    for (int i = 0; i < NumIso; i++) begin
+      write_reg(IsoAddr[i], IsoReset[i], 1'b1);
+      write_reg(IsoAddr[i], 32'h0000_0000, 1'b1, 4'b0001);
+      expect_reg(IsoAddr[i], iso_staged[i], {IsoName[i], " after refused writes while pending"});
+    end
+    do begin
+      @(negedge clk);
+      if (!switch_take) expect_iso_bank(old_active, iso_reset, "before the switching event");
+    end while (!switch_take);
     @(negedge clk);
+    expect_iso_bank(bank_active, iso_staged, "at the switching event");
+    expect_iso_bank(!bank_active, iso_reset, "staging bank at the switching event");
     if (bank_active == old_active || take_late) begin
       errors++;
       $error("switch taken at the named event did not flip the bank cleanly");
@@ -1361,6 +1556,10 @@ module tb_ym_ctrl;
     expect_reg(AddrTrkCut, 32'h7FF0_0000, "TRK_CUT of the new staging bank");
     expect_reg(AddrJetSeedPt, 20, "JET_SEED_PT of the new staging bank");
     expect_reg(AddrJetConeDr2, 65536, "JET_CONE_DR2 of the new staging bank");
+    for (int i = 0; i < NumIso; i++) begin
+      expect_reg(IsoAddr[i], IsoReset[i], {IsoName[i], " of the new staging bank"});
+    end
+    expect_iso_bank(bank_active, iso_staged, "active bank after the release");
     if (bank[bank_active].trk.pt_min != 14'h123) begin
       errors++;
       $error("new active bank does not hold the staged TRK_CUT");
@@ -2120,6 +2319,7 @@ module tb_ym_ctrl;
     check_strobes();
     check_ranges();
     check_ht_settings();
+    check_all_ranges();
 
     // Schedule for the shortest, default and longest latency
     run_latency(LatencyMin, 6, 1'b1);

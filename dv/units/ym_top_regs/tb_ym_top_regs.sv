@@ -37,15 +37,18 @@ module tb_ym_top_regs;
   localparam logic [11:0] AddrHtJetPt = 12'h13C;
   localparam logic [11:0] AddrCommit = 12'h140;
   localparam logic [11:0] AddrHtJetEta = 12'h144;
+  localparam logic [11:0] AddrIsoEPt = 12'h148;
+  localparam logic [11:0] AddrIsoTauInnerDr2 = 12'h160;
   localparam logic [11:0] AddrDrops = 12'h400;
   localparam logic [11:0] AddrWtable = 12'h800;
   localparam int WtableWords = 256;
 
-  localparam logic [31:0] IdValue = 32'h594D_0103;
-  localparam logic [7:0] RecordVersionValue = 8'h13;
-  localparam int RecordLength = 55;
+  localparam logic [31:0] IdValue = 32'h594D_0104;
+  localparam logic [7:0] RecordVersionValue = 8'h14;
+  localparam int RecordLength = 56;
   localparam int FirstJetBeat = 51;
   localparam int EventSumsBeat = 53;
+  localparam int IsoBeat = 54;
   localparam int JetSeedMax = 16383;
   localparam int JetConeMax = 261121;
   localparam logic [31:0] LinkIdReset = 32'h0002_C688;
@@ -173,7 +176,8 @@ module tb_ym_top_regs;
   };
 
   // Banked registers, field masks and reset values, in address order
-  localparam int NumBanked = 17;
+  localparam int NumBanked = 24;
+  localparam int FirstIso = 17;
   localparam logic [31:0] BankedMask[NumBanked] = '{
       32'h7FF7_3FFF,
       32'h7FF7_3FFF,
@@ -191,7 +195,14 @@ module tb_ym_top_regs;
       32'h0000_3FFF,
       32'h0003_FFFF,
       32'h001F_FFFF,
-      32'h0000_07FF
+      32'h0000_07FF,
+      32'h0000_3FFF,
+      32'h0000_3FFF,
+      32'h0000_3FFF,
+      32'h0003_FFFF,
+      32'h0003_FFFF,
+      32'h0003_FFFF,
+      32'h0003_FFFF
   };
   localparam logic [31:0] BankedReset[NumBanked] = '{
       32'h7FF0_0000,
@@ -210,7 +221,43 @@ module tb_ym_top_regs;
       32'd20,
       32'd65536,
       32'd120,
-      32'd2047
+      32'd2047,
+      32'd40,
+      32'd40,
+      32'd60,
+      32'd36864,
+      32'd64,
+      32'd65536,
+      32'd4096
+  };
+
+  // Lower bounds of the ranged banked registers, -1 for none; every upper
+  // bound is the field's maximum or 261121
+  localparam int BankedLow[NumBanked] = '{
+      -1,
+      -1,
+      -1,
+      -1,
+      -1,
+      -1,
+      -1,
+      -1,
+      -1,
+      -1,
+      -1,
+      -1,
+      -1,
+      1,
+      1,
+      -1,
+      -1,
+      1,
+      1,
+      1,
+      1,
+      0,
+      1,
+      0
   };
 
   // Addresses that decode to no register
@@ -223,7 +270,7 @@ module tb_ym_top_regs;
       12'h04C,
       12'h068,
       12'h0FC,
-      12'h148,
+      12'h164,
       12'h200,
       12'h3FC,
       12'h580,
@@ -339,14 +386,14 @@ module tb_ym_top_regs;
     $display("tb_ym_top_regs: [cycle %0d] %s", cycle, message);
   endfunction
 
-  // Fold the jet settings into their ranges, which exclude zero
+  // Fold the ranged settings into their ranges
   function automatic logic [31:0] banked_pattern(input int set, input int index);
     logic [31:0] value;
     value = (32'h9E37_79B9 * (index + 1)) ^ (32'h85EB_CA6B * (set + 3)) ^ 32'h0005_A5A5;
     value = value & BankedMask[index];
-    if (banked_addr(index) == AddrJetSeedPt || banked_addr(index) == AddrJetConeDr2) begin
+    if (BankedLow[index] >= 0) begin
       if (value > JetConeMax) value = value - JetConeMax;
-      if (value == 0) value = 1;
+      if (value < BankedLow[index]) value = BankedLow[index];
     end
     return value;
   endfunction
@@ -359,10 +406,10 @@ module tb_ym_top_regs;
     return AddrDrops + 12'(64 * link + 4 * reason);
   endfunction
 
-  // The banked registers are contiguous up to HT_JET_PT, and HT_JET_ETA
-  // follows COMMIT
+  // The banked registers are contiguous up to HT_JET_PT, and HT_JET_ETA and
+  // the isolation settings follow COMMIT
   function automatic logic [11:0] banked_addr(input int index);
-    return (index == NumBanked - 1) ? AddrHtJetEta : AddrTrkCut + 12'(4 * index);
+    return (index < 16) ? AddrTrkCut + 12'(4 * index) : AddrHtJetEta + 12'(4 * (index - 16));
   endfunction
 
   function automatic logic [11:0] wtable_addr(input int index);
@@ -473,6 +520,9 @@ module tb_ym_top_regs;
           end
           if (beat == EventSumsBeat && rec_tdata !== '0) begin
             fail($sformatf("event-sums beat of a record without candidates: %h", rec_tdata));
+          end
+          if (beat == IsoBeat && rec_tdata !== '0) begin
+            fail($sformatf("isolation beat of a record without candidates: %h", rec_tdata));
           end
           if (beat == RecordLength - 1) begin
             check_trailer();
@@ -645,6 +695,96 @@ module tb_ym_top_regs;
       fail($sformatf("%s: read of 0x%03h returned pslverr %b", what, addr, error));
     if (data !== value) begin
       fail($sformatf("%s: 0x%03h reads 0x%08h, expected 0x%08h", what, addr, data, value));
+    end
+  endtask
+
+  // Write a word and compare the response and the read-back with the range
+  // model, in which only the field counts
+  task automatic model_write(input logic [11:0] addr, input string name, input logic [31:0] mask,
+                             input int low, input int high, input logic [31:0] data,
+                             input logic [3:0] strb, inout logic [31:0] held);
+    logic   [31:0] merged;
+    longint        field;
+    logic          legal;
+    merged = held;
+    for (int byte_index = 0; byte_index < 4; byte_index++) begin
+      if (strb[byte_index]) merged[8*byte_index+:8] = data[8*byte_index+:8];
+    end
+    field = longint'(merged & mask);
+    legal = field >= low && field <= high;
+    write_reg(addr, data, strb, legal ? ExpectOk : ExpectError, $sformatf(
+              "%s 0x%08h, strobes %b", name, data, strb));
+    if (legal) held = merged & mask;
+    expect_reg(addr, held, $sformatf("%s after 0x%08h, strobes %b", name, data, strb));
+  endtask
+
+  // Range ends and past them, reserved bits around legal values, and byte
+  // writes, some of which leave the merged field out of range
+  task automatic check_range(input logic [11:0] addr, input string name, input logic [31:0] mask,
+                             input int low, input int high, input logic [31:0] start);
+    logic [31:0] held;
+    logic [31:0] values[$];
+    held = start;
+    values = '{
+        low,
+        high,
+        high + 1,
+        ~mask | low,
+        ~mask | high,
+        (mask + 1) | ((low + high) / 2),
+        32'hFFFF_FFFF,
+        0
+    };
+    if (low > 0) values.push_front(low - 1);
+    foreach (values[index]) model_write(addr, name, mask, low, high, values[index], 4'hF, held);
+    model_write(addr, name, mask, low, high, start, 4'hF, held);
+    for (int byte_index = 0; byte_index < 3; byte_index++) begin
+      model_write(addr, name, mask, low, high, 32'h0, 4'(1 << byte_index), held);
+      model_write(addr, name, mask, low, high, 32'hFFFF_FFFF, 4'(1 << byte_index), held);
+      model_write(addr, name, mask, low, high, start, 4'hF, held);
+    end
+    model_write(addr, name, mask, low, high, 32'hFFFF_FFFF, 4'b0110, held);
+    model_write(addr, name, mask, low, high, start, 4'hF, held);
+    if (held !== start) fail($sformatf("%s not restored to 0x%08h", name, start));
+  endtask
+
+  // Isolation settings of one bank, straight from the control unit's outputs
+  function automatic logic [31:0] bank_iso(input int bank, input int index);
+    ym_bank_t settings;
+    settings = u_top.u_ctrl.bank_o[bank];
+    case (index)
+      0: return 32'(settings.iso_e_pt);
+      1: return 32'(settings.iso_g_pt);
+      2: return 32'(settings.iso_tau_pt);
+      3: return 32'(settings.iso_eg_cone_dr2);
+      4: return 32'(settings.iso_eg_inner_dr2);
+      5: return 32'(settings.iso_tau_cone_dr2);
+      default: return 32'(settings.iso_tau_inner_dr2);
+    endcase
+  endfunction
+
+  task automatic expect_active_iso(input int set, input string what);
+    int active;
+    active = int'(u_top.u_ctrl.bank_active_o);
+    for (int index = FirstIso; index < NumBanked; index++) begin
+      checks++;
+      if (bank_iso(
+              active, index - FirstIso
+          ) !== (set < 0 ? BankedReset[index] : banked_pattern(
+              set, index
+          ))) begin
+        fail($sformatf(
+             "%s: active bank %0d holds 0x%08h at 0x%03h",
+             what,
+             active,
+             bank_iso(
+                 active, index - FirstIso
+             ),
+             banked_addr(
+                 index
+             )
+             ));
+      end
     end
   endtask
 
@@ -1105,6 +1245,23 @@ module tb_ym_top_regs;
               "JET_CONE_DR2 byte 1 giving 261889");
     expect_reg(AddrJetConeDr2, JetConeMax, "JET_CONE_DR2 after a refused byte write");
 
+    // Every ranged register, reserved bits included
+    note("ranges, reserved bits and byte writes of every ranged register");
+    check_range(AddrLatency, "LATENCY", 32'h1FF, 352, 508, 32'd384);
+    check_range(AddrRelock, "RELOCK", 32'hFF, 1, 255, 32'd4);
+    check_range(AddrTimeout, "TIMEOUT", 32'hFF, 1, 255, 32'd16);
+    check_range(AddrCascadeWindow, "CASCADE_WINDOW", 32'h3F, 0, 35, 32'd32);
+    write_reg(AddrJetSeedPt, banked_pattern(0, 13), 4'hF, ExpectOk, "JET_SEED_PT");
+    write_reg(AddrJetConeDr2, banked_pattern(0, 14), 4'hF, ExpectOk, "JET_CONE_DR2");
+    for (int index = 0; index < NumBanked; index++) begin
+      if (BankedLow[index] >= 0) begin
+        check_range(banked_addr(index), $sformatf("banked 0x%03h", banked_addr(index)),
+                    BankedMask[index], BankedLow[index],
+                    BankedMask[index] > JetConeMax ? JetConeMax : BankedMask[index], banked_pattern(
+                    0, index));
+      end
+    end
+
     // The HT jet settings have no range, and reserved bits are dropped
     note("HT jet settings take every value");
     write_reg(AddrHtJetPt, 32'd0, 4'hF, ExpectOk, "HT_JET_PT 0");
@@ -1183,6 +1340,13 @@ module tb_ym_top_regs;
     write_reg(AddrZoneEta01, 32'h0, 4'b0011, ExpectError, "banked byte write while pending");
     write_reg(AddrJetSeedPt, 32'd300, 4'hF, ExpectError, "JET_SEED_PT write while pending");
     write_reg(AddrJetConeDr2, 32'd300, 4'hF, ExpectError, "JET_CONE_DR2 write while pending");
+    for (int index = FirstIso; index < NumBanked; index++) begin
+      write_reg(banked_addr(index), BankedReset[index], 4'hF, ExpectError,
+                "isolation setting write while pending");
+      write_reg(banked_addr(index), 32'h0000_0001, 4'b0001, ExpectError,
+                "isolation setting byte write while pending");
+    end
+    expect_active_iso(-1, "isolation settings while the switch is pending");
     expect_banked(1, "banked read-back after refused writes");
     write_reg(wtable_addr(5), 32'hDEAD_BEEF, 4'hF, ExpectError, "WTABLE write while pending");
     write_reg(wtable_addr(200), 32'h0, 4'b1000, ExpectError, "WTABLE byte write while pending");
@@ -1196,6 +1360,7 @@ module tb_ym_top_regs;
 
     note("run A: disable, records of active slots still leave");
     stop_run(1'b1, 32'(1) << StatusActiveBank);
+    expect_active_iso(1, "isolation settings after the switch");
     last_slot = last_active_slot;
     for (int index = 0; index < NumBanked; index++) begin
       expect_reg(banked_addr(index), BankedReset[index], "staging bank after the switch");

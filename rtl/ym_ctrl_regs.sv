@@ -1,0 +1,409 @@
+// Static and banked settings
+
+module ym_ctrl_regs
+  import ym_pkg::*;
+(
+    input  logic              clk_i,
+    input  logic              rst_ni,
+    input  logic       [11:2] addr_i,
+    input  logic              capture_i,
+    input  logic       [31:0] check_word_i,
+    input  logic       [31:0] write_word_i,
+    input  logic              static_write_i,
+    input  logic              bank_write_i,
+    input  logic              staging_i,
+    output logic              static_hit_o,
+    output logic              bank_hit_o,
+    output logic       [31:0] read_o,
+    output logic              in_range_o,
+    output ym_static_t        static_o,
+    output ym_bank_t   [ 1:0] bank_o
+);
+
+  localparam int unsigned DataW = 32;
+  localparam logic [LatencyW-1:0] LatencyLow = LatencyW'(LatencyMin);
+  localparam logic [LatencyW-1:0] LatencyHigh = LatencyW'(LatencyMax);
+  localparam logic [5:0] CascadeWindowHigh = 6'(CascadeWindowMax);
+  localparam logic [JetDr2W-1:0] ConeHigh = JetDr2W'(JetConeMax);
+
+  typedef enum logic [5:0] {
+    RegNone,
+    RegLatency,
+    RegLinkEnable,
+    RegLinkId,
+    RegChainPos,
+    RegRelock,
+    RegTimeout,
+    RegSatPolicy,
+    RegCascadeWindow,
+    RegDefaultZ0,
+    RegTrkCut,
+    RegCluCut,
+    RegMuCut,
+    RegZ0Range,
+    RegLinkDr2,
+    RegEnergyMargin,
+    RegMuonDr2,
+    RegPvDz,
+    RegConeDr2,
+    RegMinDr2,
+    RegZoneEta01,
+    RegZoneEta2,
+    RegLogOffset,
+    RegJetSeedPt,
+    RegJetConeDr2,
+    RegHtJetPt,
+    RegHtJetEta,
+    RegIsoEPt,
+    RegIsoGPt,
+    RegIsoTauPt,
+    RegIsoEgConeDr2,
+    RegIsoEgInnerDr2,
+    RegIsoTauConeDr2,
+    RegIsoTauInnerDr2
+  } ym_setting_e;
+
+  localparam ym_static_t StaticReset = '{
+      latency: LatencyW'(LatencyDefault),
+      link_enable: '1,
+      link_id: 18'h2C688,
+      chain_pos: '0,
+      relock: 8'd4,
+      timeout: 8'd16,
+      sat_drop: '0,
+      cascade_window: 6'(CascadeWindowDefault),
+      default_z0: '0
+  };
+
+  localparam ym_cut_t CutReset = '{pt_min: '0, qual_min: '0, eta_max: '1};
+
+  localparam ym_bank_t BankReset = '{
+      trk: CutReset,
+      clu: CutReset,
+      mu: CutReset,
+      z0_min: 10'sh200,
+      z0_max: 10'sh1FF,
+      link_dr2: 17'd1024,
+      energy_margin: 14'h3FFF,
+      muon_dr2: 17'd256,
+      pv_dz: 10'd40,
+      cone_dr2: 17'd16384,
+      min_dr2: 17'd16,
+      zone_eta: '1,
+      log_offset: '0,
+      jet_seed_pt: PtW'(JetSeedPtDefault),
+      jet_cone_dr2: JetDr2W'(JetConeDefault),
+      ht_jet_pt: JetExactPtW'(HtJetPtDefault),
+      ht_jet_eta: (AngleW - 1)'(HtJetEtaDefault),
+      iso_e_pt: PtW'(IsoEPtDefault),
+      iso_g_pt: PtW'(IsoGPtDefault),
+      iso_tau_pt: PtW'(IsoTauPtDefault),
+      iso_eg_cone_dr2: JetDr2W'(IsoEgConeDefault),
+      iso_eg_inner_dr2: JetDr2W'(IsoEgInnerDefault),
+      iso_tau_cone_dr2: JetDr2W'(IsoTauConeDefault),
+      iso_tau_inner_dr2: JetDr2W'(IsoTauInnerDefault)
+  };
+
+  // Map a byte address to a setting
+  function automatic ym_setting_e decode(input logic [11:2] addr);
+    ym_setting_e decoded;
+    case ({
+      addr, 2'b00
+    })
+      12'h020: decoded = RegLatency;
+      12'h024: decoded = RegLinkEnable;
+      12'h028: decoded = RegLinkId;
+      12'h02C: decoded = RegChainPos;
+      12'h030: decoded = RegRelock;
+      12'h034: decoded = RegTimeout;
+      12'h038: decoded = RegSatPolicy;
+      12'h03C: decoded = RegCascadeWindow;
+      12'h040: decoded = RegDefaultZ0;
+      12'h100: decoded = RegTrkCut;
+      12'h104: decoded = RegCluCut;
+      12'h108: decoded = RegMuCut;
+      12'h10C: decoded = RegZ0Range;
+      12'h110: decoded = RegLinkDr2;
+      12'h114: decoded = RegEnergyMargin;
+      12'h118: decoded = RegMuonDr2;
+      12'h11C: decoded = RegPvDz;
+      12'h120: decoded = RegConeDr2;
+      12'h124: decoded = RegMinDr2;
+      12'h128: decoded = RegZoneEta01;
+      12'h12C: decoded = RegZoneEta2;
+      12'h130: decoded = RegLogOffset;
+      12'h134: decoded = RegJetSeedPt;
+      12'h138: decoded = RegJetConeDr2;
+      12'h13C: decoded = RegHtJetPt;
+      12'h144: decoded = RegHtJetEta;
+      12'h148: decoded = RegIsoEPt;
+      12'h14C: decoded = RegIsoGPt;
+      12'h150: decoded = RegIsoTauPt;
+      12'h154: decoded = RegIsoEgConeDr2;
+      12'h158: decoded = RegIsoEgInnerDr2;
+      12'h15C: decoded = RegIsoTauConeDr2;
+      12'h160: decoded = RegIsoTauInnerDr2;
+      default: decoded = RegNone;
+    endcase
+    return decoded;
+  endfunction
+
+  function automatic logic is_static(input ym_setting_e setting);
+    return setting inside {RegLatency, RegLinkEnable, RegLinkId, RegChainPos, RegRelock, RegTimeout,
+                           RegSatPolicy, RegCascadeWindow, RegDefaultZ0};
+  endfunction
+
+  function automatic logic is_banked(input ym_setting_e setting);
+    return setting != RegNone && !is_static(setting);
+  endfunction
+
+  function automatic logic [DataW-1:0] cut_word(input ym_cut_t cut);
+    return {1'b0, cut.eta_max, 1'b0, cut.qual_min, 2'b00, cut.pt_min};
+  endfunction
+
+  // Register words hold reserved bits that no field takes
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic ym_cut_t word_cut(input logic [DataW-1:0] word);
+    return '{pt_min: word[13:0], qual_min: word[18:16], eta_max: word[30:20]};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Settings as seen on the bus
+  function automatic logic [DataW-1:0] static_word(input ym_setting_e setting,
+                                                   input ym_static_t settings);
+    logic [DataW-1:0] word;
+    case (setting)
+      RegLatency: word = DataW'(settings.latency);
+      RegLinkEnable: word = DataW'(settings.link_enable);
+      RegLinkId: word = DataW'(settings.link_id);
+      RegChainPos: word = DataW'(settings.chain_pos);
+      RegRelock: word = DataW'(settings.relock);
+      RegTimeout: word = DataW'(settings.timeout);
+      RegSatPolicy: word = DataW'(settings.sat_drop);
+      RegCascadeWindow: word = DataW'(settings.cascade_window);
+      RegDefaultZ0: word = DataW'(unsigned'(settings.default_z0));
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  function automatic logic [DataW-1:0] bank_word(input ym_setting_e setting, input ym_bank_t bank);
+    logic [DataW-1:0] word;
+    case (setting)
+      RegTrkCut: word = cut_word(bank.trk);
+      RegCluCut: word = cut_word(bank.clu);
+      RegMuCut: word = cut_word(bank.mu);
+      RegZ0Range: word = {6'd0, bank.z0_max, 6'd0, bank.z0_min};
+      RegLinkDr2: word = DataW'(bank.link_dr2);
+      RegEnergyMargin: word = DataW'(bank.energy_margin);
+      RegMuonDr2: word = DataW'(bank.muon_dr2);
+      RegPvDz: word = DataW'(bank.pv_dz);
+      RegConeDr2: word = DataW'(bank.cone_dr2);
+      RegMinDr2: word = DataW'(bank.min_dr2);
+      RegZoneEta01: word = {5'd0, bank.zone_eta[1], 5'd0, bank.zone_eta[0]};
+      RegZoneEta2: word = DataW'(bank.zone_eta[2]);
+      RegLogOffset: word = DataW'(bank.log_offset);
+      RegJetSeedPt: word = DataW'(bank.jet_seed_pt);
+      RegJetConeDr2: word = DataW'(bank.jet_cone_dr2);
+      RegHtJetPt: word = DataW'(bank.ht_jet_pt);
+      RegHtJetEta: word = DataW'(bank.ht_jet_eta);
+      RegIsoEPt: word = DataW'(bank.iso_e_pt);
+      RegIsoGPt: word = DataW'(bank.iso_g_pt);
+      RegIsoTauPt: word = DataW'(bank.iso_tau_pt);
+      RegIsoEgConeDr2: word = DataW'(bank.iso_eg_cone_dr2);
+      RegIsoEgInnerDr2: word = DataW'(bank.iso_eg_inner_dr2);
+      RegIsoTauConeDr2: word = DataW'(bank.iso_tau_cone_dr2);
+      RegIsoTauInnerDr2: word = DataW'(bank.iso_tau_inner_dr2);
+      default: word = '0;
+    endcase
+    return word;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic ym_static_t static_update(
+      input ym_setting_e setting, input ym_static_t settings, input logic [DataW-1:0] word);
+    ym_static_t updated;
+    updated = settings;
+    case (setting)
+      RegLatency: updated.latency = word[LatencyW-1:0];
+      RegLinkEnable: updated.link_enable = word[NumLinks-1:0];
+      RegLinkId: updated.link_id = word[3*NumLinks-1:0];
+      RegChainPos: updated.chain_pos = word[2:0];
+      RegRelock: updated.relock = word[7:0];
+      RegTimeout: updated.timeout = word[7:0];
+      RegSatPolicy: updated.sat_drop = word[NumLinks-1:0];
+      RegCascadeWindow: updated.cascade_window = word[5:0];
+      RegDefaultZ0: updated.default_z0 = word[Z0W-1:0];
+      default: ;
+    endcase
+    return updated;
+  endfunction
+
+  function automatic ym_bank_t bank_update(input ym_setting_e setting, input ym_bank_t bank,
+                                           input logic [DataW-1:0] word);
+    ym_bank_t updated;
+    updated = bank;
+    case (setting)
+      RegTrkCut: updated.trk = word_cut(word);
+      RegCluCut: updated.clu = word_cut(word);
+      RegMuCut: updated.mu = word_cut(word);
+      RegZ0Range: begin
+        updated.z0_min = word[9:0];
+        updated.z0_max = word[25:16];
+      end
+      RegLinkDr2: updated.link_dr2 = word[Dr2W-1:0];
+      RegEnergyMargin: updated.energy_margin = word[PtW-1:0];
+      RegMuonDr2: updated.muon_dr2 = word[Dr2W-1:0];
+      RegPvDz: updated.pv_dz = word[Z0W-1:0];
+      RegConeDr2: updated.cone_dr2 = word[Dr2W-1:0];
+      RegMinDr2: updated.min_dr2 = word[Dr2W-1:0];
+      RegZoneEta01: begin
+        updated.zone_eta[0] = word[10:0];
+        updated.zone_eta[1] = word[26:16];
+      end
+      RegZoneEta2: updated.zone_eta[2] = word[10:0];
+      RegLogOffset: updated.log_offset = word[9:0];
+      RegJetSeedPt: updated.jet_seed_pt = word[PtW-1:0];
+      RegJetConeDr2: updated.jet_cone_dr2 = word[JetDr2W-1:0];
+      RegHtJetPt: updated.ht_jet_pt = word[JetExactPtW-1:0];
+      RegHtJetEta: updated.ht_jet_eta = word[AngleW-2:0];
+      RegIsoEPt: updated.iso_e_pt = word[PtW-1:0];
+      RegIsoGPt: updated.iso_g_pt = word[PtW-1:0];
+      RegIsoTauPt: updated.iso_tau_pt = word[PtW-1:0];
+      RegIsoEgConeDr2: updated.iso_eg_cone_dr2 = word[JetDr2W-1:0];
+      RegIsoEgInnerDr2: updated.iso_eg_inner_dr2 = word[JetDr2W-1:0];
+      RegIsoTauConeDr2: updated.iso_tau_cone_dr2 = word[JetDr2W-1:0];
+      RegIsoTauInnerDr2: updated.iso_tau_inner_dr2 = word[JetDr2W-1:0];
+      default: ;
+    endcase
+    return updated;
+  endfunction
+
+  // Check only the field bits, so that reserved bits never cause a refusal
+  function automatic logic in_range(input ym_setting_e setting, input logic [DataW-1:0] word);
+    logic valid;
+    case (setting)
+      RegLatency: valid = (word[LatencyW-1:0] >= LatencyLow) && (word[LatencyW-1:0] <= LatencyHigh);
+      RegRelock, RegTimeout: valid = word[7:0] != '0;
+      RegCascadeWindow: valid = word[5:0] <= CascadeWindowHigh;
+      RegJetSeedPt, RegIsoEPt, RegIsoGPt, RegIsoTauPt: valid = word[PtW-1:0] != '0;
+      RegJetConeDr2, RegIsoEgConeDr2, RegIsoTauConeDr2:
+      valid = (word[JetDr2W-1:0] != '0) && (word[JetDr2W-1:0] <= ConeHigh);
+      RegIsoEgInnerDr2, RegIsoTauInnerDr2: valid = word[JetDr2W-1:0] <= ConeHigh;
+      default: valid = 1'b1;
+    endcase
+    return valid;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  ym_setting_e       setting;
+  ym_setting_e       setup_setting_q;
+  logic              setup_in_range_q;
+  ym_static_t        static_q;
+  ym_bank_t    [1:0] bank_q;
+
+  // Decode and read the addressed setting
+  assign setting      = decode(addr_i);
+  assign static_hit_o = is_static(setting);
+  assign bank_hit_o   = is_banked(setting);
+
+  always_comb begin
+    read_o = '0;
+    if (is_static(setting)) begin
+      read_o = static_word(setting, static_q);
+    end else if (is_banked(setting)) begin
+      read_o = bank_word(setting, bank_q[staging_i]);
+    end
+  end
+
+  // Range-check the merged word in the setup phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      setup_setting_q  <= RegNone;
+      setup_in_range_q <= 1'b0;
+    end else if (capture_i) begin
+      setup_setting_q  <= setting;
+      setup_in_range_q <= in_range(setting, check_word_i);
+    end
+  end
+
+  assign in_range_o = setup_in_range_q;
+
+  // Write the setting decoded in the setup phase
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      static_q <= StaticReset;
+      bank_q   <= {BankReset, BankReset};
+    end else begin
+      if (static_write_i) begin
+        static_q <= static_update(setup_setting_q, static_q, write_word_i);
+      end
+      if (bank_write_i) begin
+        bank_q[staging_i] <= bank_update(setup_setting_q, bank_q[staging_i], write_word_i);
+      end
+    end
+  end
+
+  assign static_o = static_q;
+  assign bank_o   = bank_q;
+
+  // Checks
+  if (LatencyMin > LatencyMax || LatencyMax >= 2 ** LatencyW) begin : g_bad_latency
+    $error(
+        "ym_ctrl_regs: LATENCY of %0d to %0d does not fit %0d bits",
+        LatencyMin,
+        LatencyMax,
+        LatencyW
+    );
+  end
+
+  if (CascadeWindowMax >= 2 ** $bits(StaticReset.cascade_window)) begin : g_bad_window
+    $error("ym_ctrl_regs: CASCADE_WINDOW up to %0d does not fit its field", CascadeWindowMax);
+  end
+
+  if (JetConeMax >= 2 ** JetDr2W) begin : g_bad_cone
+    $error("ym_ctrl_regs: a dR2 bound of %0d does not fit %0d bits", JetConeMax, JetDr2W);
+  end
+
+  if (HtJetPtDefault >= 2 ** JetExactPtW || HtJetEtaDefault >= 2 ** (AngleW - 1))
+  begin : g_bad_ht_reset
+    $error("ym_ctrl_regs: the HT jet reset values do not fit their fields");
+  end
+
+  if (IsoEPtDefault == 0 || IsoGPtDefault == 0 || IsoTauPtDefault == 0 ||
+      IsoEPtDefault >= 2 ** PtW || IsoGPtDefault >= 2 ** PtW || IsoTauPtDefault >= 2 ** PtW ||
+      IsoEgConeDefault == 0 || IsoTauConeDefault == 0 || IsoEgConeDefault > JetConeMax ||
+      IsoTauConeDefault > JetConeMax || IsoEgInnerDefault > JetConeMax ||
+      IsoTauInnerDefault > JetConeMax)
+  begin : g_bad_iso_reset
+    $error("ym_ctrl_regs: the isolation reset values are outside their ranges");
+  end
+
+`ifndef SYNTHESIS
+  a_static_write_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) static_write_i |-> is_static(
+      setup_setting_q
+  ) && !bank_write_i);
+
+  a_bank_write_decoded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) bank_write_i |-> is_banked(
+      setup_setting_q
+  ));
+
+  a_written_in_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      static_write_i || bank_write_i |-> in_range(
+      setup_setting_q, write_word_i
+  ));
+
+  for (genvar b = 0; b < 2; b++) begin : g_bank_range
+    a_iso_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_q[b].iso_e_pt != '0 && bank_q[b].iso_g_pt != '0 && bank_q[b].iso_tau_pt != '0 &&
+        bank_q[b].iso_eg_cone_dr2 != '0 && bank_q[b].iso_eg_cone_dr2 <= ConeHigh &&
+        bank_q[b].iso_tau_cone_dr2 != '0 && bank_q[b].iso_tau_cone_dr2 <= ConeHigh &&
+        bank_q[b].iso_eg_inner_dr2 <= ConeHigh && bank_q[b].iso_tau_inner_dr2 <= ConeHigh);
+  end
+`endif
+
+endmodule
