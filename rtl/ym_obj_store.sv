@@ -55,6 +55,7 @@ module ym_obj_store
     logic                     charge;
     logic [QualW-1:0]         quality;
     logic                     sat;
+    logic                     em;
   } stored_t;
 
   // Collection shapes
@@ -204,6 +205,8 @@ module ym_obj_store
     localparam int unsigned DropW = $clog2(Beyond + 1);
     // A stream that runs into the next event's sort needs its own copy of the ranks
     localparam bit StreamCopy = OutStep + StreamCycles > SlotCycles;
+    // Only clusters keep em, which leaves the bit of the track and muon banks without a load
+    localparam bit KeepEm = coll == CollClu;
 
     // Sort key {valid, pt, inverted slot}: hardest first, then the lower slot
     typedef struct packed {
@@ -247,6 +250,7 @@ module ym_obj_store
         write_data[k].charge = obj_i[FirstLink+k].obj.charge;
         write_data[k].quality = obj_i[FirstLink+k].obj.quality;
         write_data[k].sat = obj_i[FirstLink+k].obj.sat;
+        write_data[k].em = obj_i[FirstLink+k].obj.em;
       end
     end
 
@@ -401,6 +405,7 @@ module ym_obj_store
             out_q.obj.charge  <= stored.charge;
             out_q.obj.quality <= stored.quality;
             out_q.obj.sat     <= stored.sat;
+            out_q.obj.em      <= KeepEm && stored.em;
             out_q.obj.link    <= 3'(FirstLink + (32'(slot) >> IndexW));
             out_q.obj.index   <= 5'(slot[IndexW-1:0]);
           end else begin
@@ -500,6 +505,12 @@ module ym_obj_store
       a_bank_not_in_stream :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           obj_write[FirstLink+k] && stream_left_q != '0 |-> stream_bank_q != fill_q);
+
+      if (!KeepEm) begin : g_no_em
+        a_em_clusters_only :
+        assert property (@(posedge clk_i) disable iff (!rst_ni)
+            obj_i[FirstLink+k].valid |-> !obj_i[FirstLink+k].obj.em);
+      end
     end
 
     if (StreamCopy) begin : g_copy_check

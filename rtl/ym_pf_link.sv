@@ -152,6 +152,7 @@ module ym_pf_link
   logic                                                      update_linked;
   logic                                                      update_claimed;
   logic        [   CluIndexW-1:0]                            update_index;
+  logic        [2**CluIndexW-1:0]                            cluster_em;
   logic        [ NumClusters-1:0][       SumW-1:0]           linked_sum_q;
   logic        [ NumClusters-1:0]                            linked_any_q;
 
@@ -161,6 +162,7 @@ module ym_pf_link
   logic        [       RankW-1:0]                            res_rank_q;
   logic                                                      res_linked_q;
   logic        [     ResCluW-1:0]                            res_cluster_q;
+  logic                                                      res_em_q;
   logic                                                      res_claimed_q;
   logic        [      ResMuW-1:0]                            res_muon_q;
 
@@ -517,19 +519,30 @@ module ym_pf_link
     end
   end
 
-  // Register the track result
+  // Gather the em bits, zero at the spare indices
+  always_comb begin
+    cluster_em = '0;
+    for (int unsigned c = 0; c < NumClusters; c++) begin
+      cluster_em[c] = clu_work_q[c].em;
+    end
+  end
+
+  // Register the track result, with em of the linked cluster
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       res_valid_q   <= 1'b0;
       res_linked_q  <= 1'b0;
+      res_em_q      <= 1'b0;
       res_claimed_q <= 1'b0;
     end else if (pipe_clear_i) begin
       res_valid_q   <= 1'b0;
       res_linked_q  <= 1'b0;
+      res_em_q      <= 1'b0;
       res_claimed_q <= 1'b0;
     end else begin
       res_valid_q   <= update_valid;
       res_linked_q  <= update_linked;
+      res_em_q      <= update_linked && cluster_em[update_index];
       res_claimed_q <= update_claimed;
     end
   end
@@ -547,7 +560,7 @@ module ym_pf_link
           rank: res_rank_q,
           linked: res_linked_q,
           cluster: res_cluster_q,
-          em: 1'b0,
+          em: res_em_q,
           claimed: res_claimed_q,
           muon: res_muon_q
       };
@@ -665,6 +678,10 @@ module ym_pf_link
   a_first_result_token :
   assert property (@(posedge clk_i) disable iff (!rst_ni) res_first_o == token_valid_o);
 
+  a_em_only_linked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    res_o.em |-> res_o.valid && res_o.linked && !res_o.claimed);
+
   a_one_claim :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(claim_win));
 
@@ -684,8 +701,8 @@ module ym_pf_link
 
   a_idle_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pipe_clear_i |=> !res_o.valid && !res_o.linked && !res_o.claimed && !res_first_o &&
-      !token_valid_o && !neutral_valid_o && !load_active_q && load_count_q == '0 &&
+    pipe_clear_i |=> !res_o.valid && !res_o.linked && !res_o.em && !res_o.claimed &&
+      !res_first_o && !token_valid_o && !neutral_valid_o && !load_active_q && load_count_q == '0 &&
       clu_shadow_valid_q == '0 && mu_shadow_valid_q == '0 && clu_work_valid_q == '0 &&
       mu_work_valid_q == '0 && !stream_active_q && stream_count_q == '0 && trk_ctrl_q == '0 &&
       mu_inside_q == '0 && claimed_q == '0 && !claim_q && !claim_late_q && linked_any_q == '0);

@@ -93,6 +93,7 @@ module ym_pu_weight
     logic signed [Z0W-1:0]    z0;
     logic                     charge;
     logic                     sat;
+    logic                     em;
     logic [LinkW-1:0]         link;
     logic [ObjIndexW-1:0]     index;
   } charged_t;
@@ -105,6 +106,7 @@ module ym_pu_weight
     logic signed [AngleW-1:0] eta;
     logic [AngleW-1:0]        phi;
     logic                     sat;
+    logic                     em;
     logic [LinkW-1:0]         link;
     logic [ObjIndexW-1:0]     index;
   } neutral_slot_t;
@@ -138,6 +140,7 @@ module ym_pu_weight
     logic [ObjIndexW-1:0]     index;
     logic [WeightW-1:0]       weight;
     logic                     vertex;
+    logic                     em;
   } slot_t;
 
   // Event control
@@ -258,6 +261,7 @@ module ym_pu_weight
     cand.index = slot.index;
     cand.weight = slot.weight;
     cand.vertex = slot.vertex;
+    cand.em = slot.em;
     cand.pt = PtW'(rounded >> WeightShift);
     return cand;
   endfunction
@@ -353,6 +357,7 @@ module ym_pu_weight
     charged_wdata.z0      = res_q.obj.z0;
     charged_wdata.charge  = res_q.obj.charge;
     charged_wdata.sat     = res_q.obj.sat;
+    charged_wdata.em      = res_q.em;
     charged_wdata.link    = res_q.obj.link;
     charged_wdata.index   = res_q.obj.index;
   end
@@ -430,6 +435,7 @@ module ym_pu_weight
       neutral_wdata[c].eta      = neutral_i[c].obj.eta;
       neutral_wdata[c].phi      = neutral_i[c].obj.phi;
       neutral_wdata[c].sat      = neutral_i[c].obj.sat;
+      neutral_wdata[c].em       = neutral_i[c].obj.em;
       neutral_wdata[c].link     = neutral_i[c].obj.link;
       neutral_wdata[c].index    = neutral_i[c].obj.index;
     end
@@ -576,6 +582,7 @@ module ym_pu_weight
         lower_e1.sat    = charged_e1.sat;
         lower_e1.weight = charged_e1.vertex ? WeightFull : '0;
         lower_e1.vertex = charged_e1.vertex;
+        lower_e1.em     = charged_e1.em;
       end
     end
   end
@@ -589,6 +596,7 @@ module ym_pu_weight
       upper_e1.eta      = neutral_e1.eta;
       upper_e1.phi      = neutral_e1.phi;
       upper_e1.sat      = neutral_e1.sat;
+      upper_e1.em       = neutral_e1.em;
       upper_e1.link     = neutral_e1.link;
       upper_e1.index    = neutral_e1.index;
       upper_e1.weight   = (table_weight > WeightFull) ? WeightFull : table_weight;
@@ -766,6 +774,11 @@ module ym_pu_weight
     beat_o.valid |-> beat_o.lower.vertex == (beat_o.lower.ctype == CandCharged &&
       beat_o.lower.weight == WeightFull) && (!beat_o.upper.vertex ||
       (beat_o.upper.ctype == CandMuon && beat_o.upper.claimed)));
+
+  a_em_kinds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_o.valid |-> (!beat_o.lower.em || beat_o.lower.ctype == CandCharged) &&
+      (!beat_o.upper.em || beat_o.upper.ctype == CandNeutral));
 
   a_beats_in_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -42,6 +42,7 @@ module ym_unpack
   localparam int unsigned Z0Lsb = 38;
   localparam int unsigned ChargeBit = 48;
   localparam int unsigned QualLsb = 49;
+  localparam int unsigned EmBit = 52;
 
   typedef struct packed {
     logic [PtW-1:0]           pt;
@@ -50,6 +51,7 @@ module ym_unpack
     logic signed [Z0W-1:0]    z0;
     logic                     charge;
     logic [QualW-1:0]         quality;
+    logic                     em;
   } word_fields_t;
 
   function automatic word_fields_t fields_of(input logic [WordW-1:0] data);
@@ -60,6 +62,7 @@ module ym_unpack
     fields.z0      = data[Z0Lsb+:Z0W];
     fields.charge  = data[ChargeBit];
     fields.quality = data[QualLsb+:QualW];
+    fields.em      = data[EmBit];
     return fields;
   endfunction
 
@@ -157,6 +160,7 @@ module ym_unpack
     for (int unsigned l = 0; l < NumObjLanes; l++) begin
       word_fields_t fields;
       logic is_track;
+      logic is_cluster;
       logic saturated;
       logic [AngleW-1:0] eta_abs;
       logic below_cut;
@@ -164,6 +168,7 @@ module ym_unpack
 
       fields = fields_of(lane_data_q[l]);
       is_track = l == LinkTrk0 || l == LinkTrk1;
+      is_cluster = l == LinkClu0 || l == LinkClu1;
       saturated = fields.pt == PtSaturated;
       eta_abs = fields.eta[AngleW-1] ? AngleW'(-fields.eta) : fields.eta;
       below_cut = fields.pt < cut_q[l].pt_min || fields.quality < cut_q[l].qual_min;
@@ -189,6 +194,7 @@ module ym_unpack
       decoded[l].charge  = is_track && fields.charge;
       decoded[l].quality = fields.quality;
       decoded[l].sat     = saturated;
+      decoded[l].em      = is_cluster && fields.em;
       decoded[l].link    = 3'(l);
       decoded[l].index   = lane_index_q[l];
     end
@@ -310,6 +316,11 @@ module ym_unpack
     a_no_object_after_clear :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         pipe_clear_i |=> !obj_o[l].valid && !drop_o[l].valid);
+
+    if (l != LinkClu0 && l != LinkClu1) begin : g_no_em
+      a_em_clusters_only :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) !obj_o[l].obj.em);
+    end
   end
 `endif
 

@@ -74,6 +74,9 @@ module tb_ym_obj_store_cfg
   int unsigned                      clear_count            [NumClearKinds];
   int unsigned                      orphan_objects;
   int unsigned                      lost_events;
+  int unsigned                      em_out_count;
+  int unsigned                      plain_out_count;
+  int unsigned                      em_beyond_count;
 
   ym_obj_store #(
       .Cfg(Cfg)
@@ -225,6 +228,7 @@ module tb_ym_obj_store_cfg
           obj.pt = PtW'(pt_base + below(pt_spread));
           if (obj.pt > 16383 - pt_spread) obj.pt = 16383;
           obj.sat = obj.pt == PtSaturated;
+          obj.em = coll == 1 && obj.em;
           obj.link = 3'(l);
           obj.index = 5'(i);
           stim_obj[readout+OffUnpackOut+i][l] = '{valid: 1'b1, obj: obj};
@@ -269,6 +273,17 @@ module tb_ym_obj_store_cfg
       exp_trk_first[readout+OffTrackStream] = 1'b1;
       for (int unsigned j = 0; j < Cfg.trk_cap; j++) begin
         exp_trk[readout+OffTrackStream+j] = lane_of(collection[0], j);
+      end
+
+      // Clusters with and without em, in the stream and beyond the cap
+      for (int unsigned rank = 0; rank < collection[1].size(); rank++) begin
+        if (!collection[1][rank].obj.em) begin
+          if (rank < Cfg.clu_cap) plain_out_count++;
+        end else if (rank < Cfg.clu_cap) begin
+          em_out_count++;
+        end else begin
+          em_beyond_count++;
+        end
       end
 
       // Cap drops, reported between the token in and the token out
@@ -408,6 +423,9 @@ module tb_ym_obj_store_cfg
 
     lost_events = 0;
     orphan_objects = 0;
+    em_out_count = 0;
+    plain_out_count = 0;
+    em_beyond_count = 0;
     for (int unsigned k = 0; k < NumClearKinds; k++) clear_count[k] = 0;
     stim_clear = new[NumCycles];
     stim_obj = new[NumCycles];
@@ -458,6 +476,9 @@ module tb_ym_obj_store_cfg
         "tb_ym_obj_store: %s: clears %0d among objects, %0d with the token, %0d after it; %0d events lost, %0d objects sent without their token",
         Name, clear_count[ClearFill], clear_count[ClearToken], clear_count[ClearStream],
         lost_events, orphan_objects);
+    $display(
+        "tb_ym_obj_store: %s: %0d clusters out with em, %0d without, %0d with em beyond the cap",
+        Name, em_out_count, plain_out_count, em_beyond_count);
 
     clear_in = 1'b0;
     obj_in = '0;
@@ -488,6 +509,10 @@ module tb_ym_obj_store_cfg
     if (cap_drop_total == 0 || full_events == 0 || status_saturated_count == 0) begin
       errors++;
       $error("%s: cap drops, full events or saturated counts were not exercised", Name);
+    end
+    if (em_out_count == 0 || plain_out_count == 0 || em_beyond_count == 0) begin
+      errors++;
+      $error("%s: clusters with and without em were not all exercised", Name);
     end
     if (clear_count[ClearFill] == 0 || clear_count[ClearToken] == 0 ||
         clear_count[ClearStream] == 0 || orphan_objects == 0) begin

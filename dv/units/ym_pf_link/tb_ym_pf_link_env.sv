@@ -74,6 +74,7 @@ module tb_ym_pf_link_env
   int unsigned                         num_linked;
   int unsigned                         num_claimed;
   int unsigned                         num_absorbed;
+  int unsigned                         num_em_linked;
   int unsigned                         errors;
   int unsigned                         checks;
 
@@ -197,6 +198,8 @@ module tb_ym_pf_link_env
           if (best >= 0) begin
             r.linked  = 1;
             r.cluster = 6'(best);
+            r.em      = ev_clu[e][best].obj.em;
+            if (r.em) num_em_linked++;
             linked_sum[best] += int'(ev_trk[e][j].obj.pt);
             linked_any[best] = 1;
             num_linked++;
@@ -473,6 +476,44 @@ module tb_ym_pf_link_env
     for (int j = 0; j < NumTrk; j++) ev_trk[e][j] = object(1000 - j, 2 * j - 4, 1);
   endfunction
 
+  // Clusters in a row along eta with em set on one of them, or on all but one. The first tracks
+  // sit near the middle between that cluster and its neighbours, the rest on the clusters.
+  function automatic void em_neighbour_events();
+    int spot = int'(NumClu) / 2 + 1;
+    int offset[6] = '{24, 26, -24, -26, 25, -25};
+    for (int pass = 0; pass < 2; pass++) begin
+      int unsigned e;
+      e = open_event("em neighbours", 1024, 16383, 0);
+      for (int c = 0; c < NumClu; c++) begin
+        ev_clu[e][c] = object(1000, -1000 + 50 * c, 0);
+        ev_clu[e][c].obj.em = (c == spot) ^ (pass == 1);
+      end
+      for (int j = 0; j < NumTrk; j++) begin
+        int target = (7 * j) % int'(NumClu);
+        if (j < 6) ev_trk[e][j] = object(100, -1000 + 50 * spot + offset[j], 0);
+        else ev_trk[e][j] = object(100, -1000 + 50 * target + random_range(-8, 8), 0);
+      end
+    end
+  endfunction
+
+  // Links across the phi seam and distance ties between clusters that differ in em
+  function automatic void em_seam_events();
+    int unsigned e;
+    int cluster_eta[8] = '{0, 0, 50, 50, 100, 100, 150, 150};
+    int cluster_phi[8] = '{4094, 3, 1, 4092, 4095, 1, 4095, 1};
+    bit cluster_em[8] = '{1, 0, 1, 0, 0, 1, 1, 0};
+    int track_eta[8] = '{0, 0, 50, 50, 100, 150, 0, 600};
+    int track_phi[8] = '{0, 1, 4095, 4094, 0, 0, 4094, 2048};
+    e = open_event("em at the phi seam", 1024, 16383, 0);
+    for (int c = 0; c < 8; c++) begin
+      ev_clu[e][c] = object(1000, cluster_eta[c], cluster_phi[c]);
+      ev_clu[e][c].obj.em = cluster_em[c];
+    end
+    for (int j = 0; j < 8; j++) ev_trk[e][j] = object(900 - j, track_eta[j], track_phi[j]);
+    // The track on cluster 0 claims this muon instead
+    ev_mu[e][0] = object(50, 0, 4094);
+  endfunction
+
   function automatic void sparse_events();
     int unsigned e;
     e = open_event("sparse", 1024, 16383, 256);
@@ -614,19 +655,21 @@ module tb_ym_pf_link_env
         checks++;
         if (res !== exp_res[e][j]) begin
           fail($sformatf(
-               "event %0d (%s) track %0d: result valid %b linked %b cluster %0d claimed %b muon %0d rank %0d, expected valid %b linked %b cluster %0d claimed %b muon %0d rank %0d%s",
+               "event %0d (%s) track %0d: result valid %b linked %b cluster %0d em %b claimed %b muon %0d rank %0d, expected valid %b linked %b cluster %0d em %b claimed %b muon %0d rank %0d%s",
                e,
                ev_phase[e],
                j,
                res.valid,
                res.linked,
                res.cluster,
+               res.em,
                res.claimed,
                res.muon,
                res.rank,
                exp_res[e][j].valid,
                exp_res[e][j].linked,
                exp_res[e][j].cluster,
+               exp_res[e][j].em,
                exp_res[e][j].claimed,
                exp_res[e][j].muon,
                exp_res[e][j].rank,
@@ -736,6 +779,7 @@ module tb_ym_pf_link_env
     num_linked = 0;
     num_claimed = 0;
     num_absorbed = 0;
+    num_em_linked = 0;
     num_clears = 0;
     next_readout = FirstReadout;
     void'($urandom(Seed));
@@ -754,12 +798,18 @@ module tb_ym_pf_link_env
     skip_slot();
     for (int i = 0; i < 50; i++) dense_event("random", 0, 0);
     clear_events();
+    em_neighbour_events();
+    em_seam_events();
     for (int unsigned e = 0; e < num_events; e++) begin
       if (ev_present[e]) model_event(e);
     end
     $display(
         "tb_ym_pf_link %s: %0d events planned with %0d links, %0d claims, %0d absorbed, %0d clears",
         Name, num_events, num_linked, num_claimed, num_absorbed, num_clears);
+    $display("tb_ym_pf_link %s: %0d links to a cluster with em", Name, num_em_linked);
+    if (num_em_linked == 0 || num_em_linked == num_linked) begin
+      fail("links to clusters with and without em were not both exercised");
+    end
 
     @(posedge rst_ni);
     run();

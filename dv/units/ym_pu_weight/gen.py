@@ -3,7 +3,7 @@
 
 The expected beats come from the Weights, Neutral pile-up weight and Record
 format sections of the interface specification, written here in plain
-integers, the vertex bit of each candidate included. One set of files is
+integers, the vertex and em bits of each candidate included. One set of files is
 written per configuration (full and reduced).
 """
 
@@ -42,6 +42,10 @@ def reciprocal(f):
 
 
 RECIP = [reciprocal(f) for f in range(256)]
+
+# The em bits come from their own generator, so the other fields keep the values
+# they had before the bit was added
+EM_RNG = random.Random(SEED + 1)
 
 
 def table_byte(bank, index, zone):
@@ -91,6 +95,7 @@ def rand_obj(rng, garbage=False):
         "sat": rng.randrange(2) if garbage else int(rng.random() < 0.05),
         "link": rng.randrange(8),
         "index": rng.randrange(32),
+        "em": EM_RNG.randrange(2),
     }
 
 
@@ -99,7 +104,7 @@ def empty_event(cfg, rng, bank, locked=1):
     for j in range(cfg["trk_cap"]):
         t = rand_obj(rng, garbage=True)
         t.update(valid=0, rank=rng.randrange(64), linked=rng.randrange(2), cluster=rng.randrange(64),
-                 claimed=rng.randrange(2), muon=rng.randrange(8))
+                 claimed=rng.randrange(2), muon=rng.randrange(8), link_em=EM_RNG.randrange(2))
         tracks.append(t)
     dr2 = [[rng.randrange(DR2_FAR + 1) for _ in range(cfg["clu_cap"])] for _ in range(cfg["trk_cap"])]
     neutrals = []
@@ -133,6 +138,7 @@ def set_track(ev, j, rng, **fields):
     t.update(rand_obj(rng))
     t.update(valid=1, rank=j, linked=rng.randrange(2), cluster=rng.randrange(64), claimed=0, muon=0)
     t.update(fields)
+    t["link_em"] = EM_RNG.randrange(2) if t["linked"] else 0
     return t
 
 
@@ -158,9 +164,11 @@ def claim(ev, j, m):
     t = ev["tracks"][j]
     t["claimed"] = 1
     t["muon"] = m
+    # The linker never sets em on a claiming track; set it anyway, as the unit must not pass it on
+    t["link_em"] = EM_RNG.randrange(2)
     ev["muons"][m]["claimed"] = 1
     ev["muons"][m]["track"] = {k: t[k] for k in ("pt", "eta", "phi", "z0", "charge", "quality", "sat",
-                                                 "link", "index")}
+                                                 "link", "index", "em")}
 
 
 def random_event(cfg, rng):
@@ -246,7 +254,7 @@ def pile_up_index(ev, c, bank, cov):
 
 def cand(**fields):
     c = {k: 0 for k in ("ctype", "pt", "eta", "phi", "z0", "charge", "weight", "link", "index", "sat",
-                        "absorbed", "claimed", "pt_raw", "vertex")}
+                        "absorbed", "claimed", "pt_raw", "vertex", "em")}
     c.update(fields)
     return c
 
@@ -278,6 +286,7 @@ def expected_beats(cfg, ev, tables, cov):
             if t["claimed"]:
                 lower[j] = cand(claimed=1, link=t["link"], index=t["index"], pt_raw=t["pt"])
                 cov.hit("claimed charged slot")
+                cov.hit("em on a claiming track", t["link_em"])
                 continue
             dz = t["z0"] - ev["vtx_z0"]
             w = WEIGHT_ONE if abs(dz) <= bank["pv_dz"] else 0
@@ -287,7 +296,10 @@ def expected_beats(cfg, ev, tables, cov):
             cov.hit("dz at -(PV_DZ + 1)", dz == -bank["pv_dz"] - 1)
             lower[j] = cand(ctype=1, pt=weighted(t["pt"], w), eta=t["eta"], phi=t["phi"], z0=t["z0"],
                             charge=t["charge"], weight=w, link=t["link"], index=t["index"], sat=t["sat"],
-                            pt_raw=t["pt"], vertex=int(w == WEIGHT_ONE))
+                            pt_raw=t["pt"], vertex=int(w == WEIGHT_ONE), em=t["link_em"])
+            cov.hit("charged em", t["link_em"])
+            cov.hit("charged em clear, linked", t["linked"] and not t["link_em"])
+            cov.hit("charged unlinked, object em set", not t["linked"] and t["em"])
         for c, n in enumerate(ev["neutrals"]):
             if not n["valid"]:
                 continue
@@ -300,13 +312,17 @@ def expected_beats(cfg, ev, tables, cov):
             cov.hit("absorbed neutral", n["absorbed"])
             upper[c] = cand(ctype=2, pt=weighted(n["residual"], w), eta=n["eta"], phi=n["phi"], weight=w,
                             link=n["link"], index=n["index"], sat=n["sat"], absorbed=n["absorbed"],
-                            pt_raw=n["residual"])
+                            pt_raw=n["residual"], em=n["em"])
+            cov.hit("neutral em", n["em"])
+            cov.hit("neutral em clear", not n["em"])
+            cov.hit("neutral em, weighted pT 0", n["em"] and weighted(n["residual"], w) == 0)
         for m, mu in enumerate(ev["muons"]):
             if not mu["valid"]:
                 continue
             src = mu["track"] if mu["claimed"] else mu
             cov.hit("claimed muon", mu["claimed"])
             cov.hit("standalone muon", not mu["claimed"])
+            cov.hit("muon with em set", src["em"])
             vertex = 0
             if mu["claimed"]:
                 dz = src["z0"] - ev["vtx_z0"]
@@ -439,12 +455,13 @@ def directed_events(cfg, rng):
 # Files
 
 def obj_fields(o):
-    return [o["pt"], o["eta"], o["phi"], o["z0"], o["charge"], o["quality"], o["sat"], o["link"], o["index"]]
+    return [o["pt"], o["eta"], o["phi"], o["z0"], o["charge"], o["quality"], o["sat"], o["em"], o["link"],
+            o["index"]]
 
 
 def cand_fields(c):
     return [c[k] for k in ("ctype", "pt", "eta", "phi", "z0", "charge", "weight", "link", "index", "sat",
-                           "absorbed", "claimed", "pt_raw", "vertex")]
+                           "absorbed", "claimed", "pt_raw", "vertex", "em")]
 
 
 def write_config(outdir, name, cfg, rng, tables):
@@ -481,8 +498,8 @@ def write_config(outdir, name, cfg, rng, tables):
             out.write(f"E {t0} {ev['event_num']} {ev['slot']} {ev['locked']} {ev['bank']} "
                       f"{ev['late_commit']} {ev['vtx_missing']} {ev['vtx_z0']} {ev['link']:048x}\n")
             for j, t in enumerate(ev["tracks"]):
-                fields = [t["valid"], *obj_fields(t), t["rank"], t["linked"], t["cluster"], t["claimed"],
-                          t["muon"], *ev["dr2"][j]]
+                fields = [t["valid"], *obj_fields(t), t["rank"], t["linked"], t["cluster"], t["link_em"],
+                          t["claimed"], t["muon"], *ev["dr2"][j]]
                 out.write("T " + " ".join(str(v) for v in fields) + "\n")
             for n in ev["neutrals"]:
                 fields = [n["valid"], *obj_fields(n), n["residual"], n["absorbed"]]
@@ -501,7 +518,9 @@ def write_config(outdir, name, cfg, rng, tables):
                 "muon dz at +PV_DZ", "muon dz at -PV_DZ", "muon dz at +(PV_DZ + 1)", "muon dz at -(PV_DZ + 1)",
                 "muon window set by bank 0", "muon window set by bank 1", "muon test, bank switch",
                 "absorbed neutral", "index inside the table", "unlocked event", "bank 0",
-                "bank 1",
+                "bank 1", "charged em", "charged em clear, linked", "charged unlinked, object em set",
+                "em on a claiming track", "neutral em", "neutral em clear", "neutral em, weighted pT 0",
+                "muon with em set",
                 f"beat {cfg['trk_cap'] - 1} charged", f"beat {cfg['clu_cap'] - 1} upper",
                 f"beat {MUON_BEAT0 + cfg['mu_cap'] - 1} upper", f"beat {MUON_BEAT0} upper"]
     if cfg["trk_cap"] == CAND_BEATS:

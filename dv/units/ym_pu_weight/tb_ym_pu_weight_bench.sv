@@ -23,8 +23,8 @@ module tb_ym_pu_weight_bench
   localparam int unsigned DrivePhases = NeutralPhase + 1;
   localparam int unsigned IdleTail = 80;
   localparam int unsigned MaxErrors = 20;
-  localparam int unsigned ObjFields = 9;
-  localparam int unsigned CandFields = 14;
+  localparam int unsigned ObjFields = 10;
+  localparam int unsigned CandFields = 15;
   localparam int unsigned RandomW = 2048;
 
   // Clears, counted from an event's first track result: with it, early, among the tracks, with
@@ -155,6 +155,7 @@ module tb_ym_pu_weight_bench
     obj.charge  = 1'(read_int(fd, "charge"));
     obj.quality = QualW'(read_int(fd, "quality"));
     obj.sat     = 1'(read_int(fd, "sat"));
+    obj.em      = 1'(read_int(fd, "em"));
     obj.link    = 3'(read_int(fd, "link"));
     obj.index   = 5'(read_int(fd, "index"));
     return obj;
@@ -177,12 +178,13 @@ module tb_ym_pu_weight_bench
     cand.claimed  = 1'(read_int(fd, "claimed"));
     cand.pt_raw   = PtW'(read_int(fd, "pt_raw"));
     cand.vertex   = 1'(read_int(fd, "vertex"));
+    cand.em       = 1'(read_int(fd, "em"));
     return cand;
   endfunction
 
   function automatic string cand_text(input ym_cand_t c);
     return $sformatf(
-        "ctype %0d pt %0d eta %0d phi %0d z0 %0d q %0d w %0d link %0d index %0d sat %0d abs %0d clm %0d raw %0d vtx %0d px %0d py %0d",
+        "ctype %0d pt %0d eta %0d phi %0d z0 %0d q %0d w %0d link %0d index %0d sat %0d abs %0d clm %0d raw %0d vtx %0d em %0d px %0d py %0d",
         c.ctype,
         c.pt,
         int'(c.eta),
@@ -197,6 +199,7 @@ module tb_ym_pu_weight_bench
         c.claimed,
         c.pt_raw,
         c.vertex,
+        c.em,
         int'(c.px),
         int'(c.py)
     );
@@ -270,6 +273,7 @@ module tb_ym_pu_weight_bench
         r.rank    = 6'(read_int(fd, "rank"));
         r.linked  = 1'(read_int(fd, "linked"));
         r.cluster = 6'(read_int(fd, "cluster"));
+        r.em      = 1'(read_int(fd, "em"));
         r.claimed = 1'(read_int(fd, "claimed"));
         r.muon    = 3'(read_int(fd, "muon"));
         for (int unsigned c = 0; c < CluCap; c++) row[c] = Dr2W'(read_int(fd, "dr2"));
@@ -418,6 +422,8 @@ module tb_ym_pu_weight_bench
     int unsigned charged_vertex = 0;
     int unsigned muon_vertex = 0;
     int unsigned muon_outside = 0;
+    int unsigned charged_em = 0;
+    int unsigned neutral_em = 0;
     int unsigned pipe_bank[int unsigned];
     int unsigned beat_event[int unsigned];
     int unsigned beat_index[int unsigned];
@@ -499,6 +505,10 @@ module tb_ym_pu_weight_bench
           else muon_outside++;
         end
 
+        // Count the em bits checked
+        if (expected.lower.em) charged_em++;
+        if (expected.upper.em) neutral_em++;
+
         if (token_valid_out !== (k == 0))
           fail($sformatf("token valid %b on beat %0d", token_valid_out, k));
         if (k == 0 && token_out !== event_token[e]) begin
@@ -574,6 +584,9 @@ module tb_ym_pu_weight_bench
         "tb_ym_pu_weight %s: vertex bit set on %0d charged candidates and %0d claimed muons, clear on %0d claimed muons",
         Name, charged_vertex, muon_vertex, muon_outside);
     if (muon_vertex == 0 || muon_outside == 0) fail("no claimed muon on one side of the window");
+    $display("tb_ym_pu_weight %s: em set on %0d charged and %0d neutral candidates", Name,
+             charged_em, neutral_em);
+    if (charged_em == 0 || neutral_em == 0) fail("no charged or no neutral candidate with em");
     $display("tb_ym_pu_weight %s: %0d events checked whole, port traffic throughout", Name,
              checked);
   endtask

@@ -57,6 +57,9 @@ module tb_ym_unpack;
   int unsigned                       clear_count            [NumClearPhases];
   int unsigned                       tight_count;
   int unsigned                       orphan_words;
+  int unsigned                       em_set_count;
+  int unsigned                       em_clear_count;
+  int unsigned                       em_ignored_count;
 
   ym_unpack u_dut (
       .clk_i        (clk),
@@ -216,6 +219,7 @@ module tb_ym_unpack;
     decoded.charge  = track ? data[48] : 1'b0;
     decoded.quality = data[51:49];
     decoded.sat     = pt == 16383;
+    decoded.em      = (l == LinkClu0 || l == LinkClu1) ? data[52] : 1'b0;
     decoded.link    = 3'(l);
     decoded.index   = 5'(index);
   endtask
@@ -283,6 +287,9 @@ module tb_ym_unpack;
             exp_obj[cycle][l] = '{valid: 1'b1, obj: decoded};
             kept_count++;
             if (decoded.sat) saturated_kept_count++;
+            if (decoded.em) em_set_count++;
+            else if (l == LinkClu0 || l == LinkClu1) em_clear_count++;
+            else if (data[52]) em_ignored_count++;
           end else begin
             exp_drop[cycle][l] = '{valid: 1'b1, link: 3'(l), reason: reason, count: 12'd1};
             drop_count[reason]++;
@@ -402,6 +409,9 @@ module tb_ym_unpack;
     foreach (clear_count[p]) clear_count[p] = 0;
     tight_count = 0;
     orphan_words = 0;
+    em_set_count = 0;
+    em_clear_count = 0;
+    em_ignored_count = 0;
 
     stim_lane = new[NumCycles];
     stim_token_valid = new[NumCycles];
@@ -461,6 +471,11 @@ module tb_ym_unpack;
              drop_count[ReasonSaturated], drop_count[ReasonCut], drop_count[ReasonRange],
              vertex_missing_count);
     $display("tb_ym_unpack: %0d dropped counts saturated at 4095", status_saturated_count);
+    $display("tb_ym_unpack: %0d clusters kept with em, %0d without, %0d other objects with bit 52",
+             em_set_count, em_clear_count, em_ignored_count);
+    if (em_set_count == 0 || em_clear_count == 0 || em_ignored_count == 0) begin
+      $fatal(1, "tb_ym_unpack: an em case was never exercised");
+    end
     for (int unsigned p = 0; p < NumClearPhases; p++) begin
       if (p < NumClearPhases - 1) begin
         $display("tb_ym_unpack: %0d clears %0d cycles after the token", clear_count[p],
