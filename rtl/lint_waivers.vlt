@@ -15,6 +15,3 @@ lint_off -rule SYNCASYNCNET -file "*" -match "*u_reset_sync.sync_q'"
 // The jet slot functions read only the collection caps of the size struct
 lint_off -rule UNUSEDSIGNAL -file "*/ym_pkg.sv" -match "*function variable*'cfg'*"
 
-// The exact jet momentum has no reader until the HT and MHT are added, so the
-// packer leaves those bits of its jet input unused
-lint_off -rule UNUSEDSIGNAL -file "*/ym_out_pack.sv" -match "*'jets_i'*"

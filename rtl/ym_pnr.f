@@ -23,6 +23,8 @@ rtl/ym_cordic_xy.sv
 rtl/ym_cordic_vec.sv
 rtl/ym_sum_tree.sv
 rtl/ym_met_mag.sv
+rtl/ym_out_store.sv
+rtl/ym_out_egress.sv
 rtl/ym_out_pack.sv
 rtl/ym_ctrl_timer.sv
 rtl/ym_ctrl_counters.sv

@@ -9,7 +9,7 @@ from pathlib import Path
 SEED = 6
 MESSAGES = 12
 BEAT_BYTES = 32
-MAX_BEATS = 54
+MAX_BEATS = 55
 
 
 def main():

@@ -11,10 +11,14 @@ module tb_ym_out_pack;
   localparam int unsigned GapCycles = 20;
   localparam logic [CrcW-1:0] CrcPoly = 32'hEDB8_8320;
   localparam int unsigned SumsLostBit = 181;
-  localparam int unsigned FormatBeats = 55;
+  localparam int unsigned ChainVtxBit = 182;
+  localparam int unsigned FormatBeats = 56;
   localparam int unsigned FormatJetBeat = 51;
   localparam int unsigned FormatEventSumsBeat = 53;
-  localparam logic [7:0] FormatVersion = 8'h13;
+  localparam int unsigned FormatIsoBeat = 54;
+  localparam int unsigned IsoEntryW = 32;
+  localparam int unsigned IsoFieldsW = 26;
+  localparam logic [7:0] FormatVersion = 8'h14;
   localparam int unsigned StorageSlots = 4;
   localparam int unsigned StallPhase = 20;
 
@@ -41,6 +45,7 @@ module tb_ym_out_pack;
     bit        jets_removed;
     bit        jets_taken;
     beat_t     jet_beat     [ JetBeats];
+    beat_t     iso_beat;
   endclass
 
   logic          clk = 1'b0;
@@ -111,6 +116,7 @@ module tb_ym_out_pack;
   int           clear_offset;
   bit           flush_lost = 1'b1;
   int           clear_cycle = -1;
+  int           chain_flagged         [$];
 
   // Reference model state
   Record        recs                  [int];
@@ -150,6 +156,13 @@ module tb_ym_out_pack;
   int           event_sums_sent;
   int           track_saturated_sent;
   int           spurious_jets;
+  int           iso_filled_sent;
+  int           iso_zero_sent;
+  int           iso_unlocked_sent;
+  int           iso_without_jets;
+  int           cuts_on_iso;
+  int           chain_flags_sent;
+  int           chain_flags_lost;
 
   function automatic logic [CrcW-1:0] crc_step(input logic [CrcW-1:0] state, input beat_t data);
     for (int i = 0; i < RecordW; i++) begin
@@ -205,6 +218,48 @@ module tb_ym_out_pack;
     return track_state;
   endfunction
 
+  // Draw the isolation entries and the chain vertex flag from generators of
+  // their own as well
+  logic [31:0] iso_state = 32'h2468_ACE1;
+  logic [31:0] chain_state = 32'h0F1E_2D3C;
+
+  function automatic logic [31:0] iso_random32();
+    iso_state ^= iso_state << 13;
+    iso_state ^= iso_state >> 17;
+    iso_state ^= iso_state << 5;
+    return iso_state;
+  endfunction
+
+  function automatic logic [31:0] chain_random32();
+    chain_state ^= chain_state << 13;
+    chain_state ^= chain_state >> 17;
+    chain_state ^= chain_state << 5;
+    return chain_state;
+  endfunction
+
+  // Random isolation entries of a locked event, some without a seed. The
+  // reserved bits are random too, and the beat must carry them as zero.
+  function automatic logic [NumIso-1:0][IsoEntryW-1:0] make_iso();
+    logic [NumIso-1:0][IsoEntryW-1:0] value;
+    for (int i = 0; i < NumIso; i++) begin
+      logic [31:0] draw = iso_random32();
+      value[i] = iso_random32();
+      if (draw[1:0] == 2'd0) begin
+        value[i][IsoFieldsW-1:0] = '0;
+      end else begin
+        value[i][25:24] = (i < IsoFirstG) ? 2'd1 : (i < IsoFirstTau) ? 2'd2 : 2'd3;
+      end
+    end
+    return value;
+  endfunction
+
+  // Isolation beat from the entries, reserved bits cleared
+  function automatic beat_t iso_expected(input logic [NumIso-1:0][IsoEntryW-1:0] entries);
+    beat_t value = '0;
+    for (int i = 0; i < NumIso; i++) value[IsoEntryW*i+:IsoFieldsW] = entries[i][IsoFieldsW-1:0];
+    return value;
+  endfunction
+
   function automatic beat_t random_beat();
     beat_t value;
     for (int w = 0; w < RecordW / 32; w++) value[32*w+:32] = random32();
@@ -247,6 +302,7 @@ module tb_ym_out_pack;
     r.status     = '0;
     r.event_sums = '0;
     r.jets       = '0;
+    r.iso_beat   = '0;
     foreach (r.jet_beat[b]) r.jet_beat[b] = '0;
     if (!present && !beats_only) return r;
 
@@ -294,6 +350,8 @@ module tb_ym_out_pack;
     r.met.trkmet.mag = 16'(track_random32());
     r.met.trkmet.angle = 12'(track_random32());
     r.met.trkmet.mag_ovf = track_random32() >= 32'h8000_0000;
+    r.met.vtx_missing = chain_random32() >= 32'h8000_0000;
+    foreach (chain_flagged[i]) if (chain_flagged[i] == slot) r.met.vtx_missing = 1'b1;
     case ($urandom_range(
         3
     ))
@@ -324,6 +382,7 @@ module tb_ym_out_pack;
     r.sums[178]           = r.met.merged_partial;
     r.sums[179]           = r.met.incomplete;
     r.sums[180]           = r.met.head;
+    r.sums[ChainVtxBit]   = r.met.vtx_missing;
 
     r.event_sums[23:0]    = r.met.merged_ht.sum;
     r.event_sums[48:24]   = r.met.merged_ht.py;
@@ -353,6 +412,10 @@ module tb_ym_out_pack;
     for (int j = 0; j < NumJets; j++) begin
       r.jet_beat[j/JetsPerBeat][JetW*(j%JetsPerBeat)+:JetW] = r.jets.jet[j];
     end
+
+    // The jet unit sends no isolation entries for an unlocked event
+    if (r.token.locked) r.jets.iso = make_iso();
+    r.iso_beat = iso_expected(r.jets.iso);
     return r;
   endfunction
 
@@ -432,6 +495,7 @@ module tb_ym_out_pack;
       BeatJets, BeatJets + 1:
       return (cur_empty || !recs[cur].jets_taken) ? '0 : recs[cur].jet_beat[cur_beat-BeatJets];
       FormatEventSumsBeat: return (cur_empty || recs[cur].sums_lost) ? '0 : recs[cur].event_sums;
+      FormatIsoBeat: return (cur_empty || !recs[cur].jets_taken) ? '0 : recs[cur].iso_beat;
       BeatTrailer: return cur_trailer;
       default: return cur_empty ? '0 : recs[cur].cand[cur_beat-1];
     endcase
@@ -538,6 +602,16 @@ module tb_ym_out_pack;
           if (recs[cur].jets_taken) jet_records++;
           else jets_missing_sent++;
         end
+        if (cur_beat == FormatIsoBeat && !cur_empty) begin
+          if (exp_data != '0) iso_filled_sent++;
+          else iso_zero_sent++;
+          if (!recs[cur].token.locked) iso_unlocked_sent++;
+          if (!recs[cur].jets_taken) iso_without_jets++;
+        end
+        if (cur_beat == BeatSums && !cur_empty && recs[cur].met.vtx_missing) begin
+          if (exp_data[ChainVtxBit]) chain_flags_sent++;
+          else chain_flags_lost++;
+        end
         if (cur_beat == BeatSums && !cur_empty && recs.exists(
                 cur + 1
             ) && recs[cur+1].present && recs[cur+1].met_cycle >= 0 &&
@@ -548,6 +622,7 @@ module tb_ym_out_pack;
         if (cur_cut) begin
           if (cur_beat == BeatJets || cur_beat == BeatJets + 1) cuts_on_jets++;
           if (cur_beat == FormatEventSumsBeat) cuts_on_event_sums++;
+          if (cur_beat == FormatIsoBeat) cuts_on_iso++;
           cur_trailer = trailer(crc, 1'b1, cur_beat + 1);
           cur_beat    = BeatTrailer;
         end else if (cur_beat == BeatTrailer - 1) begin
@@ -612,6 +687,7 @@ module tb_ym_out_pack;
         jet_due = jets_predicted(start_cycle + readout);
         if (recs[s].jets_removed) begin
           jets       = make_jets(s);
+          jets.iso   = make_iso();
           jets.valid = 1'b0;
         end else if ((recs[s].present || recs[s].beats_only) && !flushed(s, now)) begin
           jets = recs[s].jets;
@@ -638,7 +714,8 @@ module tb_ym_out_pack;
 
     // Add jets that come without jet_due_i
     if (spurious_permille != 0 && !jet_due && $urandom_range(999) < spurious_permille) begin
-      jets = make_jets($urandom_range(num_active - 1));
+      jets     = make_jets($urandom_range(num_active - 1));
+      jets.iso = make_iso();
       spurious_jets++;
     end
   endtask
@@ -695,6 +772,13 @@ module tb_ym_out_pack;
     event_sums_sent      = 0;
     track_saturated_sent = 0;
     spurious_jets        = 0;
+    iso_filled_sent      = 0;
+    iso_zero_sent        = 0;
+    iso_unlocked_sent    = 0;
+    iso_without_jets     = 0;
+    cuts_on_iso          = 0;
+    chain_flags_sent     = 0;
+    chain_flags_lost     = 0;
     last_emit            = start_cycle + SlotCycles * (num_active - 1) + latency;
 
     while (cycle <= last_emit || cur >= 0 || waiting.size() != 0) begin
@@ -727,6 +811,10 @@ module tb_ym_out_pack;
         name, jet_records, jets_missing_sent, cuts_on_jets, cuts_on_event_sums, spurious_jets);
     $display("tb_ym_out_pack: %s: %0d event-sums beats with sums, %0d of them with trk_saturated",
              name, event_sums_sent, track_saturated_sent);
+    $display(
+        "tb_ym_out_pack: %s: %0d isolation beats with entries, %0d zero (%0d unlocked), %0d cut on the isolation beat, %0d chain vertex flags sent, %0d lost with the sums",
+        name, iso_filled_sent, iso_zero_sent, iso_unlocked_sent, cuts_on_iso, chain_flags_sent,
+        chain_flags_lost);
   endtask
 
   function automatic void expect_count(input string what, input int actual, input int low,
@@ -743,10 +831,12 @@ module tb_ym_out_pack;
     void'($urandom(6));
     check_crc_vectors({cases, "/record_crc.txt"});
     if (RecordBeats != FormatBeats || BeatJets != FormatJetBeat || JetBeats != 2 ||
-        BeatEventSums != FormatEventSumsBeat || BeatTrailer != FormatBeats - 1 ||
-        RecordVersion != FormatVersion || NumRecordSlots != StorageSlots) begin
+        BeatEventSums != FormatEventSumsBeat || BeatIso != FormatIsoBeat ||
+        BeatTrailer != FormatBeats - 1 || $bits(
+            ym_iso_t
+        ) != IsoEntryW || RecordVersion != FormatVersion || NumRecordSlots != StorageSlots) begin
       errors++;
-      $error("package record layout differs from the 55-beat format of release 1.3");
+      $error("package record layout differs from the 56-beat format of release 1.4");
     end
 
     static_cfg           = '0;
@@ -766,6 +856,9 @@ module tb_ym_out_pack;
     expect_count("late sums beats", late_sums, 1, 40);
     expect_count("event-sums beats with sums", event_sums_sent, 39, 39);
     expect_count("event-sums beats with trk_saturated", track_saturated_sent, 1, 38);
+    expect_count("isolation beats with entries", iso_filled_sent, 1, 39);
+    expect_count("isolation beats of unlocked events", iso_unlocked_sent, 1, 39);
+    expect_count("chain vertex flags sent", chain_flags_sent, 1, 39);
 
     missing.delete();
     run_phase("shortest latency", LatencyMin, 12, 100, 0, 0, 0);
@@ -857,17 +950,22 @@ module tb_ym_out_pack;
     expect_count("records with sums lost", sums_lost_sent, 1, 1);
     expect_count("releases of full records", full_releases, 9, 9);
     met_at.delete();
-    clear_slot = -1;
+    clear_slot    = -1;
 
     // A MET that misses the sums beat of record 3 but comes before its
     // event-sums beat leaves both beats without sums. The MET of record 5
     // comes in the cycle its sums beat is loaded and goes straight through.
-    met_at[3]  = PipeDepth + CandBeats + 3;
-    met_at[5]  = PipeDepth + CandBeats;
+    // Both METs carry the chain vertex flag, which only record 5 may send.
+    met_at[3]     = PipeDepth + CandBeats + 3;
+    met_at[5]     = PipeDepth + CandBeats;
+    chain_flagged = '{3, 5};
     run_phase("MET after the sums beat", LatencyDefault, 8, 0, 0, 0, 0);
     expect_count("whole records", whole, 8, 8);
     expect_count("records with sums lost", sums_lost_sent, 1, 1);
+    expect_count("chain vertex flags lost with the sums", chain_flags_lost, 1, 1);
+    expect_count("chain vertex flags sent", chain_flags_sent, 1, 8);
     met_at.delete();
+    chain_flagged.delete();
 
     // Beats of event 5 without their token, and a MET for them, while record
     // 4 is sent; record 7 never gets its MET
@@ -896,6 +994,7 @@ module tb_ym_out_pack;
     expect_count("empty records", empties, 1, 1);
     expect_count("records without jets", jets_missing_sent, 2, 2);
     expect_count("records with jets", jet_records, 7, 7);
+    expect_count("isolation beats without jets", iso_without_jets, 2, 2);
     no_jets.delete();
     missing.delete();
 
@@ -907,6 +1006,7 @@ module tb_ym_out_pack;
     expect_count("whole records", whole, 10, 10);
     expect_count("empty records", empties, 2, 2);
     expect_count("records without jets", jets_missing_sent, 2, 2);
+    expect_count("isolation beats without jets", iso_without_jets, 2, 2);
     clear_slot = -1;
 
     // Record 3 stalls on its first jet beat past the jets of slot 7, which
@@ -917,25 +1017,30 @@ module tb_ym_out_pack;
     run_phase("cut on the second jet beat", LatencyDefault, 10, 0, 3, FormatJetBeat + 1, 100);
     expect_count("cuts on a jet beat", cuts_on_jets, 1, 1);
 
-    // Bursts at the budget of 69 stall cycles and past it. After 70 the
-    // trailer is on the bus at the deadline, so only 71 cuts, on beat 53.
+    // Bursts at the budget of 68 stall cycles and past it. After 69 the
+    // trailer is on the bus at the deadline, so 70 is the first to cut, on the
+    // isolation beat, and 71 cuts on the event-sums beat.
+    run_phase("68-cycle burst", LatencyDefault, 12, 0, 4, 10, 68);
+    expect_count("whole records", whole, 12, 12);
+    expect_count("cuts and drops", cut_records + drop_records, 0, 0);
     run_phase("69-cycle burst", LatencyDefault, 12, 0, 4, 10, 69);
     expect_count("whole records", whole, 12, 12);
     expect_count("cuts and drops", cut_records + drop_records, 0, 0);
     run_phase("70-cycle burst", LatencyDefault, 12, 0, 4, 10, 70);
-    expect_count("whole records", whole, 12, 12);
-    expect_count("cuts and drops", cut_records + drop_records, 0, 0);
+    expect_count("whole records", whole, 11, 11);
+    expect_count("dropped records", drop_records, 0, 0);
+    expect_count("cuts on the isolation beat", cuts_on_iso, 1, 1);
     run_phase("71-cycle burst", LatencyDefault, 12, 0, 4, 10, 71);
     expect_count("whole records", whole, 11, 11);
     expect_count("dropped records", drop_records, 0, 0);
     expect_count("cuts on the event-sums beat", cuts_on_event_sums, 1, 1);
 
-    // Nine stall cycles in every slot keep up, ten fall behind
+    // Eight stall cycles in every slot keep up, nine fall behind
+    stall_per_slot = 8;
+    run_phase("8 stall cycles per slot", LatencyDefault, 80, 0, 0, 0, 0);
+    expect_count("whole records", whole, 80, 80);
     stall_per_slot = 9;
     run_phase("9 stall cycles per slot", LatencyDefault, 80, 0, 0, 0, 0);
-    expect_count("whole records", whole, 80, 80);
-    stall_per_slot = 10;
-    run_phase("10 stall cycles per slot", LatencyDefault, 80, 0, 0, 0, 0);
     expect_count("cuts and drops", cut_records + drop_records, 1, 80);
     stall_per_slot = 0;
 
