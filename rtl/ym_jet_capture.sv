@@ -5,19 +5,22 @@ module ym_jet_capture
 #(
     parameter ym_cfg_t Cfg = YmCfgFull,
     parameter type cand_beat_t = ym_pkg::ym_cand_beat_t,
-    localparam int unsigned Entries = jet_slots(Cfg)
+    localparam int unsigned Entries = jet_slots(Cfg),
+    localparam int unsigned BeatW = $clog2(CandBeats)
 ) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
 
     // Weighted pT, eta, phi and sat, from the event's weight token on
-    input  logic                 pt_start_i,
-    input  logic                 locked_i,
-    input  logic       [PtW-1:0] seed_pt_i,
-    input  cand_beat_t           pt_beat_i,
-    output logic                 pt_half_o,
-    output logic                 pt_last_o,
+    input  logic                   pt_start_i,
+    input  logic                   locked_i,
+    input  logic       [  PtW-1:0] seed_pt_i,
+    input  cand_beat_t             pt_beat_i,
+    output logic                   pt_half_o,
+    output logic                   pt_last_o,
+    output logic                   pt_write_o,
+    output logic       [BeatW-1:0] pt_beat_o,
 
     // px and py, from the rotation's token on
     input  logic       xy_token_i,
@@ -38,7 +41,6 @@ module ym_jet_capture
 );
 
   localparam int unsigned Halves = 2;
-  localparam int unsigned BeatW = $clog2(CandBeats);
   localparam int unsigned LastBeat = CandBeats - 1;
   localparam int unsigned XyBeat = OffCandOut - OffCandIn;
 
@@ -94,6 +96,8 @@ module ym_jet_capture
 
   assign pt_half_o     = pt_half_q;
   assign pt_last_o     = pt_run_q && pt_beat_q == BeatW'(LastBeat) && !clear_i;
+  assign pt_write_o    = pt_take || (pt_run_q && !clear_i);
+  assign pt_beat_o     = pt_take ? '0 : pt_beat_q;
 
   // Take the rotation's token only where the schedule puts it
   assign xy_take       = xy_token_i && pt_run_q && pt_beat_q == BeatW'(XyBeat) && !clear_i;

@@ -24,6 +24,7 @@ module ym_jet_cluster
   localparam int unsigned Entries = jet_slots(Cfg);
   localparam int unsigned JetIndexW = $clog2(NumJets);
   localparam int unsigned StepW = $clog2(JetLoopCycles);
+  localparam int unsigned BeatW = $clog2(CandBeats);
   localparam int unsigned LastJet = NumJets - 1;
   localparam int unsigned LastStep = JetLoopCycles - 1;
   localparam int unsigned LoopCycles = JetLoopCycles * NumJets;
@@ -78,6 +79,8 @@ module ym_jet_cluster
   // Capture
   logic pt_half;
   logic pt_last;
+  logic pt_write;
+  logic [BeatW-1:0] pt_beat;
   logic xy_write;
   logic xy_half;
   logic xy_last;
@@ -110,6 +113,21 @@ module ym_jet_cluster
   logic [JetIndexW-1:0] member_tag;
   logic [Entries-1:0] member;
   seed_rec_t jet_seed_q[NumJets];
+
+  // Isolation
+  logic iso_insert;
+  logic [AngleW-1:0] iso_insert_eta;
+  logic [AngleW-1:0] iso_insert_phi;
+  logic iso_valid;
+  logic iso_found;
+  logic [CandSlotW-1:0] iso_slot;
+  logic [JetDr2W-1:0] iso_cone;
+  logic [JetDr2W-1:0] iso_inner;
+  logic [JetIndexW-1:0] iso_tag;
+  logic iso_sum_valid;
+  logic [JetIndexW-1:0] iso_sum_tag;
+  ym_iso_t [NumIso-1:0] iso_entries;
+  ym_iso_t [NumIso-1:0] out_iso_q;
 
   // Held masks and sums
   logic [NumJets-1:0] held_q;
@@ -171,6 +189,8 @@ module ym_jet_cluster
       .pt_beat_i  (weight_beat_i),
       .pt_half_o  (pt_half),
       .pt_last_o  (pt_last),
+      .pt_write_o (pt_write),
+      .pt_beat_o  (pt_beat),
       .xy_token_i (cand_token_valid_i),
       .xy_beat_i  (cand_beat_i),
       .xy_write_o (xy_write),
@@ -184,6 +204,36 @@ module ym_jet_cluster
       .seed_o     (entry_seed),
       .px_o       (entry_px),
       .py_o       (entry_py)
+  );
+
+  // Find the isolation seeds and send their requests between the jet seeds
+  ym_jet_iso #(
+      .Cfg        (Cfg),
+      .cand_beat_t(cand_beat_t)
+  ) u_iso (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (pipe_clear_i),
+      .take_i             (event_take),
+      .locked_i           (weight_token_i.locked),
+      .bank_i             (bank_i[weight_token_i.bank]),
+      .write_i            (pt_write),
+      .beat_i             (pt_beat),
+      .cand_i             (weight_beat_i),
+      .loop_start_i       (pt_last),
+      .insert_o           (iso_insert),
+      .insert_eta_o       (iso_insert_eta),
+      .insert_phi_o       (iso_insert_phi),
+      .request_valid_o    (iso_valid),
+      .request_found_o    (iso_found),
+      .request_slot_o     (iso_slot),
+      .request_cone_dr2_o (iso_cone),
+      .request_inner_dr2_o(iso_inner),
+      .request_tag_o      (iso_tag),
+      .sum_valid_i        (iso_sum_valid),
+      .sum_tag_i          (iso_sum_tag),
+      .sum_pt_i           (sum_result.pt),
+      .iso_o              (iso_entries)
   );
 
   // Run eight iterations from the cycle after the last pT, whatever the data
@@ -229,21 +279,24 @@ module ym_jet_cluster
   ym_jet_seed #(
       .Cfg(Cfg)
   ) u_seed (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .clear_i(pipe_clear_i),
-      .valid_i(seed_start),
-      .pt_i   (entry_pt),
-      .eta_i  (entry_eta),
-      .phi_i  (entry_phi),
-      .seed_i (entry_seed),
-      .claim_i(claim_q),
-      .valid_o(seed_valid),
-      .found_o(seed_found),
-      .slot_o (seed_slot),
-      .pt_o   (seed_pt),
-      .eta_o  (seed_eta),
-      .phi_o  (seed_phi)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (pipe_clear_i),
+      .valid_i     (seed_start),
+      .pt_i        (entry_pt),
+      .eta_i       (entry_eta),
+      .phi_i       (entry_phi),
+      .seed_i      (entry_seed),
+      .claim_i     (claim_q),
+      .insert_i    (iso_insert),
+      .insert_eta_i(iso_insert_eta),
+      .insert_phi_i(iso_insert_phi),
+      .valid_o     (seed_valid),
+      .found_o     (seed_found),
+      .slot_o      (seed_slot),
+      .pt_o        (seed_pt),
+      .eta_o       (seed_eta),
+      .phi_o       (seed_phi)
   );
 
   always_ff @(posedge clk_i) begin
@@ -261,36 +314,44 @@ module ym_jet_cluster
       .Cfg (Cfg),
       .TagW(JetIndexW)
   ) u_cone (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (pipe_clear_i),
-      .pt_i          (entry_pt),
-      .eta_i         (entry_eta),
-      .phi_i         (entry_phi),
-      .sat_i         (entry_sat),
-      .px_i          (entry_px),
-      .py_i          (entry_py),
-      .seed_valid_i  (seed_valid),
-      .seed_found_i  (seed_found),
-      .seed_slot_i   (seed_slot),
-      .seed_eta_i    (seed_eta),
-      .seed_phi_i    (seed_phi),
-      .cone_dr2_i    (loop_cone_q),
-      .seed_tag_i    (loop_jet_q),
-      .exclude_i     (claim_q),
-      .member_valid_o(member_valid),
-      .member_tag_o  (member_tag),
-      .member_o      (member),
-      .sum_valid_i   (sum_issue),
-      .sum_tag_i     (sum_jet_q),
-      .sum_mask_i    (held_mask_q[sum_jet_q]),
-      .sum_valid_o   (sum_valid),
-      .sum_tag_o     (sum_tag),
-      .sum_pt_o      (sum_result.pt),
-      .sum_px_o      (sum_result.px),
-      .sum_py_o      (sum_result.py),
-      .sum_members_o (sum_result.members),
-      .sum_sat_o     (sum_result.sat)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (pipe_clear_i),
+      .pt_i           (entry_pt),
+      .eta_i          (entry_eta),
+      .phi_i          (entry_phi),
+      .sat_i          (entry_sat),
+      .px_i           (entry_px),
+      .py_i           (entry_py),
+      .seed_valid_i   (seed_valid),
+      .seed_found_i   (seed_found),
+      .seed_slot_i    (seed_slot),
+      .seed_eta_i     (seed_eta),
+      .seed_phi_i     (seed_phi),
+      .cone_dr2_i     (loop_cone_q),
+      .seed_tag_i     (loop_jet_q),
+      .iso_valid_i    (iso_valid),
+      .iso_found_i    (iso_found),
+      .iso_slot_i     (iso_slot),
+      .iso_cone_dr2_i (iso_cone),
+      .iso_inner_dr2_i(iso_inner),
+      .iso_tag_i      (iso_tag),
+      .exclude_i      (claim_q),
+      .member_valid_o (member_valid),
+      .member_tag_o   (member_tag),
+      .member_o       (member),
+      .sum_valid_i    (sum_issue),
+      .sum_tag_i      (sum_jet_q),
+      .sum_mask_i     (held_mask_q[sum_jet_q]),
+      .sum_valid_o    (sum_valid),
+      .sum_tag_o      (sum_tag),
+      .sum_pt_o       (sum_result.pt),
+      .sum_px_o       (sum_result.px),
+      .sum_py_o       (sum_result.py),
+      .sum_members_o  (sum_result.members),
+      .sum_sat_o      (sum_result.sat),
+      .iso_sum_valid_o(iso_sum_valid),
+      .iso_sum_tag_o  (iso_sum_tag)
   );
 
   // Claim the members and hold each jet's mask until its px and py exist
@@ -441,6 +502,7 @@ module ym_jet_cluster
       out_slot_q  <= loop_slot_q;
       out_jet_q   <= out_jet_d;
       out_exact_q <= out_exact_d;
+      out_iso_q   <= iso_entries;
     end
   end
 
@@ -452,6 +514,7 @@ module ym_jet_cluster
     jets_o.jet   = out_jet_q;
     jets_o.exact = out_exact_q;
     jets_o.ht    = ht_sums;
+    jets_o.iso   = out_iso_q;
   end
 
   // Fields the jets do not use
@@ -591,6 +654,14 @@ module ym_jet_cluster
       claim_q
   )) == $past(
       claim_q
+  ));
+
+  a_claims_by_jets_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !member_valid && !pt_last && !pipe_clear_i |=> claim_q == $past(
+      claim_q
+  ) && held_q == $past(
+      held_q
   ));
 
   a_member_unclaimed :

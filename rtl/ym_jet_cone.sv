@@ -30,6 +30,14 @@ module ym_jet_cone
     input logic [  JetDr2W-1:0] cone_dr2_i,
     input logic [     TagW-1:0] seed_tag_i,
 
+    // Isolation requests in cycles without a seed, their eta and phi on the seed ports
+    input logic                 iso_valid_i,
+    input logic                 iso_found_i,
+    input logic [CandSlotW-1:0] iso_slot_i,
+    input logic [  JetDr2W-1:0] iso_cone_dr2_i,
+    input logic [  JetDr2W-1:0] iso_inner_dr2_i,
+    input logic [     TagW-1:0] iso_tag_i,
+
     // Members, ConeLatency cycles after the seed, against the slots excluded then
     input  logic [Entries-1:0] exclude_i,
     output logic               member_valid_o,
@@ -46,7 +54,11 @@ module ym_jet_cone
     output logic signed [JetExactXyW-1:0] sum_px_o,
     output logic signed [JetExactXyW-1:0] sum_py_o,
     output logic        [JetMembersW-1:0] sum_members_o,
-    output logic                          sum_sat_o
+    output logic                          sum_sat_o,
+
+    // Isolation sums on sum_pt_o, ConeLatency + 1 + SumLatency cycles after the request
+    output logic            iso_sum_valid_o,
+    output logic [TagW-1:0] iso_sum_tag_o
 );
 
   localparam int unsigned DeltaW = $clog2(JetDeltaClamp + 1);
@@ -55,16 +67,30 @@ module ym_jet_cone
   localparam int unsigned ConeW = SquareW + 1;
   localparam logic [DeltaW-1:0] DeltaMax = DeltaW'(JetDeltaClamp);
 
-  // Seed fields beside the distance stages
+  // Request fields beside the distance stages
   typedef struct packed {
     logic                 found;
     logic [CandSlotW-1:0] slot;
     logic [JetDr2W-1:0]   cone_dr2;
+    logic [JetDr2W-1:0]   inner_dr2;
     logic [TagW-1:0]      tag;
   } seed_t;
 
+  logic request;
+  seed_t request_seed;
   logic [ConeLatency-1:0] cone_valid_q;
+  logic [ConeLatency-1:0] iso_valid_q;
+  logic [ConeLatency-1:0] stage_valid;
   seed_t cone_seed_q[ConeLatency];
+  logic [Entries-1:0] iso_member;
+  logic iso_mask_valid_q;
+  logic [Entries-1:0] iso_mask_q;
+  logic [TagW-1:0] iso_mask_tag_q;
+  logic [SumLatency-1:0] iso_sum_valid_q;
+  logic [TagW-1:0] iso_sum_tag_q[SumLatency];
+  logic [SumLatency-1:0] iso_load;
+  logic [SumLatency-1:0] pt_load;
+  logic [Entries-1:0] pt_mask;
 
   logic [SumLatency-1:0] sum_valid_q;
   logic [TagW-1:0] sum_tag_q[SumLatency];
@@ -73,28 +99,51 @@ module ym_jet_cone
   logic [Entries-1:0] member_sat;
   logic [Entries-1:0] one;
 
-  // Carry the seed through the distance stages
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cone_valid_q <= '0;
-    end else if (clear_i) begin
-      cone_valid_q <= '0;
-    end else begin
-      cone_valid_q <= ConeLatency'({cone_valid_q, seed_valid_i});
-    end
-  end
+  // Pick the jet seed or the isolation request, the seed first
+  assign request = seed_valid_i || iso_valid_i;
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     if (seed_valid_i) begin
-      cone_seed_q[0] <= '{
+      request_seed = '{
           found: seed_found_i,
           slot: seed_slot_i,
           cone_dr2: cone_dr2_i,
+          inner_dr2: '0,
           tag: seed_tag_i
       };
+    end else begin
+      request_seed = '{
+          found: iso_found_i,
+          slot: iso_slot_i,
+          cone_dr2: iso_cone_dr2_i,
+          inner_dr2: iso_inner_dr2_i,
+          tag: iso_tag_i
+      };
+    end
+  end
+
+  // Carry the request through the distance stages
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cone_valid_q <= '0;
+      iso_valid_q  <= '0;
+    end else if (clear_i) begin
+      cone_valid_q <= '0;
+      iso_valid_q  <= '0;
+    end else begin
+      cone_valid_q <= ConeLatency'({cone_valid_q, seed_valid_i});
+      iso_valid_q  <= ConeLatency'({iso_valid_q, iso_valid_i && !seed_valid_i});
+    end
+  end
+
+  assign stage_valid = cone_valid_q | iso_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (request) begin
+      cone_seed_q[0] <= request_seed;
     end
     for (int unsigned s = 1; s < ConeLatency; s++) begin
-      if (cone_valid_q[s-1]) cone_seed_q[s] <= cone_seed_q[s-1];
+      if (stage_valid[s-1]) cone_seed_q[s] <= cone_seed_q[s-1];
     end
   end
 
@@ -114,6 +163,7 @@ module ym_jet_cone
     logic [SquareW-1:0] dphi2_q;
     logic [ConeW-1:0] dr2;
     logic in_cone;
+    logic past_inner;
 
     // Subtract both ways and keep the positive one, clamped
     assign deta = EtaDiffW'($signed(eta_i[e])) - EtaDiffW'($signed(seed_eta_i));
@@ -124,7 +174,7 @@ module ym_jet_cone
     assign dphi_abs = dphi[AngleW-1] ? dphi_neg : dphi;
 
     always_ff @(posedge clk_i) begin
-      if (seed_valid_i) begin
+      if (request) begin
         deta_q <= (deta_abs > EtaDiffW'(JetDeltaClamp)) ? DeltaMax : DeltaW'(deta_abs);
         dphi_q <= (dphi_abs > AngleW'(JetDeltaClamp)) ? DeltaMax : DeltaW'(dphi_abs);
       end
@@ -132,7 +182,7 @@ module ym_jet_cone
 
     // Square each difference
     always_ff @(posedge clk_i) begin
-      if (cone_valid_q[0]) begin
+      if (stage_valid[0]) begin
         deta2_q <= deta_q * deta_q;
         dphi2_q <= dphi_q * dphi_q;
       end
@@ -141,18 +191,55 @@ module ym_jet_cone
     // Add and test against the cone; the seed is always a member
     assign dr2 = ConeW'(deta2_q) + ConeW'(dphi2_q);
     assign in_cone = dr2 < ConeW'(cone_seed_q[ConeLatency-1].cone_dr2);
+    assign past_inner = dr2 >= ConeW'(cone_seed_q[ConeLatency-1].inner_dr2);
 
     assign member_o[e] = cone_valid_q[ConeLatency-1] && cone_seed_q[ConeLatency-1].found &&
         ((!exclude_i[e] && pt_i[e] != '0 && in_cone) || cone_seed_q[ConeLatency-1].slot == Slot);
+
+    // Test the isolation ring, which leaves out the seed and ignores the claims
+    assign iso_member[e] = iso_valid_q[ConeLatency-1] && cone_seed_q[ConeLatency-1].found &&
+        pt_i[e] != '0 && cone_seed_q[ConeLatency-1].slot != Slot && in_cone && past_inner;
   end
 
   assign member_valid_o = cone_valid_q[ConeLatency-1];
   assign member_tag_o   = cone_seed_q[ConeLatency-1].tag;
 
+  // Register the isolation mask, since the member test fills its stage
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iso_mask_valid_q <= 1'b0;
+      iso_sum_valid_q  <= '0;
+    end else if (clear_i) begin
+      iso_mask_valid_q <= 1'b0;
+      iso_sum_valid_q  <= '0;
+    end else begin
+      iso_mask_valid_q <= iso_valid_q[ConeLatency-1];
+      iso_sum_valid_q  <= SumLatency'({iso_sum_valid_q, iso_mask_valid_q});
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (iso_valid_q[ConeLatency-1]) begin
+      iso_mask_q     <= iso_member;
+      iso_mask_tag_q <= cone_seed_q[ConeLatency-1].tag;
+    end
+    if (iso_mask_valid_q) begin
+      iso_sum_tag_q[0] <= iso_mask_tag_q;
+    end
+    for (int unsigned s = 1; s < SumLatency; s++) begin
+      if (iso_sum_valid_q[s-1]) iso_sum_tag_q[s] <= iso_sum_tag_q[s-1];
+    end
+  end
+
   // Carry the tag and sat beside the sums
-  assign sum_load       = SumLatency'({sum_valid_q, sum_valid_i});
-  assign member_sat     = sum_mask_i & sat_i;
-  assign one            = '1;
+  assign sum_load   = SumLatency'({sum_valid_q, sum_valid_i});
+  assign member_sat = sum_mask_i & sat_i;
+  assign one        = '1;
+
+  // Share the pT tree with the isolation masks, which come before the first jet sum
+  assign iso_load   = SumLatency'({iso_sum_valid_q, iso_mask_valid_q});
+  assign pt_load    = sum_load | iso_load;
+  assign pt_mask    = iso_mask_valid_q ? iso_mask_q : sum_mask_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -185,8 +272,8 @@ module ym_jet_cone
       .Signed(1'b0)
   ) u_pt_tree (
       .clk_i  (clk_i),
-      .load_i (sum_load),
-      .mask_i (sum_mask_i),
+      .load_i (pt_load),
+      .mask_i (pt_mask),
       .value_i(pt_i),
       .sum_o  (sum_pt_o)
   );
@@ -231,8 +318,11 @@ module ym_jet_cone
   );
 
   assign sum_valid_o = sum_valid_q[SumLatency-1];
-  assign sum_tag_o   = sum_tag_q[SumLatency-1];
-  assign sum_sat_o   = sum_sat_q[SumLatency-1];
+  assign sum_tag_o = sum_tag_q[SumLatency-1];
+  assign sum_sat_o = sum_sat_q[SumLatency-1];
+
+  assign iso_sum_valid_o = iso_sum_valid_q[SumLatency-1];
+  assign iso_sum_tag_o = iso_sum_tag_q[SumLatency-1];
 
   // Checks
   if (JetConeMax >= 2 ** JetDr2W || JetDr2W > ConeW) begin : g_bad_cone
@@ -252,9 +342,42 @@ module ym_jet_cone
     end
   end
 
+  // Add the pT of a mask for the check
+  function automatic logic [JetExactPtW-1:0] masked_pt(input logic [Entries-1:0] mask,
+                                                       input logic [Entries-1:0][PtW-1:0] pt);
+    logic [JetExactPtW-1:0] total;
+    total = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (mask[e]) total += JetExactPtW'(pt[e]);
+    end
+    return total;
+  endfunction
+
   a_controls_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {clear_i, seed_valid_i, sum_valid_i}
+      {clear_i, seed_valid_i, iso_valid_i, sum_valid_i}
+  ));
+
+  a_one_request_per_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(seed_valid_i && iso_valid_i) && (cone_valid_q & iso_valid_q) == '0);
+
+  a_one_mask_into_pt_tree :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(sum_valid_i && iso_mask_valid_q));
+
+  a_iso_not_member :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iso_valid_q[ConeLatency-1] |-> !member_valid_o && member_o == '0);
+
+  a_iso_ring :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iso_valid_q[ConeLatency-1] |-> (iso_member & seed_hit) == '0);
+
+  a_iso_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iso_mask_valid_q && !clear_i ##1 !clear_i [* SumLatency - 1] |=>
+      iso_sum_valid_o && sum_pt_o == $past(
+      masked_pt(iso_mask_q, pt_i), SumLatency
   ));
 
   a_seed_is_member :

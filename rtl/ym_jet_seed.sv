@@ -19,6 +19,11 @@ module ym_jet_seed
     input logic [Entries-1:0]             seed_i,
     input logic [Entries-1:0]             claim_i,
 
+    // Node put into the last register in a cycle that carries no seed there
+    input logic              insert_i,
+    input logic [AngleW-1:0] insert_eta_i,
+    input logic [AngleW-1:0] insert_phi_i,
+
     // Seed, Latency cycles later
     output logic                 valid_o,
     output logic                 found_o,
@@ -48,27 +53,11 @@ module ym_jet_seed
     return count;
   endfunction
 
-  // Compare in a tree of greater and equal pairs, so the depth grows with the log of the width
+  // Compare in the package's tree of greater and equal pairs
   function automatic logic pt_at_least(input logic [PtW-1:0] a, input logic [PtW-1:0] b);
-    logic [PtW-1:0] greater;
-    logic [PtW-1:0] equal;
-    int unsigned width;
-    greater = a & ~b;
-    equal   = ~(a ^ b);
-    width   = PtW;
-    for (int unsigned level = 0; level < $clog2(PtW); level++) begin
-      for (int unsigned i = 0; i < (width + 1) / 2; i++) begin
-        if (2 * i + 1 < width) begin
-          greater[i] = greater[2*i+1] | (equal[2*i+1] & greater[2*i]);
-          equal[i]   = equal[2*i+1] & equal[2*i];
-        end else begin
-          greater[i] = greater[2*i];
-          equal[i]   = equal[2*i];
-        end
-      end
-      width = (width + 1) / 2;
-    end
-    return greater[0] | equal[0];
+    ym_order_t order;
+    order = compare_tree(CompareW'(a), CompareW'(b));
+    return order.greater | order.equal;
   endfunction
 
   // Pick the highest pT of four, the lower position on a tie. All six pairs are
@@ -153,9 +142,25 @@ module ym_jet_seed
         end
       end
 
-      always_ff @(posedge clk_i) begin
-        if (level_valid) begin
-          data_q <= level_out;
+      if (level == Levels - 1) begin : g_insert
+        node_t insert_node;
+
+        // Load an inserted node with pT 0, so that it is never a seed. The select
+        // sits at this register input rather than in front of the seed fan-out.
+        assign insert_node = '{pt: '0, eta: insert_eta_i, phi: insert_phi_i, slot: '0};
+
+        always_ff @(posedge clk_i) begin
+          if (level_valid) begin
+            data_q <= level_out;
+          end else if (insert_i) begin
+            data_q <= insert_node;
+          end
+        end
+      end else begin : g_load
+        always_ff @(posedge clk_i) begin
+          if (level_valid) begin
+            data_q <= level_out;
+          end
         end
       end
 
@@ -191,7 +196,13 @@ module ym_jet_seed
   endfunction
 
   a_controls_known :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown({clear_i, valid_i}));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {clear_i, valid_i, insert_i}
+  ));
+
+  a_insert_without_seed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    insert_i |-> !g_level[Levels-1].level_valid);
 
   a_latency :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -22,6 +22,13 @@ PX_MIN, PX_MAX = -(1 << 15), (1 << 15) - 1
 SLOT_CYCLES = 64
 JETS_DELAY = 112
 CHARGED, NEUTRAL, MUON = 1, 2, 3
+NUM_ISO = 8
+ISO_SUM_MAX = (1 << 16) - 1
+ELECTRON, PHOTON, TAU = 1, 2, 3
+ISO_NAMES = {ELECTRON: "electron", PHOTON: "photon", TAU: "tau"}
+ISO_QUOTA = {ELECTRON: 3, PHOTON: 3, TAU: 2}
+ISO_FIRST = {ELECTRON: 0, PHOTON: 3, TAU: 6}
+ISO_DEFAULTS = (40, 40, 60, 36864, 64, 65536, 4096)
 
 CONFIGS = {
     "full": {"trk_cap": 48, "clu_cap": 40, "mu_cap": 8},
@@ -31,6 +38,9 @@ CONFIGS = {
 RANDOM_FULL = 140
 RANDOM_GAPS = 60
 CLEAR_OFFSETS = range(JETS_DELAY + 1)
+
+# Offsets from the weight token of the first and last isolation request in the distance stage
+REQUEST_CUTS = (52, 60)
 
 
 def slot_filled(cfg, slot):
@@ -167,20 +177,85 @@ def ht_sums(jets, ht_pt, ht_eta, cov):
     return sums
 
 
+def iso_settings(ev, kind):
+    """Threshold, cone and inner bound of one seed kind."""
+    e_pt, g_pt, tau_pt, eg_cone, eg_inner, tau_cone, tau_inner = ev["iso"]
+    if kind == TAU:
+        return tau_pt, tau_cone, tau_inner
+    return (e_pt if kind == ELECTRON else g_pt), eg_cone, eg_inner
+
+
+def iso_kind(ev, slot):
+    """Seed kind of a candidate slot before its threshold, or 0."""
+    if slot % 2 == 0:
+        if ev["ctype"][slot] == CHARGED and ev["vertex"][slot]:
+            return ELECTRON if ev["em"][slot] else TAU
+        return 0
+    return PHOTON if ev["ctype"][slot] == NEUTRAL and ev["em"][slot] else 0
+
+
+def isolation(ev, filled, cov):
+    """Isolation entries (kind, slot, ovf, sum) of one event."""
+    entries = [(0, 0, 0, 0)] * NUM_ISO
+    if not ev["locked"]:
+        return entries
+    pt = np.where(filled, ev["pt"], 0)
+    dr2, seam = distances(ev["eta"], ev["phi"])
+    seeds = {kind: [] for kind in ISO_NAMES}
+    for slot in np.flatnonzero(filled):
+        kind = iso_kind(ev, slot)
+        if kind:
+            threshold = iso_settings(ev, kind)[0]
+            cov.hit(f"{ISO_NAMES[kind]} at exactly its threshold", ev["pt"][slot] == threshold)
+            cov.hit(f"{ISO_NAMES[kind]} below its threshold", ev["pt"][slot] < threshold)
+            if ev["pt"][slot] >= threshold:
+                seeds[kind].append(int(slot))
+        elif slot % 2 == 0:
+            cov.hit("em track without vertex", ev["ctype"][slot] == CHARGED and ev["em"][slot])
+        else:
+            cov.hit("em candidate that is no neutral", ev["ctype"][slot] == MUON and ev["em"][slot])
+    cov.hit("no isolation seed", not any(seeds.values()))
+    for kind, name in ISO_NAMES.items():
+        cov.hit(f"{name} seed", seeds[kind])
+        cov.hit(f"{name}s past the quota", len(seeds[kind]) > ISO_QUOTA[kind])
+        _, cone, inner = iso_settings(ev, kind)
+        for n, s in enumerate(seeds[kind][:ISO_QUOTA[kind]]):
+            others = pt > 0
+            others[s] = False
+            ring = others & (dr2[s] >= inner) & (dr2[s] < cone)
+            cov.hit("ring member at dR2 = inner", inner < cone and np.any(others & (dr2[s] == inner)))
+            cov.hit("outsider at dR2 = inner - 1", inner < cone and np.any(others & (dr2[s] == inner - 1)))
+            cov.hit("ring member at dR2 = cone - 1", np.any(ring & (dr2[s] == cone - 1)))
+            cov.hit("outsider at dR2 = cone", inner < cone and np.any(others & (dr2[s] == cone)))
+            cov.hit("inner 0 with a member on the seed", inner == 0 and np.any(ring & (dr2[s] == 0)))
+            cov.hit("inner at or past the cone", inner >= cone and np.any(others & (dr2[s] < cone)))
+            cov.hit("ring member across the phi seam", np.any(ring & seam[s]))
+            cov.hit("saturated ring member", np.any(ring & (pt == PT_MAX)))
+            cov.hit("pt 0 inside the ring", np.any(filled & (pt == 0) & (dr2[s] >= inner) & (dr2[s] < cone)))
+            total = int(pt[ring].sum())
+            cov.hit("isolation sum past 65535", total > ISO_SUM_MAX)
+            cov.hit("isolation sum of exactly 65535", total == ISO_SUM_MAX)
+            entries[ISO_FIRST[kind] + n] = (kind, s, int(total > ISO_SUM_MAX), min(total, ISO_SUM_MAX))
+    return entries
+
+
 # Events
 
 def blank():
-    ev = {key: np.zeros(SLOTS, dtype=np.int64) for key in ("pt", "eta", "phi", "sat", "px", "py", "ctype")}
+    ev = {key: np.zeros(SLOTS, dtype=np.int64)
+          for key in ("pt", "eta", "phi", "sat", "em", "vertex", "px", "py", "ctype")}
     ev["locked"] = 1
     ev["kind"] = "directed"
     return ev
 
 
-def put(ev, rng, slot, pt, eta, phi, sat=0):
+def put(ev, rng, slot, pt, eta, phi, sat=0, em=0, vertex=0):
     ev["pt"][slot] = pt
     ev["eta"][slot] = eta
     ev["phi"][slot] = phi % 4096
     ev["sat"][slot] = sat
+    ev["em"][slot] = em
+    ev["vertex"][slot] = vertex
     ev["ctype"][slot] = slot_kind(slot)
     ev["px"][slot] = rng.integers(-32768, 32768)
     ev["py"][slot] = rng.integers(-32768, 32768)
@@ -244,7 +319,7 @@ def fill_random(ev, rng, slots, settings):
         else:
             eta, phi = int(rng.integers(-2048, 2048)), int(rng.integers(0, 4096))
         sat = int(pt == PT_MAX or rng.random() < 0.05)
-        put(ev, rng, slot, pt, eta, phi, sat)
+        put(ev, rng, slot, pt, eta, phi, sat, em=int(rng.random() < 0.4), vertex=int(rng.random() < 0.7))
     # A pair at each side of the cone edge from the hardest candidate
     hard = max(slots, key=lambda s: ev["pt"][s])
     if ev["pt"][hard] and rng.random() < 0.5:
@@ -425,6 +500,123 @@ def ev_full_scale(rng, together):
     return ev
 
 
+def random_iso(rng):
+    """Isolation thresholds and bounds: e, photon and tau pT, then e/photon and tau cone and inner."""
+    def threshold():
+        return int(rng.choice([1, 40, 60, rng.integers(1, 300), rng.integers(100, 3000), rng.integers(0, PT_MAX + 1),
+                               PT_MAX, 0 if rng.random() < 0.1 else 20]))
+
+    def bounds():
+        cone = int(rng.choice([rng.integers(1, 200), rng.integers(200, 20000), rng.integers(5000, 100000),
+                               rng.integers(1, CONE_MAX + 1), 36864, 65536, CONE_MAX, (1 << 18) - 1]))
+        if rng.random() < 0.2:
+            cone = edge_cone(rng, 50, 150000)
+        inner = int(rng.choice([0, 0, 64, 4096, rng.integers(0, cone + 1), rng.integers(0, cone // 4 + 1),
+                                rng.integers(cone, (1 << 18))]))
+        return cone, inner
+
+    return (threshold(), threshold(), threshold(), *bounds(), *bounds())
+
+
+def lower_slots(slots):
+    return [s for s in slots if s % 2 == 0]
+
+
+def upper_slots(slots):
+    return [s for s in slots if s % 2 == 1 and s // 2 < MUON_BEAT]
+
+
+def put_seed(ev, rng, slot, kind, pt, eta, phi, sat=0):
+    put(ev, rng, slot, pt, eta, phi, sat, em=int(kind != TAU), vertex=int(kind != PHOTON))
+
+
+def near(rng, eta0, phi0, value):
+    """A position at dR2 = value from (eta0, phi0), or None."""
+    pairs = two_squares(value)
+    if not pairs:
+        return None
+    a, b = pairs[int(rng.integers(len(pairs)))]
+    a, b = (a, b) if rng.random() < 0.5 else (b, a)
+    sign = 1 if rng.random() < 0.5 else -1
+    eta = eta0 + sign * a
+    if not -2048 <= eta <= 2047:
+        eta = eta0 - sign * a
+    return eta, phi0 + int(rng.choice([-1, 1])) * b
+
+
+def with_iso(ev, rng, kind, threshold, cone, inner):
+    """Random isolation settings with those of one kind replaced."""
+    iso = list(random_iso(rng))
+    iso[{ELECTRON: 0, PHOTON: 1, TAU: 2}[kind]] = threshold
+    first = 5 if kind == TAU else 3
+    iso[first:first + 2] = [cone, inner]
+    ev["iso"] = tuple(iso)
+    return ev
+
+
+def ev_iso_ring(rng, slots, kind, cone, inner):
+    """One seed with candidates on both sides of both ring bounds, often across the phi seam."""
+    ev = blank()
+    pool = upper_slots(slots) if kind == PHOTON else lower_slots(slots)
+    seed = pool[int(rng.integers(len(pool)))]
+    eta0 = int(rng.integers(-1000, 1000))
+    phi0 = int(rng.choice([0, 4095, 3, int(rng.integers(0, 4096))]))
+    put_seed(ev, rng, seed, kind, 700, eta0, phi0)
+    rest = [int(s) for s in rng.permutation([s for s in slots if s != seed])]
+    for value in (inner - 1, inner, inner, cone - 1, cone - 1, cone):
+        spot = near(rng, eta0, phi0, value) if value >= 0 and rest else None
+        if spot:
+            pt = int(rng.choice([rng.integers(1, 4000), PT_MAX]))
+            put(ev, rng, rest.pop(), pt, *spot, sat=int(pt == PT_MAX))
+    while np.count_nonzero(ev["pt"]) < NUM_JETS + 2 and rest:
+        put(ev, rng, rest.pop(), int(rng.integers(1, 3000)), int(rng.integers(-2048, 2048)), int(rng.integers(0, 4096)))
+    return with_iso(ev, rng, kind, 700, cone, inner), (1, int(rng.choice([1, 50])))
+
+
+def ev_iso_quota(rng, slots):
+    """More seeds of each kind than its quota, in mixed slot order, beside candidates that are no seeds."""
+    ev = blank()
+    lower = [int(s) for s in rng.permutation(lower_slots(slots))]
+    upper = [int(s) for s in rng.permutation(upper_slots(slots))]
+    extra = int(len(lower) > 8)
+    for kind in [ELECTRON] * (4 + extra) + [TAU] * (3 + extra) + [0]:
+        slot = lower.pop()
+        pt = int(rng.integers(100, 3000))
+        if kind:
+            put_seed(ev, rng, slot, kind, pt, int(rng.integers(-2048, 2048)), int(rng.integers(0, 4096)))
+        else:
+            put(ev, rng, slot, pt, 0, 100, em=1)
+    for kind in [PHOTON] * (4 + extra) + [0] * 2:
+        slot = upper.pop()
+        put(ev, rng, slot, int(rng.integers(100, 3000)), int(rng.integers(-2048, 2048)), int(rng.integers(0, 4096)),
+            em=int(kind == PHOTON), vertex=1)
+    ev["iso"] = (100, 100, 100, 65536, 0, 65536, 0)
+    return ev, (1, 1)
+
+
+def ev_iso_overflow(rng, slots):
+    """Rings of five saturated candidates (81915) and of exactly 65535."""
+    ev = blank()
+    lower = lower_slots(slots)
+    upper = upper_slots(slots)
+    put_seed(ev, rng, lower[0], ELECTRON, 200, -1000, 4090)
+    put_seed(ev, rng, upper[0], PHOTON, 200, 1000, 2000)
+    rest = [int(s) for s in rng.permutation([s for s in slots if s not in (lower[0], upper[0])])]
+    for i in range(1, 6):
+        put(ev, rng, rest.pop(), PT_MAX, -1000 + 10 * i, 4090 + 3 * i, sat=1)
+        put(ev, rng, rest.pop(), PT_MAX if i < 5 else 3, 1000, 2000 - 10 * i, sat=int(i < 5))
+    ev["iso"] = (200, 200, 60, 10000, 0, 65536, 4096)
+    return ev, (1, 1)
+
+
+def ev_iso_none(rng, slots):
+    """A locked event full of candidates and no isolation seed."""
+    ev = fill_random(blank(), rng, slots, (1, 1000))
+    ev["em"][:] = 0
+    ev["vertex"][:] = 0
+    return ev, (1, 1000)
+
+
 def with_ht(case, ht):
     ev, settings = case
     ev["ht"] = ht
@@ -454,6 +646,18 @@ def directed(rng):
             place = "on one spot" if together else "spread"
             cases.append((ev_saturated(rng, ALL_SLOTS, together), (seed, cone),
                           f"saturated {place}, settings {seed} {cone}"))
+    for slots, where in ((ALL_SLOTS, "full"), (REDUCED_SLOTS, "reduced")):
+        for kind, name in ISO_NAMES.items():
+            cone, inner = edge_cone(rng, 1000, 70000), edge_cone(rng, 2, 200)
+            cases.append((*ev_iso_ring(rng, slots, kind, cone, inner), f"{name} ring {inner} {cone}, {where} slots"))
+        cone = edge_cone(rng, 150000, CONE_MAX)
+        cases.append((*ev_iso_ring(rng, slots, ELECTRON, cone, 0), f"electron ring 0 {cone}, {where} slots"))
+        cone = edge_cone(rng, 2, 200)
+        cases.append((*ev_iso_ring(rng, slots, TAU, cone, cone), f"tau ring {cone} {cone}, {where} slots"))
+        cases.append((*ev_iso_ring(rng, slots, PHOTON, cone, cone + 40), f"photon ring {cone + 40} {cone}, {where} slots"))
+        cases.append((*ev_iso_quota(rng, slots), f"isolation quotas, {where} slots"))
+        cases.append((*ev_iso_overflow(rng, slots), f"isolation sums 81915 and 65535, {where} slots"))
+        cases.append((*ev_iso_none(rng, slots), f"no isolation seed, {where} slots"))
     for seed, cone in ((1, CONE_MAX), (1, 1)):
         for together in (True, False):
             place = "on one spot" if together else "spread"
@@ -532,6 +736,8 @@ class Plan:
             ev["locked"] = 0
         if "ht" not in ev:
             ev["ht"] = self.random_ht(ev)
+        if "iso" not in ev:
+            ev["iso"] = random_iso(rng)
         if self.events and self.events[-1]["bank"] != bank and self.events[-1]["ht"] != ev["ht"]:
             self.bank_switches += 1
         self.slot = (self.slot + 1 + int(rng.random() < 0.1)) % (1 << 16)
@@ -623,6 +829,7 @@ def build_plan(rng):
 
 def write(outdir, plan):
     cov = {name: Coverage() for name in CONFIGS}
+    clears = Coverage()
     rng = plan.rng
     lines = [f"{len(plan.events)} {len(plan.clears)} {len(plan.resets)}"]
     lines += [f"C {c}" for c in plan.clears]
@@ -630,14 +837,16 @@ def write(outdir, plan):
     lost = 0
     for ev in plan.events:
         lost += ev["lost"]
+        iso = " ".join(str(v) for v in ev["iso"])
         lines.append(f"E {ev['t']} {ev['slot']} {ev['event_num']} {ev['locked']} {ev['bank']} {ev['seed']} "
-                     f"{ev['cone']} {ev['ht'][0]} {ev['ht'][1]} {ev['lost']} {ev['orphan']} {ev['cut']} "
+                     f"{ev['cone']} {ev['ht'][0]} {ev['ht'][1]} {iso} {ev['lost']} {ev['orphan']} {ev['cut']} "
                      f"{ev['kind']}")
         for k in range(BEATS):
             halves = []
             for slot in (2 * k, 2 * k + 1):
                 halves += [rng.bytes(16).hex()] + [int(ev[key][slot]) for key in
-                                                   ("ctype", "pt", "eta", "phi", "sat", "px", "py")]
+                                                   ("ctype", "pt", "eta", "phi", "sat", "em", "vertex", "px",
+                                                    "py")]
             lines.append("B " + " ".join(str(v) for v in halves))
         for name, tag in (("full", "J"), ("reduced", "K")):
             seen = Coverage() if ev["lost"] else cov[name]
@@ -645,6 +854,13 @@ def write(outdir, plan):
             for jet in jets:
                 lines.append(f"{tag} " + " ".join(str(v) for v in jet))
             lines.append(f"{tag}H " + " ".join(str(v) for v in ht_sums(jets, *ev["ht"], seen)))
+            entries = isolation(ev, FILLED[name], seen)
+            lines.append(f"{tag}I " + " ".join(str(v) for entry in entries for v in entry))
+            seen.hit("isolation beside eight jets", all(jet[3] for jet in jets) and any(e[0] for e in entries))
+        if ev["lost"] and any(e[0] for e in isolation(ev, FILLED["full"], Coverage())):
+            cut = ev["cut"] - ev["t"]
+            clears.hit("clear during the isolation requests", REQUEST_CUTS[0] <= cut <= REQUEST_CUTS[1])
+            clears.hit("clear during the isolation sums", REQUEST_CUTS[1] < cut <= REQUEST_CUTS[1] + 8)
     with open(outdir / "events.txt", "w") as out:
         out.write("\n".join(lines) + "\n")
 
@@ -658,10 +874,18 @@ def write(outdir, plan):
                 "|eta| = HT_JET_ETA + 1 left out", "HT jet at eta = -HT_JET_ETA", "jet at eta -2048 left out",
                 "HT jet at eta 2047", "HT takes every jet", "HT takes no jet", "HT takes some jets",
                 "HT of eight jets", "HT_JET_PT 0", "HT_JET_PT 2097151", "HT_JET_ETA 0", "HT_JET_ETA 2047",
-                "HT px and py negative"]
+                "HT px and py negative", "electron seed", "photon seed", "tau seed", "electrons past the quota",
+                "photons past the quota", "taus past the quota", "no isolation seed", "electron at exactly its threshold",
+                "photon at exactly its threshold", "tau at exactly its threshold", "electron below its threshold",
+                "em track without vertex", "em candidate that is no neutral", "ring member at dR2 = inner",
+                "outsider at dR2 = inner - 1", "ring member at dR2 = cone - 1", "outsider at dR2 = cone",
+                "inner 0 with a member on the seed", "inner at or past the cone", "ring member across the phi seam",
+                "saturated ring member", "pt 0 inside the ring", "isolation sum past 65535",
+                "isolation sum of exactly 65535", "isolation beside eight jets"]
     for name in CONFIGS:
         full_only = ["96 members", "HT px beyond 22 bits"] if name == "full" else []
         cov[name].require(required + full_only, name)
+    clears.require(["clear during the isolation requests", "clear during the isolation sums"], "clears")
     print(f"gen: {plan.bank_switches} bank switches with new HT settings")
     if plan.bank_switches == 0:
         sys.exit("gen: no bank switch with new HT settings")

@@ -63,6 +63,17 @@ module tb_ym_jet_cluster;
       .jets_o              (jets[1])
   );
 
+  // Isolation settings of an event, driven in its token cycle only
+  typedef struct packed {
+    logic [PtW-1:0]     e_pt;
+    logic [PtW-1:0]     g_pt;
+    logic [PtW-1:0]     tau_pt;
+    logic [JetDr2W-1:0] eg_cone;
+    logic [JetDr2W-1:0] eg_inner;
+    logic [JetDr2W-1:0] tau_cone;
+    logic [JetDr2W-1:0] tau_inner;
+  } iso_settings_t;
+
   // Cases
   int unsigned event_start[$];
   string event_kind[$];
@@ -71,6 +82,7 @@ module tb_ym_jet_cluster;
   logic [JetDr2W-1:0] event_cone[$];
   logic [JetExactPtW-1:0] event_ht_pt[$];
   logic [AngleW-2:0] event_ht_eta[$];
+  iso_settings_t event_iso[$];
   bit event_lost[$];
   bit event_orphan[$];
   int unsigned event_cut[$];
@@ -126,6 +138,8 @@ module tb_ym_jet_cluster;
     weighted.eta      = AngleW'(read_int(fd, "eta"));
     weighted.phi      = AngleW'(read_int(fd, "phi"));
     weighted.sat      = 1'(read_int(fd, "sat"));
+    weighted.em       = 1'(read_int(fd, "em"));
+    weighted.vertex   = 1'(read_int(fd, "vertex"));
     weighted.px       = '0;
     weighted.py       = '0;
     rotated           = weighted;
@@ -154,6 +168,13 @@ module tb_ym_jet_cluster;
     want.ht.sum = SumPtW'(read_int(fd, "ht sum"));
     want.ht.px  = SumXyW'(read_int(fd, "ht px"));
     want.ht.py  = SumXyW'(read_int(fd, "ht py"));
+    read_tag(fd, {tag, "I"});
+    for (int unsigned i = 0; i < NumIso; i++) begin
+      want.iso[i].kind = ym_iso_kind_e'(read_int(fd, "iso kind"));
+      want.iso[i].slot = CandSlotW'(read_int(fd, "iso slot"));
+      want.iso[i].ovf  = 1'(read_int(fd, "iso ovf"));
+      want.iso[i].sum  = IsoSumW'(read_int(fd, "iso sum"));
+    end
     return want;
   endfunction
 
@@ -200,6 +221,13 @@ module tb_ym_jet_cluster;
       event_cone.push_back(JetDr2W'(read_int(fd, "cone")));
       event_ht_pt.push_back(JetExactPtW'(read_int(fd, "ht pt")));
       event_ht_eta.push_back((AngleW - 1)'(read_int(fd, "ht eta")));
+      event_iso.push_back('{e_pt: PtW'(read_int(fd, "iso e pt")),
+                          g_pt: PtW'(read_int(fd, "iso g pt")),
+                          tau_pt: PtW'(read_int(fd, "iso tau pt")),
+                          eg_cone: JetDr2W'(read_int(fd, "iso eg cone")),
+                          eg_inner: JetDr2W'(read_int(fd, "iso eg inner")),
+                          tau_cone: JetDr2W'(read_int(fd, "iso tau cone")),
+                          tau_inner: JetDr2W'(read_int(fd, "iso tau inner"))});
       event_lost.push_back(1'(read_int(fd, "lost")));
       event_orphan.push_back(1'(read_int(fd, "orphan")));
       event_cut.push_back(read_int(fd, "cut"));
@@ -300,6 +328,19 @@ module tb_ym_jet_cluster;
     );
   endfunction
 
+  function automatic string iso_text(input ym_iso_t iso);
+    int fields[5];
+    fields = '{int'(iso.kind), int'(iso.slot), int'(iso.ovf), int'(iso.sum), int'(iso.reserved)};
+    return $sformatf(
+        "kind %0d slot %0d ovf %0d sum %0d reserved %0h",
+        fields[0],
+        fields[1],
+        fields[2],
+        fields[3],
+        fields[4]
+    );
+  endfunction
+
   function automatic string ht_text(input ym_sums_t ht);
     int fields[3];
     fields = '{int'(ht.sum), int'(ht.px), int'(ht.py)};
@@ -348,6 +389,14 @@ module tb_ym_jet_cluster;
     end
     if (got.ht !== want.ht) begin
       text = {text, $sformatf("\n  ht   %s\n  want %s", ht_text(got.ht), ht_text(want.ht))};
+    end
+    for (int unsigned i = 0; i < NumIso; i++) begin
+      if (got.iso[i] !== want.iso[i]) begin
+        text = {
+          text,
+          $sformatf("\n  iso %0d %s\n  want  %s", i, iso_text(got.iso[i]), iso_text(want.iso[i]))
+        };
+      end
     end
     fail(text);
   endfunction
@@ -408,7 +457,8 @@ module tb_ym_jet_cluster;
   endfunction
 
   // Hold each event's jet settings on its bank from its token to its jets, noise otherwise.
-  // Drive its HT settings in the token cycle only, since the unit must take them there.
+  // Drive its HT and isolation settings in the token cycle only, since the unit must take them
+  // there.
   function automatic void drive_banks(input int unsigned cycle, inout int unsigned first_open);
     bank[0] = ym_bank_t'(random_bits());
     bank[1] = ym_bank_t'(random_bits());
@@ -419,8 +469,15 @@ module tb_ym_jet_cluster;
       bank[event_token[e].bank].jet_seed_pt  = event_seed[e];
       bank[event_token[e].bank].jet_cone_dr2 = event_cone[e];
       if (event_start[e] == cycle) begin
-        bank[event_token[e].bank].ht_jet_pt  = event_ht_pt[e];
-        bank[event_token[e].bank].ht_jet_eta = event_ht_eta[e];
+        bank[event_token[e].bank].ht_jet_pt         = event_ht_pt[e];
+        bank[event_token[e].bank].ht_jet_eta        = event_ht_eta[e];
+        bank[event_token[e].bank].iso_e_pt          = event_iso[e].e_pt;
+        bank[event_token[e].bank].iso_g_pt          = event_iso[e].g_pt;
+        bank[event_token[e].bank].iso_tau_pt        = event_iso[e].tau_pt;
+        bank[event_token[e].bank].iso_eg_cone_dr2   = event_iso[e].eg_cone;
+        bank[event_token[e].bank].iso_eg_inner_dr2  = event_iso[e].eg_inner;
+        bank[event_token[e].bank].iso_tau_cone_dr2  = event_iso[e].tau_cone;
+        bank[event_token[e].bank].iso_tau_inner_dr2 = event_iso[e].tau_inner;
       end
     end
   endfunction
