@@ -29,29 +29,10 @@ module ym_bitonic_sorter #(
     return bits[EntryW-1-:KeyW];
   endfunction
 
-  // Compare keys in a tree of greater and equal pairs, so the depth grows with
-  // the log of the key width. Left to synthesis, the compare ripples through
-  // the key, and two layers no longer fit a stage.
+  // Compare keys in the shared tree, because the compare that synthesis
+  // builds ripples through the key and two layers no longer fit a stage
   function automatic logic key_greater(input key_t a, input key_t b);
-    logic [KeyW-1:0] greater;
-    logic [KeyW-1:0] equal;
-    int unsigned width;
-    greater = a & ~b;
-    equal   = ~(a ^ b);
-    width   = KeyW;
-    for (int unsigned level = 0; level < $clog2(KeyW); level++) begin
-      for (int unsigned i = 0; i < (width + 1) / 2; i++) begin
-        if (2 * i + 1 < width) begin
-          greater[i] = greater[2*i+1] | (equal[2*i+1] & greater[2*i]);
-          equal[i]   = equal[2*i+1] & equal[2*i];
-        end else begin
-          greater[i] = greater[2*i];
-          equal[i]   = equal[2*i];
-        end
-      end
-      width = (width + 1) / 2;
-    end
-    return greater[0];
+    return ym_pkg::compare_tree(ym_pkg::CompareW'(a), ym_pkg::CompareW'(b)).greater;
   endfunction
 
   // Merge phase of a layer, counted from 1: phase p has p layers
@@ -107,9 +88,12 @@ module ym_bitonic_sorter #(
         logic exchange;
         partner = i ^ Distance;
         descending = ((i >> Phase) & 1) == 0;
-        exchange = descending ? key_greater(key_of(layer_in[partner]), key_of(layer_in[i])) :
-            key_greater(key_of(layer_in[i]), key_of(layer_in[partner]));
-        if (partner > i && exchange) begin
+        exchange = 1'b0;
+        if (partner > i) begin
+          exchange = descending ? key_greater(key_of(layer_in[partner]), key_of(layer_in[i])) :
+              key_greater(key_of(layer_in[i]), key_of(layer_in[partner]));
+        end
+        if (exchange) begin
           layer_out[i]       = layer_in[partner];
           layer_out[partner] = layer_in[i];
         end
@@ -157,6 +141,12 @@ module ym_bitonic_sorter #(
 
   if (KeyW == 0 || KeyW > EntryW) begin : g_bad_key
     $error("ym_bitonic_sorter: KeyW of %0d does not fit an entry of %0d bits", KeyW, EntryW);
+  end
+
+  if (KeyW > ym_pkg::CompareW) begin : g_wide_key
+    $error(
+        "ym_bitonic_sorter: KeyW of %0d is wider than the %0d-bit compare", KeyW, ym_pkg::CompareW
+    );
   end
 
 `ifndef SYNTHESIS

@@ -280,6 +280,7 @@ module ym_met_mag
     met_o.saturated      = fields.saturated;
     met_o.ht_saturated   = fields.ht_saturated;
     met_o.trk_saturated  = fields.trk_saturated;
+    met_o.vtx_missing    = fields.vtx_missing;
     met_o.head           = fields.head;
     met_o.met            = met_q;
     met_o.mht            = mht_q;

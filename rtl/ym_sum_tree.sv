@@ -59,6 +59,11 @@ module ym_sum_tree
     logic [PtW-1:0]        pt;
   } lane_t;
 
+  // Sets summed side by side, every candidate and those with the vertex bit
+  localparam int unsigned SetCand = 0;
+  localparam int unsigned SetTrack = 1;
+  localparam int unsigned NumSets = 2;
+
   typedef struct packed {
     ym_sums_t sums;
     ym_sums_t ht;
@@ -67,6 +72,7 @@ module ym_sum_tree
     logic     saturated;
     logic     ht_saturated;
     logic     trk_saturated;
+    logic     vtx_missing;
   } payload_t;
 
   typedef struct packed {
@@ -78,6 +84,7 @@ module ym_sum_tree
     logic              locked;
     logic [EventW-1:0] event_num;
     logic [SlotW-1:0]  slot;
+    logic              vtx_missing;
   } event_t;
 
   // Add two sums, saturating each at the largest value of its sign
@@ -108,6 +115,28 @@ module ym_sum_tree
     return result;
   endfunction
 
+  // Add the two members of a beat
+  function automatic pair_t add_pair(input lane_t upper, input lane_t lower);
+    pair_t pair;
+    pair.px = (PxW + 1)'(upper.px) + (PxW + 1)'(lower.px);
+    pair.py = (PxW + 1)'(upper.py) + (PxW + 1)'(lower.py);
+    pair.pt = (PtW + 1)'(upper.pt) + (PtW + 1)'(lower.pt);
+    return pair;
+  endfunction
+
+  // Add a pair to the running sums, or restart with it
+  function automatic ym_sums_t accumulate(input ym_sums_t acc, input ym_sums_t pair,
+                                          input logic start);
+    ym_sums_t result;
+    result = pair;
+    if (!start) begin
+      result.px  = acc.px + pair.px;
+      result.py  = acc.py + pair.py;
+      result.sum = acc.sum + pair.sum;
+    end
+    return result;
+  endfunction
+
   // Settings
   logic                       head_q;
   age_t                       close_q;
@@ -115,18 +144,14 @@ module ym_sum_tree
   // Accumulation
   logic                       token_take;
   logic                       beat_take;
+  lane_t     [   NumSets-1:0] upper_lane;
+  lane_t     [   NumSets-1:0] lower_lane;
   logic                       pair_valid_q;
   logic                       pair_start_q;
-  pair_t                      pair_q;
-  ym_sums_t                   acc_next;
-  ym_sums_t                   pair_sums;
-  ym_sums_t                   acc_q;
-  lane_t                      upper_trk;
-  lane_t                      lower_trk;
-  pair_t                      trk_pair_q;
-  ym_sums_t                   trk_acc_next;
-  ym_sums_t                   trk_pair_sums;
-  ym_sums_t                   trk_acc_q;
+  pair_t     [   NumSets-1:0] pair_q;
+  ym_sums_t  [   NumSets-1:0] pair_sums;
+  ym_sums_t  [   NumSets-1:0] acc_next;
+  ym_sums_t  [   NumSets-1:0] acc_q;
   logic                       pending_q;
   logic      [KeepCountW-1:0] count_q;
   event_t                     pending_event_q;
@@ -218,50 +243,38 @@ module ym_sum_tree
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_take) begin
-      pair_q.px <= (PxW + 1)'(beat_i.upper.px) + (PxW + 1)'(beat_i.lower.px);
-      pair_q.py <= (PxW + 1)'(beat_i.upper.py) + (PxW + 1)'(beat_i.lower.py);
-      pair_q.pt <= (PtW + 1)'(beat_i.upper.pt) + (PtW + 1)'(beat_i.lower.pt);
-    end
-  end
-
-  // Zero the candidates outside the vertex window
+  // Select the members of each set
   always_comb begin
-    upper_trk = '0;
-    lower_trk = '0;
-    if (beat_i.upper.vertex) begin
-      upper_trk = '{px: beat_i.upper.px, py: beat_i.upper.py, pt: beat_i.upper.pt};
+    for (int unsigned set = 0; set < NumSets; set++) begin
+      upper_lane[set] = '{px: beat_i.upper.px, py: beat_i.upper.py, pt: beat_i.upper.pt};
+      lower_lane[set] = '{px: beat_i.lower.px, py: beat_i.lower.py, pt: beat_i.lower.pt};
     end
-    if (beat_i.lower.vertex) begin
-      lower_trk = '{px: beat_i.lower.px, py: beat_i.lower.py, pt: beat_i.lower.pt};
+    if (!beat_i.upper.vertex) begin
+      upper_lane[SetTrack] = '0;
+    end
+    if (!beat_i.lower.vertex) begin
+      lower_lane[SetTrack] = '0;
     end
   end
 
-  // Add the two vertex candidates of a beat
+  // Register the pair of each set
   always_ff @(posedge clk_i) begin
     if (beat_take) begin
-      trk_pair_q.px <= (PxW + 1)'(upper_trk.px) + (PxW + 1)'(lower_trk.px);
-      trk_pair_q.py <= (PxW + 1)'(upper_trk.py) + (PxW + 1)'(lower_trk.py);
-      trk_pair_q.pt <= (PtW + 1)'(upper_trk.pt) + (PtW + 1)'(lower_trk.pt);
+      for (int unsigned set = 0; set < NumSets; set++) begin
+        pair_q[set] <= add_pair(upper_lane[set], lower_lane[set]);
+      end
     end
   end
 
   // Accumulate the event, restarting at its first beat
   always_comb begin
-    pair_sums.px  = sum_xy_t'(pair_q.px);
-    pair_sums.py  = sum_xy_t'(pair_q.py);
-    pair_sums.sum = sum_pt_t'(pair_q.pt);
-  end
-
-  always_comb begin
-    acc_next = acc_q;
-    if (pair_start_q) begin
-      acc_next = pair_sums;
-    end else begin
-      acc_next.px  = acc_q.px + pair_sums.px;
-      acc_next.py  = acc_q.py + pair_sums.py;
-      acc_next.sum = acc_q.sum + pair_sums.sum;
+    for (int unsigned set = 0; set < NumSets; set++) begin
+      pair_sums[set] = '{
+          px: sum_xy_t'(pair_q[set].px),
+          py: sum_xy_t'(pair_q[set].py),
+          sum: sum_pt_t'(pair_q[set].pt)
+      };
+      acc_next[set] = accumulate(acc_q[set], pair_sums[set], pair_start_q);
     end
   end
 
@@ -270,32 +283,6 @@ module ym_sum_tree
       acc_q <= '0;
     end else if (pair_valid_q) begin
       acc_q <= acc_next;
-    end
-  end
-
-  // Accumulate the track sums alongside
-  always_comb begin
-    trk_pair_sums.px  = sum_xy_t'(trk_pair_q.px);
-    trk_pair_sums.py  = sum_xy_t'(trk_pair_q.py);
-    trk_pair_sums.sum = sum_pt_t'(trk_pair_q.pt);
-  end
-
-  always_comb begin
-    trk_acc_next = trk_acc_q;
-    if (pair_start_q) begin
-      trk_acc_next = trk_pair_sums;
-    end else begin
-      trk_acc_next.px  = trk_acc_q.px + trk_pair_sums.px;
-      trk_acc_next.py  = trk_acc_q.py + trk_pair_sums.py;
-      trk_acc_next.sum = trk_acc_q.sum + trk_pair_sums.sum;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      trk_acc_q <= '0;
-    end else if (pair_valid_q) begin
-      trk_acc_q <= trk_acc_next;
     end
   end
 
@@ -323,7 +310,8 @@ module ym_sum_tree
       pending_event_q <= '{
           locked: token_i.locked,
           event_num: token_i.event_num,
-          slot: token_i.slot
+          slot: token_i.slot,
+          vtx_missing: token_i.vtx_missing
       };
     end
   end
@@ -353,8 +341,8 @@ module ym_sum_tree
   always_ff @(posedge clk_i) begin
     if (keep) begin
       cand_event_q <= pending_event_q;
-      cand_sums_q  <= acc_q;
-      cand_trk_q   <= trk_acc_q;
+      cand_sums_q  <= acc_q[SetCand];
+      cand_trk_q   <= acc_q[SetTrack];
     end
   end
 
@@ -407,7 +395,8 @@ module ym_sum_tree
               incomplete: cascade_i.incomplete,
               saturated: cascade_i.saturated,
               ht_saturated: cascade_i.ht_saturated,
-              trk_saturated: cascade_i.trk_saturated
+              trk_saturated: cascade_i.trk_saturated,
+              vtx_missing: cascade_i.vtx_missing
           }
       };
     end
@@ -527,12 +516,14 @@ module ym_sum_tree
       forward.saturated     = source.saturated || merged.overflow;
       forward.ht_saturated  = source.ht_saturated || merged_ht.overflow;
       forward.trk_saturated = source.trk_saturated || merged_trk.overflow;
+      forward.vtx_missing   = source.vtx_missing || ctx_event_q.vtx_missing;
     end else if (close_forward) begin
-      forward.valid      = 1'b1;
-      forward.sums       = ctx_local_q;
-      forward.ht         = ctx_ht_q;
-      forward.trk        = ctx_trk_q;
-      forward.incomplete = !head_q || ctx_ht_missing_q;
+      forward.valid       = 1'b1;
+      forward.sums        = ctx_local_q;
+      forward.ht          = ctx_ht_q;
+      forward.trk         = ctx_trk_q;
+      forward.incomplete  = !head_q || ctx_ht_missing_q;
+      forward.vtx_missing = ctx_event_q.vtx_missing;
     end
   end
 
@@ -548,17 +539,18 @@ module ym_sum_tree
 
   // Report each event once, h cycles after its merge or else after its close
   always_comb begin
-    report            = '0;
-    report.valid      = take || (closing && !ctx_merged_q);
-    report.slot       = ctx_event_q.slot;
-    report.local_sums = ctx_local_q;
-    report.merged     = ctx_local_q;
-    report.local_ht   = ctx_ht_q;
-    report.merged_ht  = ctx_ht_q;
-    report.local_trk  = ctx_trk_q;
-    report.merged_trk = ctx_trk_q;
-    report.incomplete = ctx_event_q.locked && (!head_q || ctx_ht_missing_q);
-    report.head       = head_q;
+    report             = '0;
+    report.valid       = take || (closing && !ctx_merged_q);
+    report.slot        = ctx_event_q.slot;
+    report.local_sums  = ctx_local_q;
+    report.merged      = ctx_local_q;
+    report.local_ht    = ctx_ht_q;
+    report.merged_ht   = ctx_ht_q;
+    report.local_trk   = ctx_trk_q;
+    report.merged_trk  = ctx_trk_q;
+    report.incomplete  = ctx_event_q.locked && (!head_q || ctx_ht_missing_q);
+    report.vtx_missing = ctx_event_q.vtx_missing;
+    report.head        = head_q;
     if (take) begin
       report.merged         = merged.sums;
       report.merged_ht      = merged_ht.sums;
@@ -568,6 +560,7 @@ module ym_sum_tree
       report.saturated      = source.saturated || merged.overflow;
       report.ht_saturated   = source.ht_saturated || merged_ht.overflow;
       report.trk_saturated  = source.trk_saturated || merged_trk.overflow;
+      report.vtx_missing    = source.vtx_missing || ctx_event_q.vtx_missing;
     end
   end
 
@@ -654,14 +647,9 @@ module ym_sum_tree
       pair_sums
   ));
 
-  a_track_accumulator_cleared :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pair_valid_q && pair_start_q |=> trk_acc_q == $past(
-      trk_pair_sums
-  ));
-
   a_track_within_candidates :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) keep |-> trk_acc_q.sum <= acc_q.sum);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      keep |-> acc_q[SetTrack].sum <= acc_q[SetCand].sum);
 
   a_one_event_waiting :
   assert property (@(posedge clk_i) disable iff (!rst_ni) keep |-> !cand_valid_q);
@@ -756,6 +744,14 @@ module ym_sum_tree
   a_trk_overflow_saturates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take && merged_trk.overflow |-> report.trk_saturated);
+
+  a_flag_forwarded_as_reported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      forward.valid |-> report.valid && forward.vtx_missing == report.vtx_missing);
+
+  a_own_flag_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      report.valid && ctx_event_q.vtx_missing |-> report.vtx_missing);
 `endif
 
 endmodule

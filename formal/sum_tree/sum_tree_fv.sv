@@ -24,6 +24,8 @@ module sum_tree_fv
   localparam logic [AgeW-1:0] LoadAge = JetsAge + 1'b1;
   localparam logic [AgeW-1:0] ContextAge = AgeW'(OffLocalSums - OffCandOut);
   localparam int unsigned MaxChainPos = 7;
+  localparam int unsigned SetCand = 0;
+  localparam int unsigned SetTrack = 1;
   localparam int unsigned CloseMax = CascadeWindowMax + (HopLatency + 1) * MaxChainPos;
   localparam logic [AgeW-1:0] ReportAgeMax = ContextAge + AgeW'(CloseMax + 3);
 
@@ -55,6 +57,7 @@ module sum_tree_fv
   logic                    watching_q;
   logic        [ AgeW-1:0] age_q;
   logic        [SlotW-1:0] slot_q;
+  logic                    vtx_missing_q;
   logic                    loaded_q;
   logic                    report_q;
   logic                    report_now;
@@ -173,26 +176,28 @@ module sum_tree_fv
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      watched_q   <= 1'b0;
-      watching_q  <= 1'b0;
-      age_q       <= '0;
-      slot_q      <= '0;
-      loaded_q    <= 1'b0;
-      report_q    <= 1'b0;
-      reported_q  <= 1'b0;
-      expect_q     <= '0;
-      expect_ht_q  <= '0;
-      expect_trk_q <= '0;
+      watched_q     <= 1'b0;
+      watching_q    <= 1'b0;
+      age_q         <= '0;
+      slot_q        <= '0;
+      vtx_missing_q <= 1'b0;
+      loaded_q      <= 1'b0;
+      report_q      <= 1'b0;
+      reported_q    <= 1'b0;
+      expect_q      <= '0;
+      expect_ht_q   <= '0;
+      expect_trk_q  <= '0;
     end else if (watch_start) begin
-      watched_q  <= 1'b1;
-      watching_q <= 1'b1;
-      age_q      <= AgeW'(1);
-      slot_q     <= token_i.slot;
-      loaded_q   <= 1'b0;
-      report_q   <= 1'b0;
-      reported_q <= 1'b0;
-      expect_q     <= beat_sums;
-      expect_trk_q <= beat_trk_sums;
+      watched_q     <= 1'b1;
+      watching_q    <= 1'b1;
+      age_q         <= AgeW'(1);
+      slot_q        <= token_i.slot;
+      vtx_missing_q <= token_i.vtx_missing;
+      loaded_q      <= 1'b0;
+      report_q      <= 1'b0;
+      reported_q    <= 1'b0;
+      expect_q      <= beat_sums;
+      expect_trk_q  <= beat_trk_sums;
     end else if (watching_q && pipe_clear_i) begin
       watching_q <= 1'b0;
       loaded_q   <= 1'b0;
@@ -265,7 +270,8 @@ module sum_tree_fv
     end
   end
 
-  // Check the local and track sums of the watched event when it is reported
+  // Check the sums of the watched event when it is reported, and that its
+  // vertex flag changes only with a merged partial
   always_comb begin
     if (rst_ni && report_q) begin
       assert (merge.valid);
@@ -273,6 +279,8 @@ module sum_tree_fv
       assert (merge.local_sums == expect_q);
       assert (merge.local_ht == expect_ht_q);
       assert (merge.local_trk == expect_trk_q);
+      assert (merge.vtx_missing || !vtx_missing_q);
+      assert (merge.vtx_missing == vtx_missing_q || merge.merged_partial);
     end
     if (rst_ni && watching_q && age_q > ReportAgeMax) begin
       assert (reported_q);
@@ -335,17 +343,19 @@ module sum_tree_fv
               int'(age_q) >= int'(since_previous_q) + int'(SlotCycles) || age_q == AgeMax);
       if (age_q <= KeepAge) begin
         assert (u_sum_tree.pending_event_q.slot == slot_q);
+        assert (u_sum_tree.pending_event_q.vtx_missing == vtx_missing_q);
       end
       if (age_q <= LastBeatAge + 1) begin
-        assert (u_sum_tree.acc_next == expect_q);
-        assert (u_sum_tree.trk_acc_next == expect_trk_q);
+        assert (u_sum_tree.acc_next[SetCand] == expect_q);
+        assert (u_sum_tree.acc_next[SetTrack] == expect_trk_q);
       end else if (age_q <= KeepAge) begin
-        assert (u_sum_tree.acc_q == expect_q);
-        assert (u_sum_tree.trk_acc_q == expect_trk_q);
+        assert (u_sum_tree.acc_q[SetCand] == expect_q);
+        assert (u_sum_tree.acc_q[SetTrack] == expect_trk_q);
       end else if (age_q <= LoadAge) begin
         assert (u_sum_tree.cand_sums_q == expect_q);
         assert (u_sum_tree.cand_trk_q == expect_trk_q);
         assert (u_sum_tree.cand_event_q.slot == slot_q);
+        assert (u_sum_tree.cand_event_q.vtx_missing == vtx_missing_q);
       end
       if (age_q == LoadAge) begin
         assert (u_sum_tree.ht_q == expect_ht_q);
@@ -358,6 +368,7 @@ module sum_tree_fv
         assert (u_sum_tree.ctx_ht_q == expect_ht_q);
         assert (u_sum_tree.ctx_trk_q == expect_trk_q);
         assert (u_sum_tree.ctx_event_q.slot == slot_q);
+        assert (u_sum_tree.ctx_event_q.vtx_missing == vtx_missing_q);
         assert (u_sum_tree.ctx_age_q == 6'(age_q - ContextAge));
         assert (age_q <= ContextAge + close_age + AgeW'(1));
       end
@@ -371,7 +382,9 @@ module sum_tree_fv
   a_local_sums_exact :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       report_q |-> merge.valid && merge.slot == slot_q && merge.local_sums == expect_q &&
-      merge.local_ht == expect_ht_q && merge.local_trk == expect_trk_q);
+      merge.local_ht == expect_ht_q && merge.local_trk == expect_trk_q &&
+      (merge.vtx_missing || !vtx_missing_q) &&
+      (merge.vtx_missing == vtx_missing_q || merge.merged_partial));
 
   a_quiet_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni) quiet_q |-> !merge.valid && !cascade.valid);

@@ -16,6 +16,12 @@ module tb_ym_met_mag;
     ym_polar_t         polar;
   } vector_t;
 
+  typedef enum int unsigned {
+    FlagRandom,
+    FlagClear,
+    FlagSet
+  } flag_e;
+
   typedef struct {
     vector_t met;
     vector_t mht;
@@ -35,6 +41,7 @@ module tb_ym_met_mag;
   int unsigned            errors = 0;
   int unsigned            checked = 0;
   int unsigned            saturated = 0;
+  int unsigned            flagged = 0;
   logic            [31:0] rand_state = 32'h0bad_cafe;
 
   ym_met_mag dut (
@@ -74,6 +81,7 @@ module tb_ym_met_mag;
         void'(due.pop_front());
         want = expected.pop_front();
         checked++;
+        flagged += want.vtx_missing;
         if (met !== want) begin
           errors++;
           $error("cycle %0d: MET px %0d py %0d gives %p, expected %p", cycle, int'(want.merged.px),
@@ -85,6 +93,10 @@ module tb_ym_met_mag;
           if (met.slot !== want.slot || met.merged_ht !== want.merged_ht ||
               met.merged_trk !== want.merged_trk) begin
             $error("cycle %0d: report fields differ", cycle);
+          end
+          if (met.vtx_missing !== want.vtx_missing) begin
+            $error("cycle %0d: vtx_missing %b, expected %b", cycle, met.vtx_missing,
+                   want.vtx_missing);
           end
         end
         if (checked % ProgressVectors == 0) begin
@@ -104,11 +116,14 @@ module tb_ym_met_mag;
     check();
   endtask
 
-  // Send one merge and queue its result unless a clear will drop it
-  task automatic send(input report_vectors_t vectors, input bit dropped = 1'b0);
+  // Send one merge and queue its result unless a clear will drop it. The
+  // vertex flag is left random unless the caller sets it.
+  task automatic send(input report_vectors_t vectors, input bit dropped = 1'b0,
+                      input flag_e flag = FlagRandom);
     ym_met_t want;
     merge = random_merge();
     merge.valid = 1'b1;
+    if (flag != FlagRandom) merge.vtx_missing = flag == FlagSet;
     merge.merged.px = vectors.met.px;
     merge.merged.py = vectors.met.py;
     merge.merged_ht.px = vectors.mht.px;
@@ -129,6 +144,7 @@ module tb_ym_met_mag;
         saturated: merge.saturated,
         ht_saturated: merge.ht_saturated,
         trk_saturated: merge.trk_saturated,
+        vtx_missing: merge.vtx_missing,
         head: merge.head,
         met: vectors.met.polar,
         mht: vectors.mht.polar,
@@ -246,11 +262,12 @@ module tb_ym_met_mag;
              Latency + 2, cleared_results, checked);
 
     // Two merges in flight at every gap from the three vector slots up to the
-    // latency, as when a late merge of one event meets the C of the next
+    // latency, as when a late merge of one event meets the C of the next.
+    // Their vertex flags differ, so a result that takes the other's fields fails.
     for (int unsigned gap = MinGap; gap < Latency; gap++) begin
-      send(reports[(3*gap)%reports.size()]);
+      send(reports[(3*gap)%reports.size()], 1'b0, (gap % 2 == 0) ? FlagSet : FlagClear);
       repeat (gap - 1) tick();
-      send(reports[(3*gap+1)%reports.size()]);
+      send(reports[(3*gap+1)%reports.size()], 1'b0, (gap % 2 == 0) ? FlagClear : FlagSet);
       repeat (Latency + 2) tick();
       paired_results += 2;
     end
@@ -273,7 +290,12 @@ module tb_ym_met_mag;
       errors++;
       $error("%0d results for %0d expected", checked, sent + cleared_results + paired_results);
     end
-    $display("tb_ym_met_mag: %0d reports checked, %0d saturated magnitudes", checked, saturated);
+    $display("tb_ym_met_mag: %0d reports checked, %0d saturated magnitudes, %0d with vtx_missing",
+             checked, saturated, flagged);
+    if (flagged == 0 || flagged == checked) begin
+      errors++;
+      $error("%0d of %0d results with vtx_missing, expected some but not all", flagged, checked);
+    end
     if (errors != 0) $fatal(1, "tb_ym_met_mag: %0d mismatches", errors);
     $display("PASS tb_ym_met_mag");
     $finish;

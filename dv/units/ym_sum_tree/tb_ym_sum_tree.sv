@@ -22,6 +22,8 @@ module tb_ym_sum_tree;
   localparam logic [PxW-1:0] PxLargest = {1'b0, {(PxW - 1) {1'b1}}};
   localparam logic [PxW-1:0] PxSmallest = {1'b1, {(PxW - 1) {1'b0}}};
   localparam int unsigned RandomW = 288;
+  localparam int unsigned VtxMissingOneIn = 4;
+  localparam int unsigned FlagPhaseEvents = 8;
 
   typedef enum int unsigned {
     FillRandom,
@@ -33,7 +35,8 @@ module tb_ym_sum_tree;
     FlagIncomplete,
     FlagSaturated,
     FlagHtSaturated,
-    FlagTrkSaturated
+    FlagTrkSaturated,
+    FlagVtxMissing
   } flag_e;
 
   typedef enum int unsigned {
@@ -91,6 +94,7 @@ module tb_ym_sum_tree;
   logic           [   PtW-1:0] cand_pt                    [  NumInst] [MaxEvents] [NumCands];
   bit                          in_ht                      [  NumInst] [MaxEvents] [NumCands];
   bit                          vertex                     [  NumInst] [MaxEvents] [NumCands];
+  bit                          vtx_missing                [  NumInst] [MaxEvents];
   ym_sums_t                    local_sums                 [  NumInst] [MaxEvents];
   ym_sums_t                    local_ht                   [  NumInst] [MaxEvents];
   ym_sums_t                    sent_ht                    [  NumInst] [MaxEvents];
@@ -119,6 +123,7 @@ module tb_ym_sum_tree;
   bit                          held                       [  NumInst];
   ym_cascade_t                 held_partial               [  NumInst];
   logic           [      31:0] rand_state = 32'h5eed_0042;
+  logic           [      31:0] flag_state = 32'h0f1a_9017;
 
   for (genvar k = 0; k < NumInst; k++) begin : g_inst
     ym_sum_tree u_tree (
@@ -165,6 +170,15 @@ module tb_ym_sum_tree;
       bits = {bits[RandomW-33:0], next_random()};
     end
     return bits;
+  endfunction
+
+  // Draw the vertex flags from their own sequence, so that the rest of the
+  // stimulus stays as it was before the flag existed
+  function automatic bit random_vtx_missing();
+    flag_state ^= flag_state << 13;
+    flag_state ^= flag_state >> 17;
+    flag_state ^= flag_state << 5;
+    return flag_state % VtxMissingOneIn == 0;
   endfunction
 
   function automatic int signed random_signed(input int unsigned limit);
@@ -247,6 +261,7 @@ module tb_ym_sum_tree;
         suppress[k][s] = 1'b0;
         corrupt[k][s] = 1'b0;
         jets_fault[k][s] = JetsOnTime;
+        vtx_missing[k][s] = random_vtx_missing();
         for (int unsigned i = 0; i < NumCands; i++) begin
           in_ht[k][s][i]  = (fill == FillRandom) ? next_random() % 3 != 0 : 1'b1;
           vertex[k][s][i] = (fill == FillRandom) ? next_random() % 2 != 0 : 1'b1;
@@ -283,10 +298,17 @@ module tb_ym_sum_tree;
     end
   endtask
 
+  task automatic clear_vtx_missing();
+    for (int unsigned k = 0; k < NumInst; k++) begin
+      for (int unsigned s = 0; s < MaxEvents; s++) vtx_missing[k][s] = 1'b0;
+    end
+  endtask
+
   task automatic inject_sets(input int unsigned k, input int unsigned t,
                              input logic [EventW-1:0] number, input ym_sums_t sums,
                              input ym_sums_t ht, input ym_sums_t trk, input bit incomplete,
-                             input bit saturated, input bit ht_saturated, input bit trk_saturated);
+                             input bit saturated, input bit ht_saturated, input bit trk_saturated,
+                             input bit flagged = 1'b0);
     injection_t entry;
     entry.k = k;
     entry.t = t;
@@ -299,7 +321,8 @@ module tb_ym_sum_tree;
         incomplete: incomplete,
         saturated: saturated,
         ht_saturated: ht_saturated,
-        trk_saturated: trk_saturated
+        trk_saturated: trk_saturated,
+        vtx_missing: flagged
     };
     injections.push_back(entry);
   endtask
@@ -419,11 +442,13 @@ module tb_ym_sum_tree;
       report.saturated = partial.saturated;
       report.ht_saturated = partial.ht_saturated;
       report.trk_saturated = partial.trk_saturated;
+      report.vtx_missing = partial.vtx_missing;
     end else begin
       report.merged = local_sums[k][s];
       report.merged_ht = local_ht[k][s];
       report.merged_trk = local_trk[k][s];
       report.incomplete = locked[k][s] && (k != 0 || jets_lost(k, s));
+      report.vtx_missing = vtx_missing[k][s];
     end
     return report;
   endfunction
@@ -438,6 +463,7 @@ module tb_ym_sum_tree;
     partial.ht = local_ht[k][s];
     partial.trk = local_trk[k][s];
     partial.incomplete = k != 0 || jets_lost(k, s);
+    partial.vtx_missing = vtx_missing[k][s];
     return partial;
   endfunction
 
@@ -552,6 +578,7 @@ module tb_ym_sum_tree;
     sent.saturated = partial.saturated || overflow;
     sent.ht_saturated = partial.ht_saturated || ht_overflow;
     sent.trk_saturated = partial.trk_saturated || trk_overflow;
+    sent.vtx_missing = partial.vtx_missing || vtx_missing[k][s];
     forwards.push_back('{t + HopLatency, sent, s});
     reports.push_back('{t + MergeLatency, merge_report(k, s, 1, sent), s});
   endtask
@@ -593,6 +620,7 @@ module tb_ym_sum_tree;
           t.event_num = event_num[s];
           t.slot = slot[s];
           t.locked = locked[k][s];
+          t.vtx_missing = vtx_missing[k][s];
         end
       end
       beat[k]  = b;
@@ -658,7 +686,7 @@ module tb_ym_sum_tree;
     return $sformatf(
         {
           "event %h px %0d py %0d sum %0d ht px %0d py %0d sum %0d trk px %0d py %0d sum %0d ",
-          "incomplete %b saturated %b %b %b"
+          "incomplete %b saturated %b %b %b vtx missing %b"
         },
         partial.event_num,
         int'(partial.sums.px),
@@ -673,7 +701,8 @@ module tb_ym_sum_tree;
         partial.incomplete,
         partial.saturated,
         partial.ht_saturated,
-        partial.trk_saturated
+        partial.trk_saturated,
+        partial.vtx_missing
     );
   endfunction
 
@@ -682,7 +711,7 @@ module tb_ym_sum_tree;
         {
           "slot %h local px %0d merged px %0d py %0d sum %0d local ht %0d merged ht px %0d ",
           "py %0d sum %0d local trk %0d merged trk px %0d py %0d sum %0d partial %b ",
-          "incomplete %b saturated %b %b %b"
+          "incomplete %b saturated %b %b %b vtx missing %b"
         },
         merge.slot,
         int'(merge.local_sums.px),
@@ -701,7 +730,8 @@ module tb_ym_sum_tree;
         merge.incomplete,
         merge.saturated,
         merge.ht_saturated,
-        merge.trk_saturated
+        merge.trk_saturated,
+        merge.vtx_missing
     );
   endfunction
 
@@ -764,6 +794,7 @@ module tb_ym_sum_tree;
     int unsigned saturated_reports = 0;
     int unsigned ht_saturated_reports = 0;
     int unsigned trk_saturated_reports = 0;
+    int unsigned vtx_missing_reports = 0;
     int unsigned discards = 0;
 
     compute_local_sums();
@@ -792,12 +823,14 @@ module tb_ym_sum_tree;
         saturated_reports += seen_merge[k][i].merge.saturated;
         ht_saturated_reports += seen_merge[k][i].merge.ht_saturated;
         trk_saturated_reports += seen_merge[k][i].merge.trk_saturated;
+        vtx_missing_reports += seen_merge[k][i].merge.vtx_missing;
       end
     end
     $display("tb_ym_sum_tree: %s: W %0d, %0d events, %0d merged, %0d incomplete", phase_name,
              window, num_events, merged_reports, incomplete_reports);
     $display("tb_ym_sum_tree: %s: %0d saturated, %0d HT saturated, %0d track saturated",
              phase_name, saturated_reports, ht_saturated_reports, trk_saturated_reports);
+    $display("tb_ym_sum_tree: %s: %0d with the vertex flag", phase_name, vtx_missing_reports);
     $display("tb_ym_sum_tree: %s: %0d discards, %0d errors so far", phase_name, discards, errors);
   endtask
 
@@ -822,7 +855,8 @@ module tb_ym_sum_tree;
         FlagIncomplete: n += seen_merge[k][i].merge.incomplete;
         FlagSaturated: n += seen_merge[k][i].merge.saturated;
         FlagHtSaturated: n += seen_merge[k][i].merge.ht_saturated;
-        default: n += seen_merge[k][i].merge.trk_saturated;
+        FlagTrkSaturated: n += seen_merge[k][i].merge.trk_saturated;
+        default: n += seen_merge[k][i].merge.vtx_missing;
       endcase
     end
     return n;
@@ -924,6 +958,26 @@ module tb_ym_sum_tree;
     end
   endtask
 
+  // Require the vertex flag of one event's report, found by its slot
+  task automatic expect_vtx_missing(input int unsigned k, input int unsigned s, input bit want);
+    int unsigned found = 0;
+    for (int i = 0; i < seen_merge[k].size(); i++) begin
+      if (seen_merge[k][i].merge.slot == slot[s]) begin
+        found++;
+        if (seen_merge[k][i].merge.vtx_missing !== want) begin
+          errors++;
+          $error("%s instance %0d: event %h reported with vtx_missing %b, expected %b", phase_name,
+                 k, event_num[s], seen_merge[k][i].merge.vtx_missing, want);
+        end
+      end
+    end
+    if (found != 1) begin
+      errors++;
+      $error("%s instance %0d: %0d reports of event %h, expected 1", phase_name, k, found,
+             event_num[s]);
+    end
+  endtask
+
   function automatic ym_sums_t plus(input ym_sums_t a, input ym_sums_t b);
     bit overflow;
     return add_sums(a, b, overflow);
@@ -938,6 +992,7 @@ module tb_ym_sum_tree;
     ym_sums_t early_trk;
     int unsigned c;
     int unsigned want_incomplete[NumInst];
+    logic [NumInst-1:0] want_vtx_missing[FlagPhaseEvents];
 
     static_cfg = '0;
     window = CascadeWindowDefault;
@@ -1139,6 +1194,51 @@ module tb_ym_sum_tree;
     expect_count("merged events at position 3", count_merged(3), 3);
     expect_count("merged events at position 4", count_merged(4), 3);
     expect_count("merged events at position 5", count_merged(5), 4);
+
+    // Vertex flags of the chain, one event per case: the head, own flags in
+    // the middle, a mismatched and a late partial left out, an early partial
+    // held and merged, and two unlocked events
+    new_phase("chain vertex flag", FlagPhaseEvents, CascadeWindowDefault, FillRandom);
+    clear_vtx_missing();
+    vtx_missing[0][0] = 1'b1;
+    vtx_missing[3][1] = 1'b1;
+    vtx_missing[2][2] = 1'b1;
+    vtx_missing[4][2] = 1'b1;
+    vtx_missing[1][3] = 1'b1;
+    corrupt[2][3] = 1'b1;
+    vtx_missing[4][4] = 1'b1;
+    suppress[5][4] = 1'b1;
+    inject_sets(5, close_of(5, 4) + 1, event_num[4], random_sums(), random_sums(), random_sums(),
+                1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+    suppress[6][5] = 1'b1;
+    inject_sets(6, complete_of(4) + 20, event_num[5], random_sums(), random_sums(), random_sums(),
+                1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+    vtx_missing[1][6] = 1'b1;
+    unlock(2, 6);
+    unlock(4, 7);
+    vtx_missing[4][7] = 1'b1;
+    run_phase();
+
+    // Check the flag of each event, bit k for position k
+    want_vtx_missing = '{
+        8'b1111_1111,
+        8'b1111_1000,
+        8'b1111_1100,
+        8'b0000_0010,
+        8'b0001_0000,
+        8'b1100_0000,
+        8'b0000_0010,
+        8'b0001_0000
+    };
+    for (int unsigned s = 0; s < num_events; s++) begin
+      for (int unsigned k = 0; k < NumInst; k++) begin
+        expect_vtx_missing(k, s, want_vtx_missing[s][k]);
+      end
+    end
+    expect_count("flagged events at position 7", count_flag(7, FlagVtxMissing), 4);
+    expect_count("merged events at position 5", count_merged(5), 6);
+    expect_count("merged events at position 6", count_merged(6), 8);
+    expect_count("discards at position 5", seen_discard[5].size(), 1);
 
     // Drop the jets of some events at the head, in the middle, at the tail,
     // with no partial to merge and for an unlocked event
