@@ -353,6 +353,11 @@ the token leaves with ``vtx_z0`` and ``vtx_missing`` already set. There is no
 storage beyond the pipeline registers and the per-link drop counts of the
 event.
 
+Bit 52 of a cluster word (links 2 and 3) is the ``em`` flag of the
+calorimeter clustering, and the decoder copies it into ``obj.em``. The bit is
+ignored on tracks, muons and the vertex, whose ``obj.em`` is 0. No cut reads
+it.
+
 A clear discards the token and words that arrive in its cycle, returns the
 step count, the word valid bits and the drop counts to their reset values, and
 holds back the objects, drop reports and token that would leave in the next
@@ -363,8 +368,8 @@ latest.
 
 The assertions check that words arrive on schedule with the right index, that
 tokens are a slot apart and leave 34 cycles after they arrive unless a clear
-came in between, that the unit is idle in the cycle after a clear, and that
-no object is both kept and dropped.
+came in between, that the unit is idle in the cycle after a clear, that no
+object is both kept and dropped, and that only clusters carry ``em``.
 
 ym_obj_store and ym_bitonic_sorter
 ----------------------------------
@@ -408,10 +413,18 @@ pT, inverted slot}, so the hardest valid object comes first and a tie goes to
 the lower slot. Its stage registers load only with a valid set, to save power
 between events.
 
+Keys are compared with ``ym_pkg::compare_tree``, a tree of greater and equal
+pairs whose depth grows with the log of the key width. A compare that is left
+to synthesis ripples through the key, and two layers then no longer fit a
+stage. The key is zero-extended to ``CompareW`` (32 bits), and the constant
+top bits fold away in synthesis. Elaboration fails if ``KeyW`` is wider than
+``CompareW``.
+
 The banks are flop arrays inside ``ym_obj_store`` and use no RAM wrapper,
 because the sorter reads all 64 entries in parallel and the stream reads two
-arbitrary entries per cycle. Each entry holds 53 bits (link and index follow
-from the slot).
+arbitrary entries per cycle. Each entry holds 54 bits, ``em`` included (link
+and index follow from the slot). Only the cluster stream reads ``em`` out,
+which leaves the bit without a load in the track and muon banks.
 
 The track stream runs from R + 68 to R + 115, which is past the next event's
 sort at R + 111. The track ranks are therefore copied out of the sorter into a
@@ -432,13 +445,13 @@ that the objects of an abandoned read-out, which can still arrive after a
 clear, never join the next event.
 
 The assertions check that objects come from the right lane with an index
-within the link cap, that no object is written into the bank that is
-streaming, that the sort finished before the stream starts, that cap drops
-reach the token before it leaves, and that tokens are a slot apart.
-``ym_bitonic_sorter`` checks its latency and that each output set is sorted.
-Elaboration fails if a sort size does not match the links of its collection, a
-cap does not fit, or a sort ends too late for its stream or for the cap drops
-to reach the token.
+within the link cap, that tracks and muons arrive with ``em`` clear, that no
+object is written into the bank that is streaming, that the sort finished
+before the stream starts, that cap drops reach the token before it leaves, and
+that tokens are a slot apart. ``ym_bitonic_sorter`` checks its latency and
+that each output set is sorted. Elaboration fails if a sort size does not
+match the links of its collection, a cap does not fit, or a sort ends too late
+for its stream or for the cap drops to reach the token.
 
 ym_pf_link
 ----------
@@ -478,7 +491,7 @@ once.
        claimed set
    * - 7
      - Add the track's pT to the linked sum of its cluster, unless it claimed
-       a muon
+       a muon, and select the ``em`` bit of the linked cluster
    * - 8
      - Track result out at R + 76 + j, with its dR2 to each cluster beside it
 
@@ -487,6 +500,12 @@ loop is kept to one cycle by the preference matrix of stage 5, which leaves
 only an AND-OR over eight muons between the claimed set and its next value.
 The energy test compares pT_t - margin with pT_c in 15-bit signed arithmetic,
 which cannot wrap, instead of forming pT_c + margin for each cluster.
+
+The cluster units hold ``em`` with the other fields of the cluster. A track
+result carries the ``em`` of the cluster it linked to, and 0 when it is not
+linked or claimed a muon. The bit is selected from the 40 clusters by the
+registered index of the argmin tree and registered with ``linked`` in the
+result, so it lengthens no path. The neutral bundles carry ``em`` in ``obj``.
 
 At R + 124, one cycle after the last result, the residuals, absorbed flags and
 claims of the event are registered onto the neutral and muon outputs. That
@@ -503,13 +522,14 @@ token or neutral capture of an earlier event leaves after it. Tracks are taken
 only with the first track and in the stream after it. The linked sums are data
 and are restarted by the next first track.
 
-The assertions check that the units change only at the first track or a
-clear, that shadows do not load during the swap, that each result carries the
-event number of its stream, that at most one muon is claimed per track and
-only an unclaimed one, that the neutrals come 56 cycles after the first track
-unless a clear came in between, and that the unit and its distance units are
-idle in the cycle after a clear. Elaboration fails if the search does not fit
-the eight-stage latency or the shadows cannot load within 20 cycles.
+The assertions check that the units change only at the first track or a clear,
+that shadows do not load during the swap, that each result carries the event
+number of its stream, that ``em`` is set only on a linked result, that at most
+one muon is claimed per track and only an unclaimed one, that the neutrals
+come 56 cycles after the first track unless a clear came in between, and that
+the unit and its distance units are idle in the cycle after a clear.
+Elaboration fails if the search does not fit the eight-stage latency or the
+shadows cannot load within 20 cycles.
 
 ym_pu_weight
 ------------
@@ -560,8 +580,13 @@ muon's ``vertex`` bit is decided at the capture, because the next event's
 token and settings are loaded at R + 140, before the muon beats leave (DR-19).
 A charged candidate's ``vertex`` bit is its weight test.
 
+Every candidate carries ``em`` (bit 117). A charged candidate takes it from
+its track result, which is the bit of the linked cluster or 0. A neutral
+takes the bit of its cluster, also when its weighted pT is 0. A claimed
+charged slot, a muon and an empty slot have ``em`` = 0.
+
 The charged slots are written into one ``ym_ram_1r1w`` per buffer half (48
-words of 61 bits, which the wrapper builds from flops). The neutrals and muons
+words of 62 bits, which the wrapper builds from flops). The neutrals and muons
 of a half are flop arrays written in one cycle. The halves alternate by event,
 so the beats of one event are read while the next event fills the other half
 (DR-02).
@@ -586,9 +611,10 @@ The assertions check the event spacing, that neutrals come 48 cycles after the
 first track result unless a clear came in between, that each emitted half
 carries the event it was filled with, that the port does not reach the bank
 being read, that no half of the buffer is written and read at once, that beats
-leave in order with the token on beat 0, and that the unit, its accumulators,
-index units and buffer are idle in the cycle after a clear. Elaboration fails
-if the index is not ready before the first beat.
+leave in order with the token on beat 0, that only charged and neutral
+candidates carry ``em``, and that the unit, its accumulators, index units and
+buffer are idle in the cycle after a clear. Elaboration fails if the index is
+not ready before the first beat.
 
 ym_cordic_xy
 ------------
@@ -620,10 +646,11 @@ ym_jet_cluster
 --------------
 
 The jet unit clusters the candidate slots of an event into up to eight
-seeded-cone jets and hands them, with the event's local HT sums, to the record
-packer and the sum tree as one ``ym_jets_t`` at R + 248. It takes the candidate beats twice: from the weight unit, for pT,
+seeded-cone jets and hands them, with the event's local HT sums and eight
+isolation sums, to the record packer and the sum tree as one ``ym_jets_t`` at
+R + 248. It takes the candidate beats twice: from the weight unit, for pT,
 eta, phi and sat, and from the rotation, 24 cycles later, for px and py. The
-unit is built from six modules.
+unit is built from seven modules.
 
 .. list-table::
    :header-rows: 1
@@ -634,15 +661,19 @@ unit is built from six modules.
    * - ``ym_jet_capture``
      - The double-buffered entry store and the sequencers of both streams
    * - ``ym_jet_seed``
-     - The pipelined max tree that selects a seed
+     - The pipelined max tree that selects a seed, with an input that loads
+       an isolation seed into its last register
    * - ``ym_jet_cone``
      - One distance unit per entry and the member sums, a datapath that takes
-       a new seed and a new mask in every cycle
+       a new seed or isolation request and a new mask in every cycle
    * - ``ym_jet_add_tree``
      - A masked adder tree of four stages, used for pT, px, py and the member
        count
    * - ``ym_jet_ht``
      - The HT jet selection and a three-level adder tree of the HT sums
+   * - ``ym_jet_iso``
+     - The isolation seed counters, the seed set, the request sequencer and
+       the isolation results
    * - ``ym_jet_cluster``
      - The loop, the claim mask, the held masks, the sort, the HT settings and
        the output
@@ -665,6 +696,9 @@ token, and the rotation's token is taken only 24 cycles after it.
      - Write pT, eta, phi, sat and the seed flag of the slots of beat k
    * - R + 160 + k
      - Write px and py of the slots of beat k
+   * - R + 136 + k
+     - Test both candidates of beat k as isolation seeds and write the kept
+       ones into the seed set
    * - R + 184 + 6j
      - Mask the claimed and non-seed entries to pT 0, first tree level
        (96 to 24)
@@ -680,6 +714,18 @@ token, and the rotation's token is taken only 24 cycles after it.
    * - R + 189 + 6j
      - Add, compare with ``JET_CONE_DR2``, form the member mask, add it to the
        claim mask and hold it as jet j
+   * - R + 187 to R + 191, R + 193 to R + 195
+     - Load isolation seeds 0 to 7 from the set into the seed register, one
+       per cycle
+   * - R + 188 to R + 192, R + 194 to R + 196
+     - Broadcast isolation seeds 0 to 7 through the distance stages, beside
+       the jet seeds
+   * - R + 190 to R + 194, R + 196 to R + 198
+     - Test each isolation ring and register its mask
+   * - R + 191 to R + 202
+     - Add the pT of each isolation mask in the pT tree, four cycles each
+   * - R + 195 to R + 199, R + 201 to R + 203
+     - Saturate each isolation sum and store its entry
    * - R + 208 to R + 211
      - Sum the held masks of jets 0 to 3
    * - R + 190 + 6j, j = 4 to 7
@@ -692,8 +738,9 @@ token, and the rotation's token is taken only 24 cycles after it.
      - Add the HT sums in pairs, one level per cycle
    * - R + 247
      - Saturate the record pT, zero the jets never formed, load the output
+       with the isolation entries
    * - R + 248
-     - ``jets_o.valid`` for one cycle, with ``jets_o.ht``
+     - ``jets_o.valid`` for one cycle, with ``jets_o.ht`` and ``jets_o.iso``
 
 The HT settings are taken from the event's bank at its weight token and
 carried with the loop. Only the selection is registered, and the adders read
@@ -710,8 +757,7 @@ writes it at the end of that cycle, in time for the next seed.
 A tree node compares four inputs pairwise (six compares at once), so one
 level costs one 14-bit compare and a one-hot select. A tie goes to the lower
 input, and because the leaves are in slot order that is the lower slot. The
-compares are written as trees of greater and equal bits, for the same reason
-as in ``ym_bitonic_sorter``. The node carries eta, phi and the candidate slot
+compares use ``ym_pkg::compare_tree``, as ``ym_bitonic_sorter`` does. The node carries eta, phi and the candidate slot
 number with the pT. The distance stages keep each square in a stage of its
 own. The last stage adds the two 18-bit squares and compares the 19-bit sum
 with the 18-bit bound. A member is an entry that is not claimed, has nonzero
@@ -732,10 +778,77 @@ formed has its seed flag clear and is driven as zero in both ``jet`` and
 ``exact``. The record pT saturates at 65535 and sets ``pt_ovf``. The output
 registers hold their value until the next event.
 
+Isolation sums
+~~~~~~~~~~~~~~
+
+``ym_jet_iso`` tests the candidates of each beat as the capture writes their
+pT, and only in the slots that the configuration fills. Each seed kind has a
+counter that is cleared at the weight token and stops at its quota, so the
+first seeds of a kind in slot order are kept and the rest are ignored. The
+thresholds are taken from the event's bank at its weight token, like
+``JET_SEED_PT``, and an unlocked event has no seed.
+
+.. list-table:: Isolation seeds
+   :header-rows: 1
+   :widths: 14 26 36 24
+
+   * - Kind
+     - Half of beat k
+     - Candidate
+     - Entries
+   * - Electron
+     - Lower (slot 2k)
+     - ``CandCharged``, ``vertex`` and ``em`` set, pT >= ``ISO_E_PT``
+     - 0 to 2
+   * - Photon
+     - Upper (slot 2k + 1)
+     - ``CandNeutral``, ``em`` set, pT >= ``ISO_G_PT``
+     - 3 to 5
+   * - Tau
+     - Lower (slot 2k)
+     - ``CandCharged``, ``vertex`` set, ``em`` clear, pT >= ``ISO_TAU_PT``
+     - 6 and 7
+
+The seed set holds the slot, eta and phi of each entry and a valid flag. It
+has one copy, because all eight requests read it by R + 195 and the next
+event's capture writes it from R + 200 (DR-23).
+
+The requests share the cone datapath with the jet seeds. Entry i is loaded
+into the seed register at R + 187 + i for i = 0 to 4 and at R + 188 + i for
+i = 5 to 7, and enters the distance stage in the cycle after. These are the
+cycles in which the seed register holds no jet seed, because the tree loads
+it only at R + 186 + 6j. All eight requests are issued for every event. A
+request carries the seed's slot, its entry number and the two bounds of its
+kind, ``ISO_EG_CONE_DR2`` and ``ISO_EG_INNER_DR2`` for electrons and photons
+and ``ISO_TAU_CONE_DR2`` and ``ISO_TAU_INNER_DR2`` for taus. The bounds are
+taken from the bank at the weight token and carried with the loop. A missing
+seed is sent as a request with its found flag clear.
+
+The last distance stage tests every entry against both bounds with the same
+dR2 as the jets. An entry is in the ring of an isolation seed when its pT is
+nonzero, it is not the seed's own slot, and ``INNER`` <= dR2 < ``CONE``. The
+claims play no part, and an isolation mask never reaches the claim mask or
+the held masks. The mask is registered and then summed in the pT tree only,
+which holds the pT of the event from R + 184. The px, py and member-count
+trees sum jet masks only, from R + 208 as before (DR-22). The last isolation
+mask enters the pT tree at R + 199, before the first jet mask.
+
+The sum is 21 bits. The entry (``ym_iso_t``) takes the seed's kind and slot
+and the sum saturated at 65535, with ``ovf`` set when the sum was larger. A
+missing seed gives an all-zero entry. The entries are loaded into the output
+with the jets at R + 247, so ``jets_o.iso`` is zero for an unlocked event and
+is never driven for an event that a clear has lost.
+
 Every stage fits the 2604 ps period at the slow corner with at most two
 compare or add levels. The first tree level also takes the half select of the
 store and the claim mask, and the fan-out of the seed to 96 distance units
-sits in the subtract stage, which has one add level.
+sits in the subtract stage, which has one add level. The select between a jet
+seed and an isolation seed is placed at the input of the seed register, after
+the last tree level, so the fan-out is driven straight from the register. The
+other request fields are selected at the input of the first distance-stage
+register. The ring test adds a second 19-bit compare beside the cone compare,
+and the select between a jet mask and an isolation mask adds one gate level
+in front of the first stage of the pT tree.
 
 .. list-table:: Resources and their hold
    :header-rows: 1
@@ -747,6 +860,12 @@ sits in the subtract stage, which has one add level.
    * - Entry store (two halves)
      - 136 to 232
      - 128
+   * - Isolation seed set
+     - 136 to 195
+     - 64
+   * - Isolation results
+     - 187 to 247
+     - 64
    * - Claim mask, seed tree, distance units
      - 184 to 231
      - 64
@@ -760,15 +879,17 @@ sits in the subtract stage, which has one add level.
      - 237 to 248
      - 64
 
-The unit holds about 26,000 flops. Over half of them are the store
-(2 x 96 x 72 bits), and the distance units take about 5,200. There is no
-RAM.
+The unit holds about 27,000 flops. Over half of them are the store
+(2 x 96 x 72 bits), and the distance units take about 5,200. The isolation
+logic adds about 1,100, most of them in the seed set, the results and their
+output register. There is no RAM.
 
 A watchdog clear (``pipe_clear_i``) discards the weight token of its cycle
 and returns the stream sequencers, the half select, the loop counters, the
-claim mask, the held flags, the sum and output sequencers and the valid
-stages of the tree, the distance units, the adder trees and the sorter to
-their reset values. The rotation's token is then ignored until 24 cycles
+claim mask, the held flags, the sum and output sequencers, the isolation
+seed counters, the seed set's valid flags, the request sequencer and the
+valid stages of the tree, the distance units, the isolation masks, the adder
+trees and the sorter to their reset values. The rotation's token is then ignored until 24 cycles
 after the next weight token, so the rest of a lost event never reaches the
 store. The valid output is gated by the clear, so jets due in the cycle of
 the clear are lost with their event. The store, the held masks and the jet
@@ -788,11 +909,25 @@ The assertions check the following:
   members of their mask;
 * ``jets_o.valid`` comes exactly 112 cycles after every weight token that no
   clear discarded, and never otherwise, with the missing jets last and zero;
-* the unit is idle in the cycle after a clear.
+* the unit is idle in the cycle after a clear;
+* no stage of the cone datapath takes a jet seed and an isolation request in
+  one cycle, the seed tree never loads both, and the pT tree never takes a
+  jet mask and an isolation mask in one cycle;
+* an isolation request forms no jet member, and only jet members change the
+  claim mask and the held flags;
+* an isolation ring leaves out its seed, and the pT tree returns the sum of
+  the isolation mask;
+* each seed counter matches the valid flags of its kind and never passes its
+  quota, the seed set is not written while requests are issued, and all
+  eight requests have entered the distance stage by R + 196;
+* a missing seed gives a zero sum.
 
 Elaboration fails if the loop start is not the cycle after the last pT, if
 seed select and cone test do not fill six cycles, or if the sort cannot end
-before R + 248.
+before R + 248. It also fails if an isolation request meets a jet seed in the
+distance stage, if the requests end after R + 199, if an isolation mask meets
+a jet mask in the pT tree, or if the isolation sums are not ready for the
+output at R + 247.
 
 ym_sum_tree
 -----------
@@ -813,8 +948,8 @@ event waiting for its jets, one event context and one held partial.
    * - R + 162 + k
      - Accumulate, restarting at beat 0
    * - R + 212
-     - Keep the candidate and track sums, with the event's number, slot and
-       lock
+     - Keep the candidate and track sums, with the event's number, slot, lock
+       and ``vtx_missing``
    * - R + 248
      - Take the HT sums from the jets of the waiting event's slot, or zero
        and mark the event incomplete when they did not come
@@ -847,6 +982,25 @@ its own, setting ``saturated``, ``ht_saturated`` or ``trk_saturated``. The disca
 context does not take, or an unmatched partial that finds the hold register
 full.
 
+The transfer and the report also carry ``vtx_missing``, which tells you that
+this instance or one before it in the chain had no vertex and used
+``DEFAULT_Z0``. The table gives the value that an instance sends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - ``vtx_missing`` of the transfer and the report
+   * - Head instance
+     - The flag of its own event token
+   * - A partial is merged
+     - The OR of its own flag and the partial's flag
+   * - No partial is merged (late, missing or mismatched)
+     - Its own flag only
+   * - Unlocked event
+     - Its own flag, in the report only, because nothing is forwarded
+
 A watchdog clear (``pipe_clear_i``) stops the load timer, frees the waiting
 candidate sums and the context, and suppresses ``cascade_o`` and the
 report of the next cycle, and discards the beats and token of cycle T. Beats
@@ -861,8 +1015,9 @@ loaded, that the jets come in their cycle with the waiting event's slot, that ea
 once and is reported once by its close, that the held match registered a
 cycle ahead agrees with the current state, that a merge equals local plus
 partial when nothing overflows and sets ``saturated`` when something does,
-that the head instance takes no partial, and that nothing leaves in the
-cycle after a clear.
+that the head instance takes no partial, that a forward carries the
+``vtx_missing`` of its report and keeps the event's own flag, and that nothing
+leaves in the cycle after a clear.
 
 ym_met_mag
 ----------
@@ -879,7 +1034,9 @@ major component so that its leading one sits at bit 27, runs 16 vectoring
 stages, rounds and unfolds the octant. Each stage adds x and y both ways and
 the sign of y picks the results, which keeps the sign out of the adder
 operands. The two paths run side by side and the magnitude is padded to the
-angle's length. The MET and MHT results wait for the track MET behind them. The
+angle's length. The MET and MHT results wait for the track MET behind them.
+The other fields of the report, ``vtx_missing`` among them, are held beside
+the pipeline and leave unchanged with the results of their event. The
 reports of two events are at least eight cycles apart. A
 watchdog clear drops every result in flight. There is no storage.
 
@@ -894,7 +1051,26 @@ The record packer stores each event's record and sends it on the record port.
 It keeps four storage slots, selected by the slot count modulo 4. Because 2^16
 is a multiple of four, the label needs no care at the wrap. Each storage slot
 holds the event fields of the token, the sums beat, the event-sums beat, the
-candidate beats and the two jet beats.
+candidate beats, the two jet beats and the isolation beat.
+
+``ym_out_pack`` only connects two modules by name, and its ports are those of
+the packer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Contents
+   * - ``ym_out_store``
+     - The four storage slots: owner slots, event registers, sums and
+       event-sums registers, the arrival flags, the candidate, jet and
+       isolation writes, and one RAM per label. It also builds the sums beat
+       of the record on the bus and returns the RAM word that the egress reads.
+   * - ``ym_out_egress``
+     - Release, age counters, the four-entry queue, drop and cut, header,
+       status and trailer beats, the output register and the record CRC. It
+       tells the store which storage slot to read and when to free it.
 
 .. list-table::
    :header-rows: 1
@@ -909,10 +1085,13 @@ candidate beats and the two jet beats.
      - Read candidate beat 0 ahead, so the RAM output holds it
    * - R + 248
      - Write jet beat 0 (jets 0 to 3) into word 50 of the storage slot of the
-       jets' label, hold jet beat 1 and mark the jets arrived
+       jets' label, hold jet beat 1 and the isolation entries, and mark the
+       jets arrived
    * - R + 249
      - Write jet beat 1 (jets 4 to 7) into word 51
    * - R + 250
+     - Write the isolation beat into word 53
+   * - R + 251
      - Read candidate beat 0 ahead again
    * - Sum tree report + 24
      - Store the MET, MHT and track MET fields as the sums and event-sums
@@ -921,85 +1100,103 @@ candidate beats and the two jet beats.
      - Offer the header, built from the event registers, on an idle bus, or
        queue the record behind the one being sent
    * - Each accepted beat
-     - Drive the next beat (candidate or jet beat from the RAM, sums, status,
-       trailer) and read the stored beat after it
+     - Drive the next beat (candidate, jet or isolation beat from the RAM,
+       sums, status, event sums, trailer) and read the stored beat after it
 
 The header is driven combinationally from the event registers in the release
 cycle, which is how a record released onto an idle bus is offered at slot
 start + L. The RAM read is always one beat ahead and is issued only when a
 beat is accepted, so a stall leaves the RAM output unchanged. Word w of the
 RAM holds record beat w + 1, so the read address is always the accepted beat
-plus one, and words 48 and 49 (the places of the sums and status beats) are
-not used. If the sums beat is needed in the cycle its MET arrives, the MET
-bypasses the sums register. The record CRC is a 256-bit ``ym_crc32`` over each
-accepted beat.
+plus one. Words 48, 49 and 52 (the places of the sums, status and event-sums
+beats) are not used. If the sums beat is needed in the cycle its MET arrives,
+the MET bypasses the sums register. The record CRC is a 256-bit ``ym_crc32``
+over each accepted beat, and the header's version field is ``RecordVersion``
+(0x14).
 
-The jets are kept in the free words of the candidate RAM rather than in three
-register sets of eight jets, which would cost 1568 flops. The RAM has one
-port, so jet beat 1 waits one cycle in a 196-bit register, and the read-ahead
-of candidate beat 0 is repeated after the second jet write, because the jet
-writes come after the first read-ahead. The jet fields are copied with their
-reserved bits cleared.
+The jets and the isolation entries are kept in the free words of the
+candidate RAM rather than in flops, which would cost 2400 flops for the four
+storage slots. The isolation entries ride with the jets (``jets_i.iso``) and need no
+token of their own. The RAM has one port, so jet beat 1 waits one cycle in a
+196-bit register and the isolation beat waits two cycles in a 208-bit
+register. The read-ahead of candidate beat 0 is repeated after the third
+write, because these writes come after the first read-ahead. The jet fields
+and the isolation entries are copied with their reserved bits cleared, and
+isolation entry i is placed in bits 32i + 31 to 32i of beat 54.
 
 Beats are written only after the token of their event, so a lost token cannot
 overwrite the storage of a record still waiting for release. In the same way a
 MET is taken only in the cycle that the watchdog predicts from the sum tree's
 report (``met_due_i``), so a spurious MET valid cannot write the sums of a
-record that is released and waiting for them. When the sums beat is due and
-the label's sums never arrived, the beat is sent all zero with ``sums_lost``.
-The event-sums beat is sent as zero unless the sums beat carried sums, even
-when a late MET arrives between the two beats. The sums, status and event-sums
-beats are built only from the storage slot of the record on the bus, which
-keeps the queue off the path to the output register.
+record that is released and waiting for them. The sums beat carries the sum
+tree's merged ``vtx_missing`` flag as ``chain_vtx_missing`` (bit 182). When
+the sums beat is due and the label's sums never arrived, the beat is sent all
+zero with ``sums_lost``, so ``chain_vtx_missing`` is zero as well. The
+event-sums beat is sent as zero unless the sums beat carried sums, even when a
+late MET arrives between the two beats. The sums, status and event-sums beats
+are built only from the storage slot of the record on the bus, which keeps the
+queue off the path to the output register.
+
 Jets are taken only when ``jets_i.valid`` and the watchdog's ``jet_due_i`` are
 both high, outside the clear cycle, and only for a storage slot whose record
 is not yet released and whose event has the jets' slot. Jets always arrive
 before the release, so a record whose jets were never taken sends both jet
-beats as zero and reads no jet words. A watchdog clear frees every storage
-slot whose record has not been released by T, so its release sends an empty
-record, and keeps the records on the bus, in the queue and released in cycle
-T. ``release_full_o`` is the packer's watchdog token: a release, at slot
-start + L, of a record that is not empty.
+beats and the isolation beat as zero and reads none of their words. An
+unlocked event gets zero isolation entries from the jet unit, and an empty
+record sends a zero isolation beat. A watchdog clear
+frees every storage slot whose record has not been released by T, so its
+release sends an empty record, and keeps the records on the bus, in the queue
+and released in cycle T. ``release_full_o`` is the packer's watchdog token: a
+release, at slot start + L, of a record that is not empty.
 
 Each record has an age counter from its release. From 124 cycles after the
 release on, once a later active slot owns its label, a record on the bus is
 cut and a waiting record is dropped, at most one per cycle, oldest first.
-Records wait in a four-entry queue in release order. A storage slot stays in
-use until the last beat before the trailer is accepted, because the second
-jet beat comes from the RAM. The send-time fields (``sync_error``,
-``dropped_records``, ``prev_truncated``) are latched when a record starts. ``busy_o`` is high while any storage slot is live, a record is
+Records wait in a four-entry queue in release order. A record of 56 beats
+therefore allows 124 - 56 = 68 stall cycles in a burst and 64 - 56 = 8 per
+slot in the long run. A burst of 69 cycles still ends whole, because the
+trailer is on the bus at the deadline, and a burst of 70 cuts the record on
+its isolation beat. A storage slot stays in use until the last beat before
+the trailer is accepted, because the isolation beat comes from the RAM. The
+trailer's ``beats_sent`` is 55 for a whole record. The send-time fields
+(``sync_error``, ``dropped_records``, ``prev_truncated``) are latched when a
+record starts. ``busy_o`` is high while any storage slot is live, a record is
 on the bus or one is queued, and the control unit folds it into
 ``STATUS.busy``.
 
 The candidate beats of each storage slot are a ``ym_ram_1p`` of 64 words of
-256 bits, built from the 64 x 256 RAM macro (50 words are used). The event
-fields, the four sums and event-sums beats (DR-05, DR-15) and the held jet
-beat are flops. The
-assertions check that a beat is stable until accepted, that the queue does not
-overflow, that a token finds its storage free, that beats arrive in order, that
-no RAM is written and read in one cycle or written by the candidate beats and
-the jets at once, that the two jet writes of one event are not overlapped by
-another event's, that a clear frees every storage slot not yet released, and
-that records start in slot order.
+256 bits, built from the 64 x 256 RAM macro (51 words are used). The event
+fields, the four sums and event-sums beats (DR-05, DR-15) and the held jet and
+isolation beats are flops. The assertions of ``ym_out_store`` check that a
+token finds its storage free, that beats arrive in order, that no RAM is
+written and read in one cycle or written by the candidate beats and the jets
+at once, that the three jet and isolation writes of one event are not
+overlapped by another event's, and that a clear frees every storage slot not
+yet released. Those of ``ym_out_egress`` check that a beat is stable until
+accepted, that the queue does not overflow, that a record frees or drops only
+its own storage, and that records start in slot order.
 
 ym_ctrl
 -------
 
 The control unit holds the APB registers, the static settings, the two
 settings banks, the bank switch state and the interrupt status. It
-instantiates ``ym_ctrl_timer`` (slot timer, schedule, ``STATUS.busy`` and the
-sync check) and ``ym_ctrl_counters`` (the 96 drop counters and the event
-counters).
+instantiates ``ym_ctrl_regs`` (the static settings and both banks, with their
+decode, read-back and range check), ``ym_ctrl_timer`` (slot timer, schedule,
+``STATUS.busy`` and the sync check) and ``ym_ctrl_counters`` (the 96 drop
+counters and the event counters).
 
 APB has no wait states out of reset (see Clock and reset). The decode, the
 range check of the merged value, the old register word and the switch-pending
 flag are all registered in the setup phase, so ``pslverr_o`` and the register
-writes of the access phase start from flops. The range check covers the static
-registers and the two banked jet settings, ``JET_SEED_PT`` and
-``JET_CONE_DR2``, which are the only banked registers with a range. A weight
-table word is read in the setup phase, which returns read data in the access
-phase and gives a partial-strobe write the old word to merge with. A write to
-the banks is refused if a switch was pending in either phase, because the
+writes of the access phase start from flops. The range check covers
+``LATENCY``, ``RELOCK``, ``TIMEOUT`` and ``CASCADE_WINDOW``, and the banked
+registers with a range: ``JET_SEED_PT``, ``JET_CONE_DR2`` and the seven
+isolation settings from ``ISO_E_PT`` to ``ISO_TAU_INNER_DR2``. It compares
+only the field bits of the merged word, so reserved bits written as ones never
+cause a refusal. A weight table word is read in the setup phase, which returns
+read data in the access phase and gives a partial-strobe write the old word to
+merge with. A write to the banks is refused if a switch was pending in either phase, because the
 staging bank can flip between them.
 
 The bank switch has three flags. ``COMMIT`` sets the switch pending. The
@@ -1029,6 +1226,8 @@ at the next phase 0, or in the next cycle when the timer is stopped. The timer
 reports ahead of time whether the next cycle is phase 0 or stopped, so the
 pulse needs no decode of its own. At the clear, every read-out older than one
 cycle is forgotten, so the tokens of lost events are never predicted again.
+The isolation sums travel with the jets, so the jet token at R + 248 covers
+them and the watchdog has no token of its own for them.
 
 The accounting keeps eight entries, indexed by slot modulo 8, from the
 aligner's token to the release, because up to five events are in flight from
@@ -1044,9 +1243,9 @@ The storage is flops: the static register set, two ``ym_bank_t`` banks and 96
 counters of 16 bits. The assertions check the APB phases and address
 stability, that static settings change only while disabled and idle, that the
 registers of the active bank do not change, that a take comes only while a
-switch is pending, and that a pending switch refuses bank writes. The timer
-checks the latency range, the pending count and single-cycle read-out and
-release pulses.
+switch is pending, that a pending switch refuses bank writes, and that every
+accepted settings write is in range. The timer checks the latency range, the
+pending count and single-cycle read-out and release pulses.
 
 Storage
 =======
