@@ -315,8 +315,11 @@ one that starts at T. The lock, the expected number, the buffers and the
 frames not yet read out are kept. The control unit drives ``clear_carry_i``
 with the objects of the lost events, and the aligner adds it to ``received``
 and ``dropped`` of every link, enabled or not, in the token formed at each
-cut, saturating at 4095. Both sums are formed before the used contribution
-selects ``dropped``, which keeps them off the vote path.
+cut, saturating at 4095. Each link forms both sums for either value of the
+word that arrives with the cut, and that word only selects one. The token
+register holds the link's remaining count in ``dropped``, and the registered
+use decision replaces it with ``received`` for an unused link as the token
+leaves, so the vote never sits in front of the 72 ``dropped`` bits.
 
 The assertions check the token's timing against the read-out, that lanes are
 valid only inside the read window, only for used contributions and never
@@ -1235,7 +1238,10 @@ R + 2 to the release at R + 284. Each holds the received count of every link and
 objects not yet dropped, which start as received minus the token's dropped
 count and fall with every decode and cap report while the event is the newest
 one. At the clear the received counts of the lost events are added to the
-carry, which the aligner adds to the token it forms at its next cut. The stale
+carry, which the aligner adds to the token it forms at its next cut. The carry
+takes the lost count as one sum of the running sum, the release, the align and
+the replaced entry, formed with and without an align, so no add waits on
+another. The stale
 counts are summed three cycles later, once the reports of cycle T are in, and
 go to the counters as one report per link.
 

@@ -22,7 +22,7 @@ module ym_align_link
     input logic               clear_i,
     input logic [RegionW-1:0] region_i,
 
-    // Read-out: word read, then the cut of the region one cycle later
+    // Read-out: word read, then the cut of the region one cycle later, with the carry added
     input  logic                    read_i,
     input  logic      [ IndexW-1:0] read_index_i,
     input  logic      [RegionW-1:0] read_region_i,
@@ -30,6 +30,7 @@ module ym_align_link
     output logic      [ EventW-1:0] peek_event_o,
     input  logic                    cut_i,
     input  logic      [RegionW-1:0] cut_region_i,
+    input  logic      [ CountW-1:0] carry_i,
     output logic                    cut_done_o,
     output ym_fault_t               cut_fault_o,
     output logic      [ CountW-1:0] cut_objects_o,
@@ -88,7 +89,11 @@ module ym_align_link
   logic                       cut_own;
   logic                       cut_inc_frame;
   logic                       cut_inc_any;
-  logic      [     StatusW:0] received_sum;
+  logic                       cut_inc_pending;
+  logic      [   StatusW+1:0] received_sum;
+  logic      [   StatusW+1:0] received_sum_inc;
+  logic      [   StatusW+1:0] pending_sum;
+  logic      [   StatusW+1:0] pending_sum_inc;
 
   logic                       write;
   logic      [     AddrW-1:0] write_addr;
@@ -111,6 +116,11 @@ module ym_align_link
 
   function automatic logic [StatusW-1:0] saturating_inc(input logic [StatusW-1:0] value);
     return (value == '1) ? value : value + 1'b1;
+  endfunction
+
+  // Clamp a sum at the status maximum
+  function automatic logic [StatusW-1:0] clamp(input logic [StatusW+1:0] value);
+    return (value[StatusW+1:StatusW] != '0) ? '1 : value[StatusW-1:0];
   endfunction
 
   assign in_frame = frame_q.active;
@@ -243,9 +253,18 @@ module ym_align_link
   assign cut_objects_o = cut_inc_frame ? saturating_inc(
       region_q[cut_region_i].received
   ) : region_q[cut_region_i].received;
-  assign received_sum = region_q[cut_region_i].received + pending_q + (StatusW + 1)'(cut_inc_any);
-  assign cut_received_o = received_sum[StatusW] ? '1 : received_sum[StatusW-1:0];
-  assign cut_pending_o = (cut_inc_any && !cut_inc_frame) ? saturating_inc(pending_q) : pending_q;
+
+  // Add the carry to both counts for either value of the word at the cut. That word is known only
+  // late in the cycle, so it selects a sum here instead of rippling through two saturating adds.
+  assign cut_inc_pending = cut_inc_any && !cut_inc_frame;
+  assign received_sum = (StatusW + 2)'(region_q[cut_region_i].received) +
+      (StatusW + 2)'(pending_q) + (StatusW + 2)'(carry_i);
+  assign received_sum_inc = (StatusW + 2)'(region_q[cut_region_i].received) +
+      (StatusW + 2)'(pending_q) + (StatusW + 2)'(carry_i) + 1'b1;
+  assign pending_sum = (StatusW + 2)'(pending_q) + (StatusW + 2)'(carry_i);
+  assign pending_sum_inc = (StatusW + 2)'(pending_q) + (StatusW + 2)'(carry_i) + 1'b1;
+  assign cut_received_o = cut_inc_any ? clamp(received_sum_inc) : clamp(received_sum);
+  assign cut_pending_o = cut_inc_pending ? clamp(pending_sum_inc) : clamp(pending_sum);
 
   // Buffer
   assign write_addr = buffer_addr(frame_q.region, rx_i.obj_index);

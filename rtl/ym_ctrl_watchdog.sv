@@ -111,12 +111,17 @@ module ym_ctrl_watchdog
   tag_t                                              report_tag;
   logic         [     NumEvents-1:0]                 released;
   logic         [     NumEvents-1:0]                 lost;
-  event_index_t                                      release_index;
   link_counts_t                                      release_received;
   link_counts_t                                      overwritten_received;
   link_counts_t                                      align_added;
   logic         [      NumLinks-1:0][ CarrySumW-1:0] flight_sum_q;
   logic         [      NumLinks-1:0][ CarrySumW-1:0] lost_sum;
+  link_counts_t                                      carry_kept;
+  logic         [      NumLinks-1:0][   CarrySumW:0] carry_sum;
+  logic         [      NumLinks-1:0][   CarrySumW:0] carry_sum_align;
+  logic         [     NumEvents-1:0]                 release_hit;
+  logic         [     NumEvents-1:0]                 replace_hit;
+  link_counts_t                                      replaced_received;
 
   // Report pipeline
   logic         [NumReportPorts-1:0][  NumLinks-1:0] report_hit_q;
@@ -283,15 +288,25 @@ module ym_ctrl_watchdog
   // objects lost in a clear are that sum less the release and plus the align
   // of the clear cycle. An adder tree over all eight entries in the clear
   // cycle missed the clock. An align onto an entry still in flight, which only
-  // a corrupted token slot can cause, replaces that entry's count.
-  assign release_index = sched_i.emit_slot[EventIndexW-1:0];
+  // a corrupted token slot can cause, replaces that entry's count. The hits
+  // hold every condition, so the token's slot passes one gate of high fan-out
+  // on its way to the sums.
+  always_comb begin
+    for (int unsigned e = 0; e < NumEvents; e++) begin
+      release_hit[e] = released[e] && event_valid_q[e];
+      replace_hit[e] = align_index == event_index_t'(e) && event_valid_q[e] && !released[e];
+    end
+  end
 
   always_comb begin
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      release_received[l] = (sched_i.emit && event_valid_q[release_index]) ?
-          event_received_q[release_index][l] : '0;
-      overwritten_received[l] = (align && event_valid_q[align_index] &&
-          !released[align_index]) ? event_received_q[align_index][l] : '0;
+      release_received[l]  = '0;
+      replaced_received[l] = '0;
+      for (int unsigned e = 0; e < NumEvents; e++) begin
+        release_received[l] |= release_hit[e] ? event_received_q[e][l] : '0;
+        replaced_received[l] |= replace_hit[e] ? event_received_q[e][l] : '0;
+      end
+      overwritten_received[l] = align ? replaced_received[l] : '0;
       align_added[l] = align ? align_received[l] : '0;
       lost_sum[l] = flight_sum_q[l] + CarrySumW'(align_added[l]) -
           (CarrySumW'(release_received[l]) + CarrySumW'(overwritten_received[l]));
@@ -377,7 +392,21 @@ module ym_ctrl_watchdog
     end
   end
 
-  // The aligner takes the carry in its cut, the cycle after a read-out start
+  // The aligner takes the carry in its cut, the cycle after a read-out start. The lost count is
+  // added to the carry as one sum of all its terms, and the sums with and without an align are
+  // formed apart, because the lost sum, a second add and the align gating in series missed the
+  // clock. The running sum never falls below the release and the replaced entry, so no form wraps.
+  always_comb begin
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      carry_kept[l] = cut_q ? '0 : carry_q[l];
+      carry_sum[l] = (CarrySumW + 1)'(carry_kept[l]) + (CarrySumW + 1)'(flight_sum_q[l]) -
+          (CarrySumW + 1)'(release_received[l]);
+      carry_sum_align[l] = (CarrySumW + 1)'(carry_kept[l]) + (CarrySumW + 1)'(flight_sum_q[l]) +
+          (CarrySumW + 1)'(align_received[l]) - (CarrySumW + 1)'(release_received[l]) -
+          (CarrySumW + 1)'(replaced_received[l]);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cut_q   <= 1'b0;
@@ -385,8 +414,13 @@ module ym_ctrl_watchdog
     end else begin
       cut_q <= sched_i.readout;
       for (int unsigned l = 0; l < NumLinks; l++) begin
-        carry_q[l] <= saturate((CarrySumW + 1)'(cut_q ? '0 : carry_q[l]) +
-                               (CarrySumW + 1)'(clear_q ? lost_sum[l] : '0));
+        if (!clear_q) begin
+          carry_q[l] <= carry_kept[l];
+        end else if (align) begin
+          carry_q[l] <= saturate(carry_sum_align[l]);
+        end else begin
+          carry_q[l] <= saturate(carry_sum[l]);
+        end
       end
     end
   end

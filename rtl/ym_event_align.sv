@@ -96,7 +96,6 @@ module ym_event_align
   logic       [ NumLinks-1:0][  CountW-1:0] cut_objects;
   logic       [ NumLinks-1:0][ StatusW-1:0] cut_received;
   logic       [ NumLinks-1:0][ StatusW-1:0] cut_pending;
-  logic       [ NumLinks-1:0][ StatusW-1:0] pending_carry;
 
   logic       [ NumLinks-1:0]               good;
   logic       [ NumLinks-1:0][  AgreeW-1:0] agree;
@@ -126,6 +125,7 @@ module ym_event_align
   logic       [ NumLinks-1:0]               used_q;
   logic                                     token_valid_q;
   token_t                                   token_q;
+  logic       [ NumLinks-1:0]               token_used_q;
   logic                                     switch_take_q;
   logic                                     late_commit_q;
   report_e    [ NumLinks-1:0]               report_kind_q;
@@ -133,16 +133,8 @@ module ym_event_align
   drop_t      [ NumLinks-1:0]               report;
   logic       [ NumLinks-1:0]               lane_used;
 
-  // Add a count with saturation at the status maximum
-  function automatic logic [StatusW-1:0] add_saturating(input logic [StatusW-1:0] count,
-                                                        input logic [CountW-1:0] increment);
-    logic [StatusW:0] sum;
-    sum = {1'b0, count} + (StatusW + 1)'(increment);
-    return sum[StatusW] ? '1 : sum[StatusW-1:0];
-  endfunction
-
   // Fields that other units use
-  logic unused_inputs;
+  logic                                     unused_inputs;
   assign unused_inputs = ^{
           sched_i.emit,
           sched_i.emit_slot,
@@ -266,6 +258,7 @@ module ym_event_align
         .peek_event_o   (peek_event[l]),
         .cut_i          (cut_q),
         .cut_region_i   (cut_region_q),
+        .carry_i        (clear_carry_i[l]),
         .cut_done_o     (cut_done[l]),
         .cut_fault_o    (cut_fault[l]),
         .cut_objects_o  (cut_objects[l]),
@@ -335,11 +328,8 @@ module ym_event_align
       (take_winner ? |(winner & after_q) : expected_after_q);
   assign switch_late = switch_take && !(take_winner ? |(winner & named_q) : expected_named_q);
 
-  // Token and link status, with the objects of events lost to a clear added at every cut
-  for (genvar l = 0; l < NumLinks; l++) begin : g_carry
-    assign pending_carry[l] = add_saturating(cut_pending[l], clear_carry_i[l]);
-  end
-
+  // Token and link status. The links add the objects of events lost to a clear at every cut, and
+  // dropped holds the count of a used link until the token leaves.
   always_comb begin
     token_d             = '0;
     token_d.event_num   = locked_d ? expected_new : '0;
@@ -363,8 +353,8 @@ module ym_event_align
           report_kind_d[l]               = ReportRejected;
         end
       end
-      token_d.link[l].received = add_saturating(cut_received[l], clear_carry_i[l]);
-      token_d.link[l].dropped  = used[l] ? pending_carry[l] : token_d.link[l].received;
+      token_d.link[l].received = cut_received[l];
+      token_d.link[l].dropped  = cut_pending[l];
     end
   end
 
@@ -380,6 +370,7 @@ module ym_event_align
       used_q         <= '0;
       token_valid_q  <= 1'b0;
       token_q        <= '0;
+      token_used_q   <= '0;
       switch_take_q  <= 1'b0;
       late_commit_q  <= 1'b0;
       report_kind_q  <= {NumLinks{ReportNone}};
@@ -392,6 +383,7 @@ module ym_event_align
       if (cut_q) begin
         used_q         <= used;
         token_q        <= token_d;
+        token_used_q   <= used;
         winner_event_q <= winner_event;
         expected_new_q <= expected_new;
         report_kind_q  <= report_kind_d;
@@ -454,8 +446,17 @@ module ym_event_align
   // otherwise sit in front of the lane registers, and it missed the clock there.
   assign lane_used = used_q;
 
+  // Pick dropped with the registered decision as the token leaves, because the vote in front of
+  // the 72 dropped bits missed the clock. The token still leaves at R + 2.
+  always_comb begin
+    token_o = token_q;
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      token_o.link[l].dropped = token_used_q[l] ? token_q.link[l].dropped :
+          token_q.link[l].received;
+    end
+  end
+
   assign token_valid_o = token_valid_q;
-  assign token_o = token_q;
   assign switch_take_o = switch_take_q;
   assign late_commit_o = late_commit_q;
   assign locked_o = locked_q;
