@@ -372,8 +372,10 @@ def main():
         print(f"draw: shuf --random-source={source} drew {len(picked)} {kind} lines")
         drawn.extend(picked)
 
-    # Number the new rows after the old ones, in file order
-    first_id = 1 + max((int(row["id"][1:]) for row in old_rows), default=0)
+    # Number the new rows after every id the table has used, rows that left it included
+    used = [int(row["id"][1:]) for row in old_rows]
+    used += [int(number) for line in comments for number in re.findall(r"\bM(\d+)\b", line)]
+    first_id = 1 + max(used, default=0)
     drawn.sort(key=lambda entry: (entry[0], entry[1]))
     command = " ".join(["scripts/mutants/draw.py", "--seed", args.seed, "--units", *args.units,
                         "--control", str(args.control), "--datapath", str(args.datapath)])
