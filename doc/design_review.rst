@@ -392,4 +392,4 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - minor
      - The specification states the 19-bit range. The distance units add the
        squares in 19 bits.
-     - ``ym_jet_cluster`` (far candidates)
+     - ``ym_jet_cluster`` (random and clamped distances), ``iso_random``
