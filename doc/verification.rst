@@ -253,8 +253,11 @@ a correct CRC. A frame plan adds one fault.
 
 The objects come from the case files of ``dv/tests/cases``, made by
 ``dv/tests/gen_events.py`` (``full``, ``random``, ``seam``, ``saturated`` and
-the four jet files below). Each pass through a case file rotates the objects
-by 409 phi counts, so a long test keeps finding new angles.
+the jet and isolation files below). Each pass through a case file rotates the
+objects by 409 phi counts, so a long test keeps finding new angles. About a
+third of the clusters carry the em bit. The bits are drawn from a generator of
+their own, so the other fields of the older case files did not change when the
+bit was added.
 
 The jet files are shaped so that the cases happen among the candidates, which
 is what the jets see, and not only among the objects sent.
@@ -293,13 +296,45 @@ cluster, adds to its pile-up sum or claims a muon. Each track's weighted pT is
 then its own pT, each muon's too, and each cluster's is its pT times 111/128
 (the zone 3 byte of weight table word 0), which the generator solves for.
 
+The isolation files place the seeds and their neighbours in the same way.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case file
+     - Events
+   * - ``iso``
+     - 60 light events with up to five electrons (a track on the vertex with
+       an em cluster of about its pT on top of it), up to five photons (em
+       clusters at \|eta\| 1000 or above), up to four hard tracks for taus,
+       two to eight soft objects within 200 counts of each seed, and in one
+       event in eight a bunch of five to seven saturated tracks
+   * - ``iso_edges``
+     - 30 events in five patterns, built for the settings of ``iso_edges``:
+       seeds at each threshold and a count below it, neighbours at the inner
+       bound, below it, inside the cone and at the cone for every kind, five
+       electrons, five photons and four taus, events without a seed, and six
+       saturated electrons and six saturated taus close together
+   * - ``iso_seam``
+     - 24 events in four patterns: a tau and an electron within 10 counts of
+       the seam and a photon at phi 4093, each with neighbours across it at
+       the bounds of the reset settings, and taus at eta 2047 and -2047 with
+       objects at -2048 beside them
+
+In ``iso_edges`` the tracks sit on the vertex, so a track's weighted pT is its
+pT. An electron's cluster has exactly the pT of its track, so its residual is 0
+and it adds nothing to any sum. Photons sit at eta 1600 with no track within
+256 counts, so their weight is 111 as in ``jets_ties``, and their neighbours
+are muons, which neither enter a pile-up sum nor get claimed.
+
 Upstream neighbour, consumer and APB master
 -------------------------------------------
 
 When the chain position is above 0, ``ym_cascade_src`` sends one partial per
-slot inside the window. One partial in twenty has ``incomplete`` set and one
-in twenty ``saturated``, and each of its sums is pushed close to its limit one
-time in twenty so that the merge saturates. Each partial also carries track
+slot inside the window. One partial in twenty has ``incomplete`` set, one
+in twenty ``saturated`` and one in five ``vtx_missing``, and each of its sums
+is pushed close to its limit one time in twenty so that the merge saturates. Each partial also carries track
 sums, and one in twenty arrives with its track pT sum at full scale and
 ``trk_saturated`` set. The ``cascade_chain`` test also
 sends partials that are early, late, wrongly numbered, doubled, or that land
@@ -315,12 +350,14 @@ specification. It steps once per clock edge with the sampled inputs and models
 the timer, the six receivers, the aligner with its lock and accounting, the
 register file with both banks, and the cascade windows. At each read-out it
 computes the event in one call (decode, cuts, collections, linking, weights,
-momenta, vertex bits, local and track sums and jets) and files the expected
-record. The record takes
+momenta, vertex and em bits, local and track sums, jets and isolation sums) and
+files the expected record. The record takes
 its merged sums and MET when the event's cascade window settles, and its
 send-time fields when the port sends it. The jets are formed from the record's
 own candidate beats with the settings of the event's bank, by
-``cluster_jets``, which the tests can also call. ``jets_of_slot`` returns the
+``cluster_jets``, which the tests can also call. The isolation beat is formed
+in the same way by ``iso_beat`` in ``dv/tlm/ym_model_iso_pkg.sv``, which the
+isolation switch checks call with the testbench's own settings. ``jets_of_slot`` returns the
 expected jets of a recent slot, and the scoreboard's ``check_jets`` compares
 the jet unit's output with them in a cycle where its token is set. It returns
 the expected response of each APB access phase, and predicts ``IRQ_STATUS``
@@ -356,8 +393,8 @@ every test.
 * In each whole, locked record that passed, the jet beats equal the jets that
   the testbench forms again from the record's own candidate slots with the
   event's settings, and the jet cover points are set on the way. In the
-  cycle of each jet token that the model expects, the jet unit's output equals
-  the model's jets.
+  cycle of each jet token that the model expects, the jet unit's output,
+  isolation entries included, equals the model's jets.
 * In each whole record, received equals used plus dropped for each link,
   and the local sums equal the sums of the candidates' px and py.
 * In each whole record, the ``vertex`` bit and weight of every charged
@@ -373,29 +410,51 @@ every test.
   up to the dropped fields of its records.
 
 ``dv/tests/check_records.py`` then reads the dump and checks, without the
-model, the CRC of each record against zlib, the trailer's count and truncated
-flag, each candidate's px and py within 2 LSB of pT cos(phi) and pT sin(phi),
-and the MET, MHT and track MET within 2 LSB of atan2 and within 1.27% + 1 of
-the hypot. It also forms the jets of every whole, locked record again with
-NumPy from that record's candidate beats and compares every field of the eight
-jet entries with the jet beats. From those jets it forms the HT sums for the
-event's HT settings and compares them with the local HT of the event-sums
-beat, and, where no partial was merged, with the merged HT sums. In the same
-record it finds the vertex candidates again: the charged candidates with
-weight 128 and the claimed muons whose z0 lies within ``PV_DZ`` of the
-header's ``vtx_z0``. Every candidate's ``vertex`` bit must match, every charged
-candidate's weight must follow the same window, and the pT, px and py of the
-vertex candidates must add up to the local track pT sum of the event-sums
-beat and, where no partial was merged, to the merged track sums, with
-``trk_saturated`` clear. Ahead of each record the scoreboard writes a line
-``J <jet_seed_pt> <jet_cone_dr2> <jets_lost> <ht_jet_pt> <ht_jet_eta>
-<pv_dz>`` with the event's settings, where ``jets_lost`` is 1 for a record
-whose jet token was removed and whose jet beats must then be zero. A record
-without that line is checked with the reset values of the jet and HT settings.
-A record without ``pv_dz`` takes the ``vertex`` bits of its claimed muons as
-sent and skips their window test, and the script prints how many records it
-checked in either way. It ends with the worst angle and magnitude errors of
-the MET, MHT and track MET.
+model, the CRC of each record against zlib over the beats before the trailer,
+the record length of at most 56 beats, the version 0x14, the trailer's count
+(55 for a whole record) and truncated flag, each candidate's px and py within
+2 LSB of pT cos(phi) and pT sin(phi), and the MET, MHT and track MET within
+2 LSB of atan2 and within 1.27% + 1 of the hypot. It also forms the jets of
+every whole, locked record again with NumPy from that record's candidate beats
+and compares every field of the eight jet entries with the jet beats. From
+those jets it forms the HT sums for the event's HT settings and compares them
+with the local HT of the event-sums beat, and, where no partial was merged,
+with the merged HT sums. In the same record it finds the vertex candidates
+again: the charged candidates with weight 128 and the claimed muons whose z0
+lies within ``PV_DZ`` of the header's ``vtx_z0``. Every candidate's ``vertex``
+bit must match, every charged candidate's weight must follow the same window,
+and the pT, px and py of the vertex candidates must add up to the local track
+pT sum of the event-sums beat and, where no partial was merged, to the merged
+track sums, with ``trk_saturated`` clear.
+
+The script picks the isolation seeds of each whole, locked record from its
+candidate slots in slot order, by ``ctype``, ``vertex``, ``em`` and the
+event's seed thresholds, up to three electrons, three photons and two taus.
+For each seed it adds the ``pt`` of every other slot with ``pt`` > 0 and
+INNER <= dR2 < CONE, with dR2 formed as for the jets, and compares the sum
+(saturated at 65535 with ``ovf``), the seed slot and the kind of every entry
+of the isolation beat, unused entries included. The isolation beat must be
+zero in an empty or unlocked record and in a record whose jets were lost. The
+``em`` bit may be set only on charged and neutral candidates, and a charged
+candidate with ``em`` set needs a neutral candidate with ``em`` set in the
+same record, because the cluster it linked to is in the record. The script
+prints the number of isolation entries it checked by kind and how many had
+``ovf`` set.
+
+Ahead of each record the scoreboard writes a line with the event's settings:
+
+.. code-block:: text
+
+   J <jet_seed_pt> <jet_cone_dr2> <jets_lost> <ht_jet_pt> <ht_jet_eta> <pv_dz> <iso_e_pt> <iso_g_pt> <iso_tau_pt> <iso_eg_cone_dr2> <iso_eg_inner_dr2> <iso_tau_cone_dr2> <iso_tau_inner_dr2>
+
+``jets_lost`` is 1 for a record whose jet token
+was removed, whose jet and isolation beats must then be zero. A record without
+that line, or with a shorter line that ends after ``jets_lost``,
+``ht_jet_eta`` or ``pv_dz``, is checked with the reset values of the settings
+it lacks. A record without ``pv_dz`` takes the ``vertex`` bits of its claimed
+muons as sent and skips their window test. The script prints how many records
+it checked in each of these ways, and it ends with the worst angle and
+magnitude errors of the MET, MHT and track MET.
 
 Top-level tests
 ===============
@@ -411,7 +470,9 @@ Unless the table says otherwise, a test runs 80 events at L = 384, chain
 position 2 with a window of 20, 10% random stalls and the ``random`` case
 file. Both banks then hold the reset jet settings (``JET_SEED_PT`` 20 and
 ``JET_CONE_DR2`` 65536), except the second bank of the commit and watchdog
-switch tests, which holds 40 and 40000.
+switch tests, which holds 40 and 40000, and the reset isolation settings,
+except in the isolation tests. Every test ends by printing the number of
+isolation entries it checked.
 
 .. list-table::
    :header-rows: 1
@@ -604,11 +665,14 @@ switch tests, which holds 40 and 40000.
      - The records before the named event keep the old HT settings, the named
        event (or the next one with ``late_commit``) takes the new ones
    * - ``backpressure_budget``
-     - 70 events, no random stalls. A burst of 69 stall cycles on one record,
-       then 9 stall cycles on each of the next eight. Bursts of 70 and 71
+     - 70 events, no random stalls. A burst of 68 stall cycles on one record,
+       then 8 stall cycles on each of the next eight. Bursts of 69 and 70
        cycles, then one of 190 cycles
-     - No cut within the budget, none at 70 cycles (the trailer is on the bus
-       at the check), a cut at 71 cycles, a cut and a drop at 190 cycles
+     - No cut within the budget, none at 69 cycles (the trailer is on the bus
+       at the check), a cut at 70 cycles, the first burst that cuts a
+       56-beat record, and a cut and a drop at 190 cycles. The testbench
+       checks the planned outcome of each burst against the trailer's
+       ``truncated`` bit and the drop count
    * - ``trkmet_random``
      - 120 events. ``PV_DZ`` drawn at random (mostly 0 to 120, also 0, 41
        and 1023) and switched every 12 slots, every third switch committed
@@ -643,6 +707,56 @@ switch tests, which holds 40 and 40000.
        frame with no object
      - ``vtx_missing`` and ``DEFAULT_Z0`` as the vertex, with tracks at
        \|dz\| 40 (inside) and 41 (outside) around every ``DEFAULT_Z0``
+   * - ``iso_random``
+     - 120 events of the ``iso`` case file. The seven isolation settings
+       drawn at random (thresholds mostly 1 to 120, cones mostly up to 80000,
+       inner bounds below, at and past the cone, and the limits now and then)
+       and switched every 12 slots, every third switch committed after the
+       named read-out
+     - Every isolation entry of every record against the model, the
+       isolation output of the jet unit at its token, the em bit of every
+       candidate, and the records around each switch against the bench's own
+       settings
+   * - ``iso_edges``
+     - 60 events of the ``iso_edges`` case file with the settings it is
+       built around (100, 80 and 150 for the thresholds, 2500 and 100 for
+       the electron and photon bounds, 10000 and 400 for the tau bounds).
+       From slot 20 an inner bound of 0 and a tau inner bound equal to its
+       cone, from slot 40 thresholds of 1, an inner bound past the cone and
+       the widest tau cone. Range probes of the seven settings at slot 4
+     - A seed exactly at each threshold taken and one a count below left out,
+       a neighbour at dR2 equal to the inner bound counted and one at the cone
+       bound left out, an inner bound of 0 that leaves out only the seed, an
+       inner bound at or past the cone that gives 0, more seeds of each kind
+       than its quota, events without a seed, and sums past 65535 with
+       ``ovf``. The test fails unless every one of these cases was reached.
+       Values 0 and past 261121 are refused, reserved bits around an in-range
+       value are ignored and read back as zero, and the range is checked after
+       a byte merge
+   * - ``iso_seam``
+     - 48 events of the ``iso_seam`` case file, \|eta\| cuts of 2047, the
+       reset isolation settings and no phi rotation between passes
+     - Electrons, photons and taus within 10 counts of the seam with
+       neighbours across it at the inner and cone bounds, taus at eta 2047
+       and -2047 with neighbours at both bounds, objects at -2048 that the
+       cut drops, and a neighbour 4094 counts away in eta that the clamp
+       leaves out
+   * - ``iso_switch``
+     - 60 events of the ``iso`` case file, four commits of the isolation
+       settings alone, two in the named slot and two after its read-out
+     - The records before the named event keep the old settings and the named
+       event (or the next one, with ``late_commit``) takes the new ones. The
+       testbench forms each isolation beat again from the record's own
+       candidates with its own copy of both settings, and requires a record
+       around each switch that they tell apart
+   * - ``iso_watchdog``
+     - 60 events of the ``iso`` case file, L = 414, the link token of slots
+       11 and 31 removed, so each clear falls 190 cycles after the read-out of
+       slots 10 and 30, inside their jet loop and between their isolation
+       requests
+     - The event caught in its jet loop sends an empty record with a zero
+       isolation beat, and the first event read out after the clear sends a
+       whole record with isolation entries that equals the model's
 
 Reduced configuration
 =====================
@@ -686,8 +800,20 @@ partials were merged, so a lost or late partial leaves out its track sums
 together with the other two sets and sets ``incomplete``. The track MET is
 held to the MHT's rules, ``trk_saturated`` must never be set, and every
 ``cascade_o`` transfer must carry the record's merged sums of all three sets
-and its four flags. A chain test fails when no vertex candidate or no nonzero
+and its five flags. A chain test fails when no vertex candidate or no nonzero
 track MET was seen.
+
+The header's ``vtx_missing`` must equal that of the status beat and, in every
+test, must be set exactly when the member's vertex link was disabled, silent
+or sent a frame with no object for the event. The sums beat's
+``chain_vtx_missing`` must be the OR of the header flags of the members whose
+partials were merged, from the member where the chain last restarted down to
+this one, and the transfer's ``vtx_missing`` must equal it. A member whose
+upstream partial was lost or late therefore shows only its own flag, with
+``incomplete`` set. The isolation entries of every record are compared with
+the model by the scoreboard and checked again by ``check_records.py`` on the
+chain's dump, and the testbench counts the entries of each kind and those with
+``ovf`` set on each member.
 
 .. list-table::
    :header-rows: 1
@@ -705,7 +831,12 @@ track MET was seen.
      - 80 + 40
      - Every object of every link at pT 0x3FFF, first with ``SAT_POLICY`` 0
        on every member (largest merged sum 8 x 96 x 16383, every track inside
-       the reset ``PV_DZ`` of 40), then with a mix of drop and keep
+       the reset ``PV_DZ`` of 40), then with a mix of drop and keep. About
+       half of the clusters carry ``em``, and in the slots whose objects point
+       one way the first four tracks of link 1 link to a cluster, so the
+       records hold electron, photon and tau seeds at the reset isolation
+       settings. The test fails unless every kind is seen and every member
+       sends isolation sums with ``ovf`` set
    * - ``chain_faults``
      - 128
      - W = 24, 31 hop faults (lost, late by 1 to 4 cycles, on the close,
@@ -720,6 +851,14 @@ track MET was seen.
      - A different L on each member, first 352, 418, 398, 423, 425, 487,
        508 and 492 with W = 16, then 384, 404, 406, 374, 373, 384, 370 and 399
        with W = 8, no stalls
+   * - ``chain_vtx_missing``
+     - 64 + 24
+     - Every vertex frame carries a vertex except the planned ones, which are
+       silent or empty on one or two members in 9 of every 16 slots (the
+       head, the tail and members between). In the same slots one partial is
+       late by 1 or 2 cycles below a missing vertex or on the member that lost
+       it, one is lost into a member whose own vertex is missing, and one lands
+       on the close. The second run disables the vertex link of member 3
 
 In ``chain_mixed_latency`` the testbench predicts, from each member's L and
 W, where every partial lands against the next member's window, prints that
@@ -731,6 +870,10 @@ partials into members 3 and 6 after the close (by 17 cycles and 1 cycle), so
 the chain restarts at both. Each late partial is discarded at the next event,
 except the last one, which stays held, so ``CASCADE_DISCARDS`` of those members
 must equal the number of late partials minus one.
+
+``chain_vtx_missing`` fails unless it saw records with ``vtx_missing`` set,
+records below them with only ``chain_vtx_missing``, a restarted member that
+left out an upstream ``vtx_missing`` and a restarted member with its own.
 
 Watchdog checks
 ===============
@@ -907,12 +1050,12 @@ and the unit tests whose stimulus is built for it.
    * - ``c_stall_at_budget``
      - A record whose storage is needed finishes exactly 123 cycles after its
        release and is not cut
-     - Top-level ``backpressure_budget`` (a burst of 69 stall cycles, then 9
+     - Top-level ``backpressure_budget`` (a burst of 68 stall cycles, then 8
        per slot)
    * - ``c_trailer_at_check``
      - The trailer is on the bus in the cycle of the check, 124 cycles after
        the release, and the record is not cut
-     - Top-level ``backpressure_budget`` (a burst of 70 stall cycles)
+     - Top-level ``backpressure_budget`` (a burst of 69 stall cycles)
 
 Each case of the Design review has its own cover point, except those already
 named above.
@@ -1114,6 +1257,64 @@ that event's settings, and from its own commits, range probes and upsets.
      - Writes of 0, the largest value and all ones are taken by
        both ``HT_JET_PT`` and ``HT_JET_ETA``
      - Top-level ``ht_mht_edges``
+
+The isolation cases and the em bit have cover points too. The model sets them
+when it forms the isolation beat of a locked event from its candidates with
+that event's settings, and when it gives a candidate its em bit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Case
+     - Stimulus
+   * - ``c_iso_electron``
+     - An event with an electron seed
+     - Top-level ``iso_random``, ``iso_edges`` and every test with the
+       ``full`` or ``random`` case file
+   * - ``c_iso_photon``
+     - An event with a photon seed
+     - Top-level ``iso_random`` and ``iso_edges``
+   * - ``c_iso_tau``
+     - An event with a tau seed
+     - Top-level ``iso_random``, ``iso_edges`` and every test with objects
+   * - ``c_iso_ovf``
+     - An isolation sum past 65535, sent as 65535 with ``ovf``
+     - Top-level ``iso_edges`` (six saturated electrons and six saturated
+       taus) and ``iso_random``
+   * - ``c_iso_quota_electron``
+     - A fourth electron seed that takes no entry
+     - Top-level ``iso_edges``
+   * - ``c_iso_quota_photon``
+     - A fourth photon seed that takes no entry
+     - Top-level ``iso_edges``
+   * - ``c_iso_quota_tau``
+     - A third tau seed that takes no entry
+     - Top-level ``iso_edges`` and ``iso_random``
+   * - ``c_iso_seed_threshold``
+     - A seed whose ``pt`` equals the threshold of its kind
+     - Top-level ``iso_edges``
+   * - ``c_iso_inner_edge``
+     - A candidate at dR2 equal to a nonzero inner bound is counted
+     - Top-level ``iso_edges`` and ``iso_seam``
+   * - ``c_iso_cone_edge``
+     - A candidate at dR2 equal to the cone bound is left out
+     - Top-level ``iso_edges`` and ``iso_seam``
+   * - ``c_iso_seam``
+     - A counted candidate whose phi difference from its seed wraps at the
+       seam
+     - Top-level ``iso_seam``
+   * - ``c_iso_inner_past_cone``
+     - A seed whose inner bound is at or past its cone, with a sum of 0
+     - Top-level ``iso_edges`` and ``iso_random``
+   * - ``c_em_charged``
+     - A charged candidate whose track linked to a cluster with ``em`` set
+     - Every top-level test with the ``full``, ``random`` or ``iso`` case
+       file
+   * - ``c_em_neutral``
+     - A neutral candidate whose cluster has ``em`` set
+     - Every top-level test with clusters
 
 Formal proofs
 =============

@@ -3,10 +3,11 @@
 CHAIN_BUILD ?= build/chain
 CHAIN_OBJ := $(CHAIN_BUILD)/obj
 CHAIN_BIN := $(CHAIN_OBJ)/Vtb_chain
-CHAIN_DV_FILES := dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/chain/ym_chain_pkg.sv \
+CHAIN_DV_FILES := dv/tlm/ym_model_iso_pkg.sv dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/chain/ym_chain_pkg.sv \
   dv/chain/ym_chain_member.sv dv/chain/tb_chain.sv
 
-CHAIN_TESTS := chain_clean chain_saturated chain_faults chain_latency chain_mixed_latency
+CHAIN_TESTS := chain_clean chain_saturated chain_faults chain_latency chain_mixed_latency \
+  chain_vtx_missing
 
 # Fixed seed per test
 CHAIN_SEED_chain_clean := 201
@@ -14,6 +15,7 @@ CHAIN_SEED_chain_saturated := 202
 CHAIN_SEED_chain_faults := 203
 CHAIN_SEED_chain_latency := 204
 CHAIN_SEED_chain_mixed_latency := 205
+CHAIN_SEED_chain_vtx_missing := 206
 
 .PHONY: chain-build $(addprefix chain-,$(CHAIN_TESTS))
 

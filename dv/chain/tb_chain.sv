@@ -11,6 +11,14 @@ module tb_chain;
   localparam longint CycleLimitPerEvent = 400;
   localparam int SlotTableSize = 64;
   localparam int CleanPvDz[NumMembers] = '{40, 0, 8, 20, 80, 160, 400, 1023};
+  localparam int ElectronTracks = 4;
+
+  // Vertex frame of one member in one slot
+  typedef enum int {
+    VertexSent,
+    VertexSilent,
+    VertexEmpty
+  } ym_vertex_e;
 
   logic                                     clk;
   logic                                     rst_ni;
@@ -133,6 +141,7 @@ module tb_chain;
   int                   cascade_window;
   int                   stall_permille;
   bit            [ 5:0] sat_policy        [NumMembers];
+  bit            [ 5:0] link_enable       [NumMembers];
   bit                   discard_expected  [NumMembers];
   bit                   saturated_traffic;
   bit                   sync_running;
@@ -468,6 +477,7 @@ module tb_chain;
     apb_write(member, AddrChainPos, member);
     apb_write(member, AddrCascadeWindow, cascade_window);
     apb_write(member, AddrSatPolicy, sat_policy[member]);
+    apb_write(member, AddrLinkEnable, link_enable[member]);
     apb_write(member, AddrDefaultZ0, 10'(-7));
     apb_write(member, AddrIrqStatus, 32'h3F);
     apb_read(member, AddrChainPos, rdata);
@@ -524,8 +534,10 @@ module tb_chain;
     return first_event + 16'(slot);
   endfunction
 
-  // Objects at full scale, with tracks, clusters and muons far apart in eta so that none
-  // links or claims, and most of them pointing the same way so that the sums grow
+  // Objects at full scale, with tracks, clusters and muons far apart in eta, and most of them
+  // pointing the same way so that the sums grow. Only the first tracks of link 1 sit among the
+  // clusters when the objects point one way, so that they link to clusters of which about half
+  // carry em and become electron seeds.
   function automatic void saturated_objects(int member, int slot, int link,
                                             ref bit [63:0] objects[$]);
     int count, direction, eta_center;
@@ -538,14 +550,54 @@ module tb_chain;
     for (int index = 0; index < count; index++) begin
       bit [63:0] word = '0;
       int phi = slot % 5 == 4 ? draw.range(0, 4095) : direction + draw.range(-3, 3);
+      bit among_clusters = link == LinkTrk1 && index < ElectronTracks && slot % 5 != 4;
       word[13:0]  = PtSaturated;
-      word[25:14] = 12'(eta_center + draw.range(-100, 100));
+      word[25:14] = 12'((among_clusters ? 1200 : eta_center) + draw.range(-100, 100));
       word[37:26] = 12'(phi);
       word[47:38] = 10'(link == LinkVtx ? 0 : draw.range(-30, 30));
       word[48]    = 1'(draw.range(0, 1));
       word[51:49] = 3'(draw.range(0, 7));
+      if (link == LinkClu0 || link == LinkClu1) word[52] = 1'(draw.range(0, 1));
       objects.push_back(word);
     end
+  endfunction
+
+  // Vertex frames of the vertex test in its first run, where only the planned ones lack a vertex
+  function automatic ym_vertex_e vertex_plan(int slot, int member);
+    if (test_name != "chain_vtx_missing" || slot >= num_events) return VertexSent;
+    case (slot % 16)
+      1, 9: if (member == 3) return VertexSilent;
+      3: if (member == 0) return VertexSilent;
+      5: if (member == 7) return VertexEmpty;
+      6: if (member == 2 || member == 5) return VertexSilent;
+      7: begin
+        if (member == 6) return VertexEmpty;
+        if (member == 1) return VertexSilent;
+      end
+      11: if (member == 0) return VertexEmpty;
+      13: if (member == 1 || member == 4) return VertexSilent;
+      14: if (member == 5) return VertexSilent;
+      default: ;
+    endcase
+    return VertexSent;
+  endfunction
+
+  // Give the vertex test a vertex wherever none is planned missing
+  function automatic void vertex_frame(int slot, int member, ref bit [63:0] objects[$],
+                                       ref ym_frame_plan_t plan);
+    ym_vertex_e vertex = vertex_plan(slot, member);
+    if (test_name != "chain_vtx_missing") return;
+    case (vertex)
+      VertexSilent: begin
+        plan.fault = FrameSilent;
+        $display("tb_chain: slot %0d vertex link of member %0d silent", slot, member);
+      end
+      VertexEmpty: begin
+        objects.delete();
+        $display("tb_chain: slot %0d vertex frame of member %0d empty", slot, member);
+      end
+      default: if (objects.size() == 0) objects.push_back(64'(3) << 49);
+    endcase
   endfunction
 
   // Queue the frames of one slot on every member's links
@@ -564,6 +616,12 @@ module tb_chain;
         plan.gap   = 0;
         if (saturated_traffic) saturated_objects(member, slot, link, objects);
         else cases.objects(case_index, link, phi_offset, objects);
+        if (link == LinkVtx) begin
+          vertex_frame(slot, member, objects, plan);
+          chain.expect_vtx(
+              event_of(slot), member,
+              !link_enable[member][LinkVtx] || plan.fault == FrameSilent || objects.size() == 0);
+        end
         tx[member][link].send_frame(3'(link), event_of(slot), objects, start + plan.skew, plan);
       end
     end
@@ -641,6 +699,15 @@ module tb_chain;
         end
         default: if (slot >= 64 && slot < num_events - 4 && slot % 3 == 0) random_fault(slot);
       endcase
+      "chain_vtx_missing":
+      if (slot < num_events - 4)
+        case (slot % 16)
+          5: delay_partial(slot, 7, 0);
+          9: delay_partial(slot, 5, 2);
+          13: lose_partial(slot, 4);
+          14: delay_partial(slot, 5, 1);
+          default: ;
+        endcase
       "chain_latency":
       case (slot % 3)
         0: delay_partial(slot, NumMembers - 1, 0);
@@ -875,6 +942,7 @@ module tb_chain;
     case_dir = "dv/tests/cases";
     foreach (sat_policy[member]) begin
       sat_policy[member] = '0;
+      link_enable[member] = '1;
       discard_expected[member] = 0;
     end
     case (test_name)
@@ -895,6 +963,7 @@ module tb_chain;
         stall_permille = 0;
         check_offer = 1;
       end
+      "chain_vtx_missing": num_events = 64;
       "chain_mixed_latency": begin
         num_events = 48;
         member_latency = '{352, 418, 398, 423, 425, 487, 508, 492};
@@ -921,6 +990,7 @@ module tb_chain;
           apb_write(index, AddrLatency, member_latency[index]);
           apb_write(index, AddrCascadeWindow, cascade_window);
           apb_write(index, AddrSatPolicy, sat_policy[index]);
+          apb_write(index, AddrLinkEnable, link_enable[index]);
         end
       join_none
     end
@@ -1050,6 +1120,13 @@ module tb_chain;
       second_run(40);
     end
 
+    // Disable the vertex link of member 3, so that it and every member below it lack the vertex
+    if (test_name == "chain_vtx_missing") begin
+      link_enable[3] = 6'h1F;
+      $display("tb_chain: second run with the vertex link of member 3 disabled");
+      second_run(24);
+    end
+
     // Put the members out of step, so that two partials arrive after the close
     if (test_name == "chain_mixed_latency") begin
       member_latency = '{384, 404, 406, 374, 373, 384, 370, 399};
@@ -1111,6 +1188,25 @@ module tb_chain;
     $display(
         "tb_chain: largest merged track sum %0d, %0d track MET angles, worst %.3f LSB from atan2, %0d track MET overflows",
         chain.largest_trk, chain.trkmet_seen, chain.worst_trkmet_angle, chain.trkmet_overflows);
+    $display(
+        "tb_chain: %0d records with vtx_missing, %0d with chain_vtx_missing from up the chain, %0d left out an upstream vtx_missing, %0d restarted on their own",
+        chain.vtx_own, chain.vtx_inherited, chain.vtx_cut_off, chain.vtx_own_restart);
+    $display("tb_chain: %0d isolation entries, %0d electron, %0d photon, %0d tau",
+             chain.iso_entries.sum(), chain.iso_kinds[IsoElectron], chain.iso_kinds[IsoPhoton],
+             chain.iso_kinds[IsoTau]);
+    for (int member = 0; member < NumMembers; member++) begin
+      $display("tb_chain: member %0d: %0d isolation entries, %0d with ovf", member,
+               chain.iso_entries[member], chain.iso_ovf[member]);
+    end
+
+    // Saturated traffic must overflow the isolation sums of every member, with every kind seen
+    if (test_name == "chain_saturated") begin
+      foreach (chain.iso_ovf[member]) if (chain.iso_ovf[member] == 0) ran = 0;
+      for (int kind = IsoElectron; kind <= IsoTau; kind++) if (chain.iso_kinds[kind] == 0) ran = 0;
+    end
+    if (test_name == "chain_vtx_missing" && (chain.vtx_own == 0 || chain.vtx_inherited == 0 ||
+                                             chain.vtx_cut_off == 0 || chain.vtx_own_restart == 0))
+      ran = 0;
     if (chain.ht_jets == 0 || chain.mht_seen == 0) ran = 0;
     if (chain.vertex_candidates == 0 || chain.trkmet_seen == 0) ran = 0;
     if (test_name == "chain_clean" && (chain.ht_below_pt == 0 || chain.ht_beyond_eta == 0)) ran = 0;

@@ -295,6 +295,9 @@ package ym_chain_pkg;
     bit            merged_partial;
     bit            incomplete;
     bit            head;
+    bit            vtx_missing;
+    bit            status_vtx_missing;
+    bit            chain_vtx_missing;
     bit            sent;
     ym_casc_bits_t transfer;
   } ym_member_sums_t;
@@ -303,6 +306,8 @@ package ym_chain_pkg;
     bit              [15:0] event_num;
     ym_member_sums_t        member    [NumMembers];
     bit                     restart   [NumMembers];
+    bit                     vtx_known [NumMembers];
+    bit                     vtx_plan  [NumMembers];
     int                     flag_at;
 
     function new(bit [15:0] number);
@@ -312,6 +317,8 @@ package ym_chain_pkg;
         member[index].present = 0;
         member[index].sent = 0;
         restart[index] = 0;
+        vtx_known[index] = 0;
+        vtx_plan[index] = 0;
       end
     endfunction
   endclass
@@ -342,6 +349,13 @@ package ym_chain_pkg;
     int                      trkmet_overflows;
     longint                  largest_trk;
     real                     worst_trkmet_angle;
+    int                      vtx_own;
+    int                      vtx_inherited;
+    int                      vtx_cut_off;
+    int                      vtx_own_restart;
+    int                      iso_entries        [NumMembers];
+    int                      iso_ovf            [NumMembers];
+    int                      iso_kinds          [         4];
 
     function new();
       errors = 0;
@@ -365,6 +379,15 @@ package ym_chain_pkg;
       trkmet_overflows = 0;
       largest_trk = 0;
       worst_trkmet_angle = 0.0;
+      vtx_own = 0;
+      vtx_inherited = 0;
+      vtx_cut_off = 0;
+      vtx_own_restart = 0;
+      foreach (iso_kinds[kind]) iso_kinds[kind] = 0;
+      foreach (iso_entries[member]) begin
+        iso_entries[member] = 0;
+        iso_ovf[member] = 0;
+      end
       foreach (settings[member]) begin
         settings[member].seed_pt = JetSeedPtDefault;
         settings[member].cone_dr2 = JetConeDefault;
@@ -397,6 +420,13 @@ package ym_chain_pkg;
     function void expect_flag(bit [15:0] event_num, int member);
       ym_chain_event state = entry(event_num);
       if (member < state.flag_at) state.flag_at = member;
+    endfunction
+
+    // Vertex flag that a member's header must show, from the frames sent on its vertex link
+    function void expect_vtx(bit [15:0] event_num, int member, bit missing);
+      ym_chain_event state = entry(event_num);
+      state.vtx_known[member] = 1;
+      state.vtx_plan[member]  = missing;
     endfunction
 
     // Whole record of a locked event
@@ -436,6 +466,18 @@ package ym_chain_pkg;
       sums.merged_partial = sums_beat[178];
       sums.incomplete = sums_beat[179];
       sums.head = sums_beat[180];
+      sums.chain_vtx_missing = sums_beat[182];
+      sums.vtx_missing = beats[BeatHeader][36];
+      sums.status_vtx_missing = beats[BeatStatus][192];
+
+      // Tally the isolation entries as sent
+      for (int index = 0; index < NumIso; index++) begin
+        ym_iso_t iso = ym_iso_t'(beats[BeatIso][32*index+:32]);
+        if (iso.kind == IsoNone) continue;
+        iso_entries[member]++;
+        iso_kinds[iso.kind]++;
+        if (iso.ovf) iso_ovf[member]++;
+      end
 
       // HT of the jets formed again, and the event-sums beat
       ht = record_ht(beats, settings[member]);
@@ -595,6 +637,7 @@ package ym_chain_pkg;
       longint px, py, pt;
       longint ht_px, ht_py, ht_pt;
       longint trk_px, trk_py, trk_pt;
+      bit vtx, vtx_upstream;
       for (int member = 0; member < NumMembers; member++) begin
         ym_member_sums_t sums = state.member[member];
         string name = $sformatf("event %0d member %0d", state.event_num, member);
@@ -652,7 +695,13 @@ package ym_chain_pkg;
         trk_px = 0;
         trk_py = 0;
         trk_pt = 0;
+        vtx = 0;
+        vtx_upstream = 0;
+        for (int other = 0; other < start; other++) begin
+          if (state.member[other].present && state.member[other].vtx_missing) vtx_upstream = 1;
+        end
         for (int other = start; other <= member; other++) begin
+          vtx |= state.member[other].vtx_missing;
           px += state.member[other].cand_px;
           py += state.member[other].cand_py;
           pt += state.member[other].cand_pt;
@@ -723,6 +772,37 @@ package ym_chain_pkg;
           error($sformatf(
                 "%s: incomplete %b, expected %b", name, sums.incomplete, start > 0 || flagged));
         if (sums.incomplete) incomplete_seen++;
+
+        // Check the own vertex flag and the OR of those merged
+        if (sums.status_vtx_missing != sums.vtx_missing)
+          error($sformatf(
+                "%s: vtx_missing %b in the header, %b in the status beat",
+                name,
+                sums.vtx_missing,
+                sums.status_vtx_missing
+                ));
+        if (state.vtx_known[member] && sums.vtx_missing != state.vtx_plan[member])
+          error($sformatf(
+                "%s: vtx_missing %b, the vertex link sent %0s",
+                name,
+                sums.vtx_missing,
+                state.vtx_plan[member] ? "no vertex" : "a vertex"
+                ));
+        if (sums.chain_vtx_missing != vtx)
+          error($sformatf(
+                "%s: chain_vtx_missing %b, expected %b from the headers of members %0d to %0d",
+                name,
+                sums.chain_vtx_missing,
+                vtx,
+                start,
+                member
+                ));
+        if (sums.vtx_missing) vtx_own++;
+        if (vtx && !sums.vtx_missing) vtx_inherited++;
+        if (member > 0 && start == member && sums.incomplete) begin
+          if (vtx_upstream) vtx_cut_off++;
+          if (sums.vtx_missing) vtx_own_restart++;
+        end
         if (abs_sum(sums.merged_px) > largest) largest = abs_sum(sums.merged_px);
         if (abs_sum(sums.merged_py) > largest) largest = abs_sum(sums.merged_py);
         if (sums.merged_pt > largest) largest = sums.merged_pt;
@@ -743,7 +823,8 @@ package ym_chain_pkg;
                      transfer.incomplete != sums.incomplete ||
                      transfer.saturated != sums.saturated ||
                      transfer.ht_saturated != sums.ht_saturated ||
-                     transfer.trk_saturated != sums.trk_saturated) begin
+                     transfer.trk_saturated != sums.trk_saturated ||
+                     transfer.vtx_missing != sums.chain_vtx_missing) begin
           error($sformatf("%s: cascade transfer %h differs from the record", name, sums.transfer));
         end
       end

@@ -1,17 +1,5 @@
 #!/usr/bin/env python3
-"""Independent record checks with floating point, NumPy and zlib.
-
-The dump holds one record after another. A record is a line "R <slot> <beats>"
-followed by one line per beat in hexadecimal, the trailer last. A line
-"J <jet_seed_pt> <jet_cone_dr2> <jets_lost> <ht_jet_pt> <ht_jet_eta> <pv_dz>"
-in decimal may stand before the R line and applies to that record only: the
-JET_SEED_PT and JET_CONE_DR2 of the event's bank, 1 when the testbench removed
-the event's jet token, so that both jet beats must be zero, and the HT_JET_PT,
-HT_JET_ETA and PV_DZ of the bank. A J line without the HT settings, or a record
-without a J line, is checked with the reset values of the jet settings it
-lacks. A record without PV_DZ skips the vertex window of its claimed muons and
-takes their vertex bits as sent.
-"""
+"""Independent record checks with floating point, NumPy and zlib."""
 
 import argparse
 import math
@@ -20,13 +8,14 @@ import zlib
 
 import numpy as np
 
-RECORD_BEATS = 55
+RECORD_BEATS = 56
 CAND_BEATS = 48
 BEAT_SUMS = 49
 BEAT_STATUS = 50
 BEAT_JETS = 51
 BEAT_EVENT_SUMS = 53
-RECORD_VERSION = 0x13
+BEAT_ISO = 54
+RECORD_VERSION = 0x14
 
 NUM_JETS = 8
 JETS_PER_BEAT = 4
@@ -34,12 +23,20 @@ JET_DELTA_CLAMP = 511
 JET_SETTINGS_RESET = (20, 65536)
 HT_SETTINGS_RESET = (120, 2047)
 
+# ISO_E_PT, ISO_G_PT, ISO_TAU_PT, ISO_EG_CONE_DR2, ISO_EG_INNER_DR2, ISO_TAU_CONE_DR2 and
+# ISO_TAU_INNER_DR2 after reset
+ISO_SETTINGS_RESET = (40, 40, 60, 36864, 64, 65536, 4096)
+NUM_ISO = 8
+ISO_SUM_MAX = 65535
+ISO_KINDS = {1: "electron", 2: "photon", 3: "tau"}
+
 SUM_XY_MAX = (1 << 24) - 1
 SUM_XY_MIN = -(1 << 24)
 SUM_PT_MAX = (1 << 24) - 1
 MAG_MAX = 65535
 WEIGHT_ONE = 128
 CTYPE_CHARGED = 1
+CTYPE_NEUTRAL = 2
 CTYPE_MUON = 3
 
 # Header fields an empty record keeps: slot, empty, dropped_records, chain_pos, version
@@ -58,14 +55,23 @@ def field(value, low, width, signed=False):
 
 
 def read_records(path):
-    """Records as (slot, beats, settings or None), the settings a J line gives."""
+    """Records as (slot, beats, settings or None), the settings a J line gives.
+
+    The dump holds one record after another. A record is a line "R <slot> <beats>" followed by
+    one line per beat in hexadecimal, the trailer last. A line "J <jet_seed_pt> <jet_cone_dr2>
+    <jets_lost> <ht_jet_pt> <ht_jet_eta> <pv_dz> <iso_e_pt> <iso_g_pt> <iso_tau_pt>
+    <iso_eg_cone_dr2> <iso_eg_inner_dr2> <iso_tau_cone_dr2> <iso_tau_inner_dr2>" in decimal may
+    stand before the R line and applies to that record only. It can end after <jets_lost>,
+    <ht_jet_eta> or <pv_dz>, and the settings it lacks take their reset values, except that a
+    record without PV_DZ takes the vertex bits of its claimed muons as sent.
+    """
     records = []
     settings = None
     with open(path) as handle:
         lines = iter(handle)
         for line in lines:
             parts = line.split()
-            if len(parts) in (4, 6, 7) and parts[0] == "J":
+            if len(parts) in (4, 6, 7, 14) and parts[0] == "J":
                 settings = tuple(int(part) for part in parts[1:])
                 continue
             if len(parts) != 3 or parts[0] != "R":
@@ -80,7 +86,7 @@ def read_records(path):
 def candidate_slots(beats):
     """Fields of the 96 candidate slots: slot 2k is the lower half of beat k."""
     names = ("ctype", "pt", "eta", "phi", "z0", "weight", "px", "py", "sat", "claimed",
-             "vertex")
+             "vertex", "em")
     slots = {name: np.zeros(2 * CAND_BEATS, dtype=np.int64) for name in names}
     for beat_index, beat in enumerate(beats[1:1 + CAND_BEATS]):
         for half in range(2):
@@ -92,12 +98,21 @@ def candidate_slots(beats):
             slots["weight"][slot] = field(cand, 51, 8)
             slots["claimed"][slot] = field(cand, 101, 1)
             slots["vertex"][slot] = field(cand, 116, 1)
+            slots["em"][slot] = field(cand, 117, 1)
             slots["eta"][slot] = field(cand, 16, 12, True)
             slots["phi"][slot] = field(cand, 28, 12)
             slots["px"][slot] = field(cand, 59, 16, True)
             slots["py"][slot] = field(cand, 75, 16, True)
             slots["sat"][slot] = field(cand, 99, 1)
     return slots
+
+
+def distance2(slots, seed):
+    """dR2 of every slot to the seed, each difference clamped to 511."""
+    deta = np.minimum(np.abs(slots["eta"] - slots["eta"][seed]), JET_DELTA_CLAMP)
+    dphi = (slots["phi"] - slots["phi"][seed] + 2048) % 4096 - 2048
+    dphi = np.minimum(np.abs(dphi), JET_DELTA_CLAMP)
+    return deta * deta + dphi * dphi
 
 
 def cluster_jets(slots, seed_pt, cone_dr2):
@@ -111,10 +126,7 @@ def cluster_jets(slots, seed_pt, cone_dr2):
             break
         # argmax takes the first of equal values, so ties go to the lower slot
         seed = int(np.argmax(np.where(seeds, pt, -1)))
-        deta = np.minimum(np.abs(slots["eta"] - slots["eta"][seed]), JET_DELTA_CLAMP)
-        dphi = (slots["phi"] - slots["phi"][seed] + 2048) % 4096 - 2048
-        dphi = np.minimum(np.abs(dphi), JET_DELTA_CLAMP)
-        members = free & (pt > 0) & (deta * deta + dphi * dphi < cone_dr2)
+        members = free & (pt > 0) & (distance2(slots, seed) < cone_dr2)
         members[seed] = True
         free &= ~members
         jets.append({
@@ -166,6 +178,73 @@ def check_jets(slot, beats, seed_pt, cone_dr2, lost):
                 failures.append(f"slot {slot}: jet {index} {name} is {seen[name]}, "
                                 f"expected {value}")
     return formed, failures
+
+
+def iso_seeds(slots, settings):
+    """Seed slot of each of the eight entries, or None, with the entry's kind and bounds."""
+    e_pt, g_pt, tau_pt, eg_cone, eg_inner, tau_cone, tau_inner = settings
+    ctype, pt, em, vertex = slots["ctype"], slots["pt"], slots["em"], slots["vertex"]
+    charged = (ctype == CTYPE_CHARGED) & (vertex == 1)
+    kinds = (
+        (1, charged & (em == 1) & (pt >= e_pt), 3, eg_inner, eg_cone),
+        (2, (ctype == CTYPE_NEUTRAL) & (em == 1) & (pt >= g_pt), 3, eg_inner, eg_cone),
+        (3, charged & (em == 0) & (pt >= tau_pt), 2, tau_inner, tau_cone),
+    )
+    entries = []
+    for kind, chosen, quota, inner, cone in kinds:
+        seeds = [int(seed) for seed in np.flatnonzero(chosen)[:quota]]
+        seeds += [None] * (quota - len(seeds))
+        entries += [(seed, kind, inner, cone) for seed in seeds]
+    return entries
+
+
+def iso_entries(slots, settings):
+    """Expected isolation entries as (sum, ovf, slot, kind), all zero where no seed."""
+    expected = []
+    for seed, kind, inner, cone in iso_seeds(slots, settings):
+        if seed is None:
+            expected.append((0, 0, 0, 0))
+            continue
+        dr2 = distance2(slots, seed)
+        inside = (slots["pt"] > 0) & (dr2 >= inner) & (dr2 < cone)
+        inside[seed] = False
+        exact = int(slots["pt"][inside].sum())
+        expected.append((min(exact, ISO_SUM_MAX), int(exact > ISO_SUM_MAX), seed, kind))
+    return expected
+
+
+def check_iso(slot, beats, settings, shown):
+    """Compare the isolation beat with the sums formed again from the candidate beats."""
+    failures = []
+    expected = iso_entries(candidate_slots(beats), settings) if shown else [(0, 0, 0, 0)] * NUM_ISO
+    names = ("sum", "ovf", "slot", "kind")
+    for index, wanted in enumerate(expected):
+        value = field(beats[BEAT_ISO], 32 * index, 32)
+        seen = (field(value, 0, 16), field(value, 16, 1), field(value, 17, 7), field(value, 24, 2))
+        for name, got, want in zip(names, seen, wanted):
+            if got != want:
+                failures.append(f"slot {slot}: isolation entry {index} {name} is {got}, "
+                                f"expected {want}")
+        if field(value, 26, 6):
+            failures.append(f"slot {slot}: isolation entry {index} has reserved bits set")
+    return [entry for entry in expected if entry[3]], failures
+
+
+def check_em(slot, slots):
+    """The em bit sits only on charged and neutral candidates, and a charged one needs an em
+    cluster in the record to have linked to."""
+    failures = []
+    em = slots["em"] == 1
+    ctype = slots["ctype"]
+    for index in np.flatnonzero(em & ((ctype == 0) | (ctype == CTYPE_MUON))):
+        failures.append(f"slot {slot}: candidate slot {index} of ctype {ctype[index]} "
+                        f"(claimed {slots['claimed'][index]}) has em set")
+    charged_em = em & (ctype == CTYPE_CHARGED)
+    neutral_em = em & (ctype == CTYPE_NEUTRAL)
+    if charged_em.any() and not neutral_em.any():
+        failures.append(f"slot {slot}: {int(charged_em.sum())} charged candidates have em set, "
+                        f"but no neutral candidate does")
+    return int(charged_em.sum()), int(neutral_em.sum()), failures
 
 
 def ht_sums(jets, ht_jet_pt, ht_jet_eta):
@@ -322,7 +401,9 @@ def check(records):
     candidates = 0
     counts = {"empty": 0, "sums lost": 0, "jets": 0, "jets lost": 0, "ht jets": 0,
               "reset settings": 0, "reset ht settings": 0, "no pv_dz": 0, "vertex": 0,
-              "window skipped": 0}
+              "window skipped": 0, "reset iso settings": 0, "iso entries": 0, "iso ovf": 0,
+              "charged em": 0, "neutral em": 0}
+    kinds = {name: 0 for name in ISO_KINDS.values()}
     worst = {"px, py": 0.0, "MET": {"angle": 0.0, "magnitude": 0.0},
              "MHT": {"angle": 0.0, "magnitude": 0.0},
              "track MET": {"angle": 0.0, "magnitude": 0.0}}
@@ -332,6 +413,8 @@ def check(records):
         slot = f"{number} at chain_pos {position}" if position else number
         sent = len(beats) - 1
         trailer = beats[-1]
+        if len(beats) > RECORD_BEATS:
+            failures.append(f"slot {slot}: record of {len(beats)} beats")
         payload = b"".join(beat.to_bytes(32, "little") for beat in beats[:-1])
         if field(trailer, 0, 32) != zlib.crc32(payload):
             failures.append(f"slot {slot}: record CRC differs from zlib")
@@ -340,6 +423,8 @@ def check(records):
         truncated = field(trailer, 32, 1)
         if field(trailer, 33, 6) != sent or (sent != RECORD_BEATS - 1 and not truncated):
             failures.append(f"slot {slot}: trailer count or truncated flag wrong")
+        if field(trailer, 39, 217):
+            failures.append(f"slot {slot}: trailer reserved bits set")
         if field(beats[0], 33, 1):
             counts["empty"] += 1
             failures += check_empty(slot, beats)
@@ -369,6 +454,26 @@ def check(records):
         if not lost:
             counts["jets"] += len(jets)
         failures += jet_failures
+
+        # Isolation sums from the same candidates, none without jets or lock
+        if len(settings) < 13:
+            counts["reset iso settings"] += 1
+            iso_settings = ISO_SETTINGS_RESET
+        else:
+            iso_settings = settings[6:13]
+        shown = field(beats[0], 32, 1) and not lost
+        entries, iso_failures = check_iso(slot, beats, iso_settings, shown)
+        counts["iso entries"] += len(entries)
+        for entry in entries:
+            kinds[ISO_KINDS[entry[3]]] += 1
+            counts["iso ovf"] += entry[1]
+        failures += iso_failures
+
+        # Candidates that may carry em
+        charged_em, neutral_em, em_failures = check_em(slot, candidate_slots(beats))
+        counts["charged em"] += charged_em
+        counts["neutral em"] += neutral_em
+        failures += em_failures
 
         # Candidate momenta against floating point
         for beat in beats[1:1 + CAND_BEATS]:
@@ -411,7 +516,7 @@ def check(records):
         counts["vertex"] += vertex
         counts["window skipped"] += skipped
         failures += track_failures
-    return candidates, counts, failures, worst
+    return candidates, counts, kinds, failures, worst
 
 
 def main():
@@ -427,7 +532,7 @@ def main():
         print(f"check_records: no records in {args.dump}")
         return 1
     print(f"check_records: checking {len(records)} records of {args.dump}")
-    candidates, counts, failures, worst = check(records)
+    candidates, counts, kinds, failures, worst = check(records)
     for failure in failures[:20]:
         print(f"check_records: {failure}")
     status = "FAIL" if failures else "PASS"
@@ -439,6 +544,10 @@ def main():
         print(f"check_records: {counts['reset ht settings']} records have no HT settings in the "
               f"dump, checked with the reset values HT_JET_PT {HT_SETTINGS_RESET[0]} and "
               f"HT_JET_ETA {HT_SETTINGS_RESET[1]}")
+    if counts["reset iso settings"]:
+        print(f"check_records: {counts['reset iso settings']} records have no isolation settings "
+              f"in the dump, checked with the reset values " +
+              " ".join(str(value) for value in ISO_SETTINGS_RESET))
     if counts["no pv_dz"]:
         print(f"check_records: {counts['no pv_dz']} records have no PV_DZ in the dump, so the "
               f"vertex window of their {counts['window skipped']} claimed muons was not checked")
@@ -446,6 +555,9 @@ def main():
           f"{counts['sums lost']} with sums lost, {counts['jets lost']} with jets lost), "
           f"{candidates} candidates, {counts['vertex']} vertex candidates, {counts['jets']} "
           f"jets, {counts['ht jets']} HT jets, {len(failures)} failures")
+    print(f"check_records: {counts['iso entries']} isolation entries checked ({kinds['electron']} "
+          f"electron, {kinds['photon']} photon, {kinds['tau']} tau, {counts['iso ovf']} with ovf), "
+          f"em on {counts['charged em']} charged and {counts['neutral em']} neutral candidates")
     print(f"check_records: worst px, py error {worst['px, py']:.3f} LSB")
     for name in ("MET", "MHT", "track MET"):
         print(f"check_records: worst {name} angle error {worst[name]['angle']:.3f} LSB, "

@@ -23,14 +23,33 @@ def link_caps(config):
     return [track, track, cluster, cluster, muon, int(vertex.group(1))]
 
 
-def pack(pt, eta, phi, z0=0, charge=0, quality=0):
+def pack(pt, eta, phi, z0=0, charge=0, quality=0, em=0):
     word = int(pt) & 0x3FFF
     word |= (int(eta) & 0xFFF) << 14
     word |= (int(phi) & 0xFFF) << 26
     word |= (int(z0) & 0x3FF) << 38
     word |= (int(charge) & 1) << 48
     word |= (int(quality) & 7) << 49
+    word |= (int(em) & 1) << 52
     return word
+
+
+def z0_of(word):
+    value = (word >> 38) & 0x3FF
+    return value - 0x400 if value & 0x200 else value
+
+
+def mark_em(events, seed):
+    """Set the em bit of about a third of the clusters.
+
+    The bits come from a generator of their own, so every other field of the
+    case files stays as it was before clusters carried the bit.
+    """
+    rng = np.random.default_rng(seed + EM_SEED_OFFSET)
+    for links in events:
+        for link in (2, 3):
+            links[link] = [word | EM_BIT if rng.random() < EM_SHARE else word
+                           for word in links[link]]
 
 
 class Generator:
@@ -382,6 +401,80 @@ class Generator:
         return links
 
 
+    def iso(self):
+        """Electron, photon and tau seeds with activity around them, over a light event.
+
+        Each electron is a track on the vertex with an em cluster of about its
+        pT on top of it, so the track links to it. Photons sit at |eta| 1000
+        or above, where the weight table gives clusters a weight above zero.
+        One event in eight has a bunch of saturated tracks for a sum past
+        65535.
+        """
+        links = self.event([int(self.rng.integers(0, cap // 2 + 1)) for cap in self.caps[:5]]
+                           + [self.caps[5]])
+        vertex_z0 = z0_of(links[5][0]) if links[5] else 0
+        extra = [[] for _ in range(5)]
+
+        def site(eta_low=-1300, eta_high=1300):
+            return int(self.rng.integers(eta_low, eta_high)), int(self.rng.integers(0, 4096))
+
+        def track(pt, eta, phi):
+            z0 = vertex_z0 + int(self.rng.integers(-10, 11))
+            extra[int(self.rng.integers(0, 2))].append(
+                pack(pt, np.clip(eta, -1700, 1700), phi % 4096, z0, int(self.rng.integers(0, 2)),
+                     7))
+
+        def cluster(pt, eta, phi, em):
+            extra[2 + int(self.rng.integers(0, 2))].append(
+                pack(max(pt, 4), np.clip(eta, -1850, 1850), phi % 4096, 0, 0, 7, em))
+
+        def neighbours(eta, phi):
+            for _ in range(int(self.rng.integers(2, 9))):
+                near_eta = eta + int(self.rng.integers(-200, 201))
+                near_phi = phi + int(self.rng.integers(-200, 201))
+                roll = self.rng.random()
+                if roll < 0.5:
+                    track(int(self.rng.integers(1, 80)), near_eta, near_phi)
+                elif roll < 0.85:
+                    cluster(int(self.rng.integers(4, 200)), near_eta, near_phi,
+                            int(self.rng.random() < EM_SHARE))
+                else:
+                    extra[4].append(pack(int(self.rng.integers(10, 200)),
+                                         np.clip(near_eta, -1650, 1650), near_phi % 4096, 0, 0, 7))
+
+        for _ in range(int(self.rng.integers(0, 6))):
+            eta, phi = site()
+            pt = int(self.rng.integers(20, 600))
+            track(pt, eta, phi)
+            cluster(pt + int(self.rng.integers(-10, 150)), eta + int(self.rng.integers(-4, 5)),
+                    phi + int(self.rng.integers(-4, 5)), 1)
+            neighbours(eta, phi)
+        for _ in range(int(self.rng.integers(0, 6))):
+            eta, phi = site(1000, 1800)
+            cluster(int(self.rng.integers(30, 800)), eta * int(self.rng.choice([-1, 1])), phi, 1)
+            neighbours(eta, phi)
+        for _ in range(int(self.rng.integers(0, 5))):
+            eta, phi = site()
+            track(int(self.rng.integers(40, 900)), eta, phi)
+            neighbours(eta, phi)
+        if self.rng.random() < 0.125:
+            eta, phi = site()
+            for _ in range(int(self.rng.integers(5, 8))):
+                track(SATURATED, eta + int(self.rng.integers(-30, 31)),
+                      phi + int(self.rng.integers(-30, 31)))
+
+        # The seeds go first, so the caps cut the light event rather than them
+        return [(extra[link] + links[link])[:self.caps[link]] for link in range(5)] + [links[5]]
+
+    def iso_edges(self, number):
+        """Isolation seeds and neighbours at the thresholds and bounds of iso_edges."""
+        return IsoEdges(self.rng, number).event()
+
+    def iso_seam(self, number):
+        """Isolation seeds across the phi seam and at the eta limits."""
+        return IsoSeam(self.rng, number).event()
+
+
 # HT settings of bank variant 0 in ht_mht_edges, with sites far apart in phi so that each
 # track jet stands alone in the default cone
 HT_EDGE_PT = 300
@@ -392,6 +485,22 @@ HT_SITE_PHI = 450
 # PV_DZ of bank variant 0 in the trkmet tests, and DEFAULT_Z0 of each run of trkmet_no_vertex
 TRK_PV_DZ = 40
 NO_VERTEX_Z0 = [-7, 150, -250, 330]
+
+# Em bit of the clusters
+EM_BIT = 1 << 52
+EM_SHARE = 1 / 3
+EM_SEED_OFFSET = 1000
+
+# Isolation settings of bank variant 0 in iso_edges, and the weight of a cluster at |eta| 1500
+# or above with an empty pile-up sum under the weight table of bank variant 0
+ISO_EDGE_E_PT = 100
+ISO_EDGE_G_PT = 80
+ISO_EDGE_TAU_PT = 150
+ISO_EDGE_EG_CONE = 2500
+ISO_EDGE_EG_INNER = 100
+ISO_EDGE_TAU_CONE = 10000
+ISO_EDGE_TAU_INNER = 400
+ZONE3_WEIGHT = 111
 
 # Banked settings of the jets_ties test (bank variant 0 of the testbench)
 TIES_SEED_PT = 50
@@ -522,6 +631,171 @@ class JetTies:
         self.muon(TIES_SEED_PT, 1300, 2200)
 
 
+class IsoSites:
+    """Objects placed around isolation seeds, with the vertex at z0 0.
+
+    Tracks sit on the vertex, so their weighted pT is their pT. Photons are em
+    clusters at eta 1600 with no track within 256 counts, so their weight is
+    ZONE3_WEIGHT and their weighted pT is known. Their neighbours are muons,
+    which carry their own pT and neither add to a pile-up sum nor sit near a
+    track that could claim them.
+    """
+
+    def __init__(self, rng, number, eta_cut=1700):
+        self.rng = rng
+        self.number = number
+        self.eta_cut = eta_cut
+        self.words = [[] for _ in range(5)] + [[pack(0, 0, 0, 0, 0, 7)]]
+        self.phi_base = int(rng.integers(0, 4096))
+
+    def track(self, pt, eta, phi):
+        link = 0 if len(self.words[0]) <= len(self.words[1]) else 1
+        z0 = int(self.rng.integers(-5, 6))
+        self.words[link].append(pack(pt, eta, (self.phi_base + phi) % 4096, z0,
+                                     int(self.rng.integers(0, 2)), 7))
+
+    def cluster(self, pt, eta, phi, em):
+        link = 2 if len(self.words[2]) <= len(self.words[3]) else 3
+        self.words[link].append(pack(pt, eta, (self.phi_base + phi) % 4096, 0, 0, 7, em))
+
+    def muon(self, pt, eta, phi):
+        self.words[4].append(pack(pt, eta, (self.phi_base + phi) % 4096, 0, 0, 7))
+
+    def electron(self, pt, eta, phi):
+        # The cluster takes exactly the track's pT, so its residual is 0 and it adds nothing
+        self.track(pt, eta, phi)
+        self.cluster(pt, eta, phi, 1)
+
+    def photon(self, weighted, eta, phi):
+        self.cluster(neutral_raw_pt(weighted, ZONE3_WEIGHT), eta, phi, 1)
+
+    def around(self, kind, eta, phi, offsets):
+        """Neighbours at (deta, dphi) offsets, each of its own small pT."""
+        for number, (deta, dphi) in enumerate(offsets):
+            pt = 3 + 2 * number
+            if kind == "muon":
+                self.muon(pt + 10, eta + deta, phi + dphi)
+            else:
+                self.track(pt, eta + deta, phi + dphi)
+
+
+class IsoEdges(IsoSites):
+    """One event of iso_edges, for the settings ISO_EDGE_* of bank variant 0."""
+
+    # Offsets at the inner bound (counted), below it, inside the cone and at the cone (left out)
+    EG_OFFSETS = [(10, 0), (6, -8), (9, 4), (20, 20), (35, 35), (49, 9), (0, 50), (30, -40)]
+    TAU_OFFSETS = [(20, 0), (12, -16), (19, 0), (70, 70), (99, 14), (100, 0), (60, 80)]
+    PHOTON_OFFSETS = [(10, 0), (6, 8), (9, 4), (30, -30), (35, -35), (0, -50), (30, 40)]
+
+    def event(self):
+        [self.thresholds, self.bounds, self.quotas, self.no_seeds,
+         self.overflow][self.number % 5]()
+        return self.words
+
+    def thresholds(self):
+        """Seeds exactly at each threshold, and candidates one count below it."""
+        self.electron(ISO_EDGE_E_PT, -900, 0)
+        self.electron(ISO_EDGE_E_PT - 1, -300, 600)
+        self.track(ISO_EDGE_TAU_PT, 300, 1200)
+        self.track(ISO_EDGE_TAU_PT - 1, 900, 1800)
+        self.photon(ISO_EDGE_G_PT, 1600, 2400)
+        self.photon(ISO_EDGE_G_PT - 1, 1600, 3000)
+        for eta, phi in ((-900, 0), (-300, 600), (300, 1200), (900, 1800)):
+            self.track(7, eta + 20, phi + 20)
+        for phi in (2400, 3000):
+            self.muon(30, 1620, phi + 20)
+
+    def bounds(self):
+        """Neighbours at the inner and cone bounds of every kind."""
+        self.electron(200, -800, 0)
+        self.around("track", -800, 0, self.EG_OFFSETS)
+        self.track(300, 200, 1400)
+        self.around("track", 200, 1400, self.TAU_OFFSETS)
+        self.photon(150, 1600, 2800)
+        self.around("muon", 1600, 2800, self.PHOTON_OFFSETS)
+
+    def quotas(self):
+        """Five electrons, five photons and four taus, so every quota is passed."""
+        for site in range(5):
+            eta = -1100 + 200 * site
+            self.electron(int(self.rng.integers(120, 400)), eta, 300 * site)
+            self.track(int(self.rng.integers(1, 60)), eta + 15, 300 * site - 15)
+        for site in range(4):
+            eta = 100 + 250 * site
+            self.track(int(self.rng.integers(200, 600)), eta, 1600 + 300 * site)
+            self.track(int(self.rng.integers(1, 60)), eta - 40, 1600 + 300 * site + 30)
+        for site in range(5):
+            phi = 2900 + 220 * site
+            self.photon(int(self.rng.integers(90, 300)), 1600, phi)
+            self.muon(int(self.rng.integers(10, 60)), 1630, phi - 20)
+
+    def no_seeds(self):
+        """Soft tracks, em clusters below the photon threshold and muons, but no seed."""
+        for site in range(6):
+            eta = -1000 + 400 * site
+            phi = 650 * site
+            self.track(int(self.rng.integers(1, ISO_EDGE_E_PT)), eta, phi)
+            self.cluster(int(self.rng.integers(4, 60)), eta + 2, phi - 2, 1)
+            self.track(int(self.rng.integers(1, ISO_EDGE_E_PT)), eta + 30, phi + 30)
+            self.cluster(int(self.rng.integers(4, 400)), eta - 40, phi + 40, 0)
+        self.muon(int(self.rng.integers(10, 400)), 1650, 3500)
+
+    def overflow(self):
+        """Six saturated electrons and six saturated taus, each sum past 65535."""
+        for deta, dphi in ((0, 0), (12, 0), (24, 0), (0, 12), (12, 12), (24, 12)):
+            self.track(SATURATED, -600 + deta, 100 + dphi)
+        self.cluster(SATURATED, -588, 106, 1)
+        for deta, dphi in ((0, 0), (25, 0), (50, 0), (0, 25), (25, 25), (50, 25)):
+            self.track(SATURATED, 400 + deta, 1900 + dphi)
+        self.photon(200, 1600, 3300)
+        self.around("muon", 1600, 3300, self.PHOTON_OFFSETS[:4])
+
+
+class IsoSeam(IsoSites):
+    """One event of iso_seam, for the reset isolation settings and |eta| cuts of 2047."""
+
+    def __init__(self, rng, number):
+        super().__init__(rng, number)
+        self.phi_base = 0
+
+    def event(self):
+        [self.tau_seam, self.electron_seam, self.eta_limits, self.photon_seam][self.number % 4]()
+        return self.words
+
+    def tau_seam(self):
+        """A tau just below phi 4096 with neighbours past the seam."""
+        phi = 4095 - int(self.rng.integers(0, 11))
+        eta = int(self.rng.integers(-1000, 1001))
+        self.track(500, eta, phi)
+        self.around("track", eta, phi, [(0, 64), (0, 255), (0, 256), (40, 60), (0, 63), (-30, 90)])
+
+    def electron_seam(self):
+        """An electron just above phi 0 with neighbours below the seam."""
+        phi = int(self.rng.integers(0, 11))
+        eta = int(self.rng.integers(-1000, 1001))
+        self.electron(300, eta, phi)
+        self.around("track", eta, phi, [(0, -8), (0, -192), (0, -191), (5, -20), (0, -7)])
+
+    def eta_limits(self):
+        """Taus at eta 2047 and -2047, objects at -2048 that the cut drops, and a photon at 2047."""
+        phi = 4090
+        self.track(400, 2047, phi)
+        self.around("track", 2047, phi, [(-64, 0), (-255, 0), (-256, 0), (-40, 60), (-63, 0)])
+        self.track(30, -2048, phi)
+        self.track(31, -2047, phi)
+        self.track(350, -2047, 2000)
+        self.around("track", -2047, 2000, [(64, 0), (255, 0), (256, 0), (0, 64)])
+        self.track(32, -2048, 2000)
+        self.cluster(300, 2047, 1000, 1)
+        self.around("muon", 2047, 1000, [(-8, 0), (-192, 0), (-100, 100), (-191, 0)])
+
+    def photon_seam(self):
+        """A photon at phi 4093 with muons and a cluster past the seam."""
+        self.cluster(300, 1600, 4093, 1)
+        self.around("muon", 1600, 4093, [(0, 8), (0, 192), (0, 100), (0, 191)])
+        self.cluster(80, 1650, 4093 + 50, 0)
+
+
 def write(path, mode, seed, events):
     # The first line names the generator and seed, then "events N" and six
     # lines per event, one per link: "L <count> <word> ...", words in hex
@@ -549,7 +823,13 @@ MODES = {
     "ht_edges": ("ht_edges", 21, 30, "YmCfgFull"),
     "trkmet_pileup": ("trkmet_pileup", 22, 30, "YmCfgFull"),
     "trkmet_no_vertex": ("trkmet_no_vertex", 23, 30, "YmCfgFull"),
+    "iso": ("iso", 24, 60, "YmCfgFull"),
+    "iso_edges": ("iso_edges", 25, 30, "YmCfgFull"),
+    "iso_seam": ("iso_seam", 26, 24, "YmCfgFull"),
 }
+
+# Case files whose clusters take their em bits from the generator itself
+EXACT_EM = ("iso_edges", "iso_seam")
 
 
 def main():
@@ -561,10 +841,12 @@ def main():
     for name, (mode, seed, count, config) in MODES.items():
         generator = Generator(seed, link_caps(config))
         if mode in ("seam", "saturated", "jets_seam", "jets_ties", "ht_edges", "trkmet_pileup",
-                    "trkmet_no_vertex"):
+                    "trkmet_no_vertex", "iso_edges", "iso_seam"):
             events = [getattr(generator, mode)(number) for number in range(count)]
         else:
             events = [getattr(generator, mode)() for _ in range(count)]
+        if mode not in EXACT_EM:
+            mark_em(events, seed)
         write(out / f"{name}.txt", name, seed, events)
         print(f"gen_events: {name}.txt with {count} events (seed {seed}, {config})")
 

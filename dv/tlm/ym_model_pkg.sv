@@ -3,6 +3,7 @@
 package ym_model_pkg;
 
   import ym_pkg::*;
+  import ym_model_iso_pkg::*;
 
   typedef bit [RecordW-1:0] ym_beat_t;
   typedef bit [$bits(ym_cascade_t)-1:0] ym_casc_bits_t;
@@ -105,6 +106,20 @@ package ym_model_pkg;
     CovTrkSaturatedUpstream,
     CovTrkSaturatedChainSum,
     CovTrkMetOverflow,
+    CovIsoElectron,
+    CovIsoPhoton,
+    CovIsoTau,
+    CovIsoOverflow,
+    CovIsoQuotaElectron,
+    CovIsoQuotaPhoton,
+    CovIsoQuotaTau,
+    CovIsoSeedThreshold,
+    CovIsoInnerEdge,
+    CovIsoConeEdge,
+    CovIsoSeam,
+    CovIsoInnerPastCone,
+    CovEmCharged,
+    CovEmNeutral,
     NumCover
   } ym_cover_e;
 
@@ -161,7 +176,21 @@ package ym_model_pkg;
       "c_muon_claimed_off_vertex",
       "c_trk_saturated_upstream",
       "c_trk_saturated_chain_sum",
-      "c_trkmet_ovf"
+      "c_trkmet_ovf",
+      "c_iso_electron",
+      "c_iso_photon",
+      "c_iso_tau",
+      "c_iso_ovf",
+      "c_iso_quota_electron",
+      "c_iso_quota_photon",
+      "c_iso_quota_tau",
+      "c_iso_seed_threshold",
+      "c_iso_inner_edge",
+      "c_iso_cone_edge",
+      "c_iso_seam",
+      "c_iso_inner_past_cone",
+      "c_em_charged",
+      "c_em_neutral"
   };
 
   typedef bit [NumCover-1:0] ym_cover_t;
@@ -257,6 +286,7 @@ package ym_model_pkg;
     bit charge;
     int quality;
     bit sat;
+    bit em;
     int link;
     int index;
     int key;
@@ -303,11 +333,19 @@ package ym_model_pkg;
   localparam bit [11:0] AddrHtJetPt = 12'h13C;
   localparam bit [11:0] AddrCommit = 12'h140;
   localparam bit [11:0] AddrHtJetEta = 12'h144;
+  localparam bit [11:0] AddrIsoEPt = 12'h148;
+  localparam bit [11:0] AddrIsoGPt = 12'h14C;
+  localparam bit [11:0] AddrIsoTauPt = 12'h150;
+  localparam bit [11:0] AddrIsoEgConeDr2 = 12'h154;
+  localparam bit [11:0] AddrIsoEgInnerDr2 = 12'h158;
+  localparam bit [11:0] AddrIsoTauConeDr2 = 12'h15C;
+  localparam bit [11:0] AddrIsoTauInnerDr2 = 12'h160;
   localparam bit [11:0] AddrWtable = 12'h800;
 
-  // Banked registers from 0x100 to 0x144. COMMIT sits at index 16 and is not banked.
-  localparam int unsigned NumBankRegs = 18;
-  localparam bit [31:0] IdValue = 32'h594D_0103;
+  // Banked registers from 0x100 to 0x160. COMMIT sits at index 16 and is not banked.
+  localparam int unsigned NumBankRegs = 25;
+  localparam int unsigned BankIsoFirst = 18;
+  localparam bit [31:0] IdValue = 32'h594D_0104;
   localparam bit [7:0] RecordVersionValue = RecordVersion;
 
   localparam bit [31:0] BankMask[NumBankRegs] = '{
@@ -328,7 +366,14 @@ package ym_model_pkg;
       32'h0003_FFFF,
       32'h001F_FFFF,
       32'h0000_0000,
-      32'h0000_07FF
+      32'h0000_07FF,
+      32'h0000_3FFF,
+      32'h0000_3FFF,
+      32'h0000_3FFF,
+      32'h0003_FFFF,
+      32'h0003_FFFF,
+      32'h0003_FFFF,
+      32'h0003_FFFF
   };
 
   localparam bit [31:0] BankReset[NumBankRegs] = '{
@@ -349,7 +394,14 @@ package ym_model_pkg;
       32'(JetConeDefault),
       32'(HtJetPtDefault),
       32'd0,
-      32'(HtJetEtaDefault)
+      32'(HtJetEtaDefault),
+      32'(IsoEPtDefault),
+      32'(IsoGPtDefault),
+      32'(IsoTauPtDefault),
+      32'(IsoEgConeDefault),
+      32'(IsoEgInnerDefault),
+      32'(IsoTauConeDefault),
+      32'(IsoTauInnerDefault)
   };
 
   localparam int AtanTable[CordicStages] = '{
@@ -574,7 +626,8 @@ package ym_model_pkg;
 
   function automatic bit [127:0] pack_cand(int ctype, int pt, int eta, int phi, int z0, bit charge,
                                            int weight, int px, int py, int link, int index, bit sat,
-                                           bit absorbed, bit claimed, int pt_raw, bit vertex = 0);
+                                           bit absorbed, bit claimed, int pt_raw, bit vertex = 0,
+                                           bit em = 0);
     bit [127:0] cand = '0;
     cand[1:0]     = 2'(ctype);
     cand[15:2]    = 14'(pt);
@@ -592,6 +645,7 @@ package ym_model_pkg;
     cand[101]     = claimed;
     cand[115:102] = 14'(pt_raw);
     cand[116]     = vertex;
+    cand[117]     = em;
     return cand;
   endfunction
 
@@ -867,6 +921,17 @@ package ym_model_pkg;
     function int ht_jet_eta();
       return int'(regs[17][10:0]);
     endfunction
+    function ym_iso_settings_t iso();
+      ym_iso_settings_t settings;
+      settings.e_pt      = int'(regs[BankIsoFirst][13:0]);
+      settings.g_pt      = int'(regs[BankIsoFirst+1][13:0]);
+      settings.tau_pt    = int'(regs[BankIsoFirst+2][13:0]);
+      settings.eg_cone   = int'(regs[BankIsoFirst+3][17:0]);
+      settings.eg_inner  = int'(regs[BankIsoFirst+4][17:0]);
+      settings.tau_cone  = int'(regs[BankIsoFirst+5][17:0]);
+      settings.tau_inner = int'(regs[BankIsoFirst+6][17:0]);
+      return settings;
+    endfunction
   endclass
 
   // Range of a banked register's value, where it has one
@@ -874,6 +939,9 @@ package ym_model_pkg;
     case (bank_reg)
       13: return value[13:0] != 0;
       14: return value[17:0] != 0 && value[17:0] <= JetConeMax;
+      18, 19, 20: return value[13:0] != 0;
+      21, 23: return value[17:0] != 0 && value[17:0] <= JetConeMax;
+      22, 24: return value[17:0] <= JetConeMax;
       default: return 1;
     endcase
   endfunction
@@ -923,6 +991,8 @@ package ym_model_pkg;
     int        jet_cone_dr2;
     int        ht_jet_pt;
     int        ht_jet_eta;
+    ym_iso_settings_t iso;
+    bit        chain_vtx_missing;
     ym_mjet_t  jets          [          $];
     ym_msums_t local_ht;
     ym_msums_t local_trk;
@@ -944,6 +1014,8 @@ package ym_model_pkg;
       jet_cone_dr2 = JetConeDefault;
       ht_jet_pt = HtJetPtDefault;
       ht_jet_eta = HtJetEtaDefault;
+      iso = IsoSettingsReset;
+      chain_vtx_missing = 0;
       local_ht = '{px: 0, py: 0, sum: 0};
       local_trk = '{px: 0, py: 0, sum: 0};
       pv_dz = int'(BankReset[7]);
@@ -1001,10 +1073,11 @@ package ym_model_pkg;
       merge_first = -1;
     endfunction
 
-    // Jets that never reached the packer leave both jet beats zero. Their HT sums never reach
-    // the sum tree either, so the event's local HT sums are taken as zero.
+    // Jets that never reached the packer leave both jet beats and the isolation beat zero. Their
+    // HT sums never reach the sum tree either, so the event's local HT sums are taken as zero.
     function void lose_jets();
       for (int beat = 0; beat < JetBeats; beat++) beats[BeatJets+beat] = '0;
+      beats[BeatIso] = '0;
       jets.delete();
       local_ht  = '{px: 0, py: 0, sum: 0};
       jets_lost = 1;
@@ -2016,6 +2089,7 @@ package ym_model_pkg;
       int        claim_of_muon     [ 8];
       int        cluster_link_sum  [40];
       int        cluster_link_count[40];
+      int        track_cluster     [48];
 
       for (int link = 0; link < NumLinks; link++) used[link] = 0;
       foreach (charged[index]) charged[index] = '0;
@@ -2067,6 +2141,7 @@ package ym_model_pkg;
           object.charge = collection == 0 ? word[48] : 1'b0;
           object.quality = int'(word[51:49]);
           object.sat = object.pt == int'(PtSaturated);
+          object.em = collection == 1 ? word[52] : 1'b0;
           object.link = link;
           object.index = index;
           object.key = 32 * (link - first_link) + index;
@@ -2141,6 +2216,7 @@ package ym_model_pkg;
         int best = -1;
         int best_dr2 = 0;
         track_claims[rank] = 0;
+        track_cluster[rank] = -1;
         foreach (muons[muon]) begin
           int dr2;
           if (claim_of_muon[muon] >= 0) continue;
@@ -2170,6 +2246,7 @@ package ym_model_pkg;
         if (best >= 0) begin
           cluster_link_sum[best] += tracks[rank].pt;
           cluster_link_count[best]++;
+          track_cluster[rank] = best;
         end
       end
 
@@ -2181,6 +2258,7 @@ package ym_model_pkg;
       foreach (tracks[rank]) begin
         ym_mobj_t track = tracks[rank];
         int weight, pt, px, py;
+        bit em = track_cluster[rank] >= 0 && clusters[track_cluster[rank]].em;
         weight = abs_int(track.z0 - vtx_z0) <= settings.pv_dz() ? WeightOne : 0;
         track_weight[rank] = weight;
         if (track_claims[rank]) begin
@@ -2206,8 +2284,10 @@ package ym_model_pkg;
             0,
             0,
             track.pt,
-            weight == WeightOne
+            weight == WeightOne,
+            em
         );
+        if (em) cover_now[CovEmCharged] = 1;
         sum_px += px;
         sum_py += py;
         sum_pt += pt;
@@ -2260,8 +2340,11 @@ package ym_model_pkg;
             cluster.sat,
             absorbed,
             0,
-            residual
+            residual,
+            0,
+            cluster.em
         );
+        if (cluster.em) cover_now[CovEmNeutral] = 1;
         sum_px += px;
         sum_py += py;
         sum_pt += pt;
@@ -2363,6 +2446,31 @@ package ym_model_pkg;
       record.ht_jet_pt  = settings.ht_jet_pt();
       record.ht_jet_eta = settings.ht_jet_eta();
       record.local_ht   = ht_sums(record.jets, record.ht_jet_pt, record.ht_jet_eta);
+
+      // Isolation sums from the same candidates and bank
+      record.iso = settings.iso();
+      if (event_locked) begin
+        ym_beat_t cand_beats[$];
+        ym_iso_cases_t cases;
+        foreach (record.beats[index]) cand_beats.push_back(record.beats[index]);
+        record.beats[BeatIso] = iso_beat(cand_beats, record.iso, cases);
+        note_iso_cases(cases);
+      end
+    endfunction
+
+    function void note_iso_cases(ym_iso_cases_t cases);
+      if (cases.kind[IsoElectron]) cover_now[CovIsoElectron] = 1;
+      if (cases.kind[IsoPhoton]) cover_now[CovIsoPhoton] = 1;
+      if (cases.kind[IsoTau]) cover_now[CovIsoTau] = 1;
+      if (cases.ovf) cover_now[CovIsoOverflow] = 1;
+      if (cases.quota_full[IsoElectron]) cover_now[CovIsoQuotaElectron] = 1;
+      if (cases.quota_full[IsoPhoton]) cover_now[CovIsoQuotaPhoton] = 1;
+      if (cases.quota_full[IsoTau]) cover_now[CovIsoQuotaTau] = 1;
+      if (cases.threshold) cover_now[CovIsoSeedThreshold] = 1;
+      if (cases.inner_edge) cover_now[CovIsoInnerEdge] = 1;
+      if (cases.cone_edge) cover_now[CovIsoConeEdge] = 1;
+      if (cases.seam) cover_now[CovIsoSeam] = 1;
+      if (cases.inner_past_cone) cover_now[CovIsoInnerPastCone] = 1;
     endfunction
 
     function void add_trk(ref ym_msums_t sums, input int px, input int py, input int pt);
@@ -2490,14 +2598,15 @@ package ym_model_pkg;
       state.merged = 1;
       finish_event(state, merged, merged_ht, merged_trk, 1, value.incomplete,
                    saturated | value.saturated, ht_saturated | value.ht_saturated,
-                   trk_saturated | value.trk_saturated);
+                   trk_saturated | value.trk_saturated, value.vtx_missing);
       send_cascade(cycle + HopLatency, state, value.incomplete, saturated | value.saturated,
                    ht_saturated | value.ht_saturated, trk_saturated | value.trk_saturated);
     endfunction
 
     function void finish_event(ym_event state, ym_msums_t merged, ym_msums_t merged_ht,
                                ym_msums_t merged_trk, bit merged_partial, bit incomplete,
-                               bit saturated, bit ht_saturated, bit trk_saturated);
+                               bit saturated, bit ht_saturated, bit trk_saturated,
+                               bit vtx_missing_up = 0);
       ym_record  record = state.record;
       ym_msums_t local_ht = record.local_ht;
       ym_msums_t local_trk = record.local_trk;
@@ -2527,6 +2636,10 @@ package ym_model_pkg;
       record.beats[BeatSums][178] = merged_partial;
       record.beats[BeatSums][179] = incomplete;
       record.beats[BeatSums][180] = chain_pos == 0;
+
+      // The merged vtx_missing starts from the header's own, also for an unlocked event
+      record.chain_vtx_missing = record.beats[BeatHeader][36] | vtx_missing_up;
+      record.beats[BeatSums][182] = record.chain_vtx_missing;
 
       // Event-sums beat
       met_magnitude(merged_ht.px, merged_ht.py, mht_mag, mht_overflow);
@@ -2585,6 +2698,7 @@ package ym_model_pkg;
       value.saturated = saturated;
       value.ht_saturated = ht_saturated;
       value.trk_saturated = trk_saturated;
+      value.vtx_missing = state.record.chain_vtx_missing;
       transfer.cycle = when;
       transfer.value = ym_casc_bits_t'(value);
       transfer.slot = state.record.slot;

@@ -17,7 +17,7 @@ result=${4:?result file}
 kind=top
 top=tb_top
 build_dir=build/top
-tb_files=(dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/top/tb_top.sv)
+tb_files=(dv/tlm/ym_model_iso_pkg.sv dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/top/tb_top.sv)
 run_name=$test_name
 pass_tag=tb_top
 plusargs=()
@@ -31,8 +31,8 @@ elif [[ $test_name == chain_* ]]; then
   top=tb_chain
   build_dir=build/chain
   pass_tag=tb_chain
-  tb_files=(dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/chain/ym_chain_pkg.sv
-    dv/chain/ym_chain_member.sv dv/chain/tb_chain.sv)
+  tb_files=(dv/tlm/ym_model_iso_pkg.sv dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv
+    dv/chain/ym_chain_pkg.sv dv/chain/ym_chain_member.sv dv/chain/tb_chain.sv)
   # The chain testbench draws its stimulus from +seed, so both simulators see the same traffic
   plusargs+=("+seed=$seed")
 fi

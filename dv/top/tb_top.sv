@@ -5,6 +5,7 @@ module tb_top #(
 );
 
   import ym_pkg::*;
+  import ym_model_iso_pkg::*;
   import ym_model_pkg::*;
   import ym_env_pkg::*;
 
@@ -26,6 +27,23 @@ module tb_top #(
   localparam int NoVertexRuns = 4;
   localparam int NoVertexSlots = 20;
   localparam int NoVertexZ0[NoVertexRuns] = '{-7, 150, -250, 330};
+
+  // Isolation settings that the events of iso_edges.txt are built around
+  localparam int IsoEdgeEPt = 100;
+  localparam int IsoEdgeGPt = 80;
+  localparam int IsoEdgeTauPt = 150;
+  localparam int IsoEdgeEgCone = 2500;
+  localparam int IsoEdgeEgInner = 100;
+  localparam int IsoEdgeTauCone = 10000;
+  localparam int IsoEdgeTauInner = 400;
+
+  // Latency of iso_watchdog, whose clears fall 190 cycles after a read-out, inside the jet loop
+  // and between the isolation requests of that event
+  localparam int IsoClearDelay = 130;
+  localparam int IsoClearOffset = 190;
+
+  // Longest stall burst of a record that keeps it whole
+  localparam int BurstBudget = StallBudget - RecordBeats;
 
   // Jet cases of the test plan, set from checked records and from the stimulus
   typedef enum int {
@@ -245,6 +263,20 @@ module tb_top #(
   int                   pv_switch_after      [          $];
   bit                   pv_switch_late       [          $];
   int                   vertex_dz            [int]         [$];
+
+  // Isolation settings of the bank variants, the isolation switches, and the beats of each
+  // checked record of an isolation test
+  ym_iso_settings_t     iso_of               [int];
+  int                   iso_variant;
+  int                   iso_switch_target    [          $];
+  int                   iso_switch_before    [          $];
+  int                   iso_switch_after     [          $];
+  bit                   iso_switch_late      [          $];
+  ym_beat_t             iso_records          [int]         [$];
+  int                   iso_clear_slots      [          $];
+
+  // Outcome of each planned stall burst: 0 whole, 1 cut, 2 dropped
+  int                   budget_expect        [int];
 
   // Consumer stall bursts per record slot, counted while a beat waits
   int                   stall_plan           [int];
@@ -508,6 +540,9 @@ module tb_top #(
     end
     board.record_port(valid, ready, data, last);
     if (!done) return;
+    check_budget_outcome(record_beats);
+    if (iso_test() && found && board.errors == errors_before)
+      iso_records[int'(record_beats[0][31:16])] = record_beats;
 
     if (found && board.errors == errors_before) begin
       checked_header[int'(record_beats[0][31:16])] = record_beats[0][63:0];
@@ -855,6 +890,36 @@ module tb_top #(
   c_trkmet_ovf :
   cover property (@(posedge clk) cover_hit[CovTrkMetOverflow]);
 
+  // Isolation seeds, sums and the em bit
+  c_iso_electron :
+  cover property (@(posedge clk) cover_hit[CovIsoElectron]);
+  c_iso_photon :
+  cover property (@(posedge clk) cover_hit[CovIsoPhoton]);
+  c_iso_tau :
+  cover property (@(posedge clk) cover_hit[CovIsoTau]);
+  c_iso_ovf :
+  cover property (@(posedge clk) cover_hit[CovIsoOverflow]);
+  c_iso_quota_electron :
+  cover property (@(posedge clk) cover_hit[CovIsoQuotaElectron]);
+  c_iso_quota_photon :
+  cover property (@(posedge clk) cover_hit[CovIsoQuotaPhoton]);
+  c_iso_quota_tau :
+  cover property (@(posedge clk) cover_hit[CovIsoQuotaTau]);
+  c_iso_seed_threshold :
+  cover property (@(posedge clk) cover_hit[CovIsoSeedThreshold]);
+  c_iso_inner_edge :
+  cover property (@(posedge clk) cover_hit[CovIsoInnerEdge]);
+  c_iso_cone_edge :
+  cover property (@(posedge clk) cover_hit[CovIsoConeEdge]);
+  c_iso_seam :
+  cover property (@(posedge clk) cover_hit[CovIsoSeam]);
+  c_iso_inner_past_cone :
+  cover property (@(posedge clk) cover_hit[CovIsoInnerPastCone]);
+  c_em_charged :
+  cover property (@(posedge clk) cover_hit[CovEmCharged]);
+  c_em_neutral :
+  cover property (@(posedge clk) cover_hit[CovEmNeutral]);
+
   // Jets
   c_jet_eight :
   cover property (@(posedge clk) jet_cover_hit[JetCovEight]);
@@ -1110,6 +1175,13 @@ module tb_top #(
     cut_clu = variant == 0 ? {1'b0, 11'd1900, 1'b0, 3'd0, 2'b0, 14'd4} :
         {1'b0, 11'd1700, 1'b0, 3'd1, 2'b0, 14'd20};
     cut_mu = {1'b0, 11'd1700, 1'b0, 3'd1, 2'b0, 14'd8};
+
+    // Open the |eta| cuts to 2047 for the seeds at the eta limits
+    if (test_name == "iso_seam") begin
+      cut_trk[30:20] = 11'd2047;
+      cut_clu[30:20] = 11'd2047;
+      cut_mu[30:20]  = 11'd2047;
+    end
     apb_write(AddrTrkCut, cut_trk);
     apb_write(AddrCluCut, cut_clu);
     apb_write(AddrMuCut, cut_mu);
@@ -1130,6 +1202,7 @@ module tb_top #(
     ht_settings(variant, ht_pt, ht_eta);
     apb_write(AddrHtJetPt, ht_pt);
     apb_write(AddrHtJetEta, ht_eta);
+    write_iso(iso_settings(variant));
     for (int index = 0; index < 256; index++)
       apb_write(12'(AddrWtable + 4 * index), weight_word(index, variant));
   endtask
@@ -1360,6 +1433,7 @@ module tb_top #(
     value.trk.sum = SumPtW'($urandom_range(value.sums.sum, 0));
     value.incomplete = $urandom_range(19, 0) == 0;
     value.saturated = $urandom_range(19, 0) == 0;
+    value.vtx_missing = $urandom_range(4, 0) == 0;
     if (test_name == "cascade_chain") begin
       mode = $urandom_range(6, 0);
       $display("tb_top: slot %0d partial mode %0d, window %0d to %0d", slot, mode, complete, close);
@@ -1408,7 +1482,8 @@ module tb_top #(
     // Keep the MET of a record released at a clear four cycles or more away from the clear.
     // The slots whose sum tree or MET token is removed take their partial at the close, where
     // the token's cycle does not depend on the merge, and the MET clear comes a slot later.
-    if (test_name.len() > 9 && test_name.substr(0, 8) == "watchdog_") begin
+    if (test_name == "iso_watchdog" ||
+        (test_name.len() > 9 && test_name.substr(0, 8) == "watchdog_")) begin
       mode = $urandom_range(1, 0) ? 8 : 9;
       if (test_name == "watchdog_lost_token" && (slot == 6 + 8 * StageMerge ||
                                                  slot == 6 + 8 * StageMet))
@@ -1503,14 +1578,37 @@ module tb_top #(
       "backpressure_budget":
       if (slot == 2) begin
         // A burst of the whole budget, then the long-run budget on top of it for eight slots
-        stall_plan[10] = StallBudget - RecordBeats;
+        stall_plan[10] = BurstBudget;
         for (int record = 11; record <= 18; record++) stall_plan[record] = SlotCycles - RecordBeats;
-        // One cycle past: the trailer is on the bus at the check. Two past: a cut. Then a
-        // burst long enough to cut one record and drop the next.
-        stall_plan[30] = StallBudget - RecordBeats + 1;
-        stall_plan[42] = StallBudget - RecordBeats + 2;
+        for (int record = 10; record <= 18; record++) budget_expect[record] = 0;
+
+        // One cycle past: the trailer is on the bus at the check. Two past is the first burst
+        // that cuts. Then a burst long enough to cut one record and drop the next.
+        stall_plan[30] = BurstBudget + 1;
+        stall_plan[42] = BurstBudget + 2;
         stall_plan[54] = StallBudget + SlotCycles + 2;
+        budget_expect[30] = 0;
+        budget_expect[42] = 1;
+        budget_expect[54] = 1;
+        budget_expect[55] = 2;
+        $display("tb_top: bursts of %0d stall cycles keep a record whole, %0d cut it", BurstBudget,
+                 BurstBudget + 2);
       end
+      "iso_random":
+      if (slot >= 6 && slot % 12 == 6 && slot < num_events - 12)
+        switch_iso_bank(slot / 12 + 1, slot % 36 == 30);
+      "iso_edges": begin
+        if (slot == 4) iso_range_probes();
+        if (slot == 20) switch_iso_bank(1, 0);
+        if (slot == 40) switch_iso_bank(2, 1);
+      end
+      "iso_switch": begin
+        if (slot == 4) switch_iso_bank(1, 0);
+        if (slot == 20) switch_iso_bank(2, 1);
+        if (slot == 36) switch_iso_bank(3, 0);
+        if (slot == 50) switch_iso_bank(4, 1);
+      end
+      "iso_watchdog": if (slot == 2) iso_watchdog_sequence();
       "fault_silent": if (slot == 20) extra_sync = slot_start(20) + 20;
       "watchdog_lost_token", "watchdog_extra_token", "watchdog_repeat", "watchdog_switch":
       if (slot == 2) watchdog_sequence();
@@ -2028,6 +2126,328 @@ module tb_top #(
     end
   endfunction
 
+  function automatic bit iso_test();
+    return test_name.substr(0, 3) == "iso_";
+  endfunction
+
+  // Isolation settings of a bank variant. Tests other than the isolation tests keep the reset
+  // values in every variant.
+  function automatic ym_iso_settings_t iso_settings(int variant);
+    ym_iso_settings_t settings = IsoSettingsReset;
+    if (iso_of.exists(variant)) return iso_of[variant];
+    if (test_name == "iso_edges") begin
+      settings = '{
+          e_pt: IsoEdgeEPt,
+          g_pt: IsoEdgeGPt,
+          tau_pt: IsoEdgeTauPt,
+          eg_cone: IsoEdgeEgCone,
+          eg_inner: IsoEdgeEgInner,
+          tau_cone: IsoEdgeTauCone,
+          tau_inner: IsoEdgeTauInner
+      };
+      case (variant)
+        0: ;
+        1: begin
+          settings.eg_inner  = 0;
+          settings.tau_inner = settings.tau_cone;
+        end
+        default: begin
+          settings.e_pt      = 1;
+          settings.g_pt      = 1;
+          settings.tau_pt    = 1;
+          settings.eg_inner  = settings.eg_cone + 100;
+          settings.tau_inner = 0;
+          settings.tau_cone  = JetConeMax;
+        end
+      endcase
+    end else if (test_name == "iso_switch") begin
+      case (variant % 4)
+        0: ;
+        1: settings = '{
+            e_pt: 20,
+            g_pt: 20,
+            tau_pt: 30,
+            eg_cone: 65536,
+            eg_inner: 0,
+            tau_cone: 160000,
+            tau_inner: 100
+        };
+        2: settings = '{
+            e_pt: 150,
+            g_pt: 150,
+            tau_pt: 250,
+            eg_cone: 2500,
+            eg_inner: 400,
+            tau_cone: 10000,
+            tau_inner: 2500
+        };
+        default: settings = '{
+            e_pt: 40,
+            g_pt: 40,
+            tau_pt: 60,
+            eg_cone: 36864,
+            eg_inner: 40000,
+            tau_cone: 1,
+            tau_inner: 0
+        };
+      endcase
+    end
+    return settings;
+  endfunction
+
+  // Random legal settings: mostly low thresholds and cones of a few hundred counts, with the
+  // limits and an inner bound at or past the cone now and then
+  function automatic int draw_iso_threshold();
+    int roll = $urandom_range(99, 0);
+    if (roll < 60) return $urandom_range(120, 1);
+    if (roll < 85) return $urandom_range(400, 1);
+    if (roll < 95) return $urandom_range(16383, 1);
+    return roll < 97 ? 1 : 16383;
+  endfunction
+
+  function automatic int draw_iso_cone();
+    int roll = $urandom_range(99, 0);
+    if (roll < 50) return $urandom_range(80000, 1);
+    if (roll < 75) return $urandom_range(JetConeMax, 1);
+    if (roll < 85) return JetConeMax;
+    if (roll < 95) return $urandom_range(5000, 1);
+    return 1;
+  endfunction
+
+  function automatic int draw_iso_inner(int cone);
+    int roll = $urandom_range(99, 0);
+    if (roll < 50) return $urandom_range(cone - 1, 0);
+    if (roll < 70) return 0;
+    if (roll < 85) return $urandom_range(2000, 0);
+    if (roll < 95) return cone;
+    return $urandom_range(JetConeMax, cone);
+  endfunction
+
+  function automatic void draw_iso_settings(int variant);
+    ym_iso_settings_t settings;
+    settings.e_pt = draw_iso_threshold();
+    settings.g_pt = draw_iso_threshold();
+    settings.tau_pt = draw_iso_threshold();
+    settings.eg_cone = draw_iso_cone();
+    settings.eg_inner = draw_iso_inner(settings.eg_cone);
+    settings.tau_cone = draw_iso_cone();
+    settings.tau_inner = draw_iso_inner(settings.tau_cone);
+    iso_of[variant] = settings;
+  endfunction
+
+  function automatic string iso_text(ym_iso_settings_t settings);
+    return $sformatf(
+        "ISO_E_PT %0d ISO_G_PT %0d ISO_TAU_PT %0d EG cone %0d inner %0d, tau cone %0d inner %0d",
+        settings.e_pt,
+        settings.g_pt,
+        settings.tau_pt,
+        settings.eg_cone,
+        settings.eg_inner,
+        settings.tau_cone,
+        settings.tau_inner
+    );
+  endfunction
+
+  task automatic write_iso(ym_iso_settings_t settings);
+    apb_write(AddrIsoEPt, settings.e_pt);
+    apb_write(AddrIsoGPt, settings.g_pt);
+    apb_write(AddrIsoTauPt, settings.tau_pt);
+    apb_write(AddrIsoEgConeDr2, settings.eg_cone);
+    apb_write(AddrIsoEgInnerDr2, settings.eg_inner);
+    apb_write(AddrIsoTauConeDr2, settings.tau_cone);
+    apb_write(AddrIsoTauInnerDr2, settings.tau_inner);
+  endtask
+
+  // Switch the isolation settings alone at a later event, committed in its slot or after its
+  // read-out. The other banked settings are those of variant 0 in both banks.
+  task automatic switch_iso_bank(int variant, bit late);
+    int target;
+    wait (banks_ready);
+    wait_pending_clear();
+    if (test_name == "iso_random") draw_iso_settings(variant);
+    write_iso(iso_settings(variant));
+    target = current_slot() + 3;
+    if (late) wait_cycle(slot_start(target) + (latency - PipeDepth) + 6);
+    else wait_cycle(slot_start(target) + 5);
+    apb_write(AddrCommit, event_of(target));
+    iso_switch_target.push_back(target);
+    iso_switch_before.push_back(iso_variant);
+    iso_switch_after.push_back(variant);
+    iso_switch_late.push_back(late);
+    iso_variant = variant;
+    $display("tb_top: event %0d %s %s", event_of(target), late ? "is named too late for" : "takes",
+             iso_text(iso_settings(variant)));
+  endtask
+
+  // Records around each isolation switch: bank, late flag and the isolation beat formed from the
+  // record's own candidates with the bench's settings of the old and the new variant
+  function automatic void check_iso_switches();
+    foreach (iso_switch_target[index]) begin
+      int first = iso_switch_late[index] ? iso_switch_target[index] + 1 : iso_switch_target[index];
+      int visible = 0;
+      for (int slot = first - 2; slot <= first + 1; slot++) begin
+        int variant = slot < first ? iso_switch_before[index] : iso_switch_after[index];
+        int other = slot < first ? iso_switch_after[index] : iso_switch_before[index];
+        ym_iso_cases_t cases;
+        ym_beat_t expected, alternative;
+        if (!checked_header.exists(slot) || !iso_records.exists(slot)) begin
+          board.error($sformatf("no correct record of slot %0d for the isolation switch check",
+                                slot));
+          continue;
+        end
+        expected = iso_beat(iso_records[slot], iso_settings(variant), cases);
+        alternative = iso_beat(iso_records[slot], iso_settings(other), cases);
+        if (expected != alternative) visible++;
+        if (iso_records[slot][BeatIso] != expected)
+          board.error($sformatf(
+                      "slot %0d isolation beat %h, expected %h with %s",
+                      slot,
+                      iso_records[slot][BeatIso],
+                      expected,
+                      iso_text(
+                          iso_settings(variant)
+                      )
+                      ));
+        if (slot == first && checked_header[slot][35] != iso_switch_late[index])
+          board.error($sformatf(
+                      "slot %0d late_commit %0d after an isolation commit for slot %0d",
+                      slot,
+                      checked_header[slot][35],
+                      iso_switch_target[index]
+                      ));
+        if (slot == first && checked_header[slot][34] == checked_header[slot-1][34])
+          board.error($sformatf("slot %0d did not take the isolation switch", slot));
+      end
+      if (test_name == "iso_switch" && visible == 0)
+        board.error($sformatf("no record around slot %0d tells the isolation settings apart",
+                              first));
+      $display("tb_top: isolation switch for slot %0d checked from slot %0d, %0d records differ",
+               iso_switch_target[index], first, visible);
+    end
+  endfunction
+
+  // Isolation settings outside their ranges, at their limits, with reserved bits and after a
+  // byte merge
+  task automatic iso_range_probes();
+    bit [31:0] rdata;
+    bit err;
+    longint done_cycle;
+    bit [11:0] addr[7] = '{
+        AddrIsoEPt,
+        AddrIsoGPt,
+        AddrIsoTauPt,
+        AddrIsoEgConeDr2,
+        AddrIsoEgConeDr2,
+        AddrIsoTauConeDr2,
+        AddrIsoTauInnerDr2
+    };
+    bit [31:0] value[7] = '{0, 32'h0000_4000, 0, 0, JetConeMax + 1, 0, JetConeMax + 1};
+    wait (banks_ready);
+    wait_pending_clear();
+
+    // Refuse each value outside the range
+    foreach (addr[index]) begin
+      apb_access(1, addr[index], value[index], 4'hF, 0, rdata, err, done_cycle);
+      if (!err) board.error($sformatf("write of 0x%0h to 0x%03h was taken", value[index],
+                                      addr[index]));
+      apb_read(addr[index], rdata);
+    end
+
+    // Take the limits, and the inner bounds at 0
+    apb_write(AddrIsoEPt, 16383);
+    apb_write(AddrIsoGPt, 1);
+    apb_write(AddrIsoEgConeDr2, JetConeMax);
+    apb_write(AddrIsoEgInnerDr2, 0);
+    apb_write(AddrIsoTauInnerDr2, JetConeMax);
+
+    // Reserved bits around an in-range field are ignored, and the field alone reads back
+    apb_write(AddrIsoTauConeDr2, 32'hFFFC_0000 | 32'd1000);
+    apb_read(AddrIsoTauConeDr2, rdata);
+    if (rdata != 1000) board.error($sformatf("ISO_TAU_CONE_DR2 reads 0x%0h, expected 1000", rdata));
+    apb_write(AddrIsoTauPt, 32'hFFFF_C000 | 32'(IsoEdgeTauPt));
+
+    // Check the range after the byte merge: 0xFFFF with 3 in byte 2 is above 261121
+    apb_write(AddrIsoEgConeDr2, 32'hFFFF);
+    apb_access(1, AddrIsoEgConeDr2, 32'h0003_0000, 4'b0100, 0, rdata, err, done_cycle);
+    if (!err) board.error("ISO_EG_CONE_DR2 took 0x3FFFF after the byte merge");
+    apb_access(1, AddrIsoEgInnerDr2, 32'h0000_0100, 4'b0010, 0, rdata, err, done_cycle);
+    for (int index = 0; index < 7; index++) apb_read(12'(AddrIsoEPt + 4 * index), rdata);
+
+    // Restore the staging copy of the current variant
+    write_iso(iso_settings(iso_variant));
+    $display("tb_top: isolation setting range probes done at cycle %0d", model.cycle);
+  endtask
+
+  // Watchdog clears that land while the jet loop of an event runs and its isolation requests
+  // are under way. The link token of the next slot is removed, and the clear comes at the
+  // phase 0 after it.
+  task automatic iso_watchdog_sequence();
+    int lost[2] = '{10, 30};
+    foreach (lost[index]) begin
+      longint readout = slot_start(lost[index]) + (latency - PipeDepth);
+      remove_token(lost[index] + 1, StageLink);
+      after_clear();
+      $display("tb_top: clear at %0d, %0d cycles after the read-out of slot %0d",
+               model.clear_cycles[$], model.clear_cycles[$] - readout, lost[index]);
+      if (model.clear_cycles[$] != readout + IsoClearOffset)
+        board.error($sformatf(
+                    "clear at %0d, expected %0d cycles after the read-out of slot %0d",
+                    model.clear_cycles[$],
+                    IsoClearOffset,
+                    lost[index]
+                    ));
+      iso_clear_slots.push_back(lost[index]);
+    end
+  endtask
+
+  // The event caught in its jet loop leaves an empty record, and the first event read out after
+  // the clear leaves a whole record with isolation entries
+  function automatic void check_iso_clears();
+    if (iso_clear_slots.size() == 0) board.error("no clear in iso_watchdog");
+    foreach (iso_clear_slots[index]) begin
+      int lost = iso_clear_slots[index];
+      int clean = lost + 3;
+      int entries = 0;
+      if (!checked_header.exists(lost) || !checked_header[lost][33])
+        board.error($sformatf("record of slot %0d, lost in its jet loop, is not empty", lost));
+      if (!checked_header.exists(clean) || checked_header[clean][33] ||
+          !iso_records.exists(clean)) begin
+        board.error($sformatf("no correct whole record of slot %0d after the clear", clean));
+        continue;
+      end
+      for (int entry = 0; entry < NumIso; entry++)
+      if (iso_records[clean][BeatIso][32*entry+24+:2] != 0) entries++;
+      if (entries == 0)
+        board.error($sformatf("record of slot %0d after the clear has no isolation entry", clean));
+      $display("tb_top: slot %0d empty after the clear, slot %0d whole with %0d isolation entries",
+               lost, clean, entries);
+    end
+  endfunction
+
+  // Cases the events of a case file are built for must all reach the block
+  function automatic void check_iso_case(ym_cover_e point);
+    if (cover_count[point] == 0)
+      board.error($sformatf("cover point %s was never hit", CoverNames[point]));
+  endfunction
+
+  // Planned outcome of a record's stall burst against its trailer
+  function automatic void check_budget_outcome(ym_beat_t beats[$]);
+    int slot = int'(beats[0][31:16]);
+    bit truncated = beats[$][32];
+    if (!budget_expect.exists(slot)) return;
+    if (budget_expect[slot] == 2 || truncated != (budget_expect[slot] == 1))
+      board.error($sformatf(
+                  "record of slot %0d %s, expected it %s",
+                  slot,
+                  truncated ? "cut" : "whole",
+                  budget_expect[slot] == 2 ? "dropped" : budget_expect[slot] == 1 ? "cut" : "whole"
+                  ));
+    else
+      $display("tb_top: record of slot %0d %s after its stall burst, with %0d beats", slot,
+               truncated ? "cut" : "whole", beats.size());
+    budget_expect.delete(slot);
+  endfunction
+
   // Runs of trkmet_no_vertex, one per DEFAULT_Z0 but the last, which the main run takes
   task automatic default_z0_runs();
     longint limit;
@@ -2049,6 +2469,7 @@ module tb_top #(
     bit err;
     bit refused = 1;
     longint done_cycle;
+    ym_iso_settings_t settings;
     bit [11:0] addr[4] = '{AddrJetSeedPt, AddrJetSeedPt, AddrJetConeDr2, AddrJetConeDr2};
     bit [31:0] value[4] = '{0, 16384, 0, 261122};
 
@@ -2077,6 +2498,14 @@ module tb_top #(
     if (!err) board.error("JET_CONE_DR2 took 0x3FFFF after the byte merge");
     apb_access(1, AddrJetConeDr2, 32'h0002_0000, 4'b0100, 0, rdata, err, done_cycle);
     apb_read(AddrJetConeDr2, rdata);
+
+    // Take a cone bound at its limit with every reserved bit set, then restore it
+    apb_write(AddrIsoTauConeDr2, 32'hFFFC_0000 | 32'(JetConeMax));
+    apb_read(AddrIsoTauConeDr2, rdata);
+    if (rdata != JetConeMax)
+      board.error($sformatf("ISO_TAU_CONE_DR2 reads 0x%0h after a write with reserved bits", rdata));
+    settings = iso_settings(0);
+    apb_write(AddrIsoTauConeDr2, settings.tau_cone);
     $display("tb_top: jet setting range probes done at cycle %0d", model.cycle);
   endtask
 
@@ -2508,6 +2937,16 @@ module tb_top #(
       "trkmet_random": num_events = 120;
       "trkmet_pileup", "trkmet_pv_switch": num_events = 60;
       "trkmet_no_vertex": num_events = 30;
+      "iso_random": num_events = 120;
+      "iso_edges", "iso_switch": num_events = 60;
+      "iso_seam": begin
+        num_events = 48;
+        phi_step   = 0;
+      end
+      "iso_watchdog": begin
+        num_events = 60;
+        latency = PipeDepth + IsoClearDelay;
+      end
       "backpressure_budget": begin
         num_events = 70;
         stall_permille = 0;
@@ -2566,6 +3005,9 @@ module tb_top #(
       "jets_ties": return {case_dir, prefix, "jets_ties.txt"};
       "jets_saturated": return {case_dir, prefix, "jets_saturated.txt"};
       "fault_saturated": return {case_dir, prefix, "saturated.txt"};
+      "iso_random", "iso_switch", "iso_watchdog": return {case_dir, prefix, "iso.txt"};
+      "iso_edges": return {case_dir, prefix, "iso_edges.txt"};
+      "iso_seam": return {case_dir, prefix, "iso_seam.txt"};
       default: return {case_dir, prefix, "random.txt"};
     endcase
   endfunction
@@ -2625,6 +3067,7 @@ module tb_top #(
     prev_ht_eta = -1;
     ht_variant = 0;
     pv_variant = 0;
+    iso_variant = 0;
     stall_left = 0;
     record_open = 0;
     edge_on_time = -1;
@@ -2654,6 +3097,10 @@ module tb_top #(
     end
     first_event = 16'($urandom_range(65535, 0));
     if (test_name == "clean_random") first_event = 16'hFFC0;
+    if (test_name == "iso_random") begin
+      draw_iso_settings(0);
+      $display("tb_top: first bank takes %s", iso_text(iso_of[0]));
+    end
     cycle_limit = 20000 + CycleLimitPerEvent * num_events;
     if (test_name == "regs_busy_edge") cycle_limit += 2 * (2 * BusyEdgeReach + 1) * 1200;
     if (test_name == "trkmet_no_vertex")
@@ -2704,8 +3151,23 @@ module tb_top #(
     if (test_name == "jets_settings") check_commit_edges();
     if (ht_test()) check_ht_switches();
     if (trkmet_test()) check_pv_switches();
+    if (iso_test()) check_iso_switches();
+    if (test_name == "iso_watchdog") check_iso_clears();
+    if (test_name == "iso_edges")
+      for (int point = CovIsoElectron; point <= CovIsoInnerPastCone; point++)
+      if (point != CovIsoSeam) check_iso_case(ym_cover_e'(point));
+    if (test_name == "iso_seam") begin
+      check_iso_case(CovIsoSeam);
+      check_iso_case(CovIsoInnerEdge);
+      check_iso_case(CovIsoConeEdge);
+    end
     if (test_name == "backpressure_budget" && stall_plan.size() > 0)
       board.error($sformatf("%0d planned stall bursts never started", stall_plan.size()));
+    foreach (budget_expect[slot]) begin
+      if (budget_expect[slot] == 2 && board.records_dropped > 0)
+        $display("tb_top: record of slot %0d dropped after the burst before it", slot);
+      else board.error($sformatf("record of slot %0d never came to its planned outcome", slot));
+    end
     repeat (2) @(negedge clk);
     board.final_checks();
     if (board.dump_fd != 0) $fclose(board.dump_fd);
@@ -2720,6 +3182,7 @@ module tb_top #(
 
     $display("tb_top: %0d interrupt bits and line samples checked, %0d watchdog clears",
              board.irq_checked, model.watchdog_count);
+    $display("tb_top: %0d isolation entries checked", board.iso_seen);
     $display("tb_top: %0d records, %0d cut, %0d dropped, %0d cascade transfers, %0d errors",
              board.records_seen, board.records_cut, board.records_dropped, board.cascade_seen,
              board.errors);

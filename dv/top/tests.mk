@@ -4,7 +4,7 @@ TOP_BUILD ?= build/top
 TOP_OBJ := $(TOP_BUILD)/obj
 TOP_BIN := $(TOP_OBJ)/Vtb_top
 TOP_VERILATOR_FLAGS ?=
-TOP_DV_FILES := dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/top/tb_top.sv
+TOP_DV_FILES := dv/tlm/ym_model_iso_pkg.sv dv/tlm/ym_model_pkg.sv dv/top/ym_env_pkg.sv dv/top/tb_top.sv
 TOP_CASES := $(wildcard dv/tests/cases/*.txt)
 
 TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mid \
@@ -14,7 +14,7 @@ TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mi
   watchdog_extra_every watchdog_repeat watchdog_switch watchdog_backpressure regs_busy_edge \
   jets_random jets_seam jets_ties jets_saturated jets_settings ht_mht_random ht_mht_edges \
   ht_mht_switch backpressure_budget trkmet_random trkmet_pileup trkmet_pv_switch \
-  trkmet_no_vertex
+  trkmet_no_vertex iso_random iso_edges iso_seam iso_switch iso_watchdog
 
 # Fixed seed per test
 TOP_SEED_clean_full := 101
@@ -58,6 +58,11 @@ TOP_SEED_trkmet_random := 171
 TOP_SEED_trkmet_pileup := 172
 TOP_SEED_trkmet_pv_switch := 173
 TOP_SEED_trkmet_no_vertex := 174
+TOP_SEED_iso_random := 181
+TOP_SEED_iso_edges := 182
+TOP_SEED_iso_seam := 183
+TOP_SEED_iso_switch := 184
+TOP_SEED_iso_watchdog := 185
 
 .PHONY: top-build throughput $(addprefix top-,$(TOP_TESTS))
 

@@ -249,6 +249,7 @@ package ym_env_pkg;
     int       cascade_seen;
     int       jets_seen;
     int       jets_lost;
+    int       iso_seen;
     int       dump_fd;
     int       progress_every;
 
@@ -288,6 +289,7 @@ package ym_env_pkg;
       cascade_seen = 0;
       jets_seen = 0;
       jets_lost = 0;
+      iso_seen = 0;
       dump_fd = 0;
       progress_every = 100;
       irq_checked = 0;
@@ -495,20 +497,26 @@ package ym_env_pkg;
         jets_seen += expected.jets.size();
         if (expected.jets_lost) jets_lost++;
       end
+      if (beats_sent > BeatIso)
+        for (int entry = 0; entry < NumIso; entry++) if (beats[BeatIso][32*entry+24+:2] != 0) iso_seen++;
       if (dump_fd != 0) begin
-        $fwrite(dump_fd, "J %0d %0d %0d %0d %0d %0d\n", expected.jet_seed_pt, expected.jet_cone_dr2,
-                expected.jets_lost, expected.ht_jet_pt, expected.ht_jet_eta, expected.pv_dz);
+        $fwrite(dump_fd, "J %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+                expected.jet_seed_pt, expected.jet_cone_dr2, expected.jets_lost,
+                expected.ht_jet_pt, expected.ht_jet_eta, expected.pv_dz, expected.iso.e_pt,
+                expected.iso.g_pt, expected.iso.tau_pt, expected.iso.eg_cone,
+                expected.iso.eg_inner, expected.iso.tau_cone, expected.iso.tau_inner);
         $fwrite(dump_fd, "R %0d %0d\n", slot16, beats.size());
         foreach (beats[index]) $fwrite(dump_fd, "%h\n", beats[index]);
       end
       records_seen++;
       if (records_seen % progress_every == 0)
         $display(
-            "tb_top: %0d records checked, %0d cut, %0d dropped, %0d jets, %0d errors at cycle %0d",
+            "tb_top: %0d records checked, %0d cut, %0d dropped, %0d jets, %0d isolation entries, %0d errors at cycle %0d",
             records_seen,
             records_cut,
             records_dropped,
             jets_seen,
+            iso_seen,
             errors,
             model.cycle
         );
@@ -718,6 +726,7 @@ package ym_env_pkg;
       end
       record   = model.readout_of_slot(slot);
       expected = jets_value(jets, slot, record.ht_jet_pt, record.ht_jet_eta);
+      expected.iso = ym_iso_beat_t'(record.beats[BeatIso]);
       if (seen != expected)
         error($sformatf(
               "jets of slot %0d differ\n  seen     %h\n  expected %h", seen.slot, seen, expected));
