@@ -12,8 +12,8 @@ HEADER = ("# Deliberate test bugs for mutation testing. Each row is one planted 
           "applied only to a copy of the design, never to rtl/.")
 COLUMNS = ["id", "file", "line", "class", "old", "new", "test"]
 
-# Files that hold no unit logic
-SKIP_FILES = {"ym_pkg.sv", "ym_top_pnr.sv"}
+# Files that hold no unit logic, or only logic that times assertions
+SKIP_FILES = {"ym_pkg.sv", "ym_top_pnr.sv", "ym_clear_track.sv"}
 
 # Most rows per unit and class, so that every draw is spread across the units
 UNIT_CAP = 2
