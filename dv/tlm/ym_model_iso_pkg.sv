@@ -109,7 +109,7 @@ package ym_model_iso_pkg;
       bit at_threshold;
       ym_iso_kind_e kind = iso_kind(cand, settings, at_threshold);
       int inner, cone, entry;
-      longint total = 0;
+      longint  total = 0;
       ym_iso_t value = '0;
       if (kind == IsoNone) continue;
       if (taken[kind] == quota[kind]) begin

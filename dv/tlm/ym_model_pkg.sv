@@ -624,10 +624,9 @@ package ym_model_pkg;
     return (product << e_q) >> e_r;
   endfunction
 
-  function automatic bit [127:0] pack_cand(int ctype, int pt, int eta, int phi, int z0, bit charge,
-                                           int weight, int px, int py, int link, int index, bit sat,
-                                           bit absorbed, bit claimed, int pt_raw, bit vertex = 0,
-                                           bit em = 0);
+  function automatic bit [127:0] pack_cand(
+      int ctype, int pt, int eta, int phi, int z0, bit charge, int weight, int px, int py, int link,
+      int index, bit sat, bit absorbed, bit claimed, int pt_raw, bit vertex = 0, bit em = 0);
     bit [127:0] cand = '0;
     cand[1:0]     = 2'(ctype);
     cand[15:2]    = 14'(pt);
@@ -963,45 +962,45 @@ package ym_model_pkg;
 
   // Expected record
   class ym_record;
-    longint    slot;
-    longint    release_cycle;
-    longint    met_cycle;
-    bit        ready;
-    bit        locked;
-    int        num_tracks;
-    int        num_clusters;
-    ym_beat_t  beats         [RecordBeats];
+    longint           slot;
+    longint           release_cycle;
+    longint           met_cycle;
+    bit               ready;
+    bit               locked;
+    int               num_tracks;
+    int               num_clusters;
+    ym_beat_t         beats             [RecordBeats];
 
     // Watchdog view of the event
-    longint    readout_at;
-    longint    token_cycle   [  NumStages];
-    int        received      [   NumLinks];
-    int        dropped       [   NumLinks];
-    int        early_drops   [   NumLinks];
-    int        late_link     [          $];
-    longint    late_cycle    [          $];
-    int        late_stage    [          $];
-    int        cut_stage;
-    bit        cut;
-    bit        empty;
-    bit        sums_lost;
-    bit        sums_missing;
-    bit        jets_lost;
-    int        jet_seed_pt;
-    int        jet_cone_dr2;
-    int        ht_jet_pt;
-    int        ht_jet_eta;
+    longint           readout_at;
+    longint           token_cycle       [  NumStages];
+    int               received          [   NumLinks];
+    int               dropped           [   NumLinks];
+    int               early_drops       [   NumLinks];
+    int               late_link         [          $];
+    longint           late_cycle        [          $];
+    int               late_stage        [          $];
+    int               cut_stage;
+    bit               cut;
+    bit               empty;
+    bit               sums_lost;
+    bit               sums_missing;
+    bit               jets_lost;
+    int               jet_seed_pt;
+    int               jet_cone_dr2;
+    int               ht_jet_pt;
+    int               ht_jet_eta;
     ym_iso_settings_t iso;
-    bit        chain_vtx_missing;
-    ym_mjet_t  jets          [          $];
-    ym_msums_t local_ht;
-    ym_msums_t local_trk;
-    int        pv_dz;
-    longint    sums_cycle;
-    bit        irq_pending;
-    longint    merge_first;
-    longint    merge_last;
-    longint    merge_seen;
+    bit               chain_vtx_missing;
+    ym_mjet_t         jets              [          $];
+    ym_msums_t        local_ht;
+    ym_msums_t        local_trk;
+    int               pv_dz;
+    longint           sums_cycle;
+    bit               irq_pending;
+    longint           merge_first;
+    longint           merge_last;
+    longint           merge_seen;
 
     function new();
       foreach (token_cycle[stage]) token_cycle[stage] = -1;
@@ -2215,7 +2214,7 @@ package ym_model_pkg;
       foreach (tracks[rank]) begin
         int best = -1;
         int best_dr2 = 0;
-        track_claims[rank] = 0;
+        track_claims[rank]  = 0;
         track_cluster[rank] = -1;
         foreach (muons[muon]) begin
           int dr2;
@@ -2443,9 +2442,9 @@ package ym_model_pkg;
       record.beats[BeatJets+beat] = jet_beat(record.jets, beat);
 
       // HT sums of the jets, with the same bank
-      record.ht_jet_pt  = settings.ht_jet_pt();
+      record.ht_jet_pt = settings.ht_jet_pt();
       record.ht_jet_eta = settings.ht_jet_eta();
-      record.local_ht   = ht_sums(record.jets, record.ht_jet_pt, record.ht_jet_eta);
+      record.local_ht = ht_sums(record.jets, record.ht_jet_pt, record.ht_jet_eta);
 
       // Isolation sums from the same candidates and bank
       record.iso = settings.iso();

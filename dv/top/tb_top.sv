@@ -181,118 +181,118 @@ module tb_top #(
   );
 
   // Environment
-  ym_model              model;
-  ym_scoreboard         board;
-  ym_link_tx            tx                   [   NumLinks];
-  ym_cascade_src        upstream;
-  ym_case_file          cases;
+  ym_model                 model;
+  ym_scoreboard            board;
+  ym_link_tx               tx                   [   NumLinks];
+  ym_cascade_src           upstream;
+  ym_case_file             cases;
 
   // Test settings
-  string                test_name;
-  string                case_dir;
-  string                dump_path;
-  int                   num_events;
-  int                   latency;
-  int                   chain_pos;
-  int                   cascade_window;
-  int                   stall_permille;
-  int                   relock;
-  int                   timeout_cycles;
-  int                   sat_policy;
-  bit                   sync_running;
-  longint               cycle_limit;
-  longint               stall_from;
-  longint               stall_until;
-  bit            [15:0] first_event;
-  longint               first_start;
-  int                   phi_step;
-  bit                   banks_ready;
-  longint               debug_cycles = 0;
-  longint               extra_sync = -1;
-  bit            [17:0] link_id_map;
-  bit            [ 5:0] link_enable_map;
-  bit                   reset_seen;
+  string                   test_name;
+  string                   case_dir;
+  string                   dump_path;
+  int                      num_events;
+  int                      latency;
+  int                      chain_pos;
+  int                      cascade_window;
+  int                      stall_permille;
+  int                      relock;
+  int                      timeout_cycles;
+  int                      sat_policy;
+  bit                      sync_running;
+  longint                  cycle_limit;
+  longint                  stall_from;
+  longint                  stall_until;
+  bit               [15:0] first_event;
+  longint                  first_start;
+  int                      phi_step;
+  bit                      banks_ready;
+  longint                  debug_cycles = 0;
+  longint                  extra_sync = -1;
+  bit               [17:0] link_id_map;
+  bit               [ 5:0] link_enable_map;
+  bit                      reset_seen;
 
   // Token upsets and the interrupt line
-  ym_merge_t            merge_forced;
-  ym_met_t              met_forced;
-  ym_jets_t             jets_forced;
-  longint               jet_upset_cycle = -1;
-  bit                   irq_last;
-  longint               asserts_resume;
+  ym_merge_t               merge_forced;
+  ym_met_t                 met_forced;
+  ym_jets_t                jets_forced;
+  longint                  jet_upset_cycle = -1;
+  bit                      irq_last;
+  longint                  asserts_resume;
 
   // Slots whose events are named by the commits at the read-out edge
-  int                   edge_on_time;
-  int                   edge_late;
+  int                      edge_on_time;
+  int                      edge_late;
 
   // Cover points of the current cycle
-  ym_cover_t            cover_hit;
-  int                   cover_count          [   NumCover];
-  jet_cover_t           jet_cover_now;
-  jet_cover_t           jet_cover_hit;
-  jet_cover_t           jet_cover_held = '0;
-  int                   jet_cover_count      [NumJetCover];
+  ym_cover_t               cover_hit;
+  int                      cover_count          [   NumCover];
+  jet_cover_t              jet_cover_now;
+  jet_cover_t              jet_cover_hit;
+  jet_cover_t              jet_cover_held = '0;
+  int                      jet_cover_count      [NumJetCover];
 
   // Record beats as accepted, and the headers of the records checked so far
-  ym_beat_t             record_beats         [          $];
-  bit            [63:0] checked_header       [int];
-  int                   prev_seed_pt;
-  int                   prev_cone_dr2;
-  int                   prev_ht_pt;
-  int                   prev_ht_eta;
+  ym_beat_t                record_beats         [          $];
+  bit               [63:0] checked_header       [int];
+  int                      prev_seed_pt;
+  int                      prev_cone_dr2;
+  int                      prev_ht_pt;
+  int                      prev_ht_eta;
 
   // Local ht.sum and jet beats of each checked record
-  longint               record_ht            [int];
-  ym_beat_t             checked_jets         [int];
+  longint                  record_ht            [int];
+  ym_beat_t                checked_jets         [int];
 
   // HT settings of the bank variants, and the switches whose records are checked afterwards
-  int                   ht_variant;
-  int                   ht_pt_of             [int];
-  int                   ht_eta_of            [int];
-  int                   ht_switch_target     [          $];
-  int                   ht_switch_before     [          $];
-  int                   ht_switch_after      [          $];
-  bit                   ht_switch_late       [          $];
+  int                      ht_variant;
+  int                      ht_pt_of             [int];
+  int                      ht_eta_of            [int];
+  int                      ht_switch_target     [          $];
+  int                      ht_switch_before     [          $];
+  int                      ht_switch_after      [          $];
+  bit                      ht_switch_late       [          $];
 
   // PV_DZ of the bank variants, the PV_DZ switches, and |dz| * 2 + vertex of the charged
   // candidates and claimed muons of each checked record
-  int                   pv_of                [int];
-  int                   pv_variant;
-  int                   pv_switch_target     [          $];
-  int                   pv_switch_before     [          $];
-  int                   pv_switch_after      [          $];
-  bit                   pv_switch_late       [          $];
-  int                   vertex_dz            [int]         [$];
+  int                      pv_of                [int];
+  int                      pv_variant;
+  int                      pv_switch_target     [          $];
+  int                      pv_switch_before     [          $];
+  int                      pv_switch_after      [          $];
+  bit                      pv_switch_late       [          $];
+  int                      vertex_dz            [int]         [$];
 
   // Isolation settings of the bank variants, the isolation switches, and the beats of each
   // checked record of an isolation test
-  ym_iso_settings_t     iso_of               [int];
-  int                   iso_variant;
-  int                   iso_switch_target    [          $];
-  int                   iso_switch_before    [          $];
-  int                   iso_switch_after     [          $];
-  bit                   iso_switch_late      [          $];
-  ym_beat_t             iso_records          [int]         [$];
-  int                   iso_clear_slots      [          $];
+  ym_iso_settings_t        iso_of               [int];
+  int                      iso_variant;
+  int                      iso_switch_target    [          $];
+  int                      iso_switch_before    [          $];
+  int                      iso_switch_after     [          $];
+  bit                      iso_switch_late      [          $];
+  ym_beat_t                iso_records          [int]         [$];
+  int                      iso_clear_slots      [          $];
 
   // Outcome of each planned stall burst: 0 whole, 1 cut, 2 dropped
-  int                   budget_expect        [int];
+  int                      budget_expect        [int];
 
   // Consumer stall bursts per record slot, counted while a beat waits
-  int                   stall_plan           [int];
-  int                   stall_left;
-  bit                   record_open;
+  int                      stall_plan           [int];
+  int                      stall_left;
+  bit                      record_open;
 
   // APB master state
-  apb_req_t             apb_queue            [          $];
-  int                   apb_state;
-  int                   apb_issued;
-  int                   apb_done;
-  bit            [31:0] apb_rdata            [int];
-  bit                   apb_err              [int];
-  longint               apb_cycle            [int];
-  longint               apb_setup            [int];
-  bit            [31:0] apb_state_word       [int];
+  apb_req_t                apb_queue            [          $];
+  int                      apb_state;
+  int                      apb_issued;
+  int                      apb_done;
+  bit               [31:0] apb_rdata            [int];
+  bit                      apb_err              [int];
+  longint                  apb_cycle            [int];
+  longint                  apb_setup            [int];
+  bit               [31:0] apb_state_word       [int];
 
   // Clock, with its first edge after the reset has fallen
   initial begin
@@ -1482,8 +1482,9 @@ module tb_top #(
     // Keep the MET of a record released at a clear four cycles or more away from the clear.
     // The slots whose sum tree or MET token is removed take their partial at the close, where
     // the token's cycle does not depend on the merge, and the MET clear comes a slot later.
-    if (test_name == "iso_watchdog" ||
-        (test_name.len() > 9 && test_name.substr(0, 8) == "watchdog_")) begin
+    if (test_name == "iso_watchdog" || (test_name.len() > 9 && test_name.substr(
+            0, 8
+        ) == "watchdog_")) begin
       mode = $urandom_range(1, 0) ? 8 : 9;
       if (test_name == "watchdog_lost_token" && (slot == 6 + 8 * StageMerge ||
                                                  slot == 6 + 8 * StageMet))
@@ -2163,7 +2164,8 @@ module tb_top #(
     end else if (test_name == "iso_switch") begin
       case (variant % 4)
         0: ;
-        1: settings = '{
+        1:
+        settings = '{
             e_pt: 20,
             g_pt: 20,
             tau_pt: 30,
@@ -2172,7 +2174,8 @@ module tb_top #(
             tau_cone: 160000,
             tau_inner: 100
         };
-        2: settings = '{
+        2:
+        settings = '{
             e_pt: 150,
             g_pt: 150,
             tau_pt: 250,
@@ -2181,7 +2184,8 @@ module tb_top #(
             tau_cone: 10000,
             tau_inner: 2500
         };
-        default: settings = '{
+        default:
+        settings = '{
             e_pt: 40,
             g_pt: 40,
             tau_pt: 60,
@@ -2291,8 +2295,8 @@ module tb_top #(
         ym_iso_cases_t cases;
         ym_beat_t expected, alternative;
         if (!checked_header.exists(slot) || !iso_records.exists(slot)) begin
-          board.error($sformatf("no correct record of slot %0d for the isolation switch check",
-                                slot));
+          board.error($sformatf("no correct record of slot %0d for the isolation switch check", slot
+                      ));
           continue;
         end
         expected = iso_beat(iso_records[slot], iso_settings(variant), cases);
@@ -2319,8 +2323,8 @@ module tb_top #(
           board.error($sformatf("slot %0d did not take the isolation switch", slot));
       end
       if (test_name == "iso_switch" && visible == 0)
-        board.error($sformatf("no record around slot %0d tells the isolation settings apart",
-                              first));
+        board.error($sformatf("no record around slot %0d tells the isolation settings apart", first
+                    ));
       $display("tb_top: isolation switch for slot %0d checked from slot %0d, %0d records differ",
                iso_switch_target[index], first, visible);
     end
@@ -2348,8 +2352,8 @@ module tb_top #(
     // Refuse each value outside the range
     foreach (addr[index]) begin
       apb_access(1, addr[index], value[index], 4'hF, 0, rdata, err, done_cycle);
-      if (!err) board.error($sformatf("write of 0x%0h to 0x%03h was taken", value[index],
-                                      addr[index]));
+      if (!err)
+        board.error($sformatf("write of 0x%0h to 0x%03h was taken", value[index], addr[index]));
       apb_read(addr[index], rdata);
     end
 
@@ -2410,8 +2414,11 @@ module tb_top #(
       int entries = 0;
       if (!checked_header.exists(lost) || !checked_header[lost][33])
         board.error($sformatf("record of slot %0d, lost in its jet loop, is not empty", lost));
-      if (!checked_header.exists(clean) || checked_header[clean][33] ||
-          !iso_records.exists(clean)) begin
+      if (!checked_header.exists(
+              clean
+          ) || checked_header[clean][33] || !iso_records.exists(
+              clean
+          )) begin
         board.error($sformatf("no correct whole record of slot %0d after the clear", clean));
         continue;
       end
@@ -2443,8 +2450,12 @@ module tb_top #(
                   budget_expect[slot] == 2 ? "dropped" : budget_expect[slot] == 1 ? "cut" : "whole"
                   ));
     else
-      $display("tb_top: record of slot %0d %s after its stall burst, with %0d beats", slot,
-               truncated ? "cut" : "whole", beats.size());
+      $display(
+          "tb_top: record of slot %0d %s after its stall burst, with %0d beats",
+          slot,
+          truncated ? "cut" : "whole",
+          beats.size()
+      );
     budget_expect.delete(slot);
   endfunction
 
@@ -2503,7 +2514,8 @@ module tb_top #(
     apb_write(AddrIsoTauConeDr2, 32'hFFFC_0000 | 32'(JetConeMax));
     apb_read(AddrIsoTauConeDr2, rdata);
     if (rdata != JetConeMax)
-      board.error($sformatf("ISO_TAU_CONE_DR2 reads 0x%0h after a write with reserved bits", rdata));
+      board.error($sformatf("ISO_TAU_CONE_DR2 reads 0x%0h after a write with reserved bits", rdata
+                  ));
     settings = iso_settings(0);
     apb_write(AddrIsoTauConeDr2, settings.tau_cone);
     $display("tb_top: jet setting range probes done at cycle %0d", model.cycle);

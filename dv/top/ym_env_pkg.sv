@@ -498,7 +498,8 @@ package ym_env_pkg;
         if (expected.jets_lost) jets_lost++;
       end
       if (beats_sent > BeatIso)
-        for (int entry = 0; entry < NumIso; entry++) if (beats[BeatIso][32*entry+24+:2] != 0) iso_seen++;
+        for (int entry = 0; entry < NumIso; entry++)
+        if (beats[BeatIso][32*entry+24+:2] != 0) iso_seen++;
       if (dump_fd != 0) begin
         $fwrite(dump_fd, "J %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
                 expected.jet_seed_pt, expected.jet_cone_dr2, expected.jets_lost,
@@ -724,7 +725,7 @@ package ym_env_pkg;
         error($sformatf("jets of slot %0d not expected", seen.slot));
         return;
       end
-      record   = model.readout_of_slot(slot);
+      record = model.readout_of_slot(slot);
       expected = jets_value(jets, slot, record.ht_jet_pt, record.ht_jet_eta);
       expected.iso = ym_iso_beat_t'(record.beats[BeatIso]);
       if (seen != expected)
