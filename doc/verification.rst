@@ -1271,8 +1271,8 @@ that event's settings, and when it gives a candidate its em bit.
      - Stimulus
    * - ``c_iso_electron``
      - An event with an electron seed
-     - Top-level ``iso_random``, ``iso_edges`` and every test with the
-       ``full`` or ``random`` case file
+     - Top-level ``iso_random``, ``iso_edges`` and every test that reads
+       the ``full`` or ``random`` case file
    * - ``c_iso_photon``
      - An event with a photon seed
      - Top-level ``iso_random`` and ``iso_edges``
