@@ -370,7 +370,9 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - A record is released when its release time, slot start + L, comes,
        whether it is then sent, delayed, cut or dropped. The bank switch
        completes at that time. This is what the design already did.
-     - ``watchdog_switch``, ``iso_switch``
+     - ``ym_ctrl`` (switch at the release of the switching event),
+       ``watchdog_switch``; a dropped switching record is not tested (see the
+       README's known issues)
    * - R6-2
      - The cascade port table said that ``vtx_missing`` and the saturation
        flags cover every instance up the chain, but a partial left out as late
