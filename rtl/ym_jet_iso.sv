@@ -107,12 +107,6 @@ module ym_jet_iso
     return IsoTau;
   endfunction
 
-  function automatic logic pt_at_least(input logic [PtW-1:0] a, input logic [PtW-1:0] b);
-    ym_order_t order;
-    order = compare_tree(CompareW'(a), CompareW'(b));
-    return order.greater | order.equal;
-  endfunction
-
   typedef struct packed {
     logic           locked;
     logic [PtW-1:0] e_pt;

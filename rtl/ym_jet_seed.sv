@@ -54,12 +54,6 @@ module ym_jet_seed
   endfunction
 
   // Compare in the package's tree of greater and equal pairs
-  function automatic logic pt_at_least(input logic [PtW-1:0] a, input logic [PtW-1:0] b);
-    ym_order_t order;
-    order = compare_tree(CompareW'(a), CompareW'(b));
-    return order.greater | order.equal;
-  endfunction
-
   // Pick the highest pT of four, the lower position on a tie. All six pairs are
   // compared at once, so a node costs one compare and one select.
   function automatic node_t best_of(input node_t [Radix-1:0] node);

@@ -717,6 +717,13 @@ package ym_pkg;
     return '{greater: greater[0], equal: equal[0]};
   endfunction
 
+  // Test pT a >= b through the compare tree
+  function automatic logic pt_at_least(input logic [PtW-1:0] a, input logic [PtW-1:0] b);
+    ym_order_t order;
+    order = compare_tree(CompareW'(a), CompareW'(b));
+    return order.greater | order.equal;
+  endfunction
+
   // APB word with the strobed bytes taken from the new word
   localparam int unsigned ApbDataW = 32;
   localparam int unsigned ApbStrobeW = ApbDataW / 8;
