@@ -4,6 +4,7 @@
 import argparse
 import hashlib
 import re
+import shlex
 import subprocess
 import sys
 from pathlib import Path
@@ -315,6 +316,10 @@ def main():
     parser.add_argument("--seed", required=True)
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--files", nargs="+", default=[])
+    parser.add_argument("--match", default=None,
+                        help="keep only the candidate lines whose text matches this pattern")
+    parser.add_argument("--unit-cap", type=int, default=UNIT_CAP,
+                        help="most rows per unit and class")
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--table", default="dv/mutants.tsv")
@@ -341,7 +346,13 @@ def main():
     if unknown:
         sys.exit(f"draw: no RTL file belongs to {' '.join(sorted(unknown))}")
 
-    # Keep to the named files, when given
+    # Keep to the named files and to the lines that match the pattern, when given
+    try:
+        match = re.compile(args.match) if args.match else None
+    except re.error as error:
+        sys.exit(f"draw: --match {args.match!r}: {error}")
+    if args.unit_cap < 1:
+        sys.exit("draw: --unit-cap must be at least 1")
     stray = [name for name in args.files if owner.get(name) not in args.units]
     if stray:
         sys.exit(f"draw: {' '.join(stray)} belongs to none of the units")
@@ -351,13 +362,15 @@ def main():
             continue
         count = 0
         for number, kind, old, new in candidates(root / name):
+            if match is not None and not match.search(old):
+                continue
             if (name, " ".join(old.split())) not in taken:
                 pool[kind][f"{name}:{number}"] = (name, number, kind, old, new, unit)
                 count += 1
         print(f"draw: {name:28} {unit:20} {count:4} candidate lines")
     print(f"draw: {len(pool['control'])} control and {len(pool['datapath'])} datapath candidates")
 
-    # Draw each class with shuf, at most UNIT_CAP rows per unit
+    # Draw each class with shuf, at most --unit-cap rows per unit
     source = work / f"random.{args.seed}"
     random_stream(args.seed, source)
     drawn = []
@@ -368,7 +381,7 @@ def main():
         picked = []
         for key in shuffle(sorted(pool[kind]), source):
             entry = pool[kind][key]
-            if per_unit.get(entry[5], 0) < UNIT_CAP:
+            if per_unit.get(entry[5], 0) < args.unit_cap:
                 per_unit[entry[5]] = per_unit.get(entry[5], 0) + 1
                 picked.append(entry)
             if len(picked) == wanted:
@@ -385,6 +398,8 @@ def main():
     drawn.sort(key=lambda entry: (entry[0], entry[1]))
     command = " ".join(["scripts/mutants/draw.py", "--seed", args.seed, "--units", *args.units,
                         *(["--files", *args.files] if args.files else []),
+                        *(["--match", shlex.quote(args.match)] if args.match else []),
+                        *(["--unit-cap", str(args.unit_cap)] if args.unit_cap != UNIT_CAP else []),
                         "--control", str(args.control), "--datapath", str(args.datapath)])
     comments.append(f"# Rows M{first_id:02d} to M{first_id + len(drawn) - 1:02d} drawn by: "
                     f"{command}{' --append' if args.append else ''}")
