@@ -447,6 +447,8 @@ module tb_ym_ctrl;
   bit           pipe_storm = 1'b0;
   bit           cut_next = 1'b0;
   int           cut_carry               [NumLinks];
+  bit           align_fill = 1'b0;
+  int           fill_events = 0;
 
   function automatic void push_token(input int at, input token_kind_e kind, input int slot,
                                      input int readout);
@@ -508,11 +510,16 @@ module tb_ym_ctrl;
     ym_token_t data = '0;
     data.slot = SlotW'(token.slot);
     if (token.readout < 0) return data;
+    if (align_fill) fill_events++;
     for (int l = 0; l < NumLinks; l++) begin
       int own = $urandom_range(LinkObjects, 0);
-      int dropped = $urandom_range(own, 0);
+      int dropped;
+      // Give every link of a filled event objects, a different number on each
+      // link, so that a clear of that event always loses objects everywhere
+      if (align_fill) own = 1 + (token.slot + 5 * l) % LinkObjects;
+      dropped = $urandom_range(own, 0);
       data.link[l].received = 12'(own + cut_carry[l]);
-      data.link[l].dropped  = 12'(dropped + cut_carry[l]);
+      data.link[l].dropped = 12'(dropped + cut_carry[l]);
       // Decode drops on the lane of the link and cap drops after sorting
       if (l < FirstStorePort - FirstUnpackPort) begin
         for (int at = now + 2; at < now + 34; at++) begin
@@ -2309,6 +2316,22 @@ module tb_ym_ctrl;
     $display("tb_ym_ctrl: merge windows for k = 3 and k = 7 checked");
   endtask
 
+  // Check that the filled events reached the clear. The model's lost counts
+  // are the expected carry, and a zero on a link would leave that link's carry
+  // unchecked, so it is a testbench fault.
+  task automatic expect_carry_stimulus(input int lost[NumLinks], input string what);
+    if (fill_events == 0) begin
+      errors++;
+      $error("carry check: no filled aligner token before %s", what);
+    end
+    for (int l = 0; l < NumLinks; l++) begin
+      if (lost[l] == 0) begin
+        errors++;
+        $error("carry check: the model loses no objects of link %0d in %s", l, what);
+      end
+    end
+  endtask
+
   // Stale counts and carries, the carry taken in the clear cycle, and counter clears
   task automatic check_watchdog_accounting();
     int clears_seen;
@@ -2316,10 +2339,12 @@ module tb_ym_ctrl;
     int clear_at;
     int second_at;
     int first_lost  [NumLinks];
-    int lost_total;
     int stale_total;
 
-    // L = 411 reads out at phase 63 (D = 127), so every clear falls on a cut
+    // L = 411 reads out at phase 63 (D = 127), so every clear falls on a cut.
+    // Every event in flight at either clear has objects on every link.
+    align_fill  = 1'b1;
+    fill_events = 0;
     wd_start(411, 0, 32);
     clears_seen = wd_arm();
     miss_at = next_phase0(cycle + 2) + 20;
@@ -2329,36 +2354,29 @@ module tb_ym_ctrl;
     pipe_inject(clear_at + 20, TokenCand);
     wait_until(clear_at + 1);
     for (int l = 0; l < NumLinks; l++) first_lost[l] = model_last_lost[l];
-    // A single lost event can have no objects on some link, so only the sum
-    // over the links must show that objects were lost
+    expect_carry_stimulus(first_lost, "the first clear");
+
+    // Compare the carry of each clear on every link with the model
     wait_until(second_at);
-    lost_total = 0;
     for (int l = 0; l < NumLinks; l++) begin
-      lost_total += first_lost[l];
       if (int'(clear_carry[l]) != first_lost[l]) begin
         errors++;
         $error("carry in the cut at the second clear: link %0d %0d, expected %0d", l,
                clear_carry[l], first_lost[l]);
       end
     end
-    if (lost_total == 0) begin
-      errors++;
-      $error("no objects lost in the first clear");
-    end
     wait_until(second_at + 1);
-    lost_total = 0;
+    expect_carry_stimulus(model_last_lost, "the second clear");
     for (int l = 0; l < NumLinks; l++) begin
-      lost_total += model_last_lost[l];
       if (int'(clear_carry[l]) != model_last_lost[l]) begin
         errors++;
         $error("carry after the second clear: link %0d %0d, expected %0d", l, clear_carry[l],
                model_last_lost[l]);
       end
     end
-    if (lost_total == 0) begin
-      errors++;
-      $error("no objects lost in the second clear");
-    end
+    align_fill = 1'b0;
+    $display("tb_ym_ctrl: carries of %0d and %0d objects on link 0 across two clears",
+             first_lost[0], model_last_lost[0]);
     wait_until(second_at + SlotCycles + 1);
     if (clear_carry != '0) begin
       errors++;
