@@ -176,12 +176,13 @@ that nothing of a lost event leaves after the clear.
        read-out and at idle, counter saturation and clear, interrupts. For
        the watchdog, a missing and a spurious token at every step, sum tree
        tokens inside and outside the merge windows, misses at phase 63 and
-       phase 0, several misses before one clear, two clears one slot apart,
-       clears while disabled and while stopped, and a switch whose event is
-       lost
+       phase 0, several misses before one clear, two clears one slot apart
+       whose events hold objects on every link (a directed count per link and
+       slot), clears while disabled and while stopped, and a switch whose
+       event is lost
      - Read data, ``pslverr_o``, read-out and release cycles, counters,
-       ``irq_o``, the cycle of each clear, ``WATCHDOG_COUNT``, the carry and
-       the ``STALE`` counts
+       ``irq_o``, the cycle of each clear, ``WATCHDOG_COUNT``, the carry of
+       every link after each of the two clears, and the ``STALE`` counts
      - Expected values in the testbench
    * - ``ym_top_regs``
      - ``ym_top``
@@ -1735,15 +1736,26 @@ draw gave 15 faults in control logic and 15 in the datapath. Each later
 feature added rows of its own units with a new seed, and the comment lines of
 the table give every draw's command. A draw can also keep to named files of
 its units (``--files``), which the draw of M64 to M69 used to reach the top-N
-packer and the control unit's counters and slot timer. Rows whose line was
-later removed from the RTL left the table, so it now holds 59 faults. ``make mutants`` runs
-``scripts/mutants/run.py``, which applies each mutant to its own copy of the
-design under ``build/mutants`` and runs the unit test named in the table. A
-mutant is killed when its test fails with a check, an assertion or the cycle
-watchdog; a build error or a time-out is no kill. Survivors that are proved
-equivalent to the design, or waived with a reason (two at most), are listed in
-``dv/mutants_survivors.tsv``, and the target fails on any other survivor. The
-outcomes of the last run are in ``dv/mutants_results.tsv``.
+packer and the control unit's counters and slot timer, or to the lines whose
+text matches a pattern (``--match``). ``--unit-cap`` raises the limit of two
+rows per unit and class for such a narrow draw. The draw of M70 to M73 used
+``--match topn`` on the control unit, which leaves exactly four lines: the
+top-N release offset, pulse and slot of the slot timer, and the line that adds
+the top-N packer's busy to the block's busy. The lines of the ``TOPN_CUTS``
+and ``TOPN_DROPS`` counters carry no operator of the list, so no fault can be
+drawn on them. Rows whose line was later removed from the RTL left the table,
+so it now holds 63 faults, 33 in control logic and 30 in the datapath.
+
+``make mutants`` runs ``scripts/mutants/run.py``, which applies each mutant to
+its own copy of the design under ``build/mutants`` and runs the unit test
+named in the table. A mutant is killed when its test fails with a check, an
+assertion or the cycle watchdog; a build error or a time-out is no kill.
+Survivors that are proved equivalent to the design, or waived with a reason
+(two at most), are listed in ``dv/mutants_survivors.tsv``, and the target
+fails on any other survivor. The outcomes are in ``dv/mutants_results.tsv``.
+The rows of M01 to M69 come from the last run of ``make mutants``, and those of
+M70 to M73 from a run of these four rows alone
+(``scripts/mutants/run.py M70 M71 M72 M73``), as its comment line says.
 
 Coverage
 ========
