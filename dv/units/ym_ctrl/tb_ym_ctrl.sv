@@ -448,6 +448,7 @@ module tb_ym_ctrl;
   bit           cut_next = 1'b0;
   int           cut_carry               [NumLinks];
   bit           align_fill = 1'b0;
+  int           fill_base = 0;
   int           fill_events = 0;
 
   function automatic void push_token(input int at, input token_kind_e kind, input int slot,
@@ -505,6 +506,10 @@ module tb_ym_ctrl;
     else push_token(at, kind, slot, -1);
   endfunction
 
+  function automatic int saturate_count(input int count);
+    return count > CarryMax ? CarryMax : count;
+  endfunction
+
   // The aligner's counts: its own objects plus the carry taken in its cut
   function automatic ym_token_t align_data(input pipe_token_t token, input int now);
     ym_token_t data = '0;
@@ -516,10 +521,10 @@ module tb_ym_ctrl;
       int dropped;
       // Give every link of a filled event objects, a different number on each
       // link, so that a clear of that event always loses objects everywhere
-      if (align_fill) own = 1 + (token.slot + 5 * l) % LinkObjects;
+      if (align_fill) own = fill_base + 1 + (token.slot + 5 * l) % LinkObjects;
       dropped = $urandom_range(own, 0);
-      data.link[l].received = 12'(own + cut_carry[l]);
-      data.link[l].dropped = 12'(dropped + cut_carry[l]);
+      data.link[l].received = 12'(saturate_count(own + cut_carry[l]));
+      data.link[l].dropped = 12'(saturate_count(dropped + cut_carry[l]));
       // Decode drops on the lane of the link and cap drops after sorting
       if (l < FirstStorePort - FirstUnpackPort) begin
         for (int at = now + 2; at < now + 34; at++) begin
@@ -2388,6 +2393,37 @@ module tb_ym_ctrl;
       $error("%0d clears for two misses a slot apart", model_clears - clears_seen);
     end
     expect_wd_registers("after clears on a cut");
+
+    // Four or more events of over 1500 objects per link saturate the carry
+    align_fill = 1'b1;
+    fill_base  = 1500;
+    wait_cycles(6 * SlotCycles);
+    clears_seen = wd_arm();
+    miss_at = next_phase0(cycle + 2) + 20;
+    clear_at = next_phase0(miss_at);
+    pipe_inject(miss_at, TokenCand);
+    wait_until(clear_at + 2);
+    for (int l = 0; l < NumLinks; l++) begin
+      if (model_carry[l] != CarryMax) begin
+        errors++;
+        $error("carry check: the model carries %0d objects of link %0d, not the saturated %0d",
+               model_carry[l], l, CarryMax);
+      end
+      if (int'(clear_carry[l]) != model_carry[l]) begin
+        errors++;
+        $error("saturated carry: link %0d %0d, expected %0d", l, clear_carry[l], model_carry[l]);
+      end
+    end
+    align_fill = 1'b0;
+    fill_base  = 0;
+    wait_until(clear_at + SlotCycles + 1);
+    if (clear_carry != '0) begin
+      errors++;
+      $error("saturated carry not taken by the next cut");
+    end
+    expect_clear(clears_seen, miss_at, clear_at, "clear of events with a saturated carry");
+    expect_wd_registers("after a saturated carry");
+    $display("tb_ym_ctrl: carry saturated at %0d on every link", CarryMax);
 
     // L = 410 reads out at phase 62: that event is lost, its aligner token
     // comes in T itself, and the event read out at phase 63 of L = 411 is kept
