@@ -178,11 +178,12 @@ that nothing of a lost event leaves after the clear.
        tokens inside and outside the merge windows, misses at phase 63 and
        phase 0, several misses before one clear, two clears one slot apart
        whose events hold objects on every link (a directed count per link and
-       slot), clears while disabled and while stopped, and a switch whose
-       event is lost
+       slot), a clear of events with over 1500 objects per link, clears while
+       disabled and while stopped, and a switch whose event is lost
      - Read data, ``pslverr_o``, read-out and release cycles, counters,
        ``irq_o``, the cycle of each clear, ``WATCHDOG_COUNT``, the carry of
-       every link after each of the two clears, and the ``STALE`` counts
+       every link in every cycle and after each of the two clears, the carry
+       saturated at 4095, and the ``STALE`` counts
      - Expected values in the testbench
    * - ``ym_top_regs``
      - ``ym_top``
