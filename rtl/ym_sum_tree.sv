@@ -124,17 +124,19 @@ module ym_sum_tree
     return pair;
   endfunction
 
+  // Add two sums at their own widths
+  function automatic ym_sums_t add_sums(input ym_sums_t a, input ym_sums_t b);
+    ym_sums_t result;
+    result.px  = a.px + b.px;
+    result.py  = a.py + b.py;
+    result.sum = a.sum + b.sum;
+    return result;
+  endfunction
+
   // Add a pair to the running sums, or restart with it
   function automatic ym_sums_t accumulate(input ym_sums_t acc, input ym_sums_t pair,
                                           input logic start);
-    ym_sums_t result;
-    result = pair;
-    if (!start) begin
-      result.px  = acc.px + pair.px;
-      result.py  = acc.py + pair.py;
-      result.sum = acc.sum + pair.sum;
-    end
-    return result;
+    return start ? pair : add_sums(acc, pair);
   endfunction
 
   // Settings
@@ -592,18 +594,12 @@ module ym_sum_tree
   ym_sums_t expect_ht;
   ym_sums_t expect_trk;
 
-  // Note whether the context has sent its partial and report
+  // Note the expected merges and whether the context has sent its partial and report
   always_comb begin
-    forward_now     = close_forward || take;
-    expect_sums.px  = ctx_local_q.px + source.sums.px;
-    expect_sums.py  = ctx_local_q.py + source.sums.py;
-    expect_sums.sum = ctx_local_q.sum + source.sums.sum;
-    expect_ht.px    = ctx_ht_q.px + source.ht.px;
-    expect_ht.py    = ctx_ht_q.py + source.ht.py;
-    expect_ht.sum   = ctx_ht_q.sum + source.ht.sum;
-    expect_trk.px   = ctx_trk_q.px + source.trk.px;
-    expect_trk.py   = ctx_trk_q.py + source.trk.py;
-    expect_trk.sum  = ctx_trk_q.sum + source.trk.sum;
+    forward_now = close_forward || take;
+    expect_sums = add_sums(ctx_local_q, source.sums);
+    expect_ht   = add_sums(ctx_ht_q, source.ht);
+    expect_trk  = add_sums(ctx_trk_q, source.trk);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
