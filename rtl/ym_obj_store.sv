@@ -33,8 +33,6 @@ module ym_obj_store
   localparam int unsigned SortLayersPerStage = 2;
   localparam int unsigned GroupSize = 8;
   localparam int unsigned GroupCountW = $clog2(GroupSize + 1);
-  localparam int unsigned StatusW = 12;
-  localparam logic [StatusW-1:0] StatusMax = '1;
 
   // Steps after the token, which arrives at R + OffUnpackToken
   localparam int unsigned StepW = 6;
@@ -107,13 +105,6 @@ module ym_obj_store
     int unsigned phases;
     phases = $clog2(size);
     return (phases * (phases + 1) / 2 + SortLayersPerStage - 1) / SortLayersPerStage;
-  endfunction
-
-  function automatic logic [StatusW-1:0] add_saturating(input logic [StatusW-1:0] count,
-                                                        input logic [CountW-1:0] increment);
-    logic [StatusW:0] sum;
-    sum = {1'b0, count} + {1'b0, increment};
-    return sum[StatusW] ? StatusMax : sum[StatusW-1:0];
   endfunction
 
   logic                                         token_take;
@@ -565,7 +556,7 @@ module ym_obj_store
     end else begin
       for (int unsigned l = 0; l < NumStoreDrops; l++) begin
         if (cap_drop[l].valid) begin
-          token_q.link[l].dropped <= add_saturating(token_q.link[l].dropped, cap_drop[l].count);
+          token_q.link[l].dropped <= add_status_count(token_q.link[l].dropped, cap_drop[l].count);
         end
       end
     end

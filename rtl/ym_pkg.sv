@@ -235,11 +235,21 @@ package ym_pkg;
   } ym_raw_lane_t;
 
   // Per-link status carried by the event token
+  localparam int unsigned StatusCountW = 12;
+
   typedef struct packed {
-    logic [11:0] dropped;
-    logic [11:0] received;
-    ym_fault_t   fault;
+    logic [StatusCountW-1:0] dropped;
+    logic [StatusCountW-1:0] received;
+    ym_fault_t               fault;
   } ym_link_status_t;
+
+  // Add to a status count, holding it at its largest value
+  function automatic logic [StatusCountW-1:0] add_status_count(
+      input logic [StatusCountW-1:0] count, input logic [StatusCountW-1:0] increment);
+    logic [StatusCountW:0] sum;
+    sum = {1'b0, count} + {1'b0, increment};
+    return sum[StatusCountW] ? '1 : sum[StatusCountW-1:0];
+  endfunction
 
   typedef struct packed {
     logic [EventW-1:0]              event_num;

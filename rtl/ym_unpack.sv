@@ -29,8 +29,6 @@ module ym_unpack
   localparam int unsigned WordsPerEvent = MaxLinkCap;
   localparam int unsigned StepW = 6;
   localparam int unsigned DropCountW = $clog2(WordsPerEvent + 1);
-  localparam int unsigned StatusW = 12;
-  localparam logic [StatusW-1:0] StatusMax = '1;
 
   // Last step of an event; the token leaves after it, at R + OffUnpackToken
   localparam int unsigned TokenStep = OffUnpackToken - OffAlignOut - 1;
@@ -64,13 +62,6 @@ module ym_unpack
     fields.quality = data[QualLsb+:QualW];
     fields.em      = data[EmBit];
     return fields;
-  endfunction
-
-  function automatic logic [StatusW-1:0] add_saturating(input logic [StatusW-1:0] count,
-                                                        input logic [DropCountW-1:0] increment);
-    logic [StatusW:0] sum;
-    sum = {1'b0, count} + (StatusW + 1)'(increment);
-    return sum[StatusW] ? StatusMax : sum[StatusW-1:0];
   endfunction
 
   logic                                          token_take;
@@ -243,7 +234,8 @@ module ym_unpack
       token_q.vtx_z0 <= vertex_present ? lane_i[LinkVtx].data[Z0Lsb+:Z0W] : static_i.default_z0;
     end else if (busy_q && step_q == StepW'(TokenStep)) begin
       for (int unsigned l = 0; l < NumObjLanes; l++) begin
-        token_q.link[l].dropped <= add_saturating(token_q.link[l].dropped, drop_count_q[l]);
+        token_q.link[l].dropped <=
+            add_status_count(token_q.link[l].dropped, StatusCountW'(drop_count_q[l]));
       end
     end
   end
