@@ -769,6 +769,13 @@ module tb_ym_top_regs;
     end
   endtask
 
+  // Write a whole word and read it back
+  task automatic write_read_back(input logic [11:0] addr, input logic [31:0] value,
+                                 input string what);
+    write_reg(addr, value, 4'hF, ExpectOk, what);
+    expect_reg(addr, value, what);
+  endtask
+
   // Write a word and compare the response and the read-back with the range
   // model, in which only the field counts
   task automatic model_write(input logic [11:0] addr, input string name, input logic [31:0] mask,
@@ -1196,17 +1203,12 @@ module tb_ym_top_regs;
               "IRQ_MASK topn_cut and topn_drop");
     expect_reg(AddrIrqMask, 32'hC0, "IRQ_MASK topn_cut and topn_drop");
     expect_irq(1'b0, "top-N bits unmasked, no status bit");
-    write_reg(AddrIrqMask, 32'h3F, 4'hF, ExpectOk, "IRQ_MASK");
-    expect_reg(AddrIrqMask, 32'h3F, "IRQ_MASK");
-    write_reg(AddrIrqMask, 32'h15, 4'hF, ExpectOk, "IRQ_MASK");
-    expect_reg(AddrIrqMask, 32'h15, "IRQ_MASK");
+    write_read_back(AddrIrqMask, 32'h3F, "IRQ_MASK");
+    write_read_back(AddrIrqMask, 32'h15, "IRQ_MASK");
     expect_irq(1'b0, "mask set, no status bit");
-    write_reg(AddrIrqMask, 32'h0, 4'hF, ExpectOk, "IRQ_MASK");
-    expect_reg(AddrIrqMask, 32'h0, "IRQ_MASK");
-    write_reg(AddrCtrl, 32'h1, 4'hF, ExpectOk, "CTRL");
-    expect_reg(AddrCtrl, 32'h1, "CTRL");
-    write_reg(AddrCtrl, 32'h0, 4'hF, ExpectOk, "CTRL");
-    expect_reg(AddrCtrl, 32'h0, "CTRL");
+    write_read_back(AddrIrqMask, 32'h0, "IRQ_MASK");
+    write_read_back(AddrCtrl, 32'h1, "CTRL");
+    write_read_back(AddrCtrl, 32'h0, "CTRL");
     write_reg(AddrIrqStatus, IrqAll, 4'hF, ExpectOk, "IRQ_STATUS write one when clear");
     expect_reg(AddrIrqStatus, 32'h0, "IRQ_STATUS is write-one-to-clear");
     write_reg(AddrCounterClear, 32'h1, 4'hF, ExpectOk, "COUNTER_CLEAR");
@@ -1283,52 +1285,40 @@ module tb_ym_top_regs;
     expect_reg(AddrLatency, 32'd384, "LATENCY after 351");
     write_reg(AddrLatency, 32'd509, 4'hF, ExpectError, "LATENCY 509");
     expect_reg(AddrLatency, 32'd384, "LATENCY after 509");
-    write_reg(AddrLatency, 32'd352, 4'hF, ExpectOk, "LATENCY 352");
-    expect_reg(AddrLatency, 32'd352, "LATENCY 352");
-    write_reg(AddrLatency, 32'd508, 4'hF, ExpectOk, "LATENCY 508");
-    expect_reg(AddrLatency, 32'd508, "LATENCY 508");
+    write_read_back(AddrLatency, 32'd352, "LATENCY 352");
+    write_read_back(AddrLatency, 32'd508, "LATENCY 508");
     write_reg(AddrLatency, 32'd384, 4'hF, ExpectOk, "LATENCY 384");
     write_reg(AddrCascadeWindow, 32'd63, 4'hF, ExpectError, "CASCADE_WINDOW 63");
     write_reg(AddrCascadeWindow, 32'd36, 4'hF, ExpectError, "CASCADE_WINDOW 36");
     write_reg(AddrCascadeWindow, 32'd47, 4'hF, ExpectError, "CASCADE_WINDOW 47");
     expect_reg(AddrCascadeWindow, 32'd32, "CASCADE_WINDOW after 36 and 47");
-    write_reg(AddrCascadeWindow, 32'd35, 4'hF, ExpectOk, "CASCADE_WINDOW 35");
-    expect_reg(AddrCascadeWindow, 32'd35, "CASCADE_WINDOW 35");
-    write_reg(AddrCascadeWindow, 32'd0, 4'hF, ExpectOk, "CASCADE_WINDOW 0");
-    expect_reg(AddrCascadeWindow, 32'd0, "CASCADE_WINDOW 0");
+    write_read_back(AddrCascadeWindow, 32'd35, "CASCADE_WINDOW 35");
+    write_read_back(AddrCascadeWindow, 32'd0, "CASCADE_WINDOW 0");
     write_reg(AddrCascadeWindow, 32'd32, 4'hF, ExpectOk, "CASCADE_WINDOW 32");
     write_reg(AddrRelock, 32'd0, 4'hF, ExpectError, "RELOCK 0");
     expect_reg(AddrRelock, 32'd4, "RELOCK after 0");
-    write_reg(AddrRelock, 32'd1, 4'hF, ExpectOk, "RELOCK 1");
-    expect_reg(AddrRelock, 32'd1, "RELOCK 1");
-    write_reg(AddrRelock, 32'd255, 4'hF, ExpectOk, "RELOCK 255");
-    expect_reg(AddrRelock, 32'd255, "RELOCK 255");
+    write_read_back(AddrRelock, 32'd1, "RELOCK 1");
+    write_read_back(AddrRelock, 32'd255, "RELOCK 255");
     write_reg(AddrRelock, 32'd4, 4'hF, ExpectOk, "RELOCK 4");
     write_reg(AddrTimeout, 32'd0, 4'hF, ExpectError, "TIMEOUT 0");
     expect_reg(AddrTimeout, 32'd16, "TIMEOUT after 0");
-    write_reg(AddrTimeout, 32'd1, 4'hF, ExpectOk, "TIMEOUT 1");
-    expect_reg(AddrTimeout, 32'd1, "TIMEOUT 1");
-    write_reg(AddrTimeout, 32'd255, 4'hF, ExpectOk, "TIMEOUT 255");
-    expect_reg(AddrTimeout, 32'd255, "TIMEOUT 255");
+    write_read_back(AddrTimeout, 32'd1, "TIMEOUT 1");
+    write_read_back(AddrTimeout, 32'd255, "TIMEOUT 255");
     write_reg(AddrTimeout, 32'd16, 4'hF, ExpectOk, "TIMEOUT 16");
     note("jet setting ranges");
     expect_reg(AddrJetSeedPt, banked_pattern(0, 13), "JET_SEED_PT before the range checks");
     write_reg(AddrJetSeedPt, 32'd0, 4'hF, ExpectError, "JET_SEED_PT 0");
     write_reg(AddrJetSeedPt, 32'd16384, 4'hF, ExpectError, "JET_SEED_PT 16384");
     expect_reg(AddrJetSeedPt, banked_pattern(0, 13), "JET_SEED_PT after 0 and 16384");
-    write_reg(AddrJetSeedPt, 32'd1, 4'hF, ExpectOk, "JET_SEED_PT 1");
-    expect_reg(AddrJetSeedPt, 32'd1, "JET_SEED_PT 1");
-    write_reg(AddrJetSeedPt, JetSeedMax, 4'hF, ExpectOk, "JET_SEED_PT 16383");
-    expect_reg(AddrJetSeedPt, JetSeedMax, "JET_SEED_PT 16383");
+    write_read_back(AddrJetSeedPt, 32'd1, "JET_SEED_PT 1");
+    write_read_back(AddrJetSeedPt, JetSeedMax, "JET_SEED_PT 16383");
     write_reg(AddrJetSeedPt, 32'h0000_0000, 4'b0001, ExpectOk, "JET_SEED_PT byte 0 giving 16128");
     expect_reg(AddrJetSeedPt, 32'd16128, "JET_SEED_PT after byte 0");
     write_reg(AddrJetConeDr2, 32'd0, 4'hF, ExpectError, "JET_CONE_DR2 0");
     write_reg(AddrJetConeDr2, JetConeMax + 1, 4'hF, ExpectError, "JET_CONE_DR2 261122");
     expect_reg(AddrJetConeDr2, banked_pattern(0, 14), "JET_CONE_DR2 after 0 and 261122");
-    write_reg(AddrJetConeDr2, 32'd1, 4'hF, ExpectOk, "JET_CONE_DR2 1");
-    expect_reg(AddrJetConeDr2, 32'd1, "JET_CONE_DR2 1");
-    write_reg(AddrJetConeDr2, JetConeMax, 4'hF, ExpectOk, "JET_CONE_DR2 261121");
-    expect_reg(AddrJetConeDr2, JetConeMax, "JET_CONE_DR2 261121");
+    write_read_back(AddrJetConeDr2, 32'd1, "JET_CONE_DR2 1");
+    write_read_back(AddrJetConeDr2, JetConeMax, "JET_CONE_DR2 261121");
     write_reg(AddrJetConeDr2, 32'h0000_FF00, 4'b0010, ExpectError,
               "JET_CONE_DR2 byte 1 giving 261889");
     expect_reg(AddrJetConeDr2, JetConeMax, "JET_CONE_DR2 after a refused byte write");
@@ -1352,14 +1342,12 @@ module tb_ym_top_regs;
 
     // The HT jet settings have no range, and reserved bits are dropped
     note("HT jet settings take every value");
-    write_reg(AddrHtJetPt, 32'd0, 4'hF, ExpectOk, "HT_JET_PT 0");
-    expect_reg(AddrHtJetPt, 32'd0, "HT_JET_PT 0");
+    write_read_back(AddrHtJetPt, 32'd0, "HT_JET_PT 0");
     write_reg(AddrHtJetPt, 32'hFFFF_FFFF, 4'hF, ExpectOk, "HT_JET_PT all ones");
     expect_reg(AddrHtJetPt, 32'h001F_FFFF, "HT_JET_PT after all ones");
     write_reg(AddrHtJetPt, 32'h0000_0000, 4'b0100, ExpectOk, "HT_JET_PT byte 2");
     expect_reg(AddrHtJetPt, 32'h0000_FFFF, "HT_JET_PT after byte 2");
-    write_reg(AddrHtJetEta, 32'd0, 4'hF, ExpectOk, "HT_JET_ETA 0");
-    expect_reg(AddrHtJetEta, 32'd0, "HT_JET_ETA 0");
+    write_read_back(AddrHtJetEta, 32'd0, "HT_JET_ETA 0");
     write_reg(AddrHtJetEta, 32'hFFFF_FFFF, 4'hF, ExpectOk, "HT_JET_ETA all ones");
     expect_reg(AddrHtJetEta, 32'h0000_07FF, "HT_JET_ETA after all ones");
     write_reg(AddrHtJetEta, 32'h0000_0800, 4'hF, ExpectOk, "HT_JET_ETA reserved bit 11");
