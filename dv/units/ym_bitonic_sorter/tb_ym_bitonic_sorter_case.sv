@@ -59,15 +59,7 @@ module tb_ym_bitonic_sorter_case #(
   );
 
   `include "dv/units/ym_unit_seed.svh"
-
-  function automatic logic [31:0] next_random(input logic [31:0] state);
-    logic [31:0] x;
-    x = state;
-    x ^= x << 13;
-    x ^= x >> 17;
-    x ^= x << 5;
-    return x;
-  endfunction
+  `include "dv/units/ym_unit_random.svh"
 
   function automatic logic [KeyW-1:0] key_of(input entry_t entry);
     return entry[EntryW-1-:KeyW];
@@ -98,12 +90,12 @@ module tb_ym_bitonic_sorter_case #(
   // Make a set: mostly valid entries with pT from a narrow range
   task automatic make_set(output set_t set);
     int unsigned invalid_share;
-    rng_state = next_random(rng_state);
+    rng_state = xorshift(rng_state);
     invalid_share = rng_state % 4;
     for (int unsigned i = 0; i < N; i++) begin
       logic valid;
       logic [PtBits-1:0] pt;
-      rng_state = next_random(rng_state);
+      rng_state = xorshift(rng_state);
       valid = (rng_state[7:0] % 4) >= invalid_share;
       pt = PtBits'(rng_state >> 8);
       if (FullKey) begin
@@ -190,7 +182,7 @@ module tb_ym_bitonic_sorter_case #(
       end
 
       // Next input, in bursts with gaps
-      rng_state = next_random(rng_state);
+      rng_state = xorshift(rng_state);
       clear <= ClearEvery != 0 && sent < Sets && (rng_state >> 8) % ClearEvery == 0;
       if (sent < Sets && rng_state % 5 != 0) begin
         set_t set;

@@ -54,11 +54,11 @@ module tb_ym_met_mag;
 
   always #1 clk = ~clk;
 
+  `include "dv/units/ym_unit_random.svh"
+
   // Draw a pseudo-random word
   function automatic logic [31:0] next_random();
-    rand_state ^= rand_state << 13;
-    rand_state ^= rand_state >> 17;
-    rand_state ^= rand_state << 5;
+    rand_state = xorshift(rand_state);
     return rand_state;
   endfunction
 

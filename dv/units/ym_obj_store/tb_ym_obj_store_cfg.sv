@@ -98,11 +98,10 @@ module tb_ym_obj_store_cfg
   );
 
   `include "dv/units/ym_unit_seed.svh"
+  `include "dv/units/ym_unit_random.svh"
 
   function automatic logic [31:0] next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 17;
-    rng_state ^= rng_state << 5;
+    rng_state = xorshift(rng_state);
     return rng_state;
   endfunction
 

@@ -157,12 +157,11 @@ module tb_ym_sum_tree;
   always #1 clk = ~clk;
 
   `include "dv/units/ym_unit_seed.svh"
+  `include "dv/units/ym_unit_random.svh"
 
   // Draw a pseudo-random word
   function automatic logic [31:0] next_random();
-    rand_state ^= rand_state << 13;
-    rand_state ^= rand_state >> 17;
-    rand_state ^= rand_state << 5;
+    rand_state = xorshift(rand_state);
     return rand_state;
   endfunction
 
@@ -177,9 +176,7 @@ module tb_ym_sum_tree;
   // Draw the vertex flags from their own sequence, so that the rest of the
   // stimulus stays as it was before the flag existed
   function automatic bit random_vtx_missing();
-    flag_state ^= flag_state << 13;
-    flag_state ^= flag_state >> 17;
-    flag_state ^= flag_state << 5;
+    flag_state = xorshift(flag_state);
     return flag_state % VtxMissingOneIn == 0;
   endfunction
 
