@@ -734,14 +734,19 @@ module tb_ym_sum_tree;
     );
   endfunction
 
+  // Compare how many outputs of one kind an instance gave
+  task automatic expect_size(input int unsigned k, input string what, input int unsigned seen,
+                             input int unsigned want);
+    if (seen != want) begin
+      errors++;
+      $error("%s instance %0d: %0d %s, expected %0d", phase_name, k, seen, what, want);
+    end
+  endtask
+
   // Compare the phase's outputs with the model
   task automatic compare();
     for (int unsigned k = 0; k < NumInst; k++) begin
-      if (seen_forward[k].size() != want_forward[k].size()) begin
-        errors++;
-        $error("%s instance %0d: %0d forwards, expected %0d", phase_name, k,
-               seen_forward[k].size(), want_forward[k].size());
-      end
+      expect_size(k, "forwards", seen_forward[k].size(), want_forward[k].size());
       for (int i = 0; i < want_forward[k].size(); i++) begin
         if (i >= seen_forward[k].size()) break;
         forwards_checked++;
@@ -753,11 +758,7 @@ module tb_ym_sum_tree;
                  want_forward[k][i].t, describe_partial(want_forward[k][i].partial));
         end
       end
-      if (seen_merge[k].size() != want_merge[k].size()) begin
-        errors++;
-        $error("%s instance %0d: %0d merge reports, expected %0d", phase_name, k,
-               seen_merge[k].size(), want_merge[k].size());
-      end
+      expect_size(k, "merge reports", seen_merge[k].size(), want_merge[k].size());
       for (int i = 0; i < want_merge[k].size(); i++) begin
         if (i >= seen_merge[k].size()) break;
         merges_checked++;
@@ -770,11 +771,7 @@ module tb_ym_sum_tree;
         end
       end
       discards_checked += want_discard[k].size();
-      if (seen_discard[k].size() != want_discard[k].size()) begin
-        errors++;
-        $error("%s instance %0d: %0d discards, expected %0d", phase_name, k,
-               seen_discard[k].size(), want_discard[k].size());
-      end
+      expect_size(k, "discards", seen_discard[k].size(), want_discard[k].size());
       for (int i = 0; i < want_discard[k].size(); i++) begin
         if (i >= seen_discard[k].size()) break;
         if (seen_discard[k][i] != want_discard[k][i]) begin
