@@ -545,6 +545,28 @@ module ym_jet_cluster
 `ifndef SYNTHESIS
   localparam int unsigned AgeW = $clog2(OutLatency + 2);
 
+  // Isolation request cycles after R from the schedule, counted here from the last pT
+  localparam int unsigned OffIsoRequest = 188;
+  localparam int unsigned IsoRequestSkip = 5;
+  localparam int unsigned LastPtOffset = OffJetLoop - 1;
+
+  function automatic int unsigned iso_request_delay(input int unsigned entry);
+    return OffIsoRequest + entry + int'(entry >= IsoRequestSkip) - LastPtOffset;
+  endfunction
+
+  localparam int unsigned IsoDelayMax = iso_request_delay(NumIso - 1);
+
+  function automatic logic [IsoDelayMax:1] iso_request_mask();
+    logic [IsoDelayMax:1] mask;
+    mask = '0;
+    for (int unsigned i = 0; i < NumIso; i++) mask[iso_request_delay(i)] = 1'b1;
+    return mask;
+  endfunction
+
+  localparam logic [IsoDelayMax:1] IsoRequestAt = iso_request_mask();
+
+  logic [IsoDelayMax:1] loop_started_q;
+
   logic orphan;
   logic [AgeW-1:0] clear_age;
   logic [AgeW-1:0] take_age;
@@ -584,6 +606,17 @@ module ym_jet_cluster
       else if (sort_valid) sorted_q <= 1'b1;
       if (out_load) summed_q <= 1'b0;
       else if (ht_valid) summed_q <= 1'b1;
+    end
+  end
+
+  // Age the loop starts that no clear has lost
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_started_q <= '0;
+    end else if (pipe_clear_i) begin
+      loop_started_q <= '0;
+    end else begin
+      loop_started_q <= IsoDelayMax'({loop_started_q, pt_last});
     end
   end
 
@@ -702,6 +735,22 @@ module ym_jet_cluster
   assert property (@(posedge clk_i) disable iff (!rst_ni) jets_o.valid |-> zero_after_missing(
       jets_o.jet, jets_o.exact
   ));
+
+  for (genvar i = 0; i < NumIso; i++) begin : g_iso_request
+    localparam int unsigned Delay = iso_request_delay(i);
+
+    a_iso_request_on_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loop_started_q[Delay] |-> iso_valid && iso_tag == JetIndexW'(i));
+  end
+
+  a_iso_request_only_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iso_valid |-> (loop_started_q & IsoRequestAt) != '0);
+
+  a_iso_insert_only_between_seeds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    iso_insert |-> loop_q && loop_step_q != StepW'(SeedLatency - 1));
 
   a_idle_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -335,6 +335,8 @@ module ym_jet_cone
 
 `ifndef SYNTHESIS
   logic [Entries-1:0] seed_hit;
+  logic [Entries-1:0] seed_ref;
+  logic [Entries-1:0] cone_ref;
 
   always_comb begin
     for (int unsigned e = 0; e < Entries; e++) begin
@@ -353,10 +355,45 @@ module ym_jet_cone
     return total;
   endfunction
 
+  // Distance by the rules of the Jets section, in plain integers for the check
+  function automatic int ref_dr2(input logic [AngleW-1:0] eta_c, input logic [AngleW-1:0] eta_s,
+                                 input logic [AngleW-1:0] phi_c, input logic [AngleW-1:0] phi_s);
+    int deta;
+    int dphi;
+    logic [AngleW-1:0] phi_diff;
+    deta = int'($signed(eta_c)) - int'($signed(eta_s));
+    phi_diff = phi_c - phi_s;
+    dphi = int'($signed(phi_diff));
+    if (deta < 0) deta = -deta;
+    if (dphi < 0) dphi = -dphi;
+    if (deta > int'(JetDeltaClamp)) deta = int'(JetDeltaClamp);
+    if (dphi > int'(JetDeltaClamp)) dphi = int'(JetDeltaClamp);
+    return deta * deta + dphi * dphi;
+  endfunction
+
+  // Seed and cone entries of the seed now on the ports
+  always_comb begin
+    for (int unsigned e = 0; e < Entries; e++) begin
+      seed_ref[e] = seed_found_i && seed_slot_i == CandSlotW'(jet_slot_of(Cfg, e));
+      cone_ref[e] = seed_found_i && pt_i[e] != '0 &&
+          ref_dr2(eta_i[e], seed_eta_i, phi_i[e], seed_phi_i) < int'(cone_dr2_i);
+    end
+  end
+
   a_controls_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {clear_i, seed_valid_i, iso_valid_i, sum_valid_i}
   ));
+
+  // The seed, and every other unclaimed entry with pT inside the cone
+  a_cone_members :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    seed_valid_i && !clear_i ##1 !clear_i |=>
+      member_o == ($past(
+      seed_ref, 2
+  ) | ($past(
+      cone_ref, 2
+  ) & ~exclude_i)));
 
   a_one_request_per_stage :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -364,6 +401,9 @@ module ym_jet_cone
 
   a_one_mask_into_pt_tree :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(sum_valid_i && iso_mask_valid_q));
+
+  a_one_load_per_tree_stage :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (sum_load & iso_load) == '0);
 
   a_iso_not_member :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
