@@ -8,4 +8,5 @@ rtl/ym_jet_cone.sv
 rtl/ym_jet_ht.sv
 rtl/ym_jet_iso.sv
 rtl/ym_jet_cluster.sv
+dv/units/ym_jet_cluster/iso_seed_check.sv
 dv/units/ym_jet_cluster/tb_ym_jet_cluster.sv

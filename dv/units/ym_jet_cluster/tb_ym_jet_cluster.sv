@@ -63,6 +63,33 @@ module tb_ym_jet_cluster;
       .jets_o              (jets[1])
   );
 
+  // Isolation seeds of both units against the reference
+  iso_seed_check #(
+      .Cfg(YmCfgFull)
+  ) u_full_seeds (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .pipe_clear_i        (pipe_clear),
+      .bank_i              (bank),
+      .weight_beat_i       (weight_beat),
+      .weight_token_valid_i(weight_token_valid),
+      .weight_token_i      (weight_token),
+      .jets_i              (jets[0])
+  );
+
+  iso_seed_check #(
+      .Cfg(YmCfgReduced)
+  ) u_reduced_seeds (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .pipe_clear_i        (pipe_clear),
+      .bank_i              (bank),
+      .weight_beat_i       (weight_beat),
+      .weight_token_valid_i(weight_token_valid),
+      .weight_token_i      (weight_token),
+      .jets_i              (jets[1])
+  );
+
   // Isolation settings of an event, driven in its token cycle only
   typedef struct packed {
     logic [PtW-1:0]     e_pt;
