@@ -43,6 +43,8 @@ module jet_cluster_fv
   // Loop cycles that the loop of one event is ahead of the next event's fill
   localparam int unsigned FillGap = SlotCycles - CandBeats + 1;
 
+  localparam int unsigned EntryW = $clog2(Entries);
+
   typedef logic [Entries-1:0] mask_t;
 
   function automatic logic [Entries-1:0][CandSlotW-1:0] entry_slots();
@@ -71,6 +73,20 @@ module jet_cluster_fv
   endfunction
 
   ym_jets_t                 jets;
+
+  // Reference seed: threshold and lock of the event in the loop
+  logic     [      PtW-1:0] fill_seed_pt_q;
+  logic                     fill_locked_q;
+  logic     [      PtW-1:0] loop_seed_pt_q;
+  logic                     loop_locked_q;
+  mask_t                    ref_candidate;
+  logic                     ref_found;
+  logic     [   EntryW-1:0] ref_best;
+  logic     [  JetDr2W-1:0] fill_cone_q;
+  logic     [  JetDr2W-1:0] loop_cone_q;
+  mask_t                    ref_member;
+  logic                     ref_seed_found_q;
+  logic     [   EntryW-1:0] ref_seed_q;
 
   logic                     init_q = 1'b1;
   logic                     event_take;
@@ -166,6 +182,64 @@ module jet_cluster_fv
     end
   end
 
+  // Distance terms of the Jets section: the difference, phi taken modulo 4096, as a
+  // magnitude clamped to 511
+  function automatic logic [8:0] ref_eta_term(input logic [AngleW-1:0] eta_c,
+                                              input logic [AngleW-1:0] eta_s);
+    logic signed [AngleW:0] deta;
+    deta = $signed({eta_c[AngleW-1], eta_c}) - $signed({eta_s[AngleW-1], eta_s});
+    if (deta > $signed((AngleW + 1)'(JetDeltaClamp))) return 9'(JetDeltaClamp);
+    if (deta < -$signed((AngleW + 1)'(JetDeltaClamp))) return 9'(JetDeltaClamp);
+    return (deta < 0) ? 9'(-deta) : 9'(deta);
+  endfunction
+
+  function automatic logic [8:0] ref_phi_term(input logic [AngleW-1:0] phi_c,
+                                              input logic [AngleW-1:0] phi_s);
+    logic signed [AngleW-1:0] dphi;
+    dphi = $signed(phi_c - phi_s);
+    if (dphi > $signed(AngleW'(JetDeltaClamp))) return 9'(JetDeltaClamp);
+    if (dphi < -$signed(AngleW'(JetDeltaClamp))) return 9'(JetDeltaClamp);
+    return (dphi < 0) ? 9'(-dphi) : 9'(dphi);
+  endfunction
+
+  // Take the seed threshold and lock at the token, for the loop after the fill
+  always_ff @(posedge clk_i) begin
+    if (event_take) begin
+      fill_seed_pt_q <= bank_i[weight_token_i.bank].jet_seed_pt;
+      fill_locked_q  <= weight_token_i.locked;
+      fill_cone_q    <= bank_i[weight_token_i.bank].jet_cone_dr2;
+    end
+    if (loop_start) begin
+      loop_seed_pt_q <= fill_seed_pt_q;
+      loop_locked_q  <= fill_locked_q;
+      loop_cone_q    <= fill_cone_q;
+    end
+  end
+
+  // Seed: the unclaimed entry of highest pT at or above the threshold, the lower slot on a tie
+  always_comb begin
+    ref_found = 1'b0;
+    ref_best  = '0;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      ref_candidate[e] = loop_locked_q && !u_jet.claim_q[e] && u_jet.entry_pt[e] != '0 &&
+          u_jet.entry_pt[e] >= loop_seed_pt_q;
+      if (ref_candidate[e] && (!ref_found || u_jet.entry_pt[e] > u_jet.entry_pt[ref_best])) begin
+        ref_found = 1'b1;
+        ref_best  = EntryW'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || pipe_clear_i || loop_start) begin
+      ref_seed_found_q <= 1'b0;
+      ref_seed_q       <= '0;
+    end else if (loop_run && loop_step == StepW'(SeedStep)) begin
+      ref_seed_found_q <= ref_found;
+      ref_seed_q       <= ref_best;
+    end
+  end
+
   // Note each jet's seed as the seed select delivers it
   always_ff @(posedge clk_i) begin
     if (loop_run && loop_step == StepW'(SeedStep)) begin
@@ -244,6 +318,49 @@ module jet_cluster_fv
     end
   end
 
+  // Cone test: the distance terms of each entry to the seed, then the member rule on
+  // their squares
+  for (genvar e = 0; e < Entries; e++) begin : g_cone
+    logic [ 8:0] eta_term;
+    logic [ 8:0] phi_term;
+    logic [19:0] dr2;
+
+    assign eta_term = ref_eta_term(u_jet.entry_eta[e], u_jet.entry_eta[ref_seed_q]);
+    assign phi_term = ref_phi_term(u_jet.entry_phi[e], u_jet.entry_phi[ref_seed_q]);
+    assign dr2 = 20'(u_jet.u_cone.g_entry[e].deta2_q) + 20'(u_jet.u_cone.g_entry[e].dphi2_q);
+    assign ref_member[e] = ref_seed_found_q && (ref_seed_q == EntryW'(e) ||
+        (!u_jet.claim_q[e] && u_jet.entry_pt[e] != '0 && dr2 < 20'(loop_cone_q)));
+
+    always_comb begin
+      if (rst_ni && !init_q && loop_run && loop_step == StepW'(SeedStep + 1) && ref_seed_found_q)
+      begin
+        assert (u_jet.u_cone.g_entry[e].deta_q == eta_term);
+        assert (u_jet.u_cone.g_entry[e].dphi_q == phi_term);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !init_q && u_jet.member_valid) begin
+      assert (u_jet.member == ref_member);
+    end
+  end
+
+  // Seed choice against the reference
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      if (loop_run && loop_step == StepW'(SeedStep)) begin
+        assert (u_jet.seed_found == ref_found);
+        if (ref_found) begin
+          assert (u_jet.seed_slot == EntrySlot[ref_best]);
+          assert (u_jet.seed_pt == u_jet.entry_pt[ref_best]);
+          assert (u_jet.seed_eta == u_jet.entry_eta[ref_best]);
+          assert (u_jet.seed_phi == u_jet.entry_phi[ref_best]);
+        end
+      end
+    end
+  end
+
   // Reach a slot of the first jet inside the second jet's cone, and a clear in the loop
   for (genvar e = 0; e < Entries; e++) begin : g_reach
     assign cone_claimed[e] = u_jet.claim_q[e] && u_jet.u_cone.g_entry[e].in_cone &&
@@ -314,6 +431,50 @@ module jet_cluster_fv
             assert (one_entry(seed_mask_q[loop_jet]));
             assert ((seed_mask_q[loop_jet] & u_jet.claim_q) == '0);
           end
+        end
+      end
+    end
+  end
+
+  // Seed flags of the half in its fill, for the induction
+  for (genvar e = 0; e < Entries; e++) begin : g_fill_seed
+    logic           fill_seed;
+    logic [PtW-1:0] fill_pt;
+
+    assign fill_seed = u_jet.u_capture.g_entry[e].seed_q[u_jet.u_capture.pt_half_q];
+    assign fill_pt   = u_jet.u_capture.g_entry[e].pt_q[u_jet.u_capture.pt_half_q];
+
+    always_comb begin
+      if (rst_ni && !init_q && fill_q > 6'(EntrySlot[e] / 2)) begin
+        assert (fill_seed == (fill_locked_q && fill_pt != '0 && fill_pt >= fill_seed_pt_q));
+      end
+    end
+  end
+
+  // Seed flags, halves and the reference seed, for the induction
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      for (int unsigned e = 0; e < Entries; e++) begin
+        if (loop_run) begin
+          assert (u_jet.entry_seed[e] == (loop_locked_q && u_jet.entry_pt[e] != '0 &&
+              u_jet.entry_pt[e] >= loop_seed_pt_q));
+        end
+      end
+      if (loop_run) begin
+        assert ((u_jet.u_capture.pt_half_q != u_jet.read_half_q) == (fill_q != '0));
+      end
+      if (loop_run) begin
+        assert (u_jet.loop_cone_q == loop_cone_q);
+      end
+      if (fill_q != '0) begin
+        assert (u_jet.fill_cone_q == fill_cone_q);
+        assert (u_jet.u_capture.seed_pt_q == fill_seed_pt_q);
+        assert (u_jet.u_capture.locked_q == fill_locked_q);
+      end
+      if (loop_run && loop_step > StepW'(SeedStep)) begin
+        assert (ref_seed_found_q == seed_found_q[loop_jet]);
+        if (ref_seed_found_q) begin
+          assert (seed_mask_q[loop_jet] == mask_t'(1) << ref_seed_q);
         end
       end
     end
