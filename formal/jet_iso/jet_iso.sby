@@ -1,0 +1,30 @@
+[tasks]
+prove
+cover
+
+[options]
+prove: mode prove
+prove: depth 3
+cover: mode cover
+cover: depth 62
+
+[engines]
+prove: smtbmc yices
+cover: smtbmc boolector
+
+[script]
+prove: read_slang -D SYNTHESIS -D FORMAL --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_iso_fv.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D COVER --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_iso_fv.sv
+prep -top jet_iso_fv
+
+[files]
+rtl/ym_pkg.sv
+rtl/ym_jet_add_tree.sv
+rtl/ym_jet_capture.sv
+rtl/ym_jet_seed.sv
+rtl/ym_jet_cone.sv
+rtl/ym_bitonic_sorter.sv
+rtl/ym_jet_ht.sv
+rtl/ym_jet_iso.sv
+rtl/ym_jet_cluster.sv
+formal/jet_iso/jet_iso_fv.sv
