@@ -192,7 +192,6 @@ module jet_iso_fv
   logic                                  prev_pt_last_q;
   logic                                  prev_clear_q;
 
-  logic      [   NumIso-1:0]             cover_found;
   logic                                  cover_past_quota;
 
   ym_jet_cluster #(
@@ -512,18 +511,17 @@ module jet_iso_fv
     end
   end
 
-  // Reach seeds of every kind, a full quota, a seed past its quota and a nonzero sum
+  // Reach seeds of every kind in the seed set, full photon and tau quotas, a tau
+  // past its quota, and a request whose sum is not 0. The seed set covers come
+  // in the fill, so that the deep steps search for the sum alone.
   always_comb begin
-    for (int unsigned i = 0; i < NumIso; i++) begin
-      cover_found[i] = u_jet.iso_valid && u_jet.iso_found && u_jet.iso_tag == JetIndexW'(i);
-    end
     cover_past_quota = u_jet.u_iso.hit[2] && u_jet.u_iso.seen_base[2] == 2'(NumIsoTau);
     if (rst_ni && !init_q) begin
-      cover (cover_found[0]);
-      cover (cover_found[IsoFirstG]);
-      cover (cover_found[IsoFirstTau]);
-      cover (cover_found[IsoFirstTau-1]);
-      cover (cover_found[NumIso-1]);
+      cover (u_jet.u_iso.set_valid_q[0]);
+      cover (u_jet.u_iso.set_valid_q[IsoFirstG]);
+      cover (u_jet.u_iso.set_valid_q[IsoFirstTau]);
+      cover (u_jet.u_iso.set_valid_q[IsoFirstTau-1]);
+      cover (u_jet.u_iso.set_valid_q[NumIso-1]);
       cover (cover_past_quota);
       cover (u_jet.iso_sum_valid && u_jet.sum_result.pt != '0);
     end
