@@ -3,8 +3,9 @@ Formal proofs
 =============
 
 Six units of yurt-met have formal proofs: the slot timer, the record packer,
-the event aligner, the sum tree, the jet unit and the top-N unit. Each proof lives in its own
-folder under ``formal/``. The harness module ``<name>_fv.sv`` instantiates the
+the event aligner, the sum tree, the jet unit and the top-N unit. The jet unit
+has two, one for the clustering and one for the isolation. Each proof lives in
+its own folder under ``formal/``. The harness module ``<name>_fv.sv`` instantiates the
 unit, constrains its inputs and holds the checks, and ``<name>.sby`` tells
 SymbiYosys how to run it.
 
@@ -14,9 +15,10 @@ Running the proofs
 ``make formal`` runs every ``formal/*/*.sby`` file, prints one line per proof
 and ends with a count. It fails when a proof fails, stops with an error or
 ends undecided. One file after the other, with at most two tasks at once, the
-proofs took 16 minutes on an 8-core machine that other jobs loaded, and about
-eight minutes with ``make -j2 formal``. The work folders and logs are placed in
-``build/formal``. To run a single proof, call SymbiYosys from the repository
+proofs without the isolation proof took 16 minutes on an 8-core machine that
+other jobs loaded, and about eight minutes with ``make -j2 formal``. The
+isolation proof adds the times given for it in the Results table. The work
+folders and logs are placed in ``build/formal``. To run a single proof, call SymbiYosys from the repository
 root, because the file paths in the ``.sby`` files are relative to it::
 
     sby -f --prefix build/formal/slot_timer formal/slot_timer/slot_timer.sby
@@ -45,12 +47,15 @@ stops the proof at elaboration and fails it.
 Results
 =======
 
-All six proofs are complete, which means that the checks hold in every
+All seven proofs are complete, which means that the checks hold in every
 reachable state and not only for a bounded number of cycles. The run times
 were measured on 8 cores, with both tasks of a file running at once. The
 top-N times come from two runs on a shared machine, one with its three tasks
 one at a time and one with two at once. The record packer's four tasks were
-timed one after the other on a machine that other jobs shared.
+timed one after the other on a machine that other jobs shared. The two jet
+proofs were timed on a machine that other jobs loaded heavily, with a load
+average of 20 to 27 on 8 cores, ``jet_cluster`` with
+``make build/results/formal.jet_cluster`` and ``jet_iso`` one task at a time.
 
 .. list-table::
    :header-rows: 1
@@ -84,8 +89,13 @@ timed one after the other on a machine that other jobs shared.
    * - ``jet_cluster``
      - ``ym_jet_cluster`` and its parts
      - smtbmc with yices, k-induction, depth 3
-     - 4 s
-     - 110 s to 140 s (depth 70, boolector)
+     - 69 s to 111 s
+     - 266 s (depth 70, boolector)
+   * - ``jet_iso``
+     - ``ym_jet_iso`` in ``ym_jet_cluster``
+     - smtbmc with yices, k-induction, depth 3
+     - 20 s
+     - 599 s (depth 62, boolector)
    * - ``topn``
      - ``ym_topn`` and its parts
      - abc pdr
@@ -222,12 +232,34 @@ is free.
 Jet unit
 ========
 
-The proof shows that no candidate slot is a member of two jets of one event,
-and that every jet that found a seed holds that seed's slot among its own
-members. The members are the held masks, which the unit keeps for the member
-sums from the cone test of each iteration until the next event's loop starts
-or a clear comes. The harness notes each jet's seed in the cycle in which the
-seed select delivers it.
+The ``jet_cluster`` proof checks the clustering of the Jets section in every
+iteration of the loop. It shows that:
+
+* the seed select delivers the unclaimed entry with the highest ``pt`` among
+  those with ``pt`` > 0 and ``pt`` >= ``JET_SEED_PT`` of a locked event, the
+  lower slot on a tie, with that entry's slot, pT, eta and phi, and that it
+  finds no seed when there is none;
+* in the cone test, each entry's two distance terms against the seed, \|deta\|
+  and \|dphi\| with dphi taken modulo 4096, both clamped to 511, are those of
+  the Jets section;
+* the member mask holds the seed and every other unclaimed entry with ``pt`` >
+  0 whose two squared terms add up to less than ``JET_CONE_DR2``;
+* no candidate slot is a member of two jets of one event, and every jet that
+  found a seed holds that seed's slot among its own members.
+
+The harness takes the lock, ``JET_SEED_PT`` and ``JET_CONE_DR2`` at the
+weight token, and the pT, eta and phi of each entry from the capture. Its
+reference seed is a search of the entries one by one with plain compares, so
+it shares nothing with the unit's tree of compares. The members are the held
+masks, which the unit keeps for the member sums from the cone test of each
+iteration until the next event's loop starts or a clear comes. The harness
+notes each jet's seed in the cycle in which the seed select delivers it.
+
+The squares of the two distance terms are taken from the unit. A harness that
+squared and added the terms itself did not finish the induction step in ten
+minutes, because the solver has to show two multipliers equal. The squaring is
+checked in simulation only, by the ``a_cone_members`` assertion of
+``ym_jet_cone``, which computes the whole distance in plain integers.
 
 The unit runs with four capture entries (``trk_cap`` 2, ``clu_cap`` 1 and
 ``mu_cap`` 1, in candidate slots 0, 1, 2 and 81) and the other sizes of the
@@ -244,6 +276,74 @@ The cover task reaches a slot of the first jet that lies inside the cone of
 the second, where the claim keeps it out, and a clear in the middle of the
 loop. It runs on boolector, which needs about a third of the time that yices
 takes for it.
+
+Isolation
+=========
+
+The ``jet_iso`` proof runs the jet unit with eight capture entries
+(``trk_cap`` 4, ``clu_cap`` 3 and ``mu_cap`` 1, in candidate slots 0 to 6 and
+81), so that four charged and three neutral slots can hold seeds, the photons
+and the taus can fill their quotas, and a tau can come past its quota. The
+harness builds its own seed set from the weighted beats of each fill. It takes
+the slots in order, each beat's lower half before its upper half, gives each
+slot its kind by the rules of the isolation table, and keeps it while its kind
+has room. The lock and the isolation settings are taken at the weight token.
+The proof shows that:
+
+* each request puts its entry's seed eta and phi into the seed register, and
+  carries that seed's found flag and slot and the inner and cone bounds of its
+  kind, with zeros where the entry has no seed;
+* every isolation entry of the jets carries the kind and slot of the reference
+  entry, and kind 0 and slot 0 where there is no seed;
+* request i enters the distance stages at R + 188 + i for i = 0 to 4 and at
+  R + 189 + i for i = 5 to 7, with tag i, and no request comes at another
+  time;
+* no stage takes two requests in one cycle: the seed register, the input of
+  the distance stages, both distance stages and every stage of the pT tree;
+* an isolation request never gives a member mask, the claim mask and the held
+  jet flags change only in the cycle after a jet seed's cone test, a loop start
+  or a clear, and the px, py and member-count trees load only in the stages of
+  the jet sums.
+
+The streams are constrained as in the jet proof. The weighted beats also keep
+the layout of the record: a lower half is never a neutral candidate, an upper
+half never a charged one, and a slot that the configuration never fills is
+empty. The candidate fields, the settings, the token fields and the pipeline
+clear are otherwise free.
+
+The cover task reaches requests with an electron, a photon and a tau seed,
+the last photon and the last tau entry, a tau past its quota and an isolation
+sum other than 0. To shorten its search, it keeps the clear low and sets to 0
+every candidate field that the seeds and the pT sums do not read.
+
+Each proved property also runs in simulation as a concurrent assertion:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Property
+     - Assertions
+   * - Seed set, kind and slot of each entry
+     - ``a_iso_seed`` of the checker ``iso_seed_check`` in the
+       ``ym_jet_cluster`` unit test
+   * - Request cycles
+     - ``a_iso_request_on_time`` and ``a_iso_request_only_on_time`` of
+       ``ym_jet_cluster``
+   * - One request per stage
+     - ``a_insert_without_seed`` of ``ym_jet_seed``, ``a_one_request_per_stage``,
+       ``a_one_mask_into_pt_tree`` and ``a_one_load_per_tree_stage`` of
+       ``ym_jet_cone``
+   * - No isolation mask in the jets
+     - ``a_iso_not_member`` of ``ym_jet_cone`` and ``a_claims_by_jets_only`` of
+       ``ym_jet_cluster``
+   * - Seed choice and cone test
+     - ``a_highest`` and ``a_seed_unclaimed`` of ``ym_jet_seed``,
+       ``a_cone_members`` of ``ym_jet_cone``
+
+The seed eta, phi and bounds that a request carries have no assertion of their
+own in simulation. The unit test checks them through the isolation sums, which
+it compares with the model.
 
 Top-N unit
 ==========
@@ -321,6 +421,15 @@ What is not proven
   accounting and the bank switch are not checked.
 * The sum tree's merged sums, cascade forwarding, saturation and discards are
   not proven here. The unit's own assertions check them in simulation.
-* The jet proof does not check that the seed has the highest pT, that the cone
-  test takes the right slots, or the sums, the sort and the timing of the
-  jets. It is proven at four capture entries, not at 96.
+* The jet proof takes the squares of the distance terms from the unit, and
+  does not check the sums, the sort, the HT sums or the timing of the jets.
+  It is proven at four capture entries, not at 96. The squaring, the sums and
+  the sort are checked in simulation by the units' own assertions and by the
+  unit test against the model.
+* The isolation proof does not check the isolation sums: the ring test (INNER
+  <= dR2 < CONE with the seed left out), the pT tree and the saturation. The
+  cone unit's ``a_iso_ring`` and ``a_iso_sum`` check them in simulation, and
+  the unit test and the record check compare the sums with the model. The
+  proof runs at eight capture entries, not at 96, so a kind cannot have more
+  than four candidates and the electrons cannot fill their quota together
+  with the taus.
