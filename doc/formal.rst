@@ -94,7 +94,7 @@ average of 20 to 27 on 8 cores, ``jet_cluster`` with
    * - ``jet_iso``
      - ``ym_jet_iso`` in ``ym_jet_cluster``
      - smtbmc with yices, k-induction, depth 3
-     - 20 s
+     - 20 s to 42 s
      - 599 s (depth 62, boolector)
    * - ``topn``
      - ``ym_topn`` and its parts
