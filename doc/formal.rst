@@ -54,8 +54,9 @@ top-N times come from two runs on a shared machine, one with its three tasks
 one at a time and one with two at once. The record packer's four tasks were
 timed one after the other on a machine that other jobs shared. The two jet
 proofs were timed on a machine that other jobs loaded heavily, with a load
-average of 20 to 27 on 8 cores, ``jet_cluster`` with
-``make build/results/formal.jet_cluster`` and ``jet_iso`` one task at a time.
+average of 20 to 27 on 8 cores, each with its own target
+(``make build/results/formal.jet_cluster``, 267 s, and
+``make build/results/formal.jet_iso``, 298 s) and in runs of one task.
 
 .. list-table::
    :header-rows: 1
@@ -95,7 +96,7 @@ average of 20 to 27 on 8 cores, ``jet_cluster`` with
      - ``ym_jet_iso`` in ``ym_jet_cluster``
      - smtbmc with yices, k-induction, depth 3
      - 20 s to 42 s
-     - 599 s (depth 62, boolector)
+     - 298 s to 599 s (depth 62, boolector)
    * - ``topn``
      - ``ym_topn`` and its parts
      - abc pdr
