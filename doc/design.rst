@@ -274,7 +274,8 @@ region x cap + index. A region is cleared at the start of its slot.
    * - R
      - Read word 0 of each buffer, look at each link's region (accepted,
        number), compare the numbers with the expected number, with the
-       pending switch and with each other, and register the comparisons
+       pending switch and with each other, and register the comparisons and
+       whether the frame in progress will be the region's own at the cut
    * - R + 1
      - Cut the region, taking the word that arrives in this cycle into
        account, and decide lock, relock, used links and the bank switch
@@ -289,7 +290,14 @@ lag the port by two cycles. The word reported in that cycle reached the port
 before the read-out and so still belongs to the event. The expected number is
 kept as an offset from the slot count, so it advances in slots without a
 read-out. Majority voting uses a 6 x 6 equality matrix registered at R, so the
-vote at R + 1 is a few adders and comparators. The lane registers of each
+vote at R + 1 is a few adders and comparators. Each link also registers at R
+whether its frame in progress is the cut region's own in the cut cycle, with
+the region clear of that cycle taken from the slot fields one stage earlier.
+The word that arrives with the cut then reaches the vote through a few gates,
+and no slot field is compared in the cut cycle. A relock needs the winning
+group to have more links than the expected number. That holds exactly when
+any candidate's group has more, so the relock test runs beside the pick of the
+winner instead of after it. The lane registers of each
 link are loaded whatever the vote, and the registered use decision gates them
 as they leave, because the vote in front of the lane registers missed the
 clock.

@@ -17,10 +17,12 @@ module ym_align_link
     input logic enable_i,
     input rx_t  rx_i,
 
-    // Slot of the word on rx_i
+    // Slot of the word on rx_i, and of the word after it
     input logic               window_i,
     input logic               clear_i,
     input logic [RegionW-1:0] region_i,
+    input logic               clear_next_i,
+    input logic [RegionW-1:0] region_next_i,
 
     // Read-out: word read, then the cut of the region one cycle later, with the carry added
     input  logic                    read_i,
@@ -86,6 +88,8 @@ module ym_align_link
   logic                       in_frame;
   logic                       own_word;
   logic                       new_overcap;
+  logic                       cut_own_d;
+  logic                       cut_own_q;
   logic                       cut_own;
   logic                       cut_inc_frame;
   logic                       cut_inc_any;
@@ -244,8 +248,22 @@ module ym_align_link
   assign peek_accepted_o = region_q[read_region_i].accepted;
   assign peek_event_o = region_q[read_region_i].event_num;
 
+  // Register a cycle ahead whether the frame at the cut is the cut region's own, taking the region
+  // clear of the cut cycle from the slot fields one stage earlier. Decided in the cut cycle, the
+  // slot compare sat in front of the whole vote and missed the clock.
+  assign cut_own_d = frame_d.active && frame_d.kind == FrameAccepted && !frame_d.late &&
+      frame_d.region == read_region_i && !(clear_next_i && region_next_i == read_region_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_own_q <= 1'b0;
+    end else begin
+      cut_own_q <= cut_own_d;
+    end
+  end
+
   // Region state at the cut, including the word that arrives with it
-  assign cut_own = own_word && frame_q.region == cut_region_i;
+  assign cut_own = cut_own_q;
   assign cut_inc_frame = cut_own && rx_i.obj;
   assign cut_inc_any = rx_i.obj && in_frame && (cut_own || !own_word);
   assign cut_done_o = region_q[cut_region_i].done || (cut_own && rx_i.done);
@@ -373,6 +391,10 @@ module ym_align_link
 
   a_garbage_not_held_twice :
   assert property (@(posedge clk_i) disable iff (!rst_ni) garbage_held_q |-> !report_i.valid);
+
+  a_cut_own_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cut_i |-> cut_own == (own_word && frame_q.region == cut_region_i));
 
   a_lane_in_read_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lane_o.valid |-> $past(lane_read_q));

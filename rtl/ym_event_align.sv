@@ -61,6 +61,7 @@ module ym_event_align
   port_slot_t [RxLatency-1:0]               port_slot_q;
   logic                                     window;
   logic                                     region_clear;
+  logic                                     region_clear_next;
 
   logic                                     abandon;
   logic                                     read_start;
@@ -101,9 +102,9 @@ module ym_event_align
   logic       [ NumLinks-1:0][  AgreeW-1:0] agree;
   logic       [   AgreeW-1:0]               matched;
   logic       [ NumLinks-1:0]               candidate;
+  logic       [ NumLinks-1:0]               outvotes;
   logic       [ NumLinks-1:0]               winner;
   logic                                     any_candidate;
-  logic       [   AgreeW-1:0]               winner_agree;
   logic       [   EventW-1:0]               winner_event;
   logic                                     relock_hit;
   logic                                     take_winner;
@@ -170,6 +171,8 @@ module ym_event_align
   assign window = port_slot_q[RxLatency-1].running && port_slot_q[RxLatency-1].accept &&
       port_slot_q[RxLatency-1].phase < 6'(WindowCycles);
   assign region_clear = port_slot_q[RxLatency-1].running && port_slot_q[RxLatency-1].slot_start;
+  assign region_clear_next = port_slot_q[RxLatency-2].running &&
+      port_slot_q[RxLatency-2].slot_start;
 
   // Step the buffer read through words 0 to 31. A clear abandons a read-out that started two or
   // more cycles before it. One that started in the cycle before is at its cut and runs on.
@@ -253,6 +256,8 @@ module ym_event_align
         .window_i       (window),
         .clear_i        (region_clear),
         .region_i       (port_slot_q[RxLatency-1].region),
+        .clear_next_i   (region_clear_next),
+        .region_next_i  (port_slot_q[RxLatency-2].region),
         .read_i         (read),
         .read_index_i   (read_index),
         .read_region_i  (read_region),
@@ -303,17 +308,23 @@ module ym_event_align
       end
     end
     any_candidate = |candidate;
-    winner_agree  = '0;
     winner_event  = '0;
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      winner_agree = winner_agree | (winner[l] ? agree[l] : '0);
       winner_event = winner_event | (winner[l] ? event_q[l] : '0);
     end
   end
 
   // Lock, relock and the expected number. The number is kept as an offset from the slot count, so
-  // slots without a read-out still advance it.
-  assign relock_hit = locked_q && any_candidate && winner_agree > matched;
+  // slots without a read-out still advance it. A relock needs the winner's group to outvote the
+  // expected number, which holds exactly if any candidate's group does, so the relock test does
+  // not wait for the pick.
+  always_comb begin
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      outvotes[l] = candidate[l] && agree[l] > matched;
+    end
+  end
+
+  assign relock_hit = locked_q && outvotes != '0;
   assign take_winner = locked_q ? relock_hit && relock_last_q : any_candidate;
   assign locked_d = locked_q || any_candidate;
   assign expected_new = take_winner ? winner_event : expected_q;
@@ -465,8 +476,16 @@ module ym_event_align
 
   // Checks
 `ifndef SYNTHESIS
-  logic [5:0] since_read_q;
-  logic       abandoned_q;
+  logic [       5:0] since_read_q;
+  logic              abandoned_q;
+  logic [AgreeW-1:0] winner_agree;
+
+  always_comb begin
+    winner_agree = '0;
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      winner_agree = winner_agree | (winner[l] ? agree[l] : '0);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -527,6 +546,10 @@ module ym_event_align
 
   a_token_for_read_out :
   assert property (@(posedge clk_i) disable iff (!rst_ni) sched_i.readout |-> ##2 token_valid_o);
+
+  a_relock_outvotes_winner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cut_q |-> relock_hit == (locked_q && any_candidate && winner_agree > matched));
 
   a_expected_from_offset :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_q |-> expected_q == slot_q + offset_q);
