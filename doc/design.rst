@@ -1463,10 +1463,17 @@ R + 2 to the release at R + 284. Each holds the received count of every link and
 objects not yet dropped, which start as received minus the token's dropped
 count and fall with every decode and cap report while the event is the newest
 one. At the clear the received counts of the lost events are added to the
-carry, which the aligner adds to the token it forms at its next cut. The carry
-takes the lost count as one sum of the running sum, the release, the align and
-the replaced entry, formed with and without an align, so no add waits on
-another. The stale
+carry, which the aligner adds to the token it forms at its next cut. The
+carry takes the lost count as one sum of the carry, the running sum, the
+release, the align and the replaced entry, so no add waits on another. The
+aligner's token is predicted into a flop one cycle ahead, because it gates the
+align terms of the sum. The released and the replaced entries are picked by
+their slot bits and gated after the pick, so no decoded select drives the 72
+bits of the entries. The one sum equals the carry plus the next running sum
+only while the running sum holds the received counts of the entries in
+flight. An assertion checks that in every cycle for the first and the last
+link, and another checks that each clear adds the carry and the next running
+sum. The stale
 counts are summed three cycles later, once the reports of cycle T are in, and
 go to the counters as one report per link.
 

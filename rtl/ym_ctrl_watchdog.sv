@@ -105,6 +105,8 @@ module ym_ctrl_watchdog
   logic                                              cut_q;
   link_counts_t                                      carry_q;
 
+  logic                                              align_d;
+  logic                                              align_q;
   logic                                              align;
   event_index_t                                      align_index;
   link_counts_t                                      align_received;
@@ -119,9 +121,10 @@ module ym_ctrl_watchdog
   logic         [      NumLinks-1:0][ CarrySumW-1:0] lost_sum;
   link_counts_t                                      carry_kept;
   logic         [      NumLinks-1:0][   CarrySumW:0] carry_sum;
-  logic         [      NumLinks-1:0][   CarrySumW:0] carry_sum_align;
-  logic         [     NumEvents-1:0]                 release_hit;
-  logic         [     NumEvents-1:0]                 replace_hit;
+  link_counts_t                                      carry_lost;
+  event_index_t                                      release_index;
+  logic                                              release_hit;
+  logic                                              replace_hit;
   link_counts_t                                      replaced_received;
 
   // Report pipeline
@@ -140,10 +143,6 @@ module ym_ctrl_watchdog
   function automatic logic [CountW-1:0] floor_sub(input logic [CountW-1:0] value,
                                                   input logic [ReportSumW-1:0] amount);
     return (ReportSumW'(value) > amount) ? CountW'(ReportSumW'(value) - amount) : '0;
-  endfunction
-
-  function automatic logic [CountW-1:0] saturate(input logic [CarrySumW:0] value);
-    return (value > (CarrySumW + 1)'(CountMax)) ? CountMax : CountW'(value);
   endfunction
 
   // Window close after the local sums: C for the head, C + W + 3k further down
@@ -258,17 +257,38 @@ module ym_ctrl_watchdog
     end
   end
 
-  assign met_due_o   = met_line_q[MetMagLatency-1];
+  assign met_due_o = met_line_q[MetMagLatency-1];
 
   // Tell the packer when to take jets. Nothing is predicted in the clear cycle,
   // because the read-outs that could be due then are forgotten in it.
-  assign jet_due_o   = fixed_expected[FixedJets] && !clear_q;
+  assign jet_due_o = fixed_expected[FixedJets] && !clear_q;
+
+  // Predict the aligner's token a cycle ahead from the read-out of age 1 that
+  // stays. This is the first fixed token, and its fan-out into the accounting
+  // sums missed the clock behind the age compare.
+  always_comb begin
+    align_d = 1'b0;
+    for (int unsigned e = 0; e < NumReadouts; e++) begin
+      if (readout_valid_q[e] && readout_age_q[e] == age_t'(OffAlignOut - 1) &&
+          !(sched_i.readout && readout_next == ReadoutIndexW'(e))) begin
+        align_d = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      align_q <= 1'b0;
+    end else begin
+      align_q <= align_d;
+    end
+  end
 
   // Take the aligner's counts of a new event in its predicted cycle. The
   // token's fields are read even when its valid bit was lost, so the objects of
   // that read-out are still counted, and a spurious token cannot overwrite the
   // counts of an event in flight.
-  assign align       = fixed_expected[0];
+  assign align       = align_q;
   assign align_index = token_i.slot[EventIndexW-1:0];
 
   always_comb begin
@@ -282,7 +302,7 @@ module ym_ctrl_watchdog
   // Events of the clear cycle: released by then or lost
   always_comb begin
     for (int unsigned e = 0; e < NumEvents; e++) begin
-      released[e] = sched_i.emit && sched_i.emit_slot[EventIndexW-1:0] == event_index_t'(e);
+      released[e] = sched_i.emit && release_index == event_index_t'(e);
       lost[e] = event_valid_q[e] && !released[e] || align && align_index == event_index_t'(e);
     end
   end
@@ -291,24 +311,18 @@ module ym_ctrl_watchdog
   // objects lost in a clear are that sum less the release and plus the align
   // of the clear cycle. An adder tree over all eight entries in the clear
   // cycle missed the clock. An align onto an entry still in flight, which only
-  // a corrupted token slot can cause, replaces that entry's count. The hits
-  // hold every condition, so the token's slot passes one gate of high fan-out
-  // on its way to the sums.
-  always_comb begin
-    for (int unsigned e = 0; e < NumEvents; e++) begin
-      release_hit[e] = released[e] && event_valid_q[e];
-      replace_hit[e] = align_index == event_index_t'(e) && event_valid_q[e] && !released[e];
-    end
-  end
+  // a corrupted token slot can cause, replaces that entry's count. Pick both
+  // counts by the slot bits and gate them after the pick. A decoded select
+  // drove all 72 bits in front of the sums and missed the clock there.
+  assign release_index = sched_i.emit_slot[EventIndexW-1:0];
+  assign release_hit = sched_i.emit && event_valid_q[release_index];
+  assign replace_hit = event_valid_q[align_index] &&
+      !(sched_i.emit && release_index == align_index);
 
   always_comb begin
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      release_received[l]  = '0;
-      replaced_received[l] = '0;
-      for (int unsigned e = 0; e < NumEvents; e++) begin
-        release_received[l] |= release_hit[e] ? event_received_q[e][l] : '0;
-        replaced_received[l] |= replace_hit[e] ? event_received_q[e][l] : '0;
-      end
+      release_received[l] = release_hit ? event_received_q[release_index][l] : '0;
+      replaced_received[l] = replace_hit ? event_received_q[align_index][l] : '0;
       overwritten_received[l] = align ? replaced_received[l] : '0;
       align_added[l] = align ? align_received[l] : '0;
       lost_sum[l] = flight_sum_q[l] + CarrySumW'(align_added[l]) -
@@ -395,18 +409,20 @@ module ym_ctrl_watchdog
     end
   end
 
-  // The aligner takes the carry in its cut, the cycle after a read-out start. The lost count is
-  // added to the carry as one sum of all its terms, and the sums with and without an align are
-  // formed apart, because the lost sum, a second add and the align gating in series missed the
-  // clock. The running sum never falls below the release and the replaced entry, so no form wraps.
+  // Add the lost count to the carry in the clear cycle. The aligner takes the
+  // carry at its cut, which can be the next cycle. The carry and the lost
+  // count are added as one sum of all their terms, because the lost sum and a
+  // second add in series missed the clock. This equals the carry plus the
+  // next running sum while the running sum never falls below the release and
+  // the replaced entry, which a_flight_sum checks.
   always_comb begin
     for (int unsigned l = 0; l < NumLinks; l++) begin
       carry_kept[l] = cut_q ? '0 : carry_q[l];
-      carry_sum[l] = (CarrySumW + 1)'(carry_kept[l]) + (CarrySumW + 1)'(flight_sum_q[l]) -
-          (CarrySumW + 1)'(release_received[l]);
-      carry_sum_align[l] = (CarrySumW + 1)'(carry_kept[l]) + (CarrySumW + 1)'(flight_sum_q[l]) +
-          (CarrySumW + 1)'(align_received[l]) - (CarrySumW + 1)'(release_received[l]) -
-          (CarrySumW + 1)'(replaced_received[l]);
+      carry_sum[l] = (CarrySumW + 1)'(carry_kept[l]) + (CarrySumW + 1)'(flight_sum_q[l]) +
+          (CarrySumW + 1)'(align_added[l]) - (CarrySumW + 1)'(release_received[l]) -
+          (CarrySumW + 1)'(overwritten_received[l]);
+      carry_lost[l] = (carry_sum[l] > (CarrySumW + 1)'(CountMax)) ? CountMax :
+          CountW'(carry_sum[l]);
     end
   end
 
@@ -415,16 +431,8 @@ module ym_ctrl_watchdog
       cut_q   <= 1'b0;
       carry_q <= '0;
     end else begin
-      cut_q <= sched_i.readout;
-      for (int unsigned l = 0; l < NumLinks; l++) begin
-        if (!clear_q) begin
-          carry_q[l] <= carry_kept[l];
-        end else if (align) begin
-          carry_q[l] <= saturate(carry_sum_align[l]);
-        end else begin
-          carry_q[l] <= saturate(carry_sum[l]);
-        end
-      end
+      cut_q   <= sched_i.readout;
+      carry_q <= clear_q ? carry_lost : carry_kept;
     end
   end
 
@@ -491,6 +499,24 @@ module ym_ctrl_watchdog
 
   a_single_window_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(window_open));
+
+  a_align_ahead :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) align_q == fixed_expected[0]);
+
+  function automatic link_counts_t carry_plus_lost(
+      input link_counts_t kept, input logic [NumLinks-1:0][CarrySumW-1:0] lost_count);
+    link_counts_t sum;
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      sum[l] = (CarrySumW + 1)'(kept[l]) + (CarrySumW + 1)'(lost_count[l]) >
+          (CarrySumW + 1)'(CountMax) ? CountMax : CountW'(kept[l] + lost_count[l]);
+    end
+    return sum;
+  endfunction
+
+  a_carry_adds_lost :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_q |=> carry_q == carry_plus_lost(
+      $past(carry_kept), $past(lost_sum)
+  ));
 
   a_carry_consumed :
   assert property (@(posedge clk_i) disable iff (!rst_ni) cut_q && !clear_q |=> carry_q == '0);
