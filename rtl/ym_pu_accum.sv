@@ -16,7 +16,8 @@ module ym_pu_accum
     input logic [Dr2W-1:0] min_dr2_i,
     input logic [Dr2W-1:0] cone_dr2_i,
 
-    // Track stream: distance at the input, pT^2 two cycles later
+    // Track stream: distance at the input, pT^2 one cycle later, vertex
+    // and first flags two cycles later
     input logic [    Dr2W-1:0] dr2_i,
     input logic [   MantW-1:0] pt2_mant_i,
     input logic [MantExpW-1:0] pt2_exp_i,
@@ -28,23 +29,30 @@ module ym_pu_accum
 
   localparam int unsigned FracW = 8;
   localparam int unsigned RecipW = 16;
+  localparam int unsigned RecipLowW = RecipW / 2;
+  localparam int unsigned PartialW = MantW + RecipLowW;
   localparam int unsigned ProductW = MantW + RecipW;
   localparam int unsigned TermW = ProductW + 2 ** MantExpW - 1;
   localparam int unsigned LowW = SumW / 2;
   localparam int unsigned HighW = SumW - LowW;
 
-  logic [Dr2W-1:0] dr2_q;
-
-  logic [Dr2W-1:0] dr2_norm;
   logic [Dr2ExpW-1:0] dr2_exp;
+  logic [Dr2W-1:0] dr2_norm;
+  logic [Dr2W-1:0] dr2_q;
+  logic [Dr2ExpW-1:0] dr2_exp_a_q;
+  logic [FracW-1:0] frac_a_q;
+
+  logic [RecipW-1:0] recip_b;
+  logic in_cone;
   logic in_cone_b_q;
   logic [Dr2ExpW-1:0] dr2_exp_b_q;
-  logic [FracW-1:0] frac_b_q;
+  logic [MantW-1:0] pt2_mant_b_q;
+  logic [MantExpW-1:0] pt2_exp_b_q;
 
-  logic [RecipW-1:0] recip_c;
+  logic [PartialW-1:0] partial_low_c_q;
+  logic [PartialW-1:0] partial_high_c_q;
   logic in_cone_c_q;
   logic [Dr2ExpW-1:0] dr2_exp_c_q;
-  logic [MantW-1:0] pt2_mant_c_q;
   logic [MantExpW-1:0] pt2_exp_c_q;
   logic vertex_c_q;
   logic first_c_q;
@@ -68,41 +76,50 @@ module ym_pu_accum
   logic [SumW-1:0] sum_q;
   logic saturated_q;
 
-  // Register the distance
-  always_ff @(posedge clk_i) begin
-    dr2_q <= dr2_i;
-  end
-
   // Find the leading one of dR2 and the eight bits below it
   always_comb begin
     dr2_exp = '0;
     for (int unsigned i = 1; i < Dr2W; i++) begin
-      if (dr2_q[i]) dr2_exp = Dr2ExpW'(i);
+      if (dr2_i[i]) dr2_exp = Dr2ExpW'(i);
     end
-    dr2_norm = dr2_q << (Dr2ExpW'(Dr2W - 1) - dr2_exp);
+    dr2_norm = dr2_i << (Dr2ExpW'(Dr2W - 1) - dr2_exp);
   end
 
   always_ff @(posedge clk_i) begin
-    in_cone_b_q <= (dr2_q >= min_dr2_i) && (dr2_q < cone_dr2_i);
-    dr2_exp_b_q <= dr2_exp;
-    frac_b_q    <= FracW'(dr2_norm >> (Dr2W - 1 - FracW));
+    dr2_q       <= dr2_i;
+    dr2_exp_a_q <= dr2_exp;
+    frac_a_q    <= FracW'(dr2_norm >> (Dr2W - 1 - FracW));
   end
 
   // Look up the reciprocal of the fraction
   ym_pu_recip_rom u_recip_rom (
       .clk_i (clk_i),
       .rst_ni(rst_ni),
-      .addr_i(frac_b_q),
-      .data_o(recip_c)
+      .addr_i(frac_a_q),
+      .data_o(recip_b)
   );
 
-  // Copy pT^2 into each lane to keep the fan-out to all lanes out of the
-  // multiplier stage
+  // Test the cone once the event's settings are loaded
+  assign in_cone = (dr2_q >= min_dr2_i) && (dr2_q < cone_dr2_i);
+
+  // Copy pT^2 into the lane, zero outside the cone. The term of such a track
+  // is dropped anyway. The gate makes every lane's copy hold its own data, so
+  // synthesis cannot join the copies into one register that drives all the
+  // multipliers.
   always_ff @(posedge clk_i) begin
-    in_cone_c_q  <= in_cone_b_q;
-    dr2_exp_c_q  <= dr2_exp_b_q;
-    pt2_mant_c_q <= pt2_mant_i;
-    pt2_exp_c_q  <= pt2_exp_i;
+    in_cone_b_q  <= in_cone;
+    dr2_exp_b_q  <= dr2_exp_a_q;
+    pt2_mant_b_q <= in_cone ? pt2_mant_i : '0;
+    pt2_exp_b_q  <= in_cone ? pt2_exp_i : '0;
+  end
+
+  // Multiply the mantissa by each half of the reciprocal
+  always_ff @(posedge clk_i) begin
+    partial_low_c_q  <= pt2_mant_b_q * recip_b[RecipLowW-1:0];
+    partial_high_c_q <= pt2_mant_b_q * recip_b[RecipW-1:RecipLowW];
+    in_cone_c_q      <= in_cone_b_q;
+    dr2_exp_c_q      <= dr2_exp_b_q;
+    pt2_exp_c_q      <= pt2_exp_b_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -118,9 +135,9 @@ module ym_pu_accum
     end
   end
 
-  // Multiply the pT^2 mantissa by the reciprocal
+  // Add the two partial products
   always_ff @(posedge clk_i) begin
-    product_d_q <= pt2_mant_c_q * recip_c;
+    product_d_q <= (ProductW'(partial_high_c_q) << RecipLowW) + ProductW'(partial_low_c_q);
     pt2_exp_d_q <= pt2_exp_c_q;
     dr2_exp_d_q <= dr2_exp_c_q;
   end

@@ -167,7 +167,7 @@ module ym_pu_weight
   logic [TrkAddrW-1:0] track_a_q;
   logic vertex_a;
   charged_t charged_wdata;
-  logic [Pt2W-1:0] pt2_b_q;
+  logic [Pt2W-1:0] pt2_a_q;
   logic vertex_b_q;
   logic first_b_q;
   logic [Pt2LenW-1:0] pt2_len;
@@ -362,9 +362,11 @@ module ym_pu_weight
     charged_wdata.index   = res_q.obj.index;
   end
 
-  // Square the track pT
+  // Square the track pT straight from the port, one cycle ahead of the
+  // vertex test, so that the accumulators can spend two stages on their
+  // product.
   always_ff @(posedge clk_i) begin
-    pt2_b_q <= res_q.obj.pt * res_q.obj.pt;
+    pt2_a_q <= res_i.obj.pt * res_i.obj.pt;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -384,10 +386,10 @@ module ym_pu_weight
   always_comb begin
     pt2_len = '0;
     for (int unsigned i = 0; i < Pt2W; i++) begin
-      if (pt2_b_q[i]) pt2_len = Pt2LenW'(i + 1);
+      if (pt2_a_q[i]) pt2_len = Pt2LenW'(i + 1);
     end
     pt2_exp  = (pt2_len > Pt2LenW'(MantW)) ? MantExpW'(pt2_len - Pt2LenW'(MantW)) : '0;
-    pt2_mant = MantW'(pt2_b_q >> pt2_exp);
+    pt2_mant = MantW'(pt2_a_q >> pt2_exp);
   end
 
   // Accumulate and index each cluster rank
