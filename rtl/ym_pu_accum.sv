@@ -29,8 +29,10 @@ module ym_pu_accum
 
   localparam int unsigned FracW = 8;
   localparam int unsigned RecipW = 16;
-  localparam int unsigned RecipLowW = RecipW / 2;
-  localparam int unsigned PartialW = MantW + RecipLowW;
+  localparam int unsigned Halves = 2;
+  localparam int unsigned MantHalfW = MantW / Halves;
+  localparam int unsigned RecipHalfW = RecipW / Halves;
+  localparam int unsigned PartialW = MantHalfW + RecipHalfW;
   localparam int unsigned ProductW = MantW + RecipW;
   localparam int unsigned TermW = ProductW + 2 ** MantExpW - 1;
   localparam int unsigned LowW = SumW / 2;
@@ -49,14 +51,14 @@ module ym_pu_accum
   logic [MantW-1:0] pt2_mant_b_q;
   logic [MantExpW-1:0] pt2_exp_b_q;
 
-  logic [PartialW-1:0] partial_low_c_q;
-  logic [PartialW-1:0] partial_high_c_q;
+  logic [Halves-1:0][Halves-1:0][PartialW-1:0] partial_c_q;
   logic in_cone_c_q;
   logic [Dr2ExpW-1:0] dr2_exp_c_q;
   logic [MantExpW-1:0] pt2_exp_c_q;
   logic vertex_c_q;
   logic first_c_q;
 
+  logic [ProductW-1:0] product;
   logic [ProductW-1:0] product_d_q;
   logic [MantExpW-1:0] pt2_exp_d_q;
   logic [Dr2ExpW-1:0] dr2_exp_d_q;
@@ -113,13 +115,17 @@ module ym_pu_accum
     pt2_exp_b_q  <= in_cone ? pt2_exp_i : '0;
   end
 
-  // Multiply the mantissa by each half of the reciprocal
+  // Multiply each half of the mantissa by each half of the reciprocal
   always_ff @(posedge clk_i) begin
-    partial_low_c_q  <= pt2_mant_b_q * recip_b[RecipLowW-1:0];
-    partial_high_c_q <= pt2_mant_b_q * recip_b[RecipW-1:RecipLowW];
-    in_cone_c_q      <= in_cone_b_q;
-    dr2_exp_c_q      <= dr2_exp_b_q;
-    pt2_exp_c_q      <= pt2_exp_b_q;
+    for (int unsigned m = 0; m < Halves; m++) begin
+      for (int unsigned r = 0; r < Halves; r++) begin
+        partial_c_q[m][r] <= pt2_mant_b_q[m*MantHalfW+:MantHalfW] *
+            recip_b[r*RecipHalfW+:RecipHalfW];
+      end
+    end
+    in_cone_c_q <= in_cone_b_q;
+    dr2_exp_c_q <= dr2_exp_b_q;
+    pt2_exp_c_q <= pt2_exp_b_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -135,9 +141,18 @@ module ym_pu_accum
     end
   end
 
-  // Add the two partial products
+  // Add the partial products at their weights
+  always_comb begin
+    product = '0;
+    for (int unsigned m = 0; m < Halves; m++) begin
+      for (int unsigned r = 0; r < Halves; r++) begin
+        product = product + (ProductW'(partial_c_q[m][r]) << (m * MantHalfW + r * RecipHalfW));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i) begin
-    product_d_q <= (ProductW'(partial_high_c_q) << RecipLowW) + ProductW'(partial_low_c_q);
+    product_d_q <= product;
     pt2_exp_d_q <= pt2_exp_c_q;
     dr2_exp_d_q <= dr2_exp_c_q;
   end
