@@ -556,14 +556,12 @@ accumulator and one index unit per cluster rank, and the two weight tables.
    * - Cycle
      - Step
    * - R + 77 + j
-     - Register track result j, test it against the vertex (``PV_DZ``) and
-       write its charged slot into the buffer
-   * - R + 78 + j
-     - Square its pT and normalise pT^2 to a 16-bit mantissa and an exponent
+     - Register track result j and the square of its pT, test the track
+       against the vertex (``PV_DZ``), write its charged slot into the buffer
+       and normalise pT^2 to a 16-bit mantissa and an exponent
    * - R + 77 + j to R + 82 + j
-     - ``ym_pu_accum`` per cluster: register dR2, find its leading one and
-       fraction, look up the reciprocal (``ym_pu_recip_rom``), multiply,
-       shift, and add to the 52-bit sum
+     - ``ym_pu_accum`` per cluster: weight pT^2 by the reciprocal of dR2 and
+       add it to the 52-bit sum (see the lane table below)
    * - R + 124
      - Capture the neutrals (with their eta zone) and muons into the buffer,
        and test the track of each claimed muon against the vertex
@@ -579,8 +577,40 @@ accumulator and one index unit per cluster rank, and the two weight tables.
      - Form both slots with their weights, multiply pT by the weight, round,
        and drive candidate beat k at R + 136 + k
 
-Each accumulator keeps its own registered copy of the pT^2 mantissa so that
-the fan-out to the 40 lanes does not sit in the multiplier stage. The 52-bit
+The lane of cluster rank c takes track j through these registers, each
+listed at the cycle in which it holds its result.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Cycle
+     - Register
+   * - R + 77 + j
+     - dR2, its leading one and the eight fraction bits below it, found from
+       the linker's output
+   * - R + 78 + j
+     - The reciprocal of the fraction (``ym_pu_recip_rom``), the cone test,
+       and the lane's copy of the pT^2 mantissa and exponent
+   * - R + 79 + j
+     - Four 8 x 8 partial products, one for each half of the mantissa and
+       each half of the reciprocal
+   * - R + 80 + j
+     - The 32-bit product, the sum of the partial products at their weights
+   * - R + 81 + j
+     - The term, the product shifted by the pT^2 and dR2 exponents, or 0
+       for a track outside the vertex window or the cone
+   * - R + 82 + j
+     - The sum
+
+Each lane keeps its own registered copy of the pT^2 mantissa and exponent,
+so that the fan-out to the 40 lanes stays out of the multiplier stage. The
+copy is zero outside the lane's cone. This changes no term, because such a
+term is dropped, but it makes the copies differ, so that synthesis cannot
+join them into one register that drives every multiplier. The square of pT
+and the dR2 fraction are taken straight from the linker's registered
+outputs, one cycle ahead of the rest of the track result, which leaves two
+stages for the product and keeps the sum at R + 82 + j. The 52-bit
 add of the sum is a carry-select adder: the upper 26 bits are added for both
 carries in, and the carry out of the lower 26 bits picks one. A zero sum
 gives a log of 0 and so index 0 without a special case (DR-03). A table byte
