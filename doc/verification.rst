@@ -1194,9 +1194,14 @@ Watchdog checks
 ===============
 
 In every top-level test, ``tb_top`` also checks each watchdog token net
-against the model's schedule, reads and clears ``IRQ_STATUS`` every 16 slots
-and at the end, samples ``irq_o``, and compares ``WATCHDOG_COUNT``,
-``DROPS[l][STALE]`` and the balance of counters and records with the model.
+against the model's schedule in every cycle. This includes the top-N release
+token (``release_token_o`` of ``ym_topn``), which the model predicts at
+R + 210 for every event whose top-N record is not empty at its release, and
+each test prints how many of these it compared. The watchdog tests upset
+every other token but not this one. The testbench also reads and clears
+``IRQ_STATUS`` every 16 slots and at the end, samples ``irq_o``, and compares
+``WATCHDOG_COUNT``, ``DROPS[l][STALE]`` and the balance of counters and
+records with the model.
 The token nets are not checked on the netlist of ``make gls``, which has
 none.
 

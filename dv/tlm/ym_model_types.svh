@@ -227,7 +227,8 @@
 
   typedef bit [NumCover-1:0] ym_cover_t;
 
-  // Tokens checked by the watchdog, in pipeline order
+  // Tokens checked by the watchdog, in pipeline order up to the record's release, then the
+  // top-N release
   typedef enum int {
     StageAlign,
     StageUnpack,
@@ -239,6 +240,7 @@
     StageMerge,
     StageMet,
     StageRelease,
+    StageTopn,
     NumStages
   } ym_stage_e;
 
@@ -252,11 +254,14 @@
       "jet",
       "merge",
       "met",
-      "release_full"
+      "release_full",
+      "release_topn"
   };
 
   // Token cycles after the read-out start; the sum tree and MET tokens follow the close
-  localparam int StageOffset[NumStages] = '{2, 36, 68, 76, 136, 160, OffJets, -1, -1, PipeDepth};
+  localparam int StageOffset[NumStages] = '{
+      2, 36, 68, 76, 136, 160, OffJets, -1, -1, PipeDepth, OffTopnRelease
+  };
   localparam int OffCapDecided = 47;
   localparam int ReadoutCycles = 32;
   localparam int WatchdogCountMax = 65535;

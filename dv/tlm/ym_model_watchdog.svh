@@ -217,6 +217,7 @@
         for (int stage = 0; stage < StageMerge; stage++)
         due[stage] |= record.token_cycle[stage] == cycle;
         due[StageRelease] |= record.token_cycle[StageRelease] == cycle;
+        due[StageTopn] |= record.token_cycle[StageTopn] == cycle;
         if (record.merge_seen >= 0 && record.merge_seen + MetMagLatency == cycle) due[StageMet] = 1;
         if (record.merge_first < 0 || record.merge_seen >= 0 || cycle < record.merge_first ||
             cycle > record.merge_last)

@@ -235,6 +235,7 @@ module tb_top #(
   ym_met_t met_forced;
   ym_jets_t jets_forced;
   longint jet_upset_cycle = -1;
+  int topn_tokens_checked = 0;
   bit irq_last;
   longint asserts_resume;
 
@@ -567,6 +568,7 @@ module tb_top #(
     seen[StageMerge]   = u_dut.merge.valid === 1'b1;
     seen[StageMet]     = u_dut.met.valid === 1'b1;
     seen[StageRelease] = u_dut.release_full === 1'b1;
+    seen[StageTopn]    = u_dut.release_topn === 1'b1;
 `endif
     return seen;
   endfunction
@@ -585,6 +587,9 @@ module tb_top #(
                     due[stage] ? "one" : "none"
                     ));
     end
+
+    // Count the top-N release tokens compared, for the summary
+    if (care[StageTopn] && due[StageTopn]) topn_tokens_checked++;
 
     // The jet unit's output against the model's jets, unless the test forced it
     if (care[StageJet] && due[StageJet] && seen[StageJet] && model.cycle != jet_upset_cycle)
@@ -933,6 +938,11 @@ module tb_top #(
     $display("tb_top: %0d interrupt bits and line samples checked, %0d watchdog clears",
              board.irq_checked, model.watchdog_count);
     $display("tb_top: %0d isolation entries checked", board.iso_seen);
+`ifndef YM_NETLIST
+    $display("tb_top: %0d top-N release tokens checked in their cycle", topn_tokens_checked);
+    if (topn_tokens_checked == 0 && topn_board.records_seen > topn_board.records_empty)
+      board.error("no top-N release token was checked");
+`endif
     $display("tb_top: %0d top-N records checked, %0d entries, %0d empty, %0d cut, %0d dropped",
              topn_board.records_seen, topn_board.entries_seen, topn_board.records_empty,
              topn_board.records_cut, topn_board.records_dropped);

@@ -157,8 +157,9 @@
   // Misses of the watchdog tests
   task automatic watchdog_sequence();
     case (test_name)
+      // The top-N release token is watched in every test but never upset
       "watchdog_lost_token": begin
-        for (int stage = 0; stage < NumStages; stage++) begin
+        for (int stage = 0; stage <= StageRelease; stage++) begin
           remove_token(6 + 8 * stage, ym_stage_e'(stage));
           after_clear();
         end
@@ -175,7 +176,7 @@
         apb_write(AddrIrqMask, 8'hFF);
       end
       "watchdog_extra_every": begin
-        for (int stage = 0; stage < NumStages; stage++) begin
+        for (int stage = 0; stage <= StageRelease; stage++) begin
           add_token(6 + 8 * stage, ym_stage_e'(stage));
           after_clear();
           check_stale();
