@@ -913,6 +913,27 @@ bus.
        and the cut show in the next header and in ``RECORD_DROPS``,
        ``RECORD_CUTS`` and ``IRQ_STATUS``, with ``late_commit`` for the late
        switch only
+   * - ``stall_check_late``
+     - 56 events, no random stalls. ``CTRL.enable`` is cleared in slot g - 1
+       and set again in slot g for g = 12, 28 and 44, so slot g alone is not
+       active while the records before it are owed. The record port stalls
+       73 cycles on slot 8, 74 on slot 24 and 194 on slot 39, and the top-N
+       port 110 cycles on slot 10, 192 on slot 25 and 109 on slot 42
+     - The record of slot g - 4 is checked from the start of slot g + 4,
+       128 cycles after its release, and not at release + 124: a burst of 73
+       cycles stays whole with the trailer on the bus at that check, 74
+       cycles cut the record, and a record held behind a cut one past the
+       check is dropped. The top-N record of slot g - 2 is checked 126
+       cycles after its release once slot g + 2 has started: it is cut after
+       110 cycles, dropped behind the cut record of slot g - 3, and whole
+       after 109 cycles with its trailer on the bus at the check. Slot g
+       gets no record in either stream, and ``STATUS`` reads running, locked
+       and busy in it. Around each of the four decisions made by a slot
+       after the gap, ``IRQ_STATUS`` is cleared and read one cycle before
+       and one and three cycles after it. ``RECORD_CUTS``, ``RECORD_DROPS``,
+       ``TOPN_CUTS`` and ``TOPN_DROPS`` are read after each gap against the
+       planned counts, and every header's ``dropped_records`` and
+       ``prev_truncated`` are compared with the model
    * - ``trkmet_random``
      - 120 events. ``PV_DZ`` drawn at random (mostly 0 to 120, also 0, 41
        and 1023) and switched every 12 slots, every third switch committed
@@ -1376,6 +1397,11 @@ and the unit tests whose stimulus is built for it.
      - The trailer is on the bus in the cycle of the check, 124 cycles after
        the release, and the record is not cut
      - Top-level ``backpressure_budget`` (a burst of 69 stall cycles)
+   * - ``c_stall_check_late``
+     - The stall check of a record is made due by a slot after s + 4,
+       because slot s + 4 is not active, and the record is cut, dropped or
+       has its trailer on the bus at the check
+     - Top-level ``stall_check_late`` (166)
 
 Each case of the Design review has its own cover point, except those already
 named above.
@@ -1686,6 +1712,11 @@ that event's settings, and when it gives a candidate its em bit.
    * - ``c_topn_trailer_at_check``
      - A top-N trailer on the bus at the check, which keeps the record whole
      - Top-level ``topn_backpressure`` (195)
+   * - ``c_topn_stall_check_late``
+     - The stall check of a top-N record is made due by a slot after s + 2,
+       because slot s + 2 is not active, and the record is cut, dropped or
+       has its trailer on the bus at the check
+     - Top-level ``stall_check_late`` (166)
    * - ``c_topn_both_stalled``
      - Both ports stalled in one cycle
      - Top-level ``topn_backpressure`` (195), every test with random stalls

@@ -108,9 +108,15 @@
     // First cycle of a stall check due at cycle due for slot s: once a later active slot that
     // shares the storage (s + period, s + 2 * period, ...) has started. -1 while none has.
     function longint stall_check_cycle(longint slot_number, longint due, int period);
-      for (longint later = slot_number + period; slot_start.exists(later); later += period) begin
-        if (slot_active[later]) return slot_start[later] > due ? slot_start[later] : due;
-      end
+      longint later = stall_check_owner(slot_number, period);
+      if (later < 0) return -1;
+      return slot_start[later] > due ? slot_start[later] : due;
+    endfunction
+
+    // First later active slot that shares the storage of slot s, or -1 while none has started
+    function longint stall_check_owner(longint slot_number, int period);
+      for (longint later = slot_number + period; slot_start.exists(later); later += period)
+      if (slot_active[later]) return later;
       return -1;
     endfunction
 

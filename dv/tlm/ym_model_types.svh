@@ -97,6 +97,7 @@
     CovMhtOverflow,
     CovStallAtBudget,
     CovTrailerAtCheck,
+    CovStallCheckLate,
     CovMuonClaimedVertex,
     CovMuonClaimedOffVertex,
     CovTrkSaturatedUpstream,
@@ -133,6 +134,7 @@
     CovTopnDrop,
     CovTopnStallAtBudget,
     CovTopnTrailerAtCheck,
+    CovTopnStallCheckLate,
     CovTopnBothStalled,
     NumCover
   } ym_cover_e;
@@ -186,6 +188,7 @@
       "c_mht_ovf",
       "c_stall_at_budget",
       "c_trailer_at_check",
+      "c_stall_check_late",
       "c_muon_claimed_vertex",
       "c_muon_claimed_off_vertex",
       "c_trk_saturated_upstream",
@@ -222,6 +225,7 @@
       "c_topn_drop",
       "c_topn_stall_at_budget",
       "c_topn_trailer_at_check",
+      "c_topn_stall_check_late",
       "c_topn_both_stalled"
   };
 

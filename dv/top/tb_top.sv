@@ -905,6 +905,7 @@ module tb_top #(
       check_iso_case(CovIsoConeEdge);
     end
     if (test_name == "topn_backpressure") check_topn_outcomes();
+    if (test_name == "stall_check_late") check_late_outcomes();
     if (test_name == "topn_watchdog" || test_name == "topn_watchdog_late") check_topn_clears();
     if (test_name == "latency_min" || test_name == "latency_max" || test_name == "topn_random")
       check_topn_latency();

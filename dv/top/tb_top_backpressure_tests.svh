@@ -211,15 +211,30 @@
              dropped ? "with its record dropped" : "with its record cut", bank);
   endtask
 
-  // IRQ_STATUS around the cut or drop decision of a record, made at release + StallBudget. Every
-  // bit is cleared first, so irq_o rises with this one. The bit must read clear with the setup
-  // phase before the decision and set from the third cycle after it.
+  // IRQ_STATUS around the cut or drop decision of a record, made at release + StallBudget
   task automatic probe_record_irq(int slot, int irq_bit);
-    longint decision = slot_start(slot) + latency + StallBudget;
+    probe_irq(slot, irq_bit, slot_start(slot) + latency + StallBudget);
+  endtask
+
+  localparam string IrqNames[NumIrq] = '{
+      "sync_error",
+      "late_commit",
+      "record_cut",
+      "record_drop",
+      "cascade_incomplete",
+      "watchdog",
+      "topn_cut",
+      "topn_drop"
+  };
+
+  // IRQ_STATUS around a cut or drop decision on either port. Every bit is cleared first, so
+  // irq_o rises with this one. The bit must read clear with the setup phase before the decision
+  // and set from the third cycle after it.
+  task automatic probe_irq(int slot, int irq_bit, longint decision);
     int offsets[3] = '{-1, 1, 3};
     int tickets[3];
     int clear_ticket;
-    string name = irq_bit == IrqRecordCut ? "record_cut" : "record_drop";
+    string name = IrqNames[irq_bit];
     bit [31:0] rdata;
     bit [31:0] model_word;
     bit err;
@@ -250,3 +265,135 @@
                  setup < decision ? decision - setup : setup - decision);
     end
   endtask
+
+  // Gaps of one inactive slot in stall_check_late, each slot 12 of a run of 16, so that the
+  // reads of the interrupt service every 16 slots stay clear of the decisions
+  localparam int LateGaps = 3;
+  localparam int LateGapFirst = 12;
+  localparam int LateGapStep = 16;
+  localparam ym_cover_e CoverLate[9] = '{
+      CovStallCheckLate,
+      CovTopnStallCheckLate,
+      CovRecordCut,
+      CovRecordDrop,
+      CovTrailerAtCheck,
+      CovTopnCut,
+      CovTopnDrop,
+      CovTopnTrailerAtCheck,
+      CovTopnBothStalled
+  };
+
+  // Records and top-N records whose storage only the slot after a gap needs. Slot g is not
+  // active, so the record of slot g - 4 is checked from the start of slot g + 4 and the top-N
+  // record of slot g - 2 from 126 cycles after its release, once slot g + 2 has started.
+  task automatic stall_check_late_sequence();
+    longint margin = 8 * SlotCycles - latency - StallBudget;
+    int cuts = 0;
+    int drops = 0;
+    int topn_cuts = 0;
+    int topn_drops = 0;
+    for (int index = 0; index < LateGaps; index++) begin
+      int gap = LateGapFirst + LateGapStep * index;
+      longint record_check = slot_start(gap + 4);
+      longint topn_check = slot_start(gap - 2) + latency - TopnLead + TopnStallBudget;
+      case (index)
+        0: begin
+          // Trailer on the bus at the later check, which keeps the record whole
+          stall_plan[gap-4] = BurstBudget + int'(margin) + 1;
+          budget_expect[gap-4] = 0;
+          topn_stall_plan[gap-2] = TopnStallBudget - TopnBeats + 2;
+          topn_budget_expect[gap-2] = 1;
+          topn_cuts++;
+        end
+        1: begin
+          // One cycle more cuts the record, and a long top-N burst cuts the record before the
+          // gap's and drops that one
+          stall_plan[gap-4] = BurstBudget + int'(margin) + 2;
+          budget_expect[gap-4] = 1;
+          cuts++;
+          topn_stall_plan[gap-3] = TopnStallBudget + SlotCycles + 2;
+          topn_budget_expect[gap-3] = 1;
+          topn_budget_expect[gap-2] = 2;
+          topn_budget_expect[gap-1] = 0;
+          topn_cuts++;
+          topn_drops++;
+        end
+        default: begin
+          // A record held behind a cut one until past the later check is dropped
+          stall_plan[gap-5] = StallBudget + SlotCycles + int'(margin) + 2;
+          budget_expect[gap-5] = 1;
+          budget_expect[gap-4] = 2;
+          budget_expect[gap-3] = 0;
+          cuts++;
+          drops++;
+          topn_stall_plan[gap-2] = TopnStallBudget - TopnBeats + 1;
+          topn_budget_expect[gap-2] = 0;
+        end
+      endcase
+      $display("tb_top: slot %0d to be inactive, checks of slot %0d at %0d and top-N slot %0d at %0d",
+               gap, gap - 4, record_check, gap - 2, topn_check);
+      late_gap(gap);
+
+      // Interrupt bits at the two decisions made late
+      case (index)
+        0: probe_irq(gap - 2, IrqTopnCut, topn_check);
+        1: begin
+          probe_irq(gap - 4, IrqRecordCut, record_check);
+          probe_irq(gap - 2, IrqTopnDrop, topn_check);
+        end
+        default: probe_irq(gap - 4, IrqRecordDrop, record_check);
+      endcase
+
+      // Counters once the records of the gap have left
+      wait_cycle(slot_start(gap + 6));
+      check_counter(AddrRecordCuts, cuts, "RECORD_CUTS");
+      check_counter(AddrRecordDrops, drops, "RECORD_DROPS");
+      check_counter(AddrTopnCuts, topn_cuts, "TOPN_CUTS");
+      check_counter(AddrTopnDrops, topn_drops, "TOPN_DROPS");
+      service_irq();
+    end
+  endtask
+
+  // Disable for slot g alone while the records of the slots before it are owed
+  task automatic late_gap(int gap);
+    bit [31:0] rdata;
+    bit [31:0] expected;
+    bit err;
+    longint done_cycle;
+    longint setup;
+    wait_cycle(slot_start(gap - 1) + 2);
+    apb_access(1, AddrCtrl, 0, 4'hF, slot_start(gap - 1) + 10, rdata, err, done_cycle);
+    if (err || done_cycle <= slot_start(gap - 1) || done_cycle >= slot_start(gap))
+      board.error($sformatf("CTRL cleared at %0d, outside slot %0d", done_cycle, gap - 1));
+
+    // Check that the timer runs on through the gap, still locked and busy
+    wait_cycle(slot_start(gap) + 4);
+    apb_read_model(AddrStatus, rdata, expected, setup);
+    if (rdata[4:0] != expected[4:0] || rdata[2:0] != 3'b111)
+      board.error($sformatf("STATUS 0x%0h in inactive slot %0d, expected 0x%0h", rdata, gap,
+                            expected));
+    apb_access(1, AddrCtrl, 1, 4'hF, slot_start(gap) + 10, rdata, err, done_cycle);
+    if (err || done_cycle <= slot_start(gap) || done_cycle >= slot_start(gap + 1))
+      board.error($sformatf("CTRL set at %0d, outside slot %0d", done_cycle, gap));
+    wait_cycle(slot_start(gap + 1) + 1);
+    if (!model.slot_active[gap-1] || model.slot_active[gap] || !model.slot_active[gap+1])
+      board.error($sformatf("slots %0d to %0d not active, inactive and active", gap - 1, gap + 1));
+    else $display("tb_top: slot %0d inactive, slot %0d active again", gap, gap + 1);
+  endtask
+
+  // Planned outcomes on both ports
+  function automatic void check_late_outcomes();
+    string names[3] = '{"whole", "cut", "dropped"};
+    foreach (budget_expect[slot]) begin
+      if (budget_expect[slot] != 2) continue;
+      if (checked_header.exists(slot))
+        board.error($sformatf("record of slot %0d sent, expected it dropped", slot));
+      else if (!checked_header.exists(slot + 1) || checked_header[slot+1][47:40] != 8'd1)
+        board.error($sformatf("record of slot %0d does not count the drop before it", slot + 1));
+      else $display("tb_top: record of slot %0d dropped, counted by the next record", slot);
+    end
+    check_topn_plan();
+    foreach (CoverLate[index])
+    if (cover_count[CoverLate[index]] == 0)
+      board.error($sformatf("cover %s not reached", CoverNames[CoverLate[index]]));
+  endfunction

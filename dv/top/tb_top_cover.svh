@@ -107,6 +107,8 @@
   cover property (@(posedge clk) cover_hit[CovStallAtBudget]);
   c_trailer_at_check :
   cover property (@(posedge clk) cover_hit[CovTrailerAtCheck]);
+  c_stall_check_late :
+  cover property (@(posedge clk) cover_hit[CovStallCheckLate]);
 
   // Vertex bit and track sums
   c_muon_claimed_vertex :
@@ -185,6 +187,8 @@
   cover property (@(posedge clk) cover_hit[CovTopnStallAtBudget]);
   c_topn_trailer_at_check :
   cover property (@(posedge clk) cover_hit[CovTopnTrailerAtCheck]);
+  c_topn_stall_check_late :
+  cover property (@(posedge clk) cover_hit[CovTopnStallCheckLate]);
   c_topn_both_stalled :
   cover property (@(posedge clk) cover_hit[CovTopnBothStalled]);
 

@@ -74,6 +74,10 @@
         num_events = 80;
         stall_permille = 0;
       end
+      "stall_check_late": begin
+        num_events = 56;
+        stall_permille = 0;
+      end
       "jets_ties": num_events = 48;
       "jets_saturated": num_events = 60;
       "jets_seam": begin

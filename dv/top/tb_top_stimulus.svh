@@ -621,6 +621,7 @@
         if (slot == 55) probe_record_irq(slot, IrqRecordDrop);
       end
       "bank_switch_drop": if (slot == 2) switch_drop_sequence();
+      "stall_check_late": if (slot == 2) stall_check_late_sequence();
       "iso_random":
       if (slot >= 6 && slot % 12 == 6 && slot < num_events - 12)
         switch_iso_bank(slot / 12 + 1, slot % 36 == 30);

@@ -104,10 +104,21 @@
              trailer, trailer - board.last_done);
   endtask
 
-  // Planned outcome of every top-N stall burst
+  // Planned outcome of every top-N stall burst, and the interrupt bits of the last ones
   task automatic check_topn_outcomes();
-    string names[3] = '{"whole", "cut", "dropped"};
     bit [31:0] rdata;
+    check_topn_plan();
+
+    // The cut and the drop after the last interrupt service are still pending
+    apb_read(AddrIrqStatus, rdata);
+    if (rdata[IrqTopnDrop:IrqTopnCut] != 2'b11)
+      board.error($sformatf("IRQ_STATUS 0x%02h at the end, expected topn_cut and topn_drop set",
+                            rdata));
+    else $display("tb_top: IRQ_STATUS 0x%02h shows the last top-N cut and drop", rdata);
+  endtask
+
+  function automatic void check_topn_plan();
+    string names[3] = '{"whole", "cut", "dropped"};
     foreach (topn_budget_expect[slot]) begin
       if (!topn_board.outcome.exists(slot))
         board.error($sformatf("top-N record of slot %0d has no outcome", slot));
@@ -118,14 +129,7 @@
         $display("tb_top: top-N record of slot %0d %s after its stall burst", slot,
                  names[topn_budget_expect[slot]]);
     end
-
-    // The cut and the drop after the last interrupt service are still pending
-    apb_read(AddrIrqStatus, rdata);
-    if (rdata[IrqTopnDrop:IrqTopnCut] != 2'b11)
-      board.error($sformatf("IRQ_STATUS 0x%02h at the end, expected topn_cut and topn_drop set",
-                            rdata));
-    else $display("tb_top: IRQ_STATUS 0x%02h shows the last top-N cut and drop", rdata);
-  endtask
+  endfunction
 
   // First phase 0 after a cycle
   function automatic longint next_phase0(longint at);

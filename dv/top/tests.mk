@@ -18,7 +18,8 @@ TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mi
   jets_random jets_seam jets_ties jets_saturated jets_settings ht_mht_random ht_mht_edges \
   ht_mht_switch backpressure_budget bank_switch_drop trkmet_random trkmet_pileup \
   trkmet_pv_switch trkmet_no_vertex iso_random iso_edges iso_seam iso_switch iso_watchdog \
-  topn_random topn_ties topn_few topn_saturated topn_backpressure topn_watchdog topn_watchdog_late
+  topn_random topn_ties topn_few topn_saturated topn_backpressure topn_watchdog topn_watchdog_late \
+  stall_check_late
 
 # Fixed seed per test
 TOP_SEED_clean_full := 101
@@ -60,6 +61,7 @@ TOP_SEED_ht_mht_edges := 162
 TOP_SEED_ht_mht_switch := 163
 TOP_SEED_backpressure_budget := 164
 TOP_SEED_bank_switch_drop := 165
+TOP_SEED_stall_check_late := 166
 TOP_SEED_trkmet_random := 171
 TOP_SEED_trkmet_pileup := 172
 TOP_SEED_trkmet_pv_switch := 173

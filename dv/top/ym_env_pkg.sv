@@ -351,6 +351,11 @@ package ym_env_pkg;
           model.stall_check_cycle(record.slot, record.release_cycle + StallBudget, NumRecordSlots);
     endfunction
 
+    // Stall check made due by a slot after s + 4, because the slots between were not active
+    function bit late_check(ym_record record);
+      return model.stall_check_owner(record.slot, NumRecordSlots) > record.slot + NumRecordSlots;
+    endfunction
+
     function void finish_record();
       bit [15:0] slot16 = beats[0][31:16];
       int position = -1;
@@ -395,6 +400,7 @@ package ym_env_pkg;
                 drop_cycle,
                 StallBudget
                 ));
+        if (drop_cycle >= 0 && late_check(dropped)) model.cover_now[CovStallCheckLate] = 1;
         drop_cycles.push_back(drop_cycle);
         model.irq_set(IrqRecordDrop, drop_cycle, drop_cycle + 2);
         check_recovery(dropped);
@@ -440,6 +446,9 @@ package ym_env_pkg;
         if (model.verbose)
           $display("tb_top: trailer of slot %0d on the bus at the check, %0d", slot16, deadline);
       end
+      if (deadline >= 0 && (truncated || trailer_offer == deadline) && late_check(expected))
+        model.cover_now[CovStallCheckLate] = 1;
+
       // A cut is decided at the deadline, however long its last beat and trailer then take
       if (truncated) begin
         records_cut++;

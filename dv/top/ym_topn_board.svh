@@ -78,6 +78,11 @@
                                      NumTopnBuffers);
     endfunction
 
+    // Stall check made due by a slot after s + 2, because the slots between were not active
+    function bit late_check(ym_topn_record record);
+      return model.stall_check_owner(record.slot, NumTopnBuffers) > record.slot + NumTopnBuffers;
+    endfunction
+
     // Top-N port, sampled every cycle out of reset
     function void port(bit valid, bit ready, bit [63:0] data, bit last);
       longint cycle = model.cycle;
@@ -145,6 +150,7 @@
           board.error($sformatf(
                       "top-N record of slot %0d dropped although the bus was free at %0d",
                       dropped.slot, drop_cycle));
+        if (drop_cycle >= 0 && late_check(dropped)) model.cover_now[CovTopnStallCheckLate] = 1;
         drop_cycles.push_back(drop_cycle);
         outcome[int'(16'(dropped.slot))] = 2;
         model.irq_set(IrqTopnDrop, drop_cycle, drop_cycle + 2);
@@ -187,6 +193,8 @@
         model.cover_now[CovTopnStallAtBudget] = 1;
       if (deadline >= 0 && trailer_offer == deadline)
         model.cover_now[CovTopnTrailerAtCheck] = 1;
+      if (deadline >= 0 && (truncated || trailer_offer == deadline) && late_check(expected))
+        model.cover_now[CovTopnStallCheckLate] = 1;
       if (truncated) begin
         records_cut++;
         cuts_since_reset++;
