@@ -7,37 +7,36 @@ module ym_out_egress
     localparam int unsigned LabelW = $clog2(NumRecordSlots),
     localparam int unsigned BeatW = $clog2(RecordBeats)
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  ym_sched_t                                           sched_i,
-    input  ym_static_t                                          static_i,
-    input  logic                                                sync_error_i,
-    input  logic                [NumRecordSlots-1:0][SlotW-1:0] owner_slot_i,
-    input  entry_t              [NumRecordSlots-1:0]            entry_i,
-    input  logic                                                emit_empty_i,
-    input  logic                                                live_i,
-    output logic                [        LabelW-1:0]            send_label_o,
-    output logic                [         SlotW-1:0]            send_slot_o,
-    output logic                                                send_empty_o,
-    input  ym_sums_beat_t                                       send_sums_i,
-    input  logic                                                send_sums_present_i,
-    input  ym_event_sums_beat_t                                 send_event_sums_i,
-    input  logic                                                send_jets_i,
-    output logic                                                read_o,
-    output logic                [        LabelW-1:0]            read_label_o,
-    output logic                [         BeatW-1:0]            read_beat_o,
-    input  logic                [       RecordW-1:0]            read_data_i,
-    output logic                                                free_o,
-    output logic                [        LabelW-1:0]            drop_label_o,
-    output logic                                                drop_empty_o,
-    output logic                [       RecordW-1:0]            tdata_o,
-    output logic                                                tvalid_o,
-    input  logic                                                tready_i,
-    output logic                                                tlast_o,
-    output logic                                                busy_o,
-    output logic                                                record_cut_o,
-    output logic                                                record_drop_o,
-    output logic                                                release_full_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  ym_sched_t                                sched_i,
+    input  ym_static_t                               static_i,
+    input  logic                                     sync_error_i,
+    input  entry_t              [NumRecordSlots-1:0] entry_i,
+    input  logic                                     emit_empty_i,
+    input  logic                                     live_i,
+    output logic                [        LabelW-1:0] send_label_o,
+    output logic                [         SlotW-1:0] send_slot_o,
+    output logic                                     send_empty_o,
+    input  ym_sums_beat_t                            send_sums_i,
+    input  logic                                     send_sums_present_i,
+    input  ym_event_sums_beat_t                      send_event_sums_i,
+    input  logic                                     send_jets_i,
+    output logic                                     read_o,
+    output logic                [        LabelW-1:0] read_label_o,
+    output logic                [         BeatW-1:0] read_beat_o,
+    input  logic                [       RecordW-1:0] read_data_i,
+    output logic                                     free_o,
+    output logic                [        LabelW-1:0] drop_label_o,
+    output logic                                     drop_empty_o,
+    output logic                [       RecordW-1:0] tdata_o,
+    output logic                                     tvalid_o,
+    input  logic                                     tready_i,
+    output logic                                     tlast_o,
+    output logic                                     busy_o,
+    output logic                                     record_cut_o,
+    output logic                                     record_drop_o,
+    output logic                                     release_full_o
 );
 
   localparam int unsigned DeadlineCycles = 124;
@@ -236,7 +235,6 @@ module ym_out_egress
   logic unused_signals;
   assign unused_signals = ^{
     cand_valid,
-    owner_slot_i,
     sched_i.running,
     sched_i.slot,
     sched_i.phase,
@@ -258,55 +256,6 @@ module ym_out_egress
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       drop && !drop_empty_o |-> entry_i[drop_label_o].slot == drop_slot);
 
-  // Where the open count of a label decides a cut or a drop, it agrees with
-  // the newest active slot that the store notes for the label
-  logic send_decided;
-  logic send_needed_by_owner;
-  logic queue_needed_as_owner;
-
-  assign send_decided = out_valid && !send_cut && !tlast_o && u_egress.overdue[send_label_o];
-  assign send_needed_by_owner = owner_slot_i[send_label_o] != send_slot_o;
-
-  always_comb begin
-    queue_needed_as_owner = 1'b1;
-    for (int unsigned e = 0; e < NumRecordSlots; e++) begin
-      if (u_egress.queue_q[e].valid &&
-          u_egress.overdue[u_egress.queue_q[e].slot[LabelW-1:0]] &&
-          u_egress.needed[u_egress.queue_q[e].slot[LabelW-1:0]] !=
-          (owner_slot_i[u_egress.queue_q[e].slot[LabelW-1:0]] != u_egress.queue_q[e].slot)) begin
-        queue_needed_as_owner = 1'b0;
-      end
-    end
-  end
-
-  a_send_needed_as_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      send_decided |-> u_egress.needed[send_label_o] == send_needed_by_owner);
-
-  a_queue_needed_as_owner :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_needed_as_owner);
-
-  logic [SlotW-1:0] started_slot_q;
-  logic             started_q;
-  logic [SlotW-1:0] slot_step;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      started_slot_q <= '0;
-      started_q      <= 1'b0;
-    end else if (start) begin
-      started_slot_q <= cand_slot;
-      started_q      <= 1'b1;
-    end else if (!busy_o && !sched_i.emit) begin
-      started_q <= 1'b0;
-    end
-  end
-
-  assign slot_step = cand_slot - started_slot_q;
-
-  a_records_in_slot_order :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      start && started_q |-> (slot_step != '0) && !slot_step[SlotW-1]);
 `endif
 
 endmodule

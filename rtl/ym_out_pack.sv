@@ -46,24 +46,23 @@ module ym_out_pack
     ym_link_status_t [NumLinks-1:0] link;
   } entry_t;
 
-  logic                [NumRecordSlots-1:0][SlotW-1:0] owner_slot;
-  entry_t              [NumRecordSlots-1:0]            entry;
-  logic                                                emit_empty;
-  logic                                                live;
-  logic                [        LabelW-1:0]            send_label;
-  logic                [         SlotW-1:0]            send_slot;
-  logic                                                send_empty;
-  ym_sums_beat_t                                       send_sums;
-  logic                                                send_sums_present;
-  ym_event_sums_beat_t                                 send_event_sums;
-  logic                                                send_jets;
-  logic                                                read;
-  logic                [        LabelW-1:0]            read_label;
-  logic                [         BeatW-1:0]            read_beat;
-  logic                [       RecordW-1:0]            read_data;
-  logic                                                free;
-  logic                [        LabelW-1:0]            drop_label;
-  logic                                                drop_empty;
+  entry_t              [NumRecordSlots-1:0] entry;
+  logic                                     emit_empty;
+  logic                                     live;
+  logic                [        LabelW-1:0] send_label;
+  logic                [         SlotW-1:0] send_slot;
+  logic                                     send_empty;
+  ym_sums_beat_t                            send_sums;
+  logic                                     send_sums_present;
+  ym_event_sums_beat_t                      send_event_sums;
+  logic                                     send_jets;
+  logic                                     read;
+  logic                [        LabelW-1:0] read_label;
+  logic                [         BeatW-1:0] read_beat;
+  logic                [       RecordW-1:0] read_data;
+  logic                                     free;
+  logic                [        LabelW-1:0] drop_label;
+  logic                                     drop_empty;
 
   ym_out_store #(
       .cand_beat_t(cand_beat_t),
@@ -83,7 +82,6 @@ module ym_out_pack
       .met_due_i          (met_due_i),
       .jets_i             (jets_i),
       .jet_due_i          (jet_due_i),
-      .owner_slot_o       (owner_slot),
       .entry_o            (entry),
       .emit_empty_o       (emit_empty),
       .live_o             (live),
@@ -112,7 +110,6 @@ module ym_out_pack
       .sched_i            (sched_i),
       .static_i           (static_i),
       .sync_error_i       (sync_error_i),
-      .owner_slot_i       (owner_slot),
       .entry_i            (entry),
       .emit_empty_i       (emit_empty),
       .live_i             (live),

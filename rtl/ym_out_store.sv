@@ -11,36 +11,35 @@ module ym_out_store
     localparam int unsigned LabelW = $clog2(NumRecordSlots),
     localparam int unsigned BeatW = $clog2(RecordBeats)
 ) (
-    input  logic                                                clk_i,
-    input  logic                                                rst_ni,
-    input  logic                                                pipe_clear_i,
-    input  ym_sched_t                                           sched_i,
-    input  cand_beat_t                                          beat_i,
-    input  logic                                                token_valid_i,
-    input  token_t                                              token_i,
-    input  met_t                                                met_i,
-    input  logic                                                met_due_i,
-    input  jets_t                                               jets_i,
-    input  logic                                                jet_due_i,
-    output logic                [NumRecordSlots-1:0][SlotW-1:0] owner_slot_o,
-    output entry_t              [NumRecordSlots-1:0]            entry_o,
-    output logic                                                emit_empty_o,
-    output logic                                                live_o,
-    input  logic                [        LabelW-1:0]            send_label_i,
-    input  logic                [         SlotW-1:0]            send_slot_i,
-    input  logic                                                send_empty_i,
-    output ym_sums_beat_t                                       send_sums_o,
-    output logic                                                send_sums_present_o,
-    output ym_event_sums_beat_t                                 send_event_sums_o,
-    output logic                                                send_jets_o,
-    input  logic                                                read_i,
-    input  logic                [        LabelW-1:0]            read_label_i,
-    input  logic                [         BeatW-1:0]            read_beat_i,
-    output logic                [       RecordW-1:0]            read_data_o,
-    input  logic                                                free_i,
-    input  logic                                                drop_i,
-    input  logic                [        LabelW-1:0]            drop_label_i,
-    input  logic                                                drop_empty_i
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     pipe_clear_i,
+    input  ym_sched_t                                sched_i,
+    input  cand_beat_t                               beat_i,
+    input  logic                                     token_valid_i,
+    input  token_t                                   token_i,
+    input  met_t                                     met_i,
+    input  logic                                     met_due_i,
+    input  jets_t                                    jets_i,
+    input  logic                                     jet_due_i,
+    output entry_t              [NumRecordSlots-1:0] entry_o,
+    output logic                                     emit_empty_o,
+    output logic                                     live_o,
+    input  logic                [        LabelW-1:0] send_label_i,
+    input  logic                [         SlotW-1:0] send_slot_i,
+    input  logic                                     send_empty_i,
+    output ym_sums_beat_t                            send_sums_o,
+    output logic                                     send_sums_present_o,
+    output ym_event_sums_beat_t                      send_event_sums_o,
+    output logic                                     send_jets_o,
+    input  logic                                     read_i,
+    input  logic                [        LabelW-1:0] read_label_i,
+    input  logic                [         BeatW-1:0] read_beat_i,
+    output logic                [       RecordW-1:0] read_data_o,
+    input  logic                                     free_i,
+    input  logic                                     drop_i,
+    input  logic                [        LabelW-1:0] drop_label_i,
+    input  logic                                     drop_empty_i
 );
 
   localparam int unsigned NumEntries = NumRecordSlots;
@@ -72,72 +71,57 @@ module ym_out_store
     return fields;
   endfunction
 
-  logic                [NumEntries-1:0][SlotW-1:0] owner_slot_q;
+  entry_t              [NumEntries-1:0] entry_q;
+  logic                [NumEntries-1:0] live_q;
+  logic                [NumEntries-1:0] unreleased_q;
+  logic                [NumEntries-1:0] sums_open_q;
+  logic                [NumEntries-1:0] sums_valid_q;
+  logic                [NumEntries-1:0] jets_valid_q;
+  ym_sums_beat_t       [NumEntries-1:0] sums_q;
+  ym_sums_beat_t                        sums_in;
+  ym_event_sums_beat_t [NumEntries-1:0] event_sums_q;
+  ym_event_sums_beat_t                  event_sums_in;
+  label_t                               write_label_q;
+  logic                                 writing_q;
+  logic                [NumEntries-1:0] clear_free;
+  logic                                 prefetch_q;
+  label_t                               prefetch_label_q;
+  logic                                 jet_second_q;
+  logic                                 iso_write_q;
+  logic                                 jet_prefetch_q;
+  label_t                               jet_label_q;
+  beat_t                                jet_hold_q;
+  ym_iso_beat_t                         iso_hold_q;
 
-  entry_t              [NumEntries-1:0]            entry_q;
-  logic                [NumEntries-1:0]            live_q;
-  logic                [NumEntries-1:0]            unreleased_q;
-  logic                [NumEntries-1:0]            sums_open_q;
-  logic                [NumEntries-1:0]            sums_valid_q;
-  logic                [NumEntries-1:0]            jets_valid_q;
-  ym_sums_beat_t       [NumEntries-1:0]            sums_q;
-  ym_sums_beat_t                                   sums_in;
-  ym_event_sums_beat_t [NumEntries-1:0]            event_sums_q;
-  ym_event_sums_beat_t                             event_sums_in;
-  label_t                                          write_label_q;
-  logic                                            writing_q;
-  logic                [NumEntries-1:0]            clear_free;
-  logic                                            prefetch_q;
-  label_t                                          prefetch_label_q;
-  logic                                            jet_second_q;
-  logic                                            iso_write_q;
-  logic                                            jet_prefetch_q;
-  label_t                                          jet_label_q;
-  beat_t                                           jet_hold_q;
-  ym_iso_beat_t                                    iso_hold_q;
-
-  logic                                            token_take;
-  logic                                            beat_take;
-  logic                                            met_open;
-  logic                [     SlotW-1:0]            met_owner_slot;
-  logic                                            met_valid;
-  logic                                            met_store;
-  label_t                                          start_label;
-  label_t                                          token_label;
-  label_t                                          met_label;
-  label_t                                          emit_label;
-  label_t                                          jet_label;
-  label_t                                          write_label;
-  logic                                            jet_open;
-  logic                [     SlotW-1:0]            jet_owner_slot;
-  logic                                            jet_take;
-  logic                [  RamAddrW-1:0]            jet_addr;
-  beat_t                                           jet_wdata;
-  logic                                            emit_live;
-  logic                [     SlotW-1:0]            emit_stored_slot;
-  logic                [  RamAddrW-1:0]            read_addr;
-  beat_t               [NumEntries-1:0]            ram_rdata;
-  logic                [NumEntries-1:0]            ram_read;
-  logic                [NumEntries-1:0]            ram_write;
+  logic                                 token_take;
+  logic                                 beat_take;
+  logic                                 met_open;
+  logic                [     SlotW-1:0] met_owner_slot;
+  logic                                 met_valid;
+  logic                                 met_store;
+  label_t                               token_label;
+  label_t                               met_label;
+  label_t                               emit_label;
+  label_t                               jet_label;
+  label_t                               write_label;
+  logic                                 jet_open;
+  logic                [     SlotW-1:0] jet_owner_slot;
+  logic                                 jet_take;
+  logic                [  RamAddrW-1:0] jet_addr;
+  beat_t                                jet_wdata;
+  logic                                 emit_live;
+  logic                [     SlotW-1:0] emit_stored_slot;
+  logic                [  RamAddrW-1:0] read_addr;
+  beat_t               [NumEntries-1:0] ram_rdata;
+  logic                [NumEntries-1:0] ram_read;
+  logic                [NumEntries-1:0] ram_write;
 
   // Label the storage by the slot count mod 4. The labels stay in step across
   // the wrap from 65535 to 0, because 2^16 is a multiple of 4.
-  assign start_label = sched_i.slot[LabelW-1:0];
   assign token_label = token_i.slot[LabelW-1:0];
-  assign met_label   = met_i.slot[LabelW-1:0];
-  assign emit_label  = sched_i.emit_slot[LabelW-1:0];
-  assign jet_label   = jets_i.slot[LabelW-1:0];
-
-  // Remember the newest active slot of each label
-  for (genvar e = 0; e < NumEntries; e++) begin : g_owner
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        owner_slot_q[e] <= '0;
-      end else if (sched_i.slot_start && sched_i.accept && (start_label == label_t'(e))) begin
-        owner_slot_q[e] <= sched_i.slot;
-      end
-    end
-  end
+  assign met_label = met_i.slot[LabelW-1:0];
+  assign emit_label = sched_i.emit_slot[LabelW-1:0];
+  assign jet_label = jets_i.slot[LabelW-1:0];
 
   assign emit_live = live_q[emit_label];
   assign emit_stored_slot = entry_q[emit_label].slot;
@@ -435,14 +419,16 @@ module ym_out_store
     );
   end
 
-  assign read_data_o  = ram_rdata[read_label_i];
-  assign owner_slot_o = owner_slot_q;
-  assign entry_o      = entry_q;
-  assign live_o       = |live_q;
+  assign read_data_o = ram_rdata[read_label_i];
+  assign entry_o     = entry_q;
+  assign live_o      = |live_q;
 
   logic unused_signals;
   assign unused_signals = ^{
     sched_i.running,
+    sched_i.slot_start,
+    sched_i.slot,
+    sched_i.accept,
     sched_i.phase,
     sched_i.readout,
     sched_i.readout_slot,

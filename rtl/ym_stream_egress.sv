@@ -418,14 +418,24 @@ module ym_stream_egress
 
 `ifndef SYNTHESIS
   localparam int unsigned OwedW = $clog2(NumEntries + 1) + 1;
+  localparam int unsigned SeqW = $clog2(NumEntries + 2);
 
-  beat_t                 trailer_rest;
-  logic  [   IndexW-1:0] sent_q;
-  logic  [    OwedW-1:0] owed_q;
-  logic  [    OwedW-1:0] waiting_count;
-  logic  [NumLabels-1:0] kept_label;
-  logic                  queue_packed;
-  logic                  open_in_range;
+  beat_t                            trailer_rest;
+  logic  [   IndexW-1:0]            sent_q;
+  logic  [    OwedW-1:0]            owed_q;
+  logic  [    OwedW-1:0]            waiting_count;
+  logic  [NumLabels-1:0]            kept_label;
+  logic                             queue_packed;
+  logic                             open_in_range;
+  logic  [     SeqW-1:0]            released_q;
+  logic  [     SeqW-1:0]            retired_q;
+  logic  [     SeqW-1:0]            cand_seq;
+  logic  [NumLabels-1:0][ SeqW-1:0] label_seq_q;
+  logic  [NumLabels-1:0][OpenW-1:0] opened_tag_q;
+  logic  [NumLabels-1:0][OpenW-1:0] released_tag_q;
+  logic  [NumLabels-1:0]            needed_by_owner;
+  logic                             send_decided;
+  logic                             queue_needed_as_owner;
 
   assign trailer_rest = tdata_o & ~trailer_beat('1, 1'b0, '0);
 
@@ -469,6 +479,60 @@ module ym_stream_egress
       owed_q <= '0;
     end else begin
       owed_q <= owed_q + OwedW'(release_i) - OwedW'(start) - OwedW'(drop_now);
+    end
+  end
+
+  // Number the releases, and keep the number of the newest release of each
+  // label. A label holds at most one waiting record and at most NumEntries
+  // releases are owed, so the numbers cannot alias as slot counts do.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      released_q  <= '0;
+      retired_q   <= '0;
+      label_seq_q <= '0;
+    end else begin
+      if (release_i) begin
+        released_q                 <= released_q + 1'b1;
+        label_seq_q[release_label] <= released_q;
+      end
+      retired_q <= retired_q + SeqW'(start) + SeqW'(drop_now);
+    end
+  end
+
+  assign cand_seq = cand_from_queue ? label_seq_q[cand_label] : released_q;
+
+  // Tag each label by its count of opens and of releases, modulo the width of
+  // the open count. Releases come in slot order, so the storage of a record
+  // is needed back exactly when the two tags of its label differ.
+  for (genvar l = 0; l < NumLabels; l++) begin : g_owner
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        opened_tag_q[l]   <= '0;
+        released_tag_q[l] <= '0;
+      end else begin
+        if (g_open[l].opened) begin
+          opened_tag_q[l] <= opened_tag_q[l] + 1'b1;
+        end
+        if (g_open[l].closed) begin
+          released_tag_q[l] <= released_tag_q[l] + 1'b1;
+        end
+      end
+    end
+
+    assign needed_by_owner[l] = opened_tag_q[l] != released_tag_q[l];
+  end
+
+  // Find the decisions that the open count makes for the record on the bus
+  // and for the waiting records
+  assign send_decided = out_valid_q && !cut_q && !tlast_o && overdue[send_label_q];
+
+  always_comb begin
+    queue_needed_as_owner = 1'b1;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (queue_q[e].valid && overdue[queue_q[e].slot[LabelW-1:0]] &&
+          needed[queue_q[e].slot[LabelW-1:0]] != needed_by_owner[queue_q[e].slot[LabelW-1:0]]) begin
+        queue_needed_as_owner = 1'b0;
+      end
     end
   end
 
@@ -518,6 +582,21 @@ module ym_stream_egress
 
   a_due_in_step :
   assert property (@(posedge clk_i) disable iff (!rst_ni) due_q == (overdue & needed));
+
+  a_send_needed_as_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      send_decided |-> needed[send_label_q] == needed_by_owner[send_label_q]);
+
+  a_queue_needed_as_owner :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) queue_needed_as_owner);
+
+  a_drop_in_release_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      drop_now |-> label_seq_q[drop_slot_o[LabelW-1:0]] == retired_q);
+
+  a_start_in_release_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      start |-> cand_seq == retired_q + SeqW'(drop_now));
 
   a_cut_not_on_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cut_now && start));
