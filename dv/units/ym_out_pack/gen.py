@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
 """Record CRC vectors from zlib."""
 
-import random
 import sys
-import zlib
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
+from crc_vectors import write_crc_vectors  # noqa: E402
 
 SEED = 6
 MESSAGES = 12
@@ -13,20 +14,7 @@ MAX_BEATS = 55
 
 
 def main():
-    outdir = Path(sys.argv[1])
-    outdir.mkdir(parents=True, exist_ok=True)
-    # Shift the stream for every run seed but 1
-    run_seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
-    seed = SEED + 1000 * (run_seed - 1)
-    rng = random.Random(seed)
-    path = outdir / "record_crc.txt"
-    with open(path, "w") as out:
-        for _ in range(MESSAGES):
-            beats = [rng.getrandbits(8 * BEAT_BYTES) for _ in range(rng.randint(1, MAX_BEATS))]
-            message = b"".join(beat.to_bytes(BEAT_BYTES, "little") for beat in beats)
-            out.write(f"{len(beats)} {zlib.crc32(message):08x}\n")
-            for beat in beats:
-                out.write(f"{beat:064x}\n")
+    path = write_crc_vectors("record_crc.txt", SEED, MESSAGES, BEAT_BYTES, MAX_BEATS)
     print(f"gen: {MESSAGES} record CRC vectors in {path}")
 
 
