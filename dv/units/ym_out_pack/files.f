@@ -6,4 +6,5 @@ rtl/ym_out_store.sv
 rtl/ym_stream_egress.sv
 rtl/ym_out_egress.sv
 rtl/ym_out_pack.sv
+dv/units/ym_stream_check.sv
 dv/units/ym_out_pack/tb_ym_out_pack.sv

@@ -93,6 +93,20 @@ module tb_ym_out_pack;
       .release_full_o(release_full)
   );
 
+  // Check the stream accounting that the packer proof shows
+  ym_stream_check #(
+      .NumBeats  (RecordBeats),
+      .MaxWaiting(NumRecordSlots)
+  ) u_stream_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .release_i(sched.emit),
+      .drop_i   (record_drop),
+      .tvalid_i (tvalid),
+      .tready_i (tready),
+      .tlast_i  (tlast)
+  );
+
   always #5 clk = !clk;
 
   // Phase settings

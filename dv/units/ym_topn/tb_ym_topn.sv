@@ -79,6 +79,20 @@ module tb_ym_topn;
       .busy_o            (busy)
   );
 
+  // Check the stream accounting that the packer proof shows
+  ym_stream_check #(
+      .NumBeats  (topn_beats(YmCfgFull)),
+      .MaxWaiting(NumTopnBuffers)
+  ) u_stream_check (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .release_i(sched.topn_emit),
+      .drop_i   (drop),
+      .tvalid_i (tvalid),
+      .tready_i (tready),
+      .tlast_i  (tlast)
+  );
+
   always #5 clk = !clk;
 
   // Phase settings
