@@ -2,12 +2,16 @@
 
 module out_pack_fv
   import ym_pkg::*;
-(
+#(
+    // Width of the harness's slot count, carried in the 16-bit slot fields
+    parameter int unsigned CountW = SlotW
+) (
     input logic                         clk_i,
     input logic                         rst_ni,
     input logic                         pipe_clear_i,
     input ym_sched_t                    sched_i,
     input logic                         active_i,
+    input logic                         sync_i,
     input logic          [LatencyW-1:0] latency_i,
     input ym_static_t                   static_i,
     input ym_cand_beat_t                beat_i,
@@ -80,48 +84,81 @@ module out_pack_fv
   localparam int unsigned HistDepth = (LatencyMax + DeadlineCycles) / SlotCycles + 1;
   localparam int unsigned EmitSlotsW = LatencyW - PhaseW;
 
-  logic [  LatencyW-1:0] latency_q;
-  logic [    PhaseW-1:0] phase_q;
-  logic [     SlotW-1:0] slot_q;
-  logic [ HistDepth-1:0] hist_q;
-  logic [ HistDepth-1:0] hist;
-  logic [    PhaseW-1:0] emit_phase;
-  logic [EmitSlotsW-1:0] emit_slots;
+  logic [  LatencyW-1:0]             latency_q;
+  logic [    PhaseW-1:0]             phase_q;
+  logic                              run_q;
+  logic                              busy_q;
+  logic [    CountW-1:0]             count_q;
+  logic [ HistDepth-1:0]             hist_q;
+  logic [ HistDepth-1:0][LabelW-1:0] hist_label_q;
+  logic                              start;
+  logic                              stop;
+  logic                              run;
+  logic [    CountW-1:0]             count;
+  logic                              slot_start;
+  logic [ HistDepth-1:0]             hist;
+  logic [ HistDepth-1:0][LabelW-1:0] hist_label;
+  logic [    PhaseW-1:0]             emit_phase;
+  logic [EmitSlotsW-1:0]             emit_slots;
+  logic                              pending;
 
   always_ff @(posedge clk_i) begin
     latency_q <= latency_i;
   end
 
-  // Slot timer with a free choice of active slots
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      phase_q <= '0;
-      slot_q  <= '0;
-      hist_q  <= '0;
-    end else begin
-      phase_q <= phase_q + 1'b1;
-      if (phase_q == '1) begin
-        slot_q <= slot_q + 1'b1;
-      end
-      hist_q <= hist;
+  // Start the timer at a sync while it is stopped and the block is idle, and
+  // stop it while the block is disabled and idle, as the control unit does.
+  // The phase counts on while the timer is stopped, so the history stays in
+  // step with the cycles, and a start falls on phase 0 of that count.
+  assign start = !run_q && sync_i && active_i && (phase_q == '0) && !busy_q;
+  assign stop = run_q && !active_i && !busy_q;
+  assign run = run_q || start;
+  assign count = run_q ? count_q : '0;
+  assign slot_start = run && (phase_q == '0);
+
+  // Shift the activity and the label of each slot into the history at phase
+  // 0, and nothing active while the timer is stopped. Bit k holds the slot k
+  // slots back, the current one included.
+  always_comb begin
+    hist       = hist_q;
+    hist_label = hist_label_q;
+    if (phase_q == '0) begin
+      hist       = {hist_q[HistDepth-2:0], slot_start && active_i};
+      hist_label = {hist_label_q[HistDepth-2:0], count[LabelW-1:0]};
     end
   end
 
-  // Release each active slot at slot start + L. Bit k of the history holds
-  // the activity of the slot k slots back, the current one included.
-  assign hist = (phase_q == '0) ? {hist_q[HistDepth-2:0], active_i} : hist_q;
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      phase_q      <= '0;
+      run_q        <= 1'b0;
+      busy_q       <= 1'b0;
+      count_q      <= '0;
+      hist_q       <= '0;
+      hist_label_q <= '0;
+    end else begin
+      phase_q      <= phase_q + 1'b1;
+      run_q        <= run && !stop;
+      busy_q       <= pending || (slot_start && active_i) || sched.emit || busy;
+      count_q      <= (run && !stop) ? count + CountW'(phase_q == '1) : '0;
+      hist_q       <= hist;
+      hist_label_q <= hist_label;
+    end
+  end
+
+  // Release each active slot at slot start + L
   assign emit_phase = latency_i[PhaseW-1:0];
   assign emit_slots = latency_i[LatencyW-1:PhaseW];
 
   always_comb begin
     sched            = '0;
-    sched.running    = rst_ni;
-    sched.slot_start = rst_ni && (phase_q == '0);
+    sched.running    = run;
+    sched.slot_start = slot_start;
     sched.phase      = phase_q;
-    sched.slot       = slot_q;
+    sched.slot       = SlotW'(count);
     sched.accept     = hist[0];
-    sched.emit       = rst_ni && (phase_q == emit_phase) && hist[emit_slots];
-    sched.emit_slot  = slot_q - SlotW'(emit_slots);
+    sched.emit       = (phase_q == emit_phase) && hist[emit_slots];
+    sched.emit_slot  = SlotW'(count - CountW'(emit_slots));
   end
 `else
   assign sched = sched_i;
@@ -162,20 +199,77 @@ module out_pack_fv
   assign header = ym_hdr_beat_t'(tdata);
 
 `ifdef SLOT_TIMER
-  // Check the open count against the store's owner slots as the egress does
-  logic [NumRecordSlots-1:0][SlotW-1:0] owner_slot;
-  logic [NumRecordSlots-1:0]            needed;
-  logic [NumRecordSlots-1:0]            overdue;
-  logic                                 out_valid;
-  logic                                 send_cut;
-  logic [        LabelW-1:0]            send_label;
-  logic [         SlotW-1:0]            send_slot;
-  logic                                 send_decided;
-  logic                                 send_needed_by_owner;
-  logic                                 queue_needed_as_owner;
-  logic                                 slot_waiting;
+  // Follow the records on the bus, and count the releases that have not yet
+  // left as a record or a drop
+  localparam int unsigned OwedW = 4;
+  localparam int unsigned SentW = $clog2(RecordBeats);
+  localparam int unsigned OwnerTagW = 2;
+  localparam logic [SentW-1:0] LastSent = SentW'(RecordBeats - 1);
+  localparam logic [OwedW-1:0] MaxOwed = OwedW'(NumRecordSlots);
 
-  assign owner_slot = u_out_pack.owner_slot;
+  logic                                     in_record_q;
+  logic [         OwedW-1:0]                owed_q;
+  logic [         SentW-1:0]                sent_q;
+  logic                                     last_q;
+  logic                                     drop_q;
+  logic [NumRecordSlots-1:0][OwnerTagW-1:0] release_tag_q;
+  logic [NumRecordSlots-1:0][OwnerTagW-1:0] owner_tag_q;
+  logic                                     offer;
+
+  assign offer = tvalid && !in_record_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      in_record_q <= 1'b0;
+      owed_q      <= '0;
+      sent_q      <= '0;
+      last_q      <= 1'b0;
+      drop_q      <= 1'b0;
+    end else begin
+      if (last_accepted) begin
+        in_record_q <= 1'b0;
+      end else if (tvalid) begin
+        in_record_q <= 1'b1;
+      end
+      owed_q <= owed_q + OwedW'(sched.emit) - OwedW'(offer) - OwedW'(record_drop);
+      if (tvalid && tready_i) begin
+        sent_q <= tlast ? '0 : sent_q + 1'b1;
+      end
+      last_q <= last_accepted;
+      drop_q <= record_drop;
+    end
+  end
+
+  // Count the active slots and the releases of each label, as the egress
+  // assertions do
+  for (genvar l = 0; l < NumRecordSlots; l++) begin : g_tag
+    always_ff @(posedge clk_i) begin
+      if (!rst_ni) begin
+        owner_tag_q[l]   <= '0;
+        release_tag_q[l] <= '0;
+      end else begin
+        if (sched.slot_start && sched.accept && sched.slot[LabelW-1:0] == LabelW'(l)) begin
+          owner_tag_q[l] <= owner_tag_q[l] + 1'b1;
+        end
+        if (sched.emit && sched.emit_slot[LabelW-1:0] == LabelW'(l)) begin
+          release_tag_q[l] <= release_tag_q[l] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Check the open count against the owner tags as the egress does
+  logic [NumRecordSlots-1:0] needed;
+  logic [NumRecordSlots-1:0] needed_by_owner;
+  logic [NumRecordSlots-1:0] overdue;
+  logic                      out_valid;
+  logic                      send_cut;
+  logic [        LabelW-1:0] send_label;
+  logic [         SlotW-1:0] send_slot;
+  logic                      send_decided;
+  logic                      queue_needed_as_owner;
+  logic [               2:0] waiting_count;
+
   assign needed = u_out_pack.u_egress.u_egress.needed;
   assign overdue = u_out_pack.u_egress.u_egress.overdue;
   assign out_valid = u_out_pack.u_egress.u_egress.out_valid_q;
@@ -183,22 +277,23 @@ module out_pack_fv
   assign send_label = u_out_pack.u_egress.u_egress.send_label_q;
   assign send_slot = u_out_pack.u_egress.u_egress.send_slot_q;
 
+  for (genvar l = 0; l < NumRecordSlots; l++) begin : g_owner
+    assign needed_by_owner[l] = owner_tag_q[l] != release_tag_q[l];
+  end
+
   assign send_decided = out_valid && !send_cut && !tlast && overdue[send_label];
-  assign send_needed_by_owner = owner_slot[send_label] != send_slot;
 
   always_comb begin
     queue_needed_as_owner = 1'b1;
-    slot_waiting = out_valid && (send_slot == slot_q);
+    waiting_count = '0;
     for (int unsigned e = 0; e < NumRecordSlots; e++) begin
       automatic logic              valid = u_out_pack.u_egress.u_egress.queue_q[e].valid;
       automatic logic [ SlotW-1:0] slot = u_out_pack.u_egress.u_egress.queue_q[e].slot;
       automatic logic [LabelW-1:0] label = slot[LabelW-1:0];
-      if (valid && overdue[label] && needed[label] != (owner_slot[label] != slot)) begin
+      if (valid && overdue[label] && needed[label] != needed_by_owner[label]) begin
         queue_needed_as_owner = 1'b0;
       end
-      if (valid && slot == slot_q) begin
-        slot_waiting = 1'b1;
-      end
+      waiting_count = waiting_count + 3'(valid);
     end
   end
 
@@ -207,111 +302,111 @@ module out_pack_fv
   localparam int unsigned AgeW = 10;
   localparam int unsigned OpenW = 2;
 
-  logic [     HistDepth-1:0][ SlotW-1:0] hist_slot;
-  logic [     HistDepth-1:0][  AgeW-1:0] hist_age;
-  logic [     HistDepth-1:0][LabelW-1:0] hist_label;
-  logic [     HistDepth-1:0]             hist_open;
-  logic [     HistDepth-1:0]             hist_released;
-  logic [          AgeW-1:0]             latency;
-  logic [NumRecordSlots-1:0][  AgeW-1:0] needed_since;
-  logic [NumRecordSlots-1:0]             open_ok;
-  logic [NumRecordSlots-1:0]             age_ok;
-  logic [NumRecordSlots-1:0]             owner_ok;
-  logic                                  due_ok;
-  logic [NumRecordSlots-1:0]             eligible;
-  logic [NumRecordSlots-1:0]             queue_ok;
-  logic                                  send_ok;
+  logic [     HistDepth-1:0][ AgeW-1:0] hist_age;
+  logic [     HistDepth-1:0]            hist_open;
+  logic [     HistDepth-1:0]            hist_released;
+  logic [     HistDepth-1:0]            label_ok;
+  logic [          AgeW-1:0]            latency;
+  logic [NumRecordSlots-1:0][OpenW-1:0] open_count;
+  logic [NumRecordSlots-1:0][ AgeW-1:0] due_since;
+  logic [NumRecordSlots-1:0]            released_seen;
+  logic [NumRecordSlots-1:0]            open_ok;
+  logic [NumRecordSlots-1:0]            age_ok;
+  logic [NumRecordSlots-1:0]            tag_ok;
+  logic                                 due_ok;
+  logic [NumRecordSlots-1:0]            eligible;
+  logic [NumRecordSlots-1:0]            queue_ok;
+  logic                                 send_ok;
+  logic                                 owed_ok;
+  logic                                 sent_ok;
 
   assign latency = AgeW'(latency_i);
 
-  for (genvar k = 0; k < HistDepth; k++) begin : g_hist
-    assign hist_slot[k] = slot_q - SlotW'(k) - SlotW'(phase_q == '0);
-    assign hist_age[k] = {4'(k + 32'(phase_q == '0)), phase_q};
-    assign hist_label[k] = hist_slot[k][LabelW-1:0];
-    assign hist_open[k] = hist_q[k] && hist_age[k] <= latency;
-    assign hist_released[k] = hist_q[k] && hist_age[k] > latency;
+  // Count the cycles since the timer last started
+  logic [AgeW-1:0] since_start_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      since_start_q <= '1;
+    end else if (start) begin
+      since_start_q <= AgeW'(1);
+    end else if (since_start_q != '1) begin
+      since_start_q <= since_start_q + 1'b1;
+    end
   end
 
-  // Find the open count, age, newest active slot and first open slot of each
-  // label
+  // A slot of the history that started in this run carries the label that
+  // the slot count gives it, and a slot from before the last start was
+  // released before it
+  for (genvar k = 0; k < HistDepth; k++) begin : g_hist
+    logic [CountW-1:0] slot;
+
+    assign slot = count - CountW'(k) - CountW'(phase_q == '0);
+    assign hist_age[k] = {4'(k + 32'(phase_q == '0)), phase_q};
+    assign hist_open[k] = hist_q[k] && hist_age[k] <= latency;
+    assign hist_released[k] = hist_q[k] && hist_age[k] > latency;
+    assign label_ok[k] = !hist_q[k] ||
+        (hist_age[k] <= since_start_q ? !run_q || hist_label_q[k] == slot[LabelW-1:0] :
+                                        {1'b0, hist_age[k]} > {1'b0, since_start_q} + latency);
+  end
+
+  assign pending = hist_open != '0;
+
+  // Find the open count, the age and the first open slot of each label, and
+  // from the newest release of the label the cycles since its record became
+  // both overdue and needed
   always_comb begin
     for (int unsigned l = 0; l < NumRecordSlots; l++) begin
-      automatic logic [OpenW-1:0] count = '0;
+      automatic logic [OpenW-1:0] open = '0;
       automatic logic [AgeW-1:0] age = AgeW'(DeadlineCycles);
-      automatic logic found = 1'b0;
-      automatic logic [SlotW-1:0] newest = '0;
+      automatic logic seen = 1'b0;
+      automatic logic [AgeW-1:0] since_release = '0;
       automatic logic [AgeW-1:0] first_age = '0;
       for (int k = HistDepth - 1; k >= 0; k--) begin
-        if (hist_label[k] == LabelW'(l)) begin
+        if (hist_label_q[k] == LabelW'(l)) begin
           if (hist_open[k]) begin
-            count = count + 1'b1;
+            open = open + 1'b1;
             if (first_age == '0) begin
               first_age = hist_age[k];
             end
           end
-          if (hist_released[k] && hist_age[k] - latency <= AgeW'(DeadlineCycles)) begin
-            age = hist_age[k] - latency;
-          end
-          if (hist_q[k]) begin
-            found  = 1'b1;
-            newest = hist_slot[k];
+          if (hist_released[k]) begin
+            seen          = 1'b1;
+            since_release = hist_age[k] - latency;
+            if (since_release <= AgeW'(DeadlineCycles)) begin
+              age = since_release;
+            end
           end
         end
       end
-      needed_since[l] = first_age - 1'b1;
-      open_ok[l]      = u_out_pack.u_egress.u_egress.open_q[l] == count;
-      age_ok[l]       = 7'(u_out_pack.u_egress.u_egress.age_q[l]) == 7'(age);
-      owner_ok[l]     = !found || owner_slot[l] == newest;
+      open_count[l]    = open;
+      released_seen[l] = seen;
+      due_since[l]     = first_age - 1'b1;
+      if (seen && since_release >= AgeW'(DeadlineCycles) &&
+          since_release - AgeW'(DeadlineCycles) < due_since[l]) begin
+        due_since[l] = since_release - AgeW'(DeadlineCycles);
+      end
+      open_ok[l] = u_out_pack.u_egress.u_egress.open_q[l] == open;
+      age_ok[l] = 7'(u_out_pack.u_egress.u_egress.age_q[l]) == 7'(age);
+      tag_ok[l]  = OwnerTagW'(owner_tag_q[l] - release_tag_q[l]) ==
+          OwnerTagW'(u_out_pack.u_egress.u_egress.open_q[l]);
     end
   end
 
   assign due_ok = u_out_pack.u_egress.u_egress.due_q == (overdue & needed);
 
-  // A waiting record, or the record on the bus before its cut, is the newest
-  // release of its label, and it matches the owner slot until a later active
-  // slot of the label starts. Its release is in the history until it is
-  // overdue.
-  function automatic logic record_ok(input logic [SlotW-1:0] slot, input logic owned);
-    logic [LabelW-1:0] label;
-    logic              seen;
-    logic              ok;
-    label = slot[LabelW-1:0];
-    seen  = 1'b0;
-    ok    = owned == !needed[label];
-    for (int unsigned k = 0; k < HistDepth; k++) begin
-      if (hist_released[k] && hist_slot[k] == slot) begin
-        seen = 1'b1;
-      end else if (!seen && hist_released[k] && hist_label[k] == label) begin
-        ok = 1'b0;
-      end
-    end
-    return ok && (seen || overdue[label]);
-  endfunction
-
-  // Count the cycles since a record became both overdue and needed
-  function automatic logic [AgeW-1:0] due_since(input logic [SlotW-1:0] slot);
-    logic [AgeW-1:0] since;
-    since = needed_since[slot[LabelW-1:0]];
-    for (int unsigned k = 0; k < HistDepth; k++) begin
-      if (hist_released[k] && hist_slot[k] == slot &&
-          hist_age[k] - latency - AgeW'(DeadlineCycles) < since) begin
-        since = hist_age[k] - latency - AgeW'(DeadlineCycles);
-      end
-    end
-    return since;
-  endfunction
-
-  // Check the waiting records. One due record is dropped per cycle, the
-  // oldest first, so a due record waits at most one cycle for each record
-  // ahead of it.
+  // Check the waiting records. Each is the newest release of its label, whose
+  // release is still in the history unless the record is overdue. One due
+  // record is dropped per cycle, the oldest first, so a due record waits at
+  // most one cycle for each record ahead of it.
   always_comb begin
     for (int unsigned e = 0; e < NumRecordSlots; e++) begin
       automatic logic valid = u_out_pack.u_egress.u_egress.queue_q[e].valid;
       automatic logic [SlotW-1:0] slot = u_out_pack.u_egress.u_egress.queue_q[e].slot;
       automatic logic [LabelW-1:0] label = slot[LabelW-1:0];
       eligible[e] = valid && overdue[label] && needed[label];
-      queue_ok[e] = !valid || (record_ok(slot, owner_slot[label] == slot) &&
-                               (!eligible[e] || due_since(slot) <= AgeW'(NumRecordSlots - 1 - e)));
+      queue_ok[e] = !valid || ((released_seen[label] || overdue[label]) &&
+                               (!eligible[e] || due_since[label] <= AgeW'(NumRecordSlots - 1 - e)));
       if (e > 0 && valid && !u_out_pack.u_egress.u_egress.queue_q[e-1].valid) begin
         queue_ok[e] = 1'b0;
       end
@@ -327,12 +422,34 @@ module out_pack_fv
   // Check the record on the bus, which is cut in the cycle it becomes due
   assign send_ok = send_label == send_slot[LabelW-1:0] &&
       (!out_valid || send_cut || tlast ||
-       (record_ok(
-      send_slot, owner_slot[send_label] == send_slot
-  ) && !(overdue[send_label] && needed[send_label] && due_since(
-      send_slot
-  ) != '0)));
+       ((released_seen[send_label] || overdue[send_label]) &&
+        !(overdue[send_label] && needed[send_label] && due_since[send_label] != '0)));
+
+  // Owed records wait in the queue or sit in a header behind a trailer.
+  // Records wait on an idle bus only while due records ahead of them are
+  // dropped, one per cycle.
+  assign owed_ok = owed_q == OwedW'(waiting_count) + OwedW'(last_q && out_valid) &&
+      in_record_q == (out_valid && !last_q) && (waiting_count == '0 || out_valid || drop_q) &&
+      (!(last_q && out_valid) || u_out_pack.u_egress.u_egress.beat_q == '0);
+
+  always_comb begin
+    if (!out_valid) begin
+      sent_ok = sent_q == '0;
+    end else if (u_out_pack.u_egress.u_egress.beat_q < LastSent) begin
+      sent_ok = sent_q == u_out_pack.u_egress.u_egress.beat_q;
+    end else begin
+      sent_ok = u_out_pack.u_egress.u_egress.beat_q == LastSent && sent_q != '0 &&
+          sent_q <= LastSent;
+    end
+  end
 `endif
+
+  // Checks
+
+  // Keep the labels in step across the wrap of the harness's slot count
+  if (CountW < LabelW || CountW > SlotW) begin : g_bad_count
+    $error("out_pack_fv: a %0d-bit slot count does not hold the labels", CountW);
+  end
 
 `ifdef FORMAL
   // Hold reset in the first cycle only
@@ -353,25 +470,19 @@ module out_pack_fv
     end
   end
 
-  // Keep a slot inactive while a record of the same slot count waits or is on
-  // the bus. The owner slot matches such a record again only after a stall of
-  // 65536 slots, where the open count is still right but the owner check is
-  // not.
-  always_comb begin
-    if (phase_q == '0 && slot_waiting) begin
-      assume (!active_i);
-    end
-  end
-
   // Helper invariants
   always_comb begin
     if (rst_ni) begin
+      assert (label_ok == '1);
+      assert (!pending || (busy_q && run_q));
       assert (open_ok == '1);
       assert (age_ok == '1);
-      assert (owner_ok == '1);
+      assert (tag_ok == '1);
       assert (due_ok);
       assert (queue_ok == '1);
       assert (send_ok);
+      assert (owed_ok);
+      assert (sent_ok);
     end
   end
 `else
@@ -409,17 +520,23 @@ module out_pack_fv
 `endif
 
 `ifdef REACH
-  // Stall the consumer from reset on with every slot active at the least
-  // latency, so the first record is cut and the second is dropped
+  // Run at the least latency, and start the timer at once
   always_comb begin
     assume (latency_i == LatencyW'(LatencyMin));
-    assume (active_i);
-    assume (!tready_i);
     assume (!token_valid_i);
     assume (!pipe_clear_i);
+    assume (sync_i);
+  end
+`endif
+
+`ifdef REACH_CUT
+  // Stall the consumer from reset on with every slot active, so the first
+  // record is cut and the second is dropped
+  always_comb begin
+    assume (active_i);
+    assume (!tready_i);
   end
 
-  // Reach a cut and a drop
   always_comb begin
     if (rst_ni) begin
       cover (record_cut);
@@ -427,17 +544,76 @@ module out_pack_fv
     end
   end
 `endif
+
+`ifdef REACH_WRAP
+  // Stall the consumer from reset on, and reach a slot start whose count
+  // equals that of the record held on the bus, and a cut of that record by
+  // the slot
+  always_comb begin
+    assume (!tready_i);
+    if (rst_ni) begin
+      cover (out_valid && !send_cut && slot_start && sched.slot == send_slot);
+      cover (record_cut && sched.slot == send_slot);
+    end
+  end
+`endif
+
+`ifdef REACH_RESTART
+  // Let the consumer take every beat, so that the block goes idle after the
+  // first record, and reach a start of the timer after it has stopped
+  logic stopped_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stopped_q <= 1'b0;
+    end else if (stop) begin
+      stopped_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (tready_i);
+    if (rst_ni) begin
+      cover (start && stopped_q);
+    end
+  end
+`endif
 `endif
 
 `ifdef SLOT_TIMER
-  // Match the open count with the owner slot wherever a cut or a drop is
+  // Match the open count with the owner tag wherever a cut or a drop is
   // decided
   a_send_needed_as_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !send_decided || needed[send_label] == send_needed_by_owner);
+      !send_decided || needed[send_label] == needed_by_owner[send_label]);
 
   a_queue_needed_as_owner :
   assert property (@(posedge clk_i) disable iff (!rst_ni) queue_needed_as_owner);
+
+  // Tie the open count of each label to the active slots that have started
+  // and are not yet released
+  a_open_as_started :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) open_ok == '1);
+
+  // Let each release leave as exactly one record or one drop. Four records
+  // can wait while a fifth is loaded behind an accepted trailer. The bus
+  // idles with records owed only in a cycle that drops one, and a record
+  // that is not offered at its release follows an accepted trailer or a
+  // drop.
+  a_owed_bounded :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q <= MaxOwed + OwedW'(last_q));
+
+  a_owed_on_bus :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) owed_q == '0 || tvalid || record_drop);
+
+  a_offer_in_turn :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !offer || sched.emit || last_q || drop_q);
+
+  a_trailer_in_reach :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tvalid && !tlast) || sent_q < LastSent);
+
+  a_trailer_after_header :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(tvalid && tlast) || sent_q != '0);
 `endif
 
 `ifndef FORMAL
