@@ -1104,7 +1104,7 @@ the packer.
    * - Module
      - Contents
    * - ``ym_out_store``
-     - The four storage slots: owner slots, event registers, sums and
+     - The four storage slots: event registers, sums and
        event-sums registers, the arrival flags, the candidate, jet and
        isolation writes, and one RAM per label. It also builds the sums beat
        of the record on the bus and returns the RAM word that the egress reads.
@@ -1199,9 +1199,8 @@ release on, once a later active slot owns its label, a record on the bus is
 cut and a waiting record is dropped, at most one per cycle, oldest first.
 The egress learns that a later slot owns the label from an open count per
 label, as the top-N packer does, and does not compare slot counts, which
-repeat after 65,536 slots. The count rises at the start of each active slot
-and falls at each release. The store's owner slots are now used only by the
-assertions that check that the two agree at every cut and drop.
+repeat after 65,536 slots and restart at 0 when the timer starts again. The
+count rises at the start of each active slot and falls at each release.
 Records wait in a four-entry queue in release order. A record of 56 beats
 therefore allows 124 - 56 = 68 stall cycles in a burst and 64 - 56 = 8 per
 slot in the long run. A burst of 69 cycles still ends whole, because the
@@ -1223,8 +1222,7 @@ written and read in one cycle or written by the candidate beats and the jets
 at once, that the three jet and isolation writes of one event are not
 overlapped by another event's, and that a clear frees every storage slot not
 yet released. Those of ``ym_out_egress`` check that a record frees or drops
-only its own storage, that the open count agrees with the owner slots, and
-that records start in slot order.
+only its own storage.
 
 ``ym_stream_egress`` is shared by the record packer and the top-N packer. It
 is set by the beat width, the number of labels (storage slots or buffers), the
@@ -1237,7 +1235,18 @@ accepted, that ``tvalid`` stays high within a record, that each release leaves
 as one record or one drop, that records do not interleave, that the trailer's
 ``beats_sent`` matches the beats accepted, that a due record never starts,
 that a release never lands on a label whose record still waits, and that an
-open count stays in range and is nonzero at each release of its label.
+open count stays in range and is nonzero at each release of its label. Two
+more groups check the queue without slot counts, which would alias. The
+owner checks (``a_send_needed_as_owner``, ``a_queue_needed_as_owner``) count
+the opens and the releases of each label in as many bits as the open count
+has, and check that wherever the open count decides a cut or a drop, the
+storage is needed back exactly when the two counts differ. The order checks
+(``a_start_in_release_order``, ``a_drop_in_release_order``) number the
+releases in a counter that holds more values than the queue holds records,
+and check that records start or are dropped in release order, each exactly
+once. Both hold
+for a record held over any number of slots, and across a stop and a start
+of the timer.
 
 ym_topn
 -------

@@ -26,8 +26,9 @@ root, because the file paths in the ``.sby`` files are relative to it::
 Every ``.sby`` file has a ``prove`` task, which is the proof itself, and a
 ``cover`` task, which drives the design into a state in which the main check
 has something to check, such as the read-out of an active slot. The top-N
-unit's file splits its cover task in two, and the record packer's has two more
-tasks (see Record packer).
+unit's file splits its cover task in four and proves at two slot-count widths,
+and the record packer's has five more tasks (see Record packer and Top-N
+unit).
 A cover that cannot be reached fails the proof, so constraints that leave no
 legal trace are caught.
 
@@ -49,14 +50,10 @@ Results
 
 All seven proofs are complete, which means that the checks hold in every
 reachable state and not only for a bounded number of cycles. The run times
-were measured on 8 cores, with both tasks of a file running at once. The
-top-N times come from two runs on a shared machine, one with its three tasks
-one at a time and one with two at once. The record packer's four tasks were
-timed one after the other on a machine that other jobs shared. The two jet
-proofs were timed on a machine that other jobs loaded heavily, with a load
-average of 20 to 27 on 8 cores, each with its own target
-(``make build/results/formal.jet_cluster``, 267 s, and
-``make build/results/formal.jet_iso``, 298 s) and in runs of one task.
+below were measured on an 8-core machine that other jobs loaded heavily, with
+a load average of 20 to 28, each proof with its own make target
+(``make build/results/formal.NAME``) or one task at a time, so they are well
+above the times of an idle machine.
 
 .. list-table::
    :header-rows: 1
@@ -74,9 +71,11 @@ average of 20 to 27 on 8 cores, each with its own target
      - 5 s (depth 80)
    * - ``out_pack``
      - ``ym_out_pack``
-     - abc pdr, and for ``open`` smtbmc with bitwuzla, k-induction, depth 1
-     - 40 s, ``open`` 40 s
-     - 170 s (depth 60), ``reach`` 160 s (btormc, depth 546)
+     - abc pdr, and for ``open`` and ``open_narrow`` smtbmc with bitwuzla,
+       k-induction, depth 1
+     - 50 s, ``open`` 14 s, ``open_narrow`` 18 s
+     - 222 s (depth 60), and with btormc ``reach_cut`` 150 s (depth 546),
+       ``reach_wrap`` 96 s (depth 520), ``reach_restart`` 64 s (depth 460)
    * - ``event_align``
      - ``ym_event_align``, ``ym_align_link``
      - smtbmc with yices, k-induction, depth 3
@@ -100,9 +99,9 @@ average of 20 to 27 on 8 cores, each with its own target
    * - ``topn``
      - ``ym_topn`` and its parts
      - abc pdr
-     - 48 s to 67 s
-     - 105 s to 135 s (``cover_record``, depth 340) and 129 s to 169 s
-       (``cover_stall``, depth 520), btormc
+     - 173 s, ``prove_narrow`` 179 s
+     - with btormc ``cover_record`` 208 s (depth 340), ``cover_stall``
+       101 s, ``cover_wrap`` 68 s and ``cover_restart`` 42 s (depth 520)
 
 Slot timer
 ==========
@@ -136,7 +135,7 @@ one with ``CTRL.enable`` and ``busy`` low, as the register rules allow.
 Record packer
 =============
 
-The record packer's file has four tasks. The ``prove`` and ``cover`` tasks
+The record packer's file has seven tasks. The ``prove`` and ``cover`` tasks
 leave the schedule fields free, with releases at least 64 cycles apart. While
 the consumer has been ready since reset, the proof shows that every release
 offers the header of a record in the release cycle, with the released slot in
@@ -146,35 +145,86 @@ or dropped. Beyond these, there are no ``tlast`` handshakes, so every release
 ends exactly one record. ``rec_tready_i`` is free, so these checks hold up to
 the first stall.
 
-The ``open`` task runs the packer with a slot timer of its own, in which each
-slot may be active or not and ``LATENCY`` takes any legal value (352 to 508)
-for the whole run. The consumer is free, so records are cut and dropped. The
-proof shows that wherever the egress decides whether to cut the record on the
-bus or to drop a waiting record, the open count of the record's label agrees
-with the store's owner slot: the storage is needed back exactly when the owner
-slot differs from the record's slot. These are the checks of the
-``a_send_needed_as_owner`` and ``a_queue_needed_as_owner`` assertions of
-``ym_out_egress``, stated again in the harness as concurrent assertions of a
-plain expression, which the proof front end accepts.
+The ``open`` and ``open_narrow`` tasks run the packer with a slot timer of
+its own that follows the rules of the control unit. The timer starts at a
+``slot_sync_i`` pulse while the block is enabled and idle, with the slot count
+at 0, stops while the block is disabled and idle, and may start again any
+number of times. Each slot may be active or not, and ``LATENCY`` takes any
+legal value (352 to 508) for the whole run. The consumer is free, so records
+are cut and dropped. The harness counts slots in ``CountW`` bits, which the
+packer carries in its 16-bit slot fields. The packer only compares slot
+counts and takes the label from their low bits, so a narrow count wraps for
+it as the 16-bit count does. ``open`` runs at the product's 16 bits, and
+``open_narrow`` at 2 bits, where every later slot of a label has the slot
+count of the one before it. The proof shows that:
 
-Helper assertions tie the open counts, the age counters, the due flags and
-the owner slots to the history of active slots in the harness. They also show
-that every waiting record, and the record on the bus until its cut, is the
-newest release of its label, that a due record is dropped within one cycle for
-each record ahead of it in the queue, and that the record on the bus is cut in
-the cycle it becomes due. With them the induction closes at depth 1.
+* each release leaves as exactly one record or one pulse of
+  ``record_drop_o``. The harness adds one for each release and takes one for
+  each header offered and each drop, and the count never falls below zero
+  and never exceeds four, or five while a record is loaded behind an
+  accepted trailer;
+* while a release is owed, ``rec_tvalid_o`` is high, except in a cycle that
+  drops a due record ahead of it;
+* a header is offered only in a release cycle, in the cycle after a trailer
+  is accepted or in the cycle after a drop;
+* a trailer follows at least one beat, and no record sends more than 55 beats
+  before its trailer;
+* the open count of each label equals the number of its active slots that
+  have started and are not yet released;
+* wherever the egress decides whether to cut the record on the bus or to drop
+  a waiting record, the open count of the record's label agrees with its
+  owner tags. The storage is needed back exactly when the label's count of
+  active slots and its count of releases, both modulo 4, differ.
 
-The harness keeps a slot inactive while a record with the same slot count
-still waits or is on the bus. A record held on the bus for 65,536 slots would
-otherwise meet a new active slot with its own slot count. The open count then
-cuts it as it should, but the owner slot equals the record's slot, so the owner
-check would fail although the cut is right. The harness timer never stops, so
-a slot count that restarts at 0 after a stop is not covered.
+The last point is the check of the ``a_send_needed_as_owner`` and
+``a_queue_needed_as_owner`` assertions of ``ym_stream_egress``. The harness
+states it again with tags of its own, because the proof front end leaves out
+the RTL assertions. The other points are stated in the harness as concurrent
+assertions of a plain expression, and ``ym_stream_egress`` checks the same
+accounting in simulation (``a_one_record_per_emit``,
+``a_start_in_release_order``, ``a_drop_in_release_order``,
+``a_whole_until_trailer``).
 
-The ``reach`` task holds the consumer stalled from reset, with every slot
-active at L = 352 and no tokens, and reaches the first cut 477 cycles after
-reset and the first drop at 541 cycles. It checks its covers from cycle 470 on,
-because a cover search from the start takes too long at this depth.
+Helper assertions tie the open counts, the age counters, the due flags and the
+tags to a history of active slots in the harness, which keeps the label of
+each slot. They also show that a slot of the history that started in the
+current run carries the label of its slot count, that a slot from an earlier
+run was released before the last start, that the timer does not stop while a
+slot waits for its release, and that a waiting record, and the record on the
+bus until its cut, was released in the history unless it is overdue. A due
+record is dropped within one cycle for each record ahead of it in the queue,
+and the record on the bus is cut in the cycle it becomes due. With them the
+induction closes at depth 1. None of the helpers compares slot counts, so the
+proof covers a record held while the slot count wraps and a count that
+restarts at 0.
+
+The harness's phase counts on while its timer is stopped, so a start falls on
+a multiple of 64 cycles after reset. The packer holds nothing that depends on
+the phase of a start except its age counters, which reach the deadline before
+the first release of the new run.
+
+Three reach tasks hold ``LATENCY`` at 352 and send no tokens, and check their
+covers only from a few steps before the goal, because a cover search from the
+start takes too long at these depths:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 66 16
+
+   * - Task
+     - Goal
+     - Step
+   * - ``reach_cut``
+     - With the consumer stalled and every slot active, the first record is
+       cut and the second dropped
+     - 477, 541
+   * - ``reach_wrap``
+     - At a 3-bit slot count with the consumer stalled, a slot starts with
+       the count of the record held on the bus, and that slot cuts it
+     - 513, 514
+   * - ``reach_restart``
+     - With the consumer ready, the timer starts again after it has stopped
+     - 449
 
 Tokens, candidate beats, MET results and jets are free in every task. The
 record RAMs are replaced by a stand-in whose read data is free, so the beat
@@ -349,13 +399,18 @@ it compares with the model.
 Top-N unit
 ==========
 
-The harness runs ``ym_topn`` with a slot timer of its own, in which each slot
-may be active or not. Slot s starts at phase 0 of slot count s, and R is placed
-100 cycles later, as at the default ``LATENCY``, so an active slot's event may
-arrive at R + 160 and its record is released at R + 210. The proof shows that:
+The harness runs ``ym_topn`` with a slot timer of its own, which starts,
+stops and starts again as in the record packer's ``open`` task, and in which
+each slot may be active or not. Slot s starts at phase 0 of slot count s, and
+R is placed 100 cycles later, as at the default ``LATENCY``, so an active
+slot's event may arrive at R + 160 and its record is released at R + 210. The
+slot waits in the control unit, and keeps the timer running, until its
+record's release at slot start + 384. The ``prove`` task counts slots in 16
+bits and ``prove_narrow`` in 2 bits. The proof shows that:
 
-* every release leaves as exactly one top-N record or one drop, and at most two
-  records wait, with a third loaded behind an accepted trailer;
+* every release leaves as exactly one top-N record or one pulse of ``drop_o``,
+  and at most two records wait, with a third loaded behind an accepted
+  trailer;
 * ``topn_tvalid_o`` is high whenever a record is owed, and stays high while a
   beat waits for ``topn_tready_i``;
 * a header is offered only in a release cycle or in the cycle after a trailer
@@ -367,19 +422,30 @@ Helper assertions tie the packer's age counters, due records, open counts,
 waiting records and beat index to the harness. They show that two records are
 never due in one cycle, so a due record never holds back the next one, and
 that each open count equals the number of active slots of its parity in the
-harness history that are not yet released. Neither the packer nor the helpers
-compare slot counts, so the proof also covers a record that waits for more
-than 65,536 slots while the count wraps.
+harness history that are not yet released. They also show that the timer
+does not stop while a slot waits and that the packer is idle while the timer
+is stopped. Neither the packer nor the helpers compare slot counts, so the
+proof also covers a record that waits while the count wraps, and a count that
+restarts at 0.
 
-The proof runs on abc pdr and is complete.
+Both tasks run on abc pdr and are complete. The unit tests of both packers
+check the stream accounting of the two lists above in simulation with a
+shared checker, ``dv/units/ym_stream_check.sv``.
 
-``pipe_clear_i``, ``topn_tready_i``, the activity of each slot, the arrival of
-an active slot's event, and the candidate and token data are free. The proof
-runs at one latency. It does not check the record contents, the CRC, or which
-record is cut or dropped, which the unit testbench checks.
+``pipe_clear_i``, ``topn_tready_i``, ``slot_sync_i``, the activity of each
+slot, the arrival of an active slot's event, and the candidate and token data
+are free. The proof runs at one latency. A start falls on a multiple of 64
+cycles after reset, as in the record packer's harness, and waits until no
+active slot is left in the harness history, 448 cycles after the last one
+started. By then the age counter of each buffer has reached its deadline. A
+shorter wait changes only the age counters early in the new run, and they
+reach the deadline before its first release in any case. The proof does not
+check the record contents, the CRC, or which record is cut or dropped, which
+the unit testbench checks.
 
-Two cover tasks reach a whole record and, under consumer stall, a cut and a
-drop. They run on btormc, because their goals lie 300 to 500 steps from reset
+Four cover tasks reach a whole record, a cut and a drop under consumer
+stall, a wrap of the slot count under stall, and a start of the timer after a
+stop. They run on btormc, because their goals lie 300 to 520 steps from reset
 and smtbmc with yices already took 2 s a step at step 30.
 
 .. list-table::
@@ -398,14 +464,21 @@ and smtbmc with yices already took 2 s a step at step 30.
    * - ``cover_stall``
      - A waiting record is dropped
      - 501
+   * - ``cover_wrap``
+     - At a 3-bit slot count, a slot starts with the count of the record held
+       on the bus, and that slot cuts it
+     - 513, 514
+   * - ``cover_restart``
+     - With the consumer ready, the timer starts again after it has stopped
+     - 513
 
 The first release comes at step 311, and no record can be cut or dropped
-before its deadline 126 cycles later, so the record task starts its checks at
-step 311 and the stall task at step 437 (``skip``). Both tasks keep the clear
-low. The record task gives candidates a pT only on the token's beat, so the
-sorter inserts two of them at most. The stall task leaves every event out, so
-that all its records are empty, because the cut and drop rules do not read the
-list.
+before its deadline 126 cycles later, so each task starts its checks a few
+steps before its first goal (``skip``). Every task keeps the clear low and
+starts the timer at the first step. The record task gives candidates a pT
+only on the token's beat, so the sorter inserts two of them at most. The
+other tasks leave every event out, so that all their records are empty,
+because the cut and drop rules do not read the list.
 
 What is not proven
 ==================
@@ -414,10 +487,13 @@ What is not proven
   register interface and the pipeline between the aligner and the sum tree
   are not part of any proof.
 * Reset is applied only at the start. A reset in mid-run is not covered.
-* With a stalling consumer, the record packer proof checks only that the open
-  count agrees with the owner slots where a cut or a drop is decided. That
-  every release leaves as one record or one drop, which record is cut or
-  dropped, the record contents and the CRC are left to simulation.
+* With a stalling consumer, the record packer proof does not check which
+  record is cut or dropped, the record contents or the CRC, which are left to
+  simulation.
+* Both packer harnesses start their timer only on a multiple of 64 cycles
+  after reset, and hold one latency for the whole run, across stops. The
+  top-N harness also starts it only 448 cycles or more after the last active
+  slot started.
 * The aligner's choice of the winning number, the frame outcomes, the drop
   accounting and the bank switch are not checked.
 * The sum tree's merged sums, cascade forwarding, saturation and discards are

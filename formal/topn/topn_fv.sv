@@ -2,12 +2,16 @@
 
 module topn_fv
   import ym_pkg::*;
-(
+#(
+    // Width of the harness's slot count, carried in the 16-bit slot fields
+    parameter int unsigned CountW = SlotW
+) (
     input logic          clk_i,
     input logic          rst_ni,
     input logic          pipe_clear_i,
     input logic          tready_i,
     input logic          active_i,
+    input logic          sync_i,
     input logic          present_i,
     input ym_cand_beat_t beat_data_i,
     input ym_token_t     token_data_i
@@ -20,7 +24,11 @@ module topn_fv
   localparam int unsigned ReleaseOffset = Lead + OffTopnRelease;
   localparam int unsigned TokenSlots = TokenOffset / SlotCycles;
   localparam int unsigned ReleaseSlots = ReleaseOffset / SlotCycles;
-  localparam int unsigned HistDepth = ReleaseSlots + 1;
+  localparam int unsigned Deadline = NumTopnBuffers * SlotCycles + OffCandOut + CandBeats -
+      OffTopnRelease;
+  // Keep the history back to the record's release, which ends the slot's
+  // wait in the control unit
+  localparam int unsigned HistDepth = LatencyDefault / SlotCycles + 1;
   localparam int unsigned HistAgeW = PhaseW + $clog2(HistDepth + 1);
   localparam int unsigned OwedW = 3;
   localparam int unsigned OpenW = 3;
@@ -30,13 +38,13 @@ module topn_fv
   localparam logic [SentW-1:0] LastSent = SentW'(topn_beats(YmCfgFull) - 1);
   localparam logic [OwedW-1:0] MaxOwed = OwedW'(NumTopnBuffers);
   localparam int unsigned TurnW = PhaseW + 1;
-  localparam int unsigned Deadline = NumTopnBuffers * SlotCycles + OffCandOut + CandBeats -
-      OffTopnRelease;
   localparam logic [TurnW-1:0] DueAge = TurnW'(Deadline);
 
   logic                          init_q = 1'b1;
   logic          [   PhaseW-1:0] phase_q;
-  logic          [    SlotW-1:0] slot_q;
+  logic                          run_q;
+  logic                          busy_q;
+  logic          [   CountW-1:0] count_q;
   logic          [HistDepth-1:0] hist_q;
   logic                          streaming_q;
   logic          [    BeatW-1:0] beat_q;
@@ -46,6 +54,12 @@ module topn_fv
   logic          [    SentW-1:0] sent_q;
   logic                          last_q;
 
+  logic                          start;
+  logic                          stop;
+  logic                          run;
+  logic          [   CountW-1:0] count;
+  logic                          slot_start;
+  logic                          pending;
   ym_sched_t                     sched;
   ym_cand_beat_t                 beat;
   logic                          token_valid;
@@ -84,19 +98,34 @@ module topn_fv
     init_q <= 1'b0;
   end
 
+  // Start the timer at a sync while it is stopped and the block is idle, and
+  // stop it while the block is disabled and idle, as the control unit does.
+  // The phase counts on while the timer is stopped, so the history stays in
+  // step with the cycles, and a start falls on phase 0 of that count. A start
+  // also waits until no active slot is left in the history, 448 cycles after
+  // the last one started, by when the age of each buffer has reached its
+  // deadline.
+  assign start = !run_q && sync_i && active_i && (phase_q == '0) && !busy_q && (hist_q == '0);
+  assign stop = run_q && !active_i && !busy_q;
+  assign run = run_q || start;
+  assign count = run_q ? count_q : '0;
+  assign slot_start = run && (phase_q == '0);
+
   // Slot timer with a free choice of active slots
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
       phase_q <= '0;
-      slot_q  <= '0;
+      run_q   <= 1'b0;
+      busy_q  <= 1'b0;
+      count_q <= '0;
       hist_q  <= '0;
     end else begin
       phase_q <= phase_q + 1'b1;
-      if (phase_q == '1) begin
-        slot_q <= slot_q + 1'b1;
-      end
+      run_q   <= run && !stop;
+      busy_q  <= pending || (slot_start && active_i) || emit_now || busy;
+      count_q <= (run && !stop) ? count + CountW'(phase_q == '1) : '0;
       if (phase_q == '0) begin
-        hist_q <= {hist_q[HistDepth-2:0], active_i};
+        hist_q <= {hist_q[HistDepth-2:0], slot_start && active_i};
       end
     end
   end
@@ -114,7 +143,7 @@ module topn_fv
     end else if (token_now) begin
       streaming_q  <= 1'b1;
       beat_q       <= BeatW'(1);
-      event_slot_q <= slot_q - SlotW'(TokenSlots);
+      event_slot_q <= SlotW'(count - CountW'(TokenSlots));
     end else if (streaming_q) begin
       streaming_q <= beat_q != BeatW'(CandBeats - 1);
       beat_q      <= beat_q + 1'b1;
@@ -128,7 +157,7 @@ module topn_fv
     beat.first = token_now;
     beat.beat  = token_now ? '0 : beat_q;
     token      = token_data_i;
-    token.slot = slot_q - SlotW'(TokenSlots);
+    token.slot = SlotW'(count - CountW'(TokenSlots));
   end
 
   assign token_valid = token_now;
@@ -136,12 +165,12 @@ module topn_fv
   // Start each slot with the activity that its token and release see
   always_comb begin
     sched                = '0;
-    sched.running        = rst_ni;
-    sched.slot_start     = rst_ni && (phase_q == '0);
-    sched.slot           = slot_q;
+    sched.running        = run;
+    sched.slot_start     = slot_start;
+    sched.slot           = SlotW'(count);
     sched.accept         = active_i;
     sched.topn_emit      = emit_now;
-    sched.topn_emit_slot = slot_q - SlotW'(ReleaseSlots);
+    sched.topn_emit_slot = SlotW'(count - CountW'(ReleaseSlots));
   end
 
   // Follow the records on the bus
@@ -202,6 +231,7 @@ module topn_fv
   logic [NumTopnBuffers-1:0]            due_ok;
   logic [     HistDepth-1:0]            hist_parity;
   logic [     HistDepth-1:0]            hist_open;
+  logic [     HistDepth-1:0]            hist_waiting;
   logic [NumTopnBuffers-1:0][OpenW-1:0] open_count;
   logic [NumTopnBuffers-1:0]            open_ok;
   logic                                 out_valid;
@@ -227,24 +257,31 @@ module topn_fv
 
   // Count from each buffer's release turn, which comes once in two slots.
   // A buffer becomes due at a different phase from the other and from the
-  // count change at a slot start, so two records are never due together.
+  // count change at a slot start, so two records are never due together. The
+  // turns stop with the timer.
   for (genvar b = 0; b < NumTopnBuffers; b++) begin : g_turn
-    assign since[b] = {slot_q[0] ^ 1'(ReleaseSlots), phase_q} - {1'(b), ReleasePhase};
-    assign age_ok[b] = u_topn.u_pack.u_egress.age_q[b] == DueAge ||
+    assign since[b] = {count[0] ^ 1'(ReleaseSlots), phase_q} - {1'(b), ReleasePhase};
+    assign age_ok[b] = !run_q || u_topn.u_pack.u_egress.age_q[b] == DueAge ||
         (since[b] != '0 && u_topn.u_pack.u_egress.age_q[b] == since[b]);
     assign due_ok[b] = !eligible[b] || since[b] == DueAge ||
-        (phase_q == PhaseW'(1) && slot_q[0] == 1'(b));
+        (phase_q == PhaseW'(1) && count[0] == 1'(b));
   end
 
   // Find the active slots in the history that are not yet released. A
-  // history bit shifts in one cycle after phase 0.
+  // history bit shifts in one cycle after phase 0. A slot waits in the
+  // control unit until its record's release at slot start + L, and the timer
+  // stops only when no slot waits, so every waiting slot started in this run
+  // and has the parity that the slot count gives it.
   for (genvar k = 0; k < HistDepth; k++) begin : g_hist
     logic [HistAgeW-1:0] age;
 
     assign age = {($clog2(HistDepth + 1))'(k + 32'(phase_q == '0)), phase_q};
-    assign hist_parity[k] = slot_q[0] ^ 1'(k) ^ (phase_q == '0);
+    assign hist_parity[k] = count[0] ^ 1'(k) ^ (phase_q == '0);
     assign hist_open[k] = hist_q[k] && age <= HistAgeW'(ReleaseOffset);
+    assign hist_waiting[k] = hist_q[k] && age <= HistAgeW'(LatencyDefault);
   end
+
+  assign pending = hist_waiting != '0;
 
   // Count them for each parity
   always_comb begin
@@ -275,9 +312,14 @@ module topn_fv
   end
 
   logic unused_signals;
-  assign unused_signals = ^{header, busy, event_slot_q};
+  assign unused_signals = ^{header, event_slot_q};
 
   // Checks
+
+  // Keep the buffers in step across the wrap of the harness's slot count
+  if (CountW < $clog2(NumTopnBuffers) || CountW > SlotW) begin : g_bad_count
+    $error("topn_fv: a %0d-bit slot count does not hold the buffers", CountW);
+  end
 
   // The history is read as it stands after its shift at phase 0
   if (TokenPhase == '0 || ReleasePhase == '0) begin : g_bad_phase
@@ -310,7 +352,11 @@ module topn_fv
   // Helper invariants
   always_comb begin
     if (rst_ni) begin
+      assert (!pending || (busy_q && run_q));
+      assert (run_q || (!tvalid && waiting_count == '0 && !busy_q));
       assert (age_ok == '1);
+      assert (u_topn.u_pack.u_egress.due_q ==
+              (u_topn.u_pack.u_egress.overdue & u_topn.u_pack.u_egress.needed));
       assert (due_ok == '1);
       assert (open_ok == '1);
       assert (!u_topn.u_pack.u_egress.blocked);
@@ -319,19 +365,30 @@ module topn_fv
     end
   end
 
-  // Narrow the cover search to runs without a clear. This only shortens the
-  // search, because a state reached under more constraints is reachable
-  // without them. The stall task also leaves every event out, because the cut
-  // and drop rules do not read the list, and the record task gives candidates
-  // a pT only on the token's beat, so the sorter inserts two of them at most.
+  // Narrow the cover search to runs without a clear, with the timer started
+  // at once. This only shortens the search, because a state reached under
+  // more constraints is reachable without them. The record task gives
+  // candidates a pT only on the token's beat, so the sorter inserts two of
+  // them at most, and the other tasks leave every event out, because the cut
+  // and drop rules do not read the list.
 `ifdef COVER
   always_comb begin
     assume (!pipe_clear_i);
-`ifdef COVER_STALL
-    assume (!present_i);
-`else
+    assume (sync_i);
+`ifdef COVER_RECORD
     assume (token_now || (beat_data_i.lower.pt == '0 && beat_data_i.upper.pt == '0));
+`else
+    assume (!present_i);
 `endif
+  end
+`endif
+
+`ifdef COVER_RECORD
+  // Reach the trailer of a whole record with entries
+  always_comb begin
+    if (rst_ni) begin
+      cover (whole_sent);
+    end
   end
 `endif
 
@@ -343,12 +400,44 @@ module topn_fv
       cover (drop);
     end
   end
+`endif
 
-`else
-  // Reach the trailer of a whole record with entries
+`ifdef COVER_WRAP
+  // Stall the consumer from reset on, and reach a slot start whose count
+  // equals that of the record held on the bus, and a cut of that record by
+  // the slot
+  logic [SlotW-1:0] send_slot;
+  logic             held;
+
+  assign send_slot = u_topn.u_pack.u_egress.send_slot_q;
+  assign held = u_topn.u_pack.u_egress.out_valid_q && !u_topn.u_pack.u_egress.cut_q;
+
   always_comb begin
+    assume (!tready_i);
     if (rst_ni) begin
-      cover (whole_sent);
+      cover (held && slot_start && sched.slot == send_slot);
+      cover (cut && sched.slot == send_slot);
+    end
+  end
+`endif
+
+`ifdef COVER_RESTART
+  // Let the consumer take every beat, so that the block goes idle after the
+  // first record, and reach a start of the timer after it has stopped
+  logic stopped_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      stopped_q <= 1'b0;
+    end else if (stop) begin
+      stopped_q <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    assume (tready_i);
+    if (rst_ni) begin
+      cover (start && stopped_q);
     end
   end
 `endif
