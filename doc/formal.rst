@@ -54,6 +54,10 @@ below were measured on an 8-core machine that other jobs loaded heavily, with
 a load average of 20 to 28, each proof with its own make target
 (``make build/results/formal.NAME``) or one task at a time, so they are well
 above the times of an idle machine.
+On that machine ``make build/results/formal.out_pack`` took 292 s,
+``make build/results/formal.topn`` 461 s,
+``make build/results/formal.jet_cluster`` 267 s and
+``make build/results/formal.jet_iso`` 298 s.
 
 .. list-table::
    :header-rows: 1
