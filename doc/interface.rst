@@ -1254,8 +1254,10 @@ cycles after its release time:
   record's ``dropped_records`` and in ``RECORD_DROPS``.
 
 The check is made in every cycle from 124 cycles after the release on, and
-applies only once a later active slot that shares the record's storage has
-started. A record whose trailer is already on the bus is not cut. At most one
+applies only once a later active slot that shares the record's storage (slot
+s + 4, or s + 8 and so on when the slots between are not active) has started.
+It applies from the cycle after the phase 0 of that slot, which in normal
+operation is long before the 124 cycles have passed. A record whose trailer is already on the bus is not cut. At most one
 record is dropped per cycle, and an overdue record whose storage is needed is
 never started. A waiting record whose check applies in the cycle the previous
 trailer is accepted is therefore dropped.
@@ -1396,7 +1398,8 @@ time is never cut, which allows 126 - 18 = 108 stall cycles in a burst and
 64 - 18 = 46 stall cycles per slot in the long run. The check is made in every
 cycle from 126 cycles after the release time on, and applies only once a
 later active slot of the same parity (normally s + 2) has started, whether its
-event is locked, unlocked or lost. When a record has not finished then:
+event is locked, unlocked or lost. As for the record, it applies from the cycle
+after the phase 0 of that slot. When a record has not finished then:
 
 * a top-N record that has started is cut: the beat on the bus stays until it
   is accepted, then a trailer with ``truncated`` set, the CRC of the beats sent

@@ -106,11 +106,12 @@
     endfunction
 
     // First cycle of a stall check due at cycle due for slot s: once a later active slot that
-    // shares the storage (s + period, s + 2 * period, ...) has started. -1 while none has.
+    // shares the storage (s + period, s + 2 * period, ...) has started, from the cycle after its
+    // phase 0. -1 while none has.
     function longint stall_check_cycle(longint slot_number, longint due, int period);
       longint later = stall_check_owner(slot_number, period);
       if (later < 0) return -1;
-      return slot_start[later] > due ? slot_start[later] : due;
+      return slot_start[later] + 1 > due ? slot_start[later] + 1 : due;
     endfunction
 
     // First later active slot that shares the storage of slot s, or -1 while none has started

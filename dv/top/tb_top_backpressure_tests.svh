@@ -284,8 +284,9 @@
   };
 
   // Records and top-N records whose storage only the slot after a gap needs. Slot g is not
-  // active, so the record of slot g - 4 is checked from the start of slot g + 4 and the top-N
-  // record of slot g - 2 from 126 cycles after its release, once slot g + 2 has started.
+  // active, so the record of slot g - 4 is checked from the cycle after the start of slot g + 4
+  // and the top-N record of slot g - 2 from 126 cycles after its release, once slot g + 2 has
+  // started.
   task automatic stall_check_late_sequence();
     longint margin = 8 * SlotCycles - latency - StallBudget;
     int cuts = 0;
@@ -294,12 +295,12 @@
     int topn_drops = 0;
     for (int index = 0; index < LateGaps; index++) begin
       int gap = LateGapFirst + LateGapStep * index;
-      longint record_check = slot_start(gap + 4);
+      longint record_check = slot_start(gap + 4) + 1;
       longint topn_check = slot_start(gap - 2) + latency - TopnLead + TopnStallBudget;
       case (index)
         0: begin
           // Trailer on the bus at the later check, which keeps the record whole
-          stall_plan[gap-4] = BurstBudget + int'(margin) + 1;
+          stall_plan[gap-4] = BurstBudget + int'(margin) + 2;
           budget_expect[gap-4] = 0;
           topn_stall_plan[gap-2] = TopnStallBudget - TopnBeats + 2;
           topn_budget_expect[gap-2] = 1;
@@ -308,7 +309,7 @@
         1: begin
           // One cycle more cuts the record, and a long top-N burst cuts the record before the
           // gap's and drops that one
-          stall_plan[gap-4] = BurstBudget + int'(margin) + 2;
+          stall_plan[gap-4] = BurstBudget + int'(margin) + 3;
           budget_expect[gap-4] = 1;
           cuts++;
           topn_stall_plan[gap-3] = TopnStallBudget + SlotCycles + 2;
