@@ -917,12 +917,12 @@ bus.
      - 56 events, no random stalls. ``CTRL.enable`` is cleared in slot g - 1
        and set again in slot g for g = 12, 28 and 44, so slot g alone is not
        active while the records before it are owed. The record port stalls
-       73 cycles on slot 8, 74 on slot 24 and 194 on slot 39, and the top-N
+       74 cycles on slot 8, 75 on slot 24 and 194 on slot 39, and the top-N
        port 110 cycles on slot 10, 192 on slot 25 and 109 on slot 42
-     - The record of slot g - 4 is checked from the start of slot g + 4,
-       128 cycles after its release, and not at release + 124: a burst of 73
-       cycles stays whole with the trailer on the bus at that check, 74
-       cycles cut the record, and a record held behind a cut one past the
+     - The record of slot g - 4 is checked from the cycle after the start of
+       slot g + 4, 129 cycles after its release, and not at release + 124: a
+       burst of 74 cycles stays whole with the trailer on the bus at that
+       check, 75 cycles cut the record, and a record held behind a cut one past the
        check is dropped. The top-N record of slot g - 2 is checked 126
        cycles after its release once slot g + 2 has started: it is cut after
        110 cycles, dropped behind the cut record of slot g - 3, and whole
@@ -1743,9 +1743,12 @@ engines and what they leave out.
    * - ``formal/out_pack``
      - With a consumer that is always ready, each release sends 56 beats with
        one ``tlast`` handshake (the record RAMs are replaced by a stub). With a
-       stalling consumer, the open count of a label agrees with the store's
-       owner slot wherever a cut or a drop is decided, and a cut and a drop are
-       reached
+       stalling consumer and a slot timer that stops and starts again, at a
+       16-bit and a 2-bit slot count, each release leaves as one record or one
+       drop, each open count equals the started active slots of its label not
+       yet released and agrees with the owner tags where a cut or a drop is
+       decided, and a cut, a drop, a wrap of the slot count under stall and a
+       restart are reached
    * - ``formal/event_align``
      - One token per read-out; while locked, each token's number is the
        previous one's plus the slot difference (no event number lost or
@@ -1756,12 +1759,21 @@ engines and what they leave out.
        local track sums the exact sum of its candidates whose ``vertex`` bit is
        set, and the local HT sums equal those given with the event's jets
    * - ``formal/jet_cluster``
-     - No candidate slot is claimed by two jets, and every jet holds its own
-       seed (at four capture entries)
+     - No candidate slot is claimed by two jets, every jet holds its own
+       seed, the seed is the unclaimed entry with the highest pT at least
+       ``JET_SEED_PT`` (ties to the lower slot), and the cone test's clamped
+       distance terms and member rule hold (at four capture entries)
+   * - ``formal/jet_iso``
+     - The isolation seeds are the first of each kind up to its quota in slot
+       order, every request issues in its cycle of the schedule and at no
+       other, no stage takes two requests in a cycle, and no isolation mask
+       reaches a jet's members, the claims or the px, py and count trees (at
+       eight capture entries)
    * - ``formal/topn``
      - Each top-N release leaves as exactly one record or one drop, with the
-       clear and the consumer's ready free, and no record is longer than 18
-       beats
+       clear and the consumer's ready free and a slot timer that stops and
+       starts again, at a 16-bit and a 2-bit slot count, and no record is
+       longer than 18 beats
 
 Mutants
 =======
