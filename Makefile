@@ -31,13 +31,18 @@ UNIT_SEED2_RESULTS := $(UNIT_ORDER:%=$(BUILD)/results/unit.%.sim4.s2)
 # Verilator build jobs of a bench built outside make -j, 0 for one per core.
 # Under make -j the builds share make's job slots instead.
 export BUILD_JOBS ?= 0
+
+# Wall-clock guard of each test run, in seconds. The testbenches end every run
+# by their own cycle watchdogs, so the guard only catches a hang and is set
+# far above the longest run on a loaded machine.
+export TEST_TIME_LIMIT ?= 3600
 BENCH_BUILD := dv/build_bench.sh dv/scripts/coverage.vlt
 
 SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 FORMAT := verible-verilog-format --flagfile=.verible-format
 
 .PHONY: help check-tools lint lint-sim lint-pnr lint-waivers test format format-check clean \
-	coverage formal mutants throughput FORCE
+	coverage formal mutants checks throughput FORCE
 
 help:
 	@echo "Targets: lint test elab sim4 UNIT=name formal coverage mutants throughput synth pnr eq gls format format-check check-tools clean"
@@ -112,11 +117,30 @@ format-check:
 	exit $$status
 
 # Run the planted faults of dv/mutants.tsv, each in its own copy of the design
+# and each as a make job, so that the runs share the job slots of make test
+# and make formal. The mutants of the slowest unit tests start first.
 MUTANT_DIR ?= $(BUILD)/mutants
+MUTANT_TABLE := dv/mutants.tsv
+MUTANT_ROWS := $(shell awk -F '\t' '!/^\#/ && NF == 7 && $$1 != "id" { print $$1 ":" $$7 }' \
+	$(MUTANT_TABLE))
+MUTANT_SLOW := ym_ctrl ym_topn ym_jet_cluster ym_sum_tree ym_out_pack
+MUTANT_IDS ?= $(foreach test,$(MUTANT_SLOW),$(patsubst %:$(test),%,$(filter %:$(test),$(MUTANT_ROWS)))) \
+	$(foreach row,$(MUTANT_ROWS),$(if $(filter $(MUTANT_SLOW),$(lastword $(subst :, ,$(row)))),,$(firstword $(subst :, ,$(row)))))
+MUTANT_TESTS := $(sort $(foreach id,$(MUTANT_IDS),$(lastword $(subst :, ,$(filter $(id):%,$(MUTANT_ROWS))))))
+MUTANT_RUN := scripts/mutants/run.py --table $(MUTANT_TABLE) --work $(MUTANT_DIR)
 
-mutants:
-	scripts/mutants/run.py --table dv/mutants.tsv --results dv/mutants_results.tsv \
-	  --work $(MUTANT_DIR)
+mutants: $(MUTANT_IDS:%=$(MUTANT_DIR)/mutant.%.outcome) $(MUTANT_TESTS:%=$(MUTANT_DIR)/base.%.outcome)
+	@$(if $(MUTANT_IDS),,echo "no mutants found" >&2; exit 1;) \
+	$(MUTANT_RUN) report --results dv/mutants_results.tsv \
+	  $(if $(filter command line,$(origin MUTANT_IDS)),$(MUTANT_IDS))
+
+$(MUTANT_DIR)/mutant.%.outcome: FORCE
+	@$(MUTANT_RUN) mutant $*
+
+# The unmutated test is judged from its run in make test, on the same seed and
+# inputs, so under make test mutants or make checks it waits for that run
+$(MUTANT_DIR)/base.%.outcome: FORCE | $(if $(filter test checks,$(MAKECMDGOALS)),$(BUILD)/results/unit.%.verilator)
+	@$(MUTANT_RUN) baseline $* --reuse $(BUILD)/results/unit.$*.verilator
 
 # Line, branch and cover point coverage of every unit and top-level test
 coverage:
@@ -141,6 +165,16 @@ $(BUILD)/results/formal.%: FORCE
 	echo $$result >$@; \
 	printf '%s  formal %-14s %4ds  (log %s)\n' $$result $* $$((SECONDS - start)) $$log; \
 	if [[ $$result == FAIL ]]; then grep -E 'summary: |ERROR' $$log | tail -n 8 | sed 's/^/      | /'; fi
+
+# The tests, the proofs and the mutants under one job server, so that every
+# Verilator build, proof task and run takes its slots from the same -j. The
+# benches, the longest runs, the proofs and the mutants of the slowest unit
+# tests start first.
+CHECKS_FIRST = $(TEST_BENCHES) $(SLOW_RUNS) $(PROOFS:%=$(BUILD)/results/formal.%) \
+	$(patsubst %,$(MUTANT_DIR)/mutant.%.outcome,$(wordlist 1,8,$(MUTANT_IDS)))
+
+checks: $(CHECKS_FIRST) test formal mutants
+	@echo "checks: make test, formal and mutants ended"
 
 clean:
 	rm -rf $(BUILD)

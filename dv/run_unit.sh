@@ -8,6 +8,25 @@
 
 set -uo pipefail
 
+# Print a digest of what a run reads: the RTL, the unit's own folder, these
+# scripts and the seed. A result whose digest matches can stand for a new run.
+inputs() {
+  local unit=$1
+  local seed=$2
+  {
+    echo "seed $seed"
+    find rtl "dv/units/$unit" -type f ! -path '*/__pycache__/*' -print0 | sort -z |
+      xargs -0 sha256sum
+    sha256sum dv/run_unit.sh dv/build_bench.sh dv/scripts/coverage.vlt
+  } | sha256sum | cut -d ' ' -f 1
+}
+
+if [[ ${1:-} == --inputs ]]; then
+  [[ -d dv/units/${2:?unit name} ]] || { echo "no unit ${2}" >&2; exit 1; }
+  inputs "$2" "${3:-1}"
+  exit 0
+fi
+
 unit=${1:?unit name}
 simulator=${2:?simulator}
 result=${3:?result file}
@@ -22,11 +41,12 @@ if [[ $seed != 1 ]]; then
 fi
 label=$simulator$suffix
 log=$work_dir/$label.log
-time_limit=${TEST_TIME_LIMIT:-900}
+time_limit=${TEST_TIME_LIMIT:-3600}
 start=$SECONDS
 
 mkdir -p "$work_dir" "$(dirname "$result")"
-rm -f "$result"
+rm -f "$result" "$result.inputs"
+inputs "$unit" "$seed" >"$result.inputs.new"
 : >"$log"
 
 # Report the outcome and keep it for the summary. Exit 0 even on a failure so
@@ -36,6 +56,7 @@ finish() {
   local reason=${2:-}
   local seconds=$((SECONDS - start))
   echo "$outcome" >"$result"
+  mv -f "$result.inputs.new" "$result.inputs"
   if [[ $outcome == PASS ]]; then
     printf 'PASS  %-22s %-12s %4ds\n' "$unit" "$label" "$seconds"
   else

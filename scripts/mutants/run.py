@@ -1,8 +1,7 @@
 #!/usr/bin/env python3
-"""Run every mutant of the table against its unit test"""
+"""Run the mutants of the table against their unit tests, one step at a time"""
 
 import argparse
-import concurrent.futures
 import os
 import re
 import shutil
@@ -108,8 +107,11 @@ def run_test(folder, test, time_limit, build_jobs):
     reason = runner.stdout.splitlines()[0] if runner.stdout else ""
     if "build failed" in reason:
         return "does not build", first_error(log), seconds
+
+    # The guard only catches a hang, and the cycle watchdog of the testbench
+    # decides every normal run, so a run stopped by the guard is no kill
     if "run exited with 124" in reason:
-        return "timeout", f"no end within {time_limit} s", seconds
+        return "not judged", f"hang guard, no end within {time_limit} s", seconds
     if "run exited" not in reason and "no PASS" not in reason:
         return "not judged", reason.strip()[:160], seconds
     evidence = first_evidence(log.split(REPORT, 1)[-1])
@@ -132,73 +134,110 @@ def first_evidence(log):
     return ""
 
 
-def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
-    parser.add_argument("ids", nargs="*")
-    parser.add_argument("--table", default="dv/mutants.tsv")
-    parser.add_argument("--results", default="dv/mutants_results.tsv")
-    parser.add_argument("--survivors", default="dv/mutants_survivors.tsv")
-    parser.add_argument("--work", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
-    parser.add_argument("--build-jobs", type=int, default=2)
-    parser.add_argument("--time-limit", type=int, default=900)
-    args = parser.parse_args()
+def write_outcome(path, outcome, seconds, evidence):
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("\t".join([outcome, str(seconds), evidence]) + "\n")
 
-    root = Path.cwd()
-    work = (root / args.work).resolve()
-    rows = read_table(Path(args.table))
-    survivors = read_survivors(Path(args.survivors))
-    if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids]
+
+def read_outcome(path):
+    """Return (outcome, seconds, evidence), or None when the run left no outcome."""
+    if not path.exists():
+        return None
+    fields = path.read_text().rstrip("\n").split("\t")
+    if len(fields) != 3 or not fields[1].isdigit():
+        return None
+    return fields[0], int(fields[1]), fields[2]
+
+
+def unit_inputs(root, test):
+    """Digest of everything that the Verilator run of seed 1 of a unit test reads."""
+    runner = subprocess.run(["dv/run_unit.sh", "--inputs", test], cwd=root, capture_output=True,
+                            text=True, check=False)
+    digest = runner.stdout.strip()
+    if runner.returncode != 0 or not digest:
+        sys.exit(f"mutants: cannot take the input digest of {test}: {runner.stderr.strip()}")
+    return digest
+
+
+def run_mutant(args, root, work):
+    """Plant one fault in its own copy of the design and run its unit test."""
+    rows = [row for row in read_table(Path(args.table)) if row["id"] == args.name]
     if not rows:
-        sys.exit("mutants: no rows to run")
-    unknown = set(survivors) - {row["id"] for row in read_table(Path(args.table))}
+        sys.exit(f"mutants: {args.name} is not in {args.table}")
+    row = rows[0]
+    outcome_path = work / f"mutant.{row['id']}.outcome"
+    outcome_path.unlink(missing_ok=True)
+    folder = work / row["id"]
+    make_copy(root, folder)
+    note = apply_mutant(folder, row)
+    if note is None:
+        write_outcome(outcome_path, "line gone", 0, "the old text is not in the file")
+        print(f"mutants: {row['id']} line gone", flush=True)
+        return 0
+    outcome, evidence, seconds = run_test(folder, row["test"], args.time_limit, args.build_jobs)
+    if note:
+        evidence = f"{note}; {evidence}" if evidence else note
+    write_outcome(outcome_path, outcome, seconds, evidence)
+    print(f"mutants: {row['id']} {outcome} in {seconds} s {evidence}", flush=True)
+    return 0
+
+
+def run_baseline(args, root, work):
+    """Judge the unmutated test, from the result of make test when its inputs match."""
+    outcome_path = work / f"base.{args.name}.outcome"
+    outcome_path.unlink(missing_ok=True)
+    if args.reuse:
+        result = Path(args.reuse)
+        stamp = Path(f"{args.reuse}.inputs")
+        if result.exists() and stamp.exists():
+            if stamp.read_text().strip() == unit_inputs(root, args.name):
+                passed = result.read_text().strip() == "PASS"
+                outcome = "survived" if passed else "FAIL"
+                write_outcome(outcome_path, outcome, 0, f"result of make test ({result})")
+                state = "passes" if passed else "FAILS"
+                print(f"mutants: unmutated {args.name} {state} in make test, not run again",
+                      flush=True)
+                return 0
+            print(f"mutants: {result} is from other inputs, running unmutated {args.name}",
+                  flush=True)
+    folder = work / f"base.{args.name}"
+    make_copy(root, folder)
+    outcome, evidence, seconds = run_test(folder, args.name, args.time_limit, args.build_jobs)
+    write_outcome(outcome_path, outcome, seconds, evidence)
+    state = "passes" if outcome == "survived" else f"FAILS ({outcome}: {evidence})"
+    print(f"mutants: unmutated {args.name} {state} in {seconds} s", flush=True)
+    return 0
+
+
+def report(args, work):
+    """Judge every mutant against its unmutated test and write the table."""
+    table = read_table(Path(args.table))
+    survivors = read_survivors(Path(args.survivors))
+    rows = [row for row in table if not args.ids or row["id"] in args.ids]
+    if not rows:
+        sys.exit("mutants: no rows to report")
+    unknown = set(survivors) - {row["id"] for row in table}
     if unknown:
         sys.exit(f"mutants: {args.survivors} names rows that are not in the table: "
                  f"{' '.join(sorted(unknown))}")
-    tests = sorted({row["test"] for row in rows})
-    print(f"mutants: {len(rows)} mutants against {len(tests)} unit tests, {args.jobs} at a time")
 
-    # Copy the design once for the unmutated tests and once for each mutant
-    base = work / "base"
-    make_copy(root, base)
-    notes = {}
-    for row in rows:
-        folder = work / row["id"]
-        make_copy(root, folder)
-        notes[row["id"]] = apply_mutant(folder, row)
-
-    # Run the unmutated tests and the mutants in one pool
+    # An unmutated test that left no outcome counts as failing
     baseline = {}
-    outcomes = {}
-    started = time.monotonic()
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {}
-        for test in tests:
-            futures[pool.submit(run_test, base, test, args.time_limit, args.build_jobs)] = ("base",
-                                                                                            test)
-        for row in rows:
-            if notes[row["id"]] is None:
-                outcomes[row["id"]] = ("line gone", "the old text is not in the file", 0)
-                print(f"mutants: {row['id']} line gone")
-                continue
-            futures[pool.submit(run_test, work / row["id"], row["test"], args.time_limit,
-                                args.build_jobs)] = ("mutant", row["id"])
-        for future in concurrent.futures.as_completed(futures):
-            kind, name = futures[future]
-            outcome, evidence, seconds = future.result()
-            if kind == "base":
-                baseline[name] = outcome == "survived"
-                state = "passes" if baseline[name] else f"FAILS ({outcome}: {evidence})"
-                print(f"mutants: unmutated {name} {state} in {seconds} s")
-            else:
-                outcomes[name] = (outcome, evidence, seconds)
-                print(f"mutants: {name} {outcome} in {seconds} s {evidence}")
+    for test in sorted({row["test"] for row in rows}):
+        outcome = read_outcome(work / f"base.{test}.outcome")
+        baseline[test] = outcome is not None and outcome[0] == "survived"
+        if outcome is None:
+            print(f"mutants: unmutated {test} left no outcome")
 
     # Judge each mutant against a passing unmutated test only
+    outcomes = {}
     for row in rows:
-        if outcomes[row["id"]][0] != "line gone" and not baseline[row["test"]]:
-            outcomes[row["id"]] = ("not judged", f"unmutated {row['test']} fails", 0)
+        outcome = read_outcome(work / f"mutant.{row['id']}.outcome")
+        if outcome is None:
+            outcome = ("not judged", 0, "the run left no outcome")
+        elif outcome[0] != "line gone" and not baseline[row["test"]]:
+            outcome = ("not judged", outcome[1], f"unmutated {row['test']} fails")
+        outcomes[row["id"]] = outcome
 
     # Write the results
     results = Path(args.results)
@@ -206,10 +245,7 @@ def main():
         out.write(RESULT_HEADER + "\n")
         out.write("\t".join(RESULT_COLUMNS) + "\n")
         for row in rows:
-            outcome, evidence, seconds = outcomes[row["id"]]
-            note = notes[row["id"]]
-            if note:
-                evidence = f"{note}; {evidence}" if evidence else note
+            outcome, seconds, evidence = outcomes[row["id"]]
             if outcome == "survived" and row["id"] in survivors:
                 outcome = f"survived, {survivors[row['id']][0]}"
             out.write("\t".join([row["id"], row["file"], row["line"], row["class"], row["test"],
@@ -219,23 +255,51 @@ def main():
     killed = [row["id"] for row in rows if outcomes[row["id"]][0] == "killed"]
     accepted = [row["id"] for row in rows
                 if outcomes[row["id"]][0] == "survived" and row["id"] in survivors]
-    leave = [row["id"] for row in rows
-             if outcomes[row["id"]][0] in ("does not build", "line gone")]
     failed = [row["id"] for row in rows if row["id"] not in killed + accepted]
-    minutes = (time.monotonic() - started) / 60
-    print(f"mutants: results in {results}, {minutes:.1f} minutes")
+    print(f"mutants: results in {results}")
     for name in accepted:
         status, reason = survivors[name]
         print(f"mutants: {name} survives, {status}: {reason}")
-    for name in leave:
-        print(f"mutants: {name} {outcomes[name][0]}, so its row leaves the table")
     for name in failed:
-        if name not in leave:
-            print(f"mutants: {name} {outcomes[name][0]}")
-    if not all(baseline.values()):
-        print("mutants: some unmutated tests fail")
-    print(f"{len(killed)} passed, {len(failed)} failed")
-    return 0 if not failed and all(baseline.values()) else 1
+        outcome, _, evidence = outcomes[name]
+        if outcome in ("does not build", "line gone"):
+            print(f"mutants: {name} {outcome}, so its row leaves the table")
+        else:
+            print(f"mutants: {name} {outcome} {evidence}".rstrip())
+    failing = [test for test, passed in baseline.items() if not passed]
+    if failing:
+        print(f"mutants: unmutated tests fail: {' '.join(failing)}")
+    print(f"mutants: {len(rows)} mutants, {len(killed)} killed, {len(accepted)} accepted "
+          f"survivors, {len(failed)} failed")
+    return 0 if not failed and not failing else 1
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser.add_argument("--table", default="dv/mutants.tsv")
+    parser.add_argument("--survivors", default="dv/mutants_survivors.tsv")
+    parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--build-jobs", type=int, default=2)
+    parser.add_argument("--time-limit", type=int, default=3600,
+                        help="wall-clock guard against a hang, in seconds")
+    steps = parser.add_subparsers(dest="step", required=True)
+    mutant = steps.add_parser("mutant", help="run one mutant")
+    mutant.add_argument("name")
+    base = steps.add_parser("baseline", help="judge one unmutated unit test")
+    base.add_argument("name")
+    base.add_argument("--reuse", help="result of the same test in make test")
+    summary = steps.add_parser("report", help="judge the outcomes and write the table")
+    summary.add_argument("ids", nargs="*")
+    summary.add_argument("--results", default="dv/mutants_results.tsv")
+    args = parser.parse_args()
+
+    root = Path.cwd()
+    work = (root / args.work).resolve()
+    if args.step == "mutant":
+        return run_mutant(args, root, work)
+    if args.step == "baseline":
+        return run_baseline(args, root, work)
+    return report(args, work)
 
 
 if __name__ == "__main__":
