@@ -27,18 +27,22 @@ chain-build: $(CHAIN_BIN)
 # copy can leave the top older than the block, which then rebuilds without end. So the conversion
 # runs as one serial step on a fresh folder, without the outer make's jobs, and only the C++
 # compile runs in parallel, in the outer make's job slots when it has them. A lock keeps a second
-# make from clearing the folder during a build.
+# make from clearing the folder during a build. The bench has its own main loop, which writes the
+# coverage data before the members' final processes delete their models.
+CHAIN_MAIN := dv/chain/tb_chain_main.cpp
+CHAIN_COVERAGE := --coverage-line --coverage-user dv/scripts/coverage.vlt
 CHAIN_JOBS = $(if $(filter 0,$(BUILD_JOBS)),$(shell nproc),$(BUILD_JOBS))
 CHAIN_SERIAL = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL
 
 $(CHAIN_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(CHAIN_DV_FILES) \
-  dv/chain/tb_chain.vlt
+  dv/chain/tb_chain.vlt $(CHAIN_MAIN) dv/scripts/coverage.vlt
 	@mkdir -p $(CHAIN_BUILD); exec 9>$(CHAIN_OBJ).lock; flock 9; \
 	rm -rf $(CHAIN_OBJ); echo "BUILD tb_chain"; \
 	flags=$${MAKEFLAGS:-}; jobs="-j $(CHAIN_JOBS)"; \
 	if [[ $$flags == *jobserver-auth* ]]; then jobs=; fi; \
-	{ $(CHAIN_SERIAL) verilator --cc --exe --main --hierarchical --timing --assert -Wno-fatal \
-	    -Wno-lint -Wno-style --top-module tb_chain dv/chain/tb_chain.vlt -f rtl/ym_sim.f \
+	{ $(CHAIN_SERIAL) verilator --cc --exe $(abspath $(CHAIN_MAIN)) --hierarchical --timing --assert \
+	    -Wno-fatal -Wno-lint -Wno-style $(CHAIN_COVERAGE) --top-module tb_chain \
+	    dv/chain/tb_chain.vlt -f rtl/ym_sim.f \
 	    $(CHAIN_DV_FILES) -Mdir $(CHAIN_OBJ) && \
 	  MAKEFLAGS="$${flags%% -- *}" make -C $(CHAIN_OBJ) -f Vtb_chain.mk $$jobs OPT_FAST=-O1; } \
 	  >$(CHAIN_BUILD)/build.log 2>&1 || { tail -n 30 $(CHAIN_BUILD)/build.log; exit 1; }

@@ -18,6 +18,7 @@ TEST_PLAN = Path("doc/verification.rst")
 # Where the test runners leave the data of each Verilator run
 UNIT_WORK = Path("build/units")
 TOP_WORK = Path("build/top/verilator")
+CHAIN_WORK = Path("build/chain/verilator")
 
 # Files that no test reads, so that editing them leaves the data of the last
 # make test valid
@@ -65,13 +66,14 @@ class Test:
         return self.result.read_text().strip() if self.result.exists() else ""
 
 
-def top_tests():
-    fragment = Path("dv/top/tests.mk")
+def make_tests(fragment, names, seeds, kind):
+    """Read a test list and check that each test has its seed."""
+    fragment = Path(fragment)
     if not fragment.exists():
-        raise SystemExit(f"coverage: {fragment} not found, so the top-level tests cannot run")
+        raise SystemExit(f"coverage: {fragment} not found, so the {kind} tests cannot run")
     recipe = (
         "coverage-settings: ; "
-        "$(foreach test,$(TOP_TESTS),$(info test $(test) $(TOP_SEED_$(test))))@:"
+        f"$(foreach test,$({names}),$(info test $(test) $({seeds}$(test))))@:"
     )
     command = ["make", "-s", "--no-print-directory", "-f", str(fragment), "--eval", recipe]
     result = subprocess.run([*command, "coverage-settings"], capture_output=True, text=True)
@@ -82,10 +84,10 @@ def top_tests():
         words = line.split()
         if words[:1] == ["test"]:
             if len(words) != 3:
-                raise SystemExit(f"coverage: top-level test {words[1]} has no seed in {fragment}")
+                raise SystemExit(f"coverage: {kind} test {words[1]} has no seed in {fragment}")
             tests.append(words[1])
     if not tests:
-        raise SystemExit(f"coverage: {fragment} lists no top-level tests")
+        raise SystemExit(f"coverage: {fragment} lists no {kind} tests")
     return tests
 
 
@@ -95,9 +97,13 @@ def list_tests(results):
         Test(unit, results / f"unit.{unit}.verilator", UNIT_WORK / unit / "coverage.dat")
         for unit in units
     ]
-    for name in top_tests():
+    for name in make_tests("dv/top/tests.mk", "TOP_TESTS", "TOP_SEED_", "top-level"):
         tests.append(
             Test(f"top {name}", results / f"top.{name}.verilator", TOP_WORK / f"{name}.dat")
+        )
+    for name in make_tests("dv/chain/chain.mk", "CHAIN_TESTS", "CHAIN_SEED_", "chain"):
+        tests.append(
+            Test(f"chain {name}", results / f"chain.{name}.verilator", CHAIN_WORK / f"{name}.dat")
         )
     return units, tests
 
@@ -629,7 +635,9 @@ def main():
     if not args.report_only:
         results.unlink(missing_ok=True)
         units, tests = list_tests(Path(args.tests) / "results")
-        say(f"coverage: {len(units)} unit and {len(tests) - len(units)} top-level tests")
+        chain = sum(1 for test in tests if test.name.startswith("chain "))
+        say(f"coverage: {len(units)} unit, {len(tests) - len(units) - chain} top-level and "
+            f"{chain} chain tests")
 
         # Run the tests that make test left without current data
         newest = newest_input()

@@ -70,8 +70,8 @@ finish() {
 plusargs+=("+test=$test_name" "+dump=$dump" "+topn_seed=$((seed + 1000))")
 case $simulator in
   verilator)
-    # Only the full-configuration bench counts coverage
-    if [[ $top == tb_top ]]; then
+    # The full-configuration and chain benches count coverage
+    if [[ $top == tb_top || $top == tb_chain ]]; then
       plusargs+=("+verilator+coverage+file+$data")
     fi
     if [[ $test_name == random_init ]]; then
