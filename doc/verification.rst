@@ -1795,33 +1795,52 @@ and ``TOPN_DROPS`` counters carry no operator of the list, so no fault can be
 drawn on them. Rows whose line was later removed from the RTL left the table,
 so it now holds 63 faults, 33 in control logic and 30 in the datapath.
 
-``make mutants`` runs ``scripts/mutants/run.py``, which applies each mutant to
-its own copy of the design under ``build/mutants`` and runs the unit test
-named in the table. A mutant is killed when its test fails with a check, an
-assertion or the cycle watchdog; a build error or a time-out is no kill.
-Survivors that are proved equivalent to the design, or waived with a reason
-(two at most), are listed in ``dv/mutants_survivors.tsv``, and the target
-fails on any other survivor. The outcomes are in ``dv/mutants_results.tsv``.
-The rows of M01 to M69 come from the last run of ``make mutants``, and those of
-M70 to M73 from a run of these four rows alone
-(``scripts/mutants/run.py M70 M71 M72 M73``), as its comment line says.
+``make mutants`` makes one job of each mutant. The job copies the design to
+its own folder under ``build/mutants``, applies the fault with
+``scripts/mutants/run.py`` and runs the unit test named in the table on seed 1.
+A mutant is killed when its test fails with a check, an assertion or the cycle
+watchdog of the testbench. A build error is no kill. Each run also has a
+wall-clock guard of one hour, far above the few minutes that the slowest unit
+test takes on a loaded machine, which only catches a hang. A run stopped by the
+guard is marked not judged and fails the target. You can run a few mutants
+with ``make mutants MUTANT_IDS="M05 M30"``.
+
+A mutant is judged only against a passing run of its unmutated test. When
+``make test`` ran that test in the same make (``make checks``, or ``make test
+mutants``), the mutant flow takes its result instead of running it again.
+``dv/run_unit.sh`` stores beside each result a digest of the RTL, the unit's
+folder, the run scripts and the seed, and a result is taken only when its
+digest equals that of the current files. Otherwise the unmutated test runs
+in a copy of its own. Survivors that are proved equivalent to the design, or
+waived with a reason (two at most), are listed in
+``dv/mutants_survivors.tsv``, and the target fails on any other survivor and
+on any mutant that is not judged. The outcomes are in ``dv/mutants_results.tsv``.
 
 Coverage
 ========
 
-The Verilator builds of the unit tests and of the full-configuration
-top-level bench count lines, branches and cover points, so each Verilator run
-of these tests in ``make test`` leaves its coverage data beside its log
-(``build/units/<unit>/coverage.dat`` and ``build/top/verilator/<test>.dat``).
-The data of a Verilator run of seed 2 (``coverage.s2.dat``) is not merged.
-``make coverage`` merges the data of the passing runs in ``build/coverage``
-and reports on the files of ``rtl/``. A test whose data is missing, or older
-than a file of ``rtl/`` or ``dv/``, is first run again through make, so
-``make coverage`` also works on its own. Testbenches and macro models are not
-measured (``dv/scripts/coverage.vlt``). The target fails when lines or
-branches of the RTL as a whole fall below 90% after exclusions, when a test
-fails, when a cover point is never hit, or when a cover point named in this
-plan exists nowhere. Data of a failing test is not merged.
+The Verilator builds of the unit tests, of the full-configuration top-level
+bench and of the chain bench count lines, branches and cover points, so each
+Verilator run of these tests in ``make test`` leaves its coverage data beside
+its log (``build/units/<unit>/coverage.dat``, ``build/top/verilator/<test>.dat``
+and ``build/chain/verilator/<test>.dat``). The data of a Verilator run of seed
+2 (``coverage.s2.dat``) is not merged. ``make coverage`` merges the data of the
+passing runs in ``build/coverage`` and reports on the files of ``rtl/``. A
+test whose data is missing, or older than a file of ``rtl/`` or ``dv/``, is
+first run again through make, so ``make coverage`` also works on its own.
+Testbenches and macro models are not measured (``dv/scripts/coverage.vlt``).
+The target fails when lines or branches of the RTL as a whole fall below 90%
+after exclusions, when a test fails, when a cover point is never hit, or when
+a cover point named in this plan exists nowhere. Data of a failing test is not
+merged.
+
+The chain bench builds the member that its eight instances share as one
+hierarchical block. The final process of such a block deletes its model, and
+with it the counters that the coverage data point to, so the bench has its own
+main loop (``dv/chain/tb_chain_main.cpp``) that writes the data before the
+final processes run. The main loop that Verilator generates writes them after,
+which crashed every chain run with coverage on. The counts of the eight
+instances are merged by source line.
 
 A line counts as covered when a statement block that contains it ran. Every
 side of an ``if``, every ``case`` item and both sides of ``?:`` count as
@@ -1836,11 +1855,33 @@ elaboration, assertion checkers, unreachable defaults, and files that no test
 compiles. ``python3 dv/scripts/coverage.py --report-only`` reports the last
 run again.
 
+Continuous integration
+======================
+
+``.ci/run`` installs the packages that the checks need, checks that every
+tool is found, and runs the checks from an empty home folder with ``-j`` of
+all cores. It runs ``make lint elab`` first and then ``make checks``, which
+holds ``make test``, ``make formal`` and ``make mutants`` in one make. Every
+Verilator build, proof task, test run and mutant run takes its slots from the
+job server of that one make, so the checks never hold more jobs than there
+are cores. The benches, the two runs that take minutes, the proofs and the
+first mutants of the slowest unit tests start first. ``make coverage`` runs
+last and merges the data that ``make test`` left.
+
+``.ci/run`` judges each of the three targets by its own count line
+(``N passed, N failed``, ``formal: N passed, N failed`` and ``mutants: ...
+N failed``) and fails when a count shows a failure, when a target printed no
+count, or when any make fails. The test count is repeated as the last line.
+A wall-clock guard of one hour on each test run (``TEST_TIME_LIMIT``) only
+catches a hang, and a run that reaches it fails. The testbenches end every
+other run by their own cycle watchdogs.
+
 Not tested or not built
 =======================
 
 * The reduced configuration runs ten of the top-level tests, not all of
-  them. The chain and reduced tests are not part of ``make coverage``.
+  them. The reduced tests are not part of ``make coverage``, because their
+  bench is built without coverage.
 * ``COUNTER_CLEAR`` is exercised in ``ym_ctrl`` and ``ym_top_regs``, and
   ``DROPS`` is compared per link, and per reason only for ``STALE``, at the
   top level. The watchdog tests run in the full configuration at chain
