@@ -8,15 +8,18 @@
 
 set -uo pipefail
 
-# Print a digest of what a run reads: the RTL, the unit's own folder, these
-# scripts and the seed. A result whose digest matches can stand for a new run.
+# Print a digest of what a run reads: the RTL, the unit's own folder, the
+# parts that the unit tests share, these scripts and the seed. A result whose
+# digest matches can stand for a new run.
 inputs() {
   local unit=$1
   local seed=$2
   {
     echo "seed $seed"
-    find rtl "dv/units/$unit" -type f ! -path '*/__pycache__/*' -print0 | sort -z |
-      xargs -0 sha256sum
+    {
+      find rtl "dv/units/$unit" -type f ! -path '*/__pycache__/*' -print0
+      find dv/units -maxdepth 1 -type f -print0
+    } | sort -z | xargs -0 sha256sum
     sha256sum dv/run_unit.sh dv/build_bench.sh dv/scripts/coverage.vlt
   } | sha256sum | cut -d ' ' -f 1
 }
