@@ -31,12 +31,12 @@ UNIT_SEED2_RESULTS := $(UNIT_ORDER:%=$(BUILD)/results/unit.%.sim4.s2)
 # Verilator build jobs of a bench built outside make -j, 0 for one per core.
 # Under make -j the builds share make's job slots instead.
 export BUILD_JOBS ?= 0
+BENCH_BUILD := dv/build_bench.sh dv/scripts/coverage.vlt
 
 # Wall-clock guard of each test run, in seconds. The testbenches end every run
 # by their own cycle watchdogs, so the guard only catches a hang and is set
 # far above the longest run on a loaded machine.
 export TEST_TIME_LIMIT ?= 3600
-BENCH_BUILD := dv/build_bench.sh dv/scripts/coverage.vlt
 
 SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 FORMAT := verible-verilog-format --flagfile=.verible-format
@@ -45,7 +45,7 @@ FORMAT := verible-verilog-format --flagfile=.verible-format
 	coverage formal mutants checks throughput FORCE
 
 help:
-	@echo "Targets: lint test elab sim4 UNIT=name formal coverage mutants throughput synth pnr eq gls format format-check check-tools clean"
+	@echo "Targets: lint test checks elab sim4 UNIT=name formal coverage mutants throughput synth pnr eq gls format format-check check-tools clean"
 
 include tools/tools.mk
 include dv/top/tests.mk
@@ -142,7 +142,7 @@ $(MUTANT_DIR)/mutant.%.outcome: FORCE
 $(MUTANT_DIR)/base.%.outcome: FORCE | $(if $(filter test checks,$(MAKECMDGOALS)),$(BUILD)/results/unit.%.verilator)
 	@$(MUTANT_RUN) baseline $* --reuse $(BUILD)/results/unit.$*.verilator
 
-# Line, branch and cover point coverage of every unit and top-level test
+# Line, branch and cover point coverage of every unit, top-level and chain test
 coverage:
 	python3 dv/scripts/coverage.py --build $(BUILD)/coverage --tests $(BUILD)
 
