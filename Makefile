@@ -176,6 +176,16 @@ CHECKS_FIRST = $(TEST_BENCHES) $(SLOW_RUNS) $(PROOFS:%=$(BUILD)/results/formal.%
 checks: $(CHECKS_FIRST) test formal mutants
 	@echo "checks: make test, formal and mutants ended"
 
+# Hold the other runs until the benches are built. Make starts its jobs in the
+# order of one pass over the prerequisites and takes up a target whose
+# prerequisites were still building only on its next pass, so without the hold
+# the two longest runs started behind all the other tests.
+ifneq ($(filter checks,$(MAKECMDGOALS)),)
+$(filter-out $(SLOW_RUNS),$(TEST_RESULTS)) \
+$(patsubst %,$(MUTANT_DIR)/mutant.%.outcome,$(wordlist 9,$(words $(MUTANT_IDS)),$(MUTANT_IDS))): \
+  | $(TEST_BENCHES)
+endif
+
 clean:
 	rm -rf $(BUILD)
 

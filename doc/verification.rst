@@ -1864,9 +1864,14 @@ all cores. It runs ``make lint elab`` first and then ``make checks``, which
 holds ``make test``, ``make formal`` and ``make mutants`` in one make. Every
 Verilator build, proof task, test run and mutant run takes its slots from the
 job server of that one make, so the checks never hold more jobs than there
-are cores. The benches, the two runs that take minutes, the proofs and the
-first mutants of the slowest unit tests start first. ``make coverage`` runs
-last and merges the data that ``make test`` left.
+are cores. The benches, the proofs and the first mutants of the slowest unit
+tests start first. The other test runs and mutants wait until the benches are
+built, so that the two runs that take minutes (``throughput`` and
+``chain_clean``) start as soon as their bench is there. Make starts a job whose
+prerequisites were still building only on its next pass over the
+prerequisites, and without the wait those two runs started behind all the
+others. ``make coverage`` runs last and merges the data that ``make test``
+left.
 
 ``.ci/run`` judges each of the three targets by its own count line
 (``N passed, N failed``, ``formal: N passed, N failed`` and ``mutants: ...
