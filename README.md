@@ -112,32 +112,42 @@ through [sw/ym_regs.h](sw/ym_regs.h).
 ## Building and testing
 
 CI runs `.ci/run`, which installs what the checks need and then runs these
-targets on all cores:
+targets with `-j` of all cores:
 
 ```
-make lint elab test formal coverage mutants
+make lint elab
+make checks
+make coverage
 ```
 
-`make formal` and `make mutants` run at low priority beside `make test`, so
-they take only the cores that the tests leave idle. `make coverage` runs once
-`make test` has finished, because it merges the coverage data of the tests.
-`.ci/run` prints the result of each target and fails if any of them fails.
+`make checks` runs `make test`, `make formal` and `make mutants` in one make,
+so every Verilator build, proof task, test run and mutant run takes its slots
+from the one job server. The benches, the longest runs, the proofs and the
+first mutants of the slowest unit tests start first, and the other runs wait
+for the benches. A mutant is judged against the result of its unmutated unit
+test from the same `make test` when the digest of that run's inputs matches,
+so the unmutated tests are not run twice. `make coverage` then merges the
+coverage data of the tests. `.ci/run` judges each target by its count line
+and fails if any target fails or prints no count. Every test run has a
+one-hour wall-clock guard (`TEST_TIME_LIMIT`), which only catches a hang; a
+mutant stopped by it is not judged and fails `make mutants`.
 
 `make test` alone runs every unit and top-level test and ends with a line
 `N passed, N failed`. Under `make -jN` every Verilator build takes its compile
 jobs from the same N job slots, so `make -j8 test` keeps eight cores busy and
-no more. A build outside `make -j`, such as that of a mutant, uses
-`BUILD_JOBS` compile jobs (one per core by default). Each testbench is built
-once, and a second build of the same testbench waits for the first.
+no more. A build outside `make -j` uses `BUILD_JOBS` compile jobs (one per
+core by default). Each testbench is built once, and a second build of the same
+testbench waits for the first.
 
 | Target | What it does |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the simulation build and the reduced layout build, the Verible format check of every SystemVerilog file, and a check that every coverage exclusion still starts at its quoted line |
 | `make elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Every unit test in Verilator and in the four-state simulator, then every top-level test |
-| `make coverage` | Line, branch and cover point coverage of the RTL, merged from the Verilator runs of `make test` |
+| `make coverage` | Line, branch and cover point coverage of the RTL, merged from the Verilator runs of the unit, top-level and chain tests of `make test` |
 | `make formal` | SymbiYosys proofs |
-| `make mutants` | Planted one-line faults, each run against its test |
+| `make mutants` | Planted one-line faults, each a make job run against its unit test (`make mutants MUTANT_IDS="M05 M30"` runs a few) |
+| `make checks` | `make test`, `make formal` and `make mutants` under one job server |
 | `make throughput` | 10,000 consecutive full-occupancy events |
 | `make synth` | Synthesis of the full design at the slow corner |
 | `make pnr` | Synthesis, placement and routing of the reduced build |
