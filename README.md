@@ -160,35 +160,38 @@ The site tools and how they are called are described in
 ## Measured results
 
 Every figure below names the make target that measured it. The checks of
-`.ci/run` come from one run on a clean clone of commit 907a174 on an 8-core
-machine (`make lint elab test formal coverage mutants` with an empty home
-folder, 34 minutes from start to end). Every check passed. `make synth`, `make pnr`,
-`make eq` and `make gls` ran in a separate clone whose RTL is the same as that
-of commit 907a174, with the layout settings of this commit.
+`.ci/run` come from one run on a clean clone of commit 656fb69 on an 8-core
+machine that ran nothing else (`make lint elab`, `make checks` and `make
+coverage` with an empty home folder, 30 minutes from start to end). Every check
+passed. `make synth`, `make pnr`, `make eq` and `make gls` ran in the working
+tree at commit 1d77534, whose RTL is the same as that of 656fb69 and of this
+commit.
 
 | Target | Requirement | Result |
 |---|---|---|
-| `.ci/run` | CI near half an hour | 34 minutes on 8 cores |
-| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator, and every unit test again from a second seed in the four-state simulator (201 runs) | 201 passed, 0 failed |
+| `.ci/run` | CI near half an hour | 30 minutes on 8 cores (29 minutes 30 s for `make checks`, 2 s for `make coverage`) |
+| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator, and every unit test again from a second seed in the four-state simulator (203 runs) | 203 passed, 0 failed |
 | `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record and every top-N record bit-identical to the model, jet, event-sums and isolation beats included, 5% random stalls on the record port and 10% on the top-N port |
 | `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 352, 384, 474 and 508, in every fault, watchdog, jet, HT, track MET, isolation and top-N test, and at each member's own L (352 to 508) in `chain_mixed_latency` |
 | `make test` (every top-level and chain test) | Every top-N record at a fixed depth after read-out | first beat of every top-N record with the top-N bus idle at exactly slot start + L - 74: 278, 310 and 434 cycles at L = 352, 384 and 508 |
-| `make test` (`throughput`, four-state run, record check) | Candidate px, py within 2 LSB of floating point | worst 0.556 LSB |
-| `make test` (`throughput`, four-state run, record check) | MET, MHT and track MET angle within 2 LSB of atan2 | worst 0.518 LSB (MET), 0.518 LSB (MHT), 0.520 LSB (track MET) |
-| `make test` (`throughput`, four-state run, record check) | MET, MHT and track MET magnitude within the bound 1.27% of hypot + 1 LSB | worst 0.991 of the bound (MET), 0.987 (MHT), 0.988 (track MET) |
+| `make test` (every top-level test) | The watchdog's top-N release token in its cycle | compared with the model in every cycle, none missing or extra (10,000 in `throughput`) |
+| `make test` (`throughput`, Verilator run, record check) | Candidate px, py within 2 LSB of floating point | worst 0.556 LSB |
+| `make test` (`throughput`, Verilator run, record check) | MET, MHT and track MET angle within 2 LSB of atan2 | worst 0.518 LSB (MET), 0.518 LSB (MHT), 0.520 LSB (track MET) |
+| `make test` (`throughput`, Verilator run, record check) | MET, MHT and track MET magnitude within the bound 1.27% of hypot + 1 LSB | worst 0.991 of the bound (MET), 0.987 (MHT), 0.988 (track MET) |
 | `make test` (record check of every top-level and chain test) | Jets, HT sums, vertex bits, track sums and isolation sums equal to an independent NumPy computation from each record's own candidates | all equal in every locked record, with 64,500 jets, 53,750 HT jets, 463,750 vertex candidates and 71,500 isolation entries (25,250 electron, 27,000 photon, 19,250 tau) in `throughput` |
 | `make test` (record check of every top-level and chain test) | Each top-N record lists the 16 hardest candidates of its main record, ties to the lower slot, with a CRC equal to zlib's | all equal wherever the main record is whole and not empty, 10,000 top-N records and 160,000 entries in `throughput`, every CRC equal to zlib's `crc32` |
 | `make test` (`backpressure_budget`) | No record cut within the stall budget of 68 cycles in a burst and 8 per slot | no cut at 68 and 69 stall cycles in a burst nor at 8 per slot after it, a cut at 70, and `record_cut` and `record_drop` read clear with the setup phase one cycle before each decision and set one cycle after it |
+| `make test` (`stall_check_late`) | A stall check applies once a later active slot that shares the storage has started, also when the slot that normally shares it is not active | with slot s + 4 not active, a record is whole after a 74-cycle burst with its trailer on the bus at the check (the cycle after the phase 0 of slot s + 8), cut after 75, and dropped behind a cut record; top-N records cut after 110 cycles, dropped behind a cut one and whole after 109, with `RECORD_CUTS`, `RECORD_DROPS`, `TOPN_CUTS`, `TOPN_DROPS` and the interrupt bits checked at each decision |
 | `make test` (`topn_backpressure`) | No top-N record cut within its stall budget of 108 cycles in a burst and 46 per slot | no top-N cut at 108 in a burst nor at 46 per slot after it, none at 109 or at 47 in one slot (trailer on the bus at the check), a cut at 110 and at a second slot of 47, with the record port stalled on the same slots to its own budget |
 | `make gls` (record check) | The same bounds on the reduced netlist | worst px, py 0.524 LSB; MET 0.505 LSB and 0.783 of the bound, MHT 0.507 LSB and 0.905, track MET 0.511 LSB and 0.888; 42 isolation entries and 80 top-N records with 557 entries equal to the NumPy computation |
-| `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum and merged HT 12,582,144 (8 x 96 x 16383) and largest merged track sum 6,291,072, all in 24 bits, with no saturation flag; 5,081 isolation entries, 4,475 of them saturated with `ovf` set; full top-N lists at pT 16383 with `sat` set |
+| `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum 12,582,144 (8 x 96 x 16383), largest merged HT 12,156,186 and largest merged track sum 6,291,072, all in 24 bits, with no sum saturation flag; 5,081 isolation entries, 4,475 of them saturated with `ovf` set; full top-N lists at pT 16383 with `sat` set |
 | `make test` (`chain_vtx_missing`) | A default vertex up the chain is flagged below it | every member below a member with a missing vertex shows `chain_vtx_missing`, and a member whose upstream partial was left out shows only its own flag |
-| `make formal` | Proofs of the slot timer, record packer (at 56 beats, and its open count with a stalling consumer), aligner, sum tree (with the HT and track sums and the chain vertex flag), jet unit and top-N unit, with the watchdog clear left free | 6 of 6 proved, unbounded (by induction, and by PDR for the record packer's stream checks and the top-N unit), each with its cover task. The top-N covers reach a whole record with entries, a cut and a drop under stall at steps 328, 438 and 501, and the record packer's covers reach a cut 477 cycles and a drop 541 cycles after reset |
-| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.5% of lines, 99.0% of branches after exclusions, every RTL file at 90% or more on its own (`ym_out_egress` 93.1% of branches is the lowest); 115 of 115 cover points of the test plan found and hit |
-| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 59 faults: 54 killed, 4 survivors (M10, M33, M38, M45) that `dv/mutants_survivors.tsv` records as proved equivalent and 1 waived with its reason (M51), 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants` |
-| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 710,229 cells, 137,425 registers, 108,273 um2; worst setup slack +16.0 ps before buffering (pile-up reciprocal product, `u_recip_rom.data_q` to `product_d_q`) and +6.8 ps by the layout estimate (jet unit, `read_half_q` to the py adder tree), 0 failing endpoints |
-| `make pnr` | Reduced build (`ym_top_pnr`) with the jet, HT, track, isolation and top-N units, both corners, every net routed, no DRC, no negative slack | 261,194 cells; 423,531 of 423,531 nets routed, 0 DRC; setup +83.7 ps WC, +619.5 ps BC; hold +67.4 ps WC, +10.3 ps BC |
-| `make eq` | Routed reduced netlist equal to its RTL | equivalent |
+| `make formal` | Proofs of the slot timer, record packer (at 56 beats, and with a stalling consumer and a slot timer that stops and starts again, one record or one drop per release), aligner, sum tree (with the HT and track sums and the chain vertex flag), jet unit (disjoint jets, seed choice, cone test terms), isolation (seed set, request cycles, one request per stage, no isolation mask in the jets) and top-N unit, with the watchdog clear left free | 7 of 7 proved, unbounded (by induction, and by PDR for the record packer's stream checks and the top-N unit), each with its cover tasks, 8 minutes for the longest (`formal/topn`) in `.ci/run`. The packer proofs run at a 16-bit and a 2-bit slot count; their covers reach a cut, a drop, a wrap of a 3-bit slot count under stall (step 513) and a restart (steps 449 and 513) |
+| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.4% of lines, 99.1% of branches after exclusions, merged from 19 unit, 56 top-level and 7 chain tests, every RTL file at 90% or more on its own (`ym_jet_cluster` 94.6% of lines is the lowest); 117 of 117 cover points of the test plan found and hit |
+| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 63 faults: 58 killed, 4 survivors (M10, M33, M38, M45) that `dv/mutants_survivors.tsv` records as proved equivalent and 1 waived with its reason (M51), 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants` |
+| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 715,737 cells, 140,312 registers, 109,531 um2; worst setup slack -28.7 ps before buffering at 5 endpoints (watchdog carry sum, the aligner's `token_q` slot bits to `carry_q`; see the known issues) and +9.4 ps by the layout estimate |
+| `make pnr` | Reduced build (`ym_top_pnr`) with the jet, HT, track, isolation and top-N units, both corners, every net routed, no DRC, no negative slack | 262,788 cells; +57.0 ps before buffering in its synthesis step, 0 failing endpoints; 416,551 of 416,551 nets routed, 0 DRC; setup +126.7 ps WC, +661.5 ps BC; hold +50.7 ps WC, +18.5 ps BC |
+| `make eq` | Routed reduced netlist equal to its RTL | equivalent (79 s) |
 | `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records and 80 top-N records bit-identical to the model, 0 of 7,359 cycles with an unknown control output |
 
 The five largest units of the full design, from `make synth` (`units.txt`;
@@ -196,11 +199,11 @@ each combinational cell counts for the unit of the first register it feeds):
 
 | Unit | Cells | Registers |
 |---|---|---|
-| `u_obj_store` | 237,477 | 40,649 |
-| `u_jet_cluster` | 144,966 | 26,504 |
-| `u_pu_weight` | 131,857 | 22,522 |
-| `u_pf_link` | 56,842 | 15,666 |
-| `u_ctrl` | 30,622 | 5,848 |
+| `u_obj_store` | 237,448 | 40,649 |
+| `u_jet_cluster` | 144,038 | 26,504 |
+| `u_pu_weight` | 139,569 | 25,402 |
+| `u_pf_link` | 56,727 | 15,666 |
+| `u_ctrl` | 30,293 | 5,849 |
 
 The layout runs the reduced configuration of `rtl/ym_pkg.sv` (8 tracks, 8
 clusters, 2 muons per event, 18 jet capture entries) through
@@ -210,20 +213,19 @@ clusters, 2 muons per event, 18 jet capture entries) through
 
 | Item | Reason |
 |---|---|
-| Reduced layout build is above 40,000 cells | 261,194 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 8 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. |
-| Reduced build is negative before buffering | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 140.9 ps before buffering at 27 endpoints, most of them in the pile-up reciprocal product (`pt2_mant_c_q` to `product_d_q`) and four in the aligner (`port_slot_q` to `token_q` and `relock_count_q`, down to -25.6 ps), and meets by 6.4 ps by the layout estimate. The worst path starts in the copy of pT^2 of one cluster lane and ends in the product of another, so synthesis merges the per-lane copies that are there to split the fan-out. The full design has no negative path before buffering, but its margin is only 16.0 ps before buffering and 6.8 ps by the layout estimate (`make synth`). The aligner's token paths and the watchdog's carry sum stay within a few tens of picoseconds of the clock, so a change elsewhere can move them negative again. |
-| Hold margin after layout depends on a repair after routing | The repairs of hold before routing stop at the flow's buffer allowance short of their 25 ps margin, and routing takes up to 21 ps more off the fast corner. A repair on the extracted wires after detailed routing (`syn/route_hold.tcl`) brings the best-corner hold slack of the reduced layout from +2.99 ps to +10.3 ps (`make pnr`). That hook reads the flow's own detailed-route arguments, so a new version of the flow can break it. |
+| Reduced layout build is above 40,000 cells | 262,788 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 4 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. |
+| Full design is negative before buffering | In `make synth` the full design misses 2604 ps by 28.7 ps before buffering at 5 endpoints, all in the watchdog's carry sum (the aligner's `token_q` slot bits to the watchdog's `carry_q`), and meets by 9.4 ps by the layout estimate. The reduced build has no negative path before buffering (+57.0 ps, the same path, in the synthesis step of `make pnr`). The pile-up reciprocal product, which missed by 140.9 ps in the reduced build because synthesis merged its per-lane pT^2 copies, is now four 8 x 8 partial products over two stages with each lane's copy gated by its own cone, and it is no longer among the failing paths. The aligner's vote and the watchdog's carry sum were restructured once; the carry sum met by +201.4 ps in a full synthesis with the earlier pile-up unit, and the same path has swung by about 100 ps between synthesis runs that differed only in other units. After these two rounds the miss is listed with its figure here. |
+| Hold margin after layout depends on a repair after routing | The repairs of hold before routing stop at the flow's buffer allowance short of their 25 ps margin, and routing takes more off the fast corner. A repair on the extracted wires after detailed routing (`syn/route_hold.tcl`) closes the gap, and the best-corner hold slack of the reduced layout is +18.5 ps after it (`make pnr`). That hook reads the flow's own detailed-route arguments, so a new version of the flow can break it. |
 | Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. Verilator turns the bench's own cover properties off with them, whatever scope is named, so the bench holds its jet cover hits until the assertions are back on. |
-| Jet proof is partial | `formal/jet_cluster` proves at four capture entries that no slot joins two jets and that every jet holds its own seed. The choice of the seed, the cone test, the sums and the sort are checked in simulation only. |
-| The `ym_ctrl` unit test's carry check depends on its stimulus | The check of the carry across two clears also requires that the cleared events lost objects on some link, so that a zero carry cannot pass unnoticed. With another random stream it can stop on a zero count without a design fault. |
+| Jet proof is partial | `formal/jet_cluster` proves at four capture entries the seed choice, the cone test's clamped distance terms and its member rule, that no slot joins two jets and that every jet holds its own seed. It takes the squares of the distance terms from the unit, because a harness that squared them itself did not close its induction within 10 minutes. The squaring, the member sums and the sort are checked in simulation only (`a_cone_members`, the unit test and the record check). |
 | Sum tree assertions off in the jet upset phases | The `ym_sum_tree` unit test turns off the two jets-timing assertions for its phases that drop or move jets. Verilator turns every assertion off with them, so in those phases the unit's other assertions run only in the four-state simulator. |
-| Coverage leaves out the chain and reduced tests | `make coverage` measures the unit tests and the full-configuration top-level tests only. The ten reduced tests were run once with coverage on, merged with the unit tests' data, and hit no line or branch that the unit tests miss, so they stay out to keep their build smaller. The chain bench built with coverage crashes at the end of every run while it writes its data (Verilator's hierarchical build of the one member that the eight instances share), and a flat build would compile the design eight times. |
-| Isolation has no proof | `formal/jet_cluster` keeps its jet properties, which still hold with the isolation requests beside the loop, but no property covers the isolation seeds, requests or sums. They are checked in simulation (the `ym_jet_cluster` unit test, the `iso_*` tests and the record check). |
-| The watchdog's carry sum relies on an invariant | The carry of lost objects is now formed as one sum selected at the end. It equals the old sum while the running count of objects in flight holds, which the `a_flight_sum` assertion checks in every test, but not from an arbitrary register state. |
-| The record packer's owner check fails after a 65,536-slot stall | `formal/out_pack` proves with a stalling consumer that the open count of a label agrees with the store's owner slot at every cut and drop decision, but only while no slot reuses the slot count of a record that still waits or is on the bus. A record held for 65,536 slots meets such a slot. The open count then cuts or drops it correctly, but the owner slot equals the record's slot, so the two egress assertions that compare them would fail. The proof's slot timer also never stops, so a slot count that restarts at 0 is not covered. With a stalling consumer the proof does not show that each release leaves as one record or one drop, which the unit test and the egress assertions check in simulation. |
-| The top-N watchdog token is checked by its outcome | The watchdog's prediction of the top-N release token is exercised by the watchdog tests, which check the clears it causes and the records that follow, but the testbench does not watch the token itself. |
-| No mutant on the control unit's top-N lines | The draw of M64 to M69 placed two faults in `ym_topn_pack` (M68, M69) and four in the control unit's counters and slot timer, and all six are killed. The four control unit rows fall on the drop counters and the read-out timing, so no planted fault lies on a line that only the top-N release or the `TOPN_CUTS` and `TOPN_DROPS` counters use. |
-| A stall check made due by a slot after s + 2 is not tested | The stall check of a record or top-N record of slot s applies once a later active slot of the same parity has started. When slot s + 2 is not active but s + 4 or a later one is (the block disabled for a slot and enabled again while busy), that later slot makes the record due. The scoreboards of both streams follow this rule, but no test disables the block for so short a time while a port is stalled. |
+| Coverage leaves out the reduced tests | `make coverage` measures the unit, full-configuration top-level and chain tests. The reduced bench is built without coverage. The ten reduced tests were run once with coverage on, and hit no line or branch that the unit tests miss. |
+| Isolation sums have no proof | `formal/jet_iso` proves at eight capture entries the seed set, the request cycles, one request per stage and that no isolation mask reaches the jets. The ring test, the pT sums and their saturation are checked in simulation only (`a_iso_ring`, `a_iso_sum`, the unit test and the record check). At eight entries the electron and tau quotas cannot both be full. |
+| The watchdog's carry sum relies on an invariant | The carry of lost objects is one sum of the carry, the running sum, the align, the release and the replaced entry. It equals the carry plus the next running sum while the running count of objects in flight holds, which `a_flight_sum` checks in every cycle and `a_carry_adds_lost` at every clear, but not from an arbitrary register state. A form that corrects the sum with the sign and top bit of the lost count removes the dependence, but it cost 386 ps in the reduced build. |
+| Packer proofs restart the timer on a 64-cycle grid | `formal/out_pack` and `formal/topn` restart their slot timer only on a multiple of 64 cycles after reset, the top-N harness only 448 cycles or more after the last active slot started, and both hold one latency across stops. A shorter gap changes only age counters, which reach their deadline before the first release of the new run; that is reasoned, not proved. The harnesses' own concurrent assertions are linted but not simulated. |
+| No mutant on the `TOPN_CUTS` and `TOPN_DROPS` counter lines | The draw of M70 to M73 (`--match topn`) placed faults on the top-N release offset, pulse and slot of the slot timer and on the line that adds the top-N packer's busy to the block's busy, and all four are killed. The lines that feed and read these two counters carry no operator of the fixed list, so no fault can be drawn on them. The `ym_ctrl` unit test checks both counters, their saturation and clear. |
+| A top-N stall check made due late is not tested | `stall_check_late` makes the record port's check due late (slot s + 4 inactive). A top-N check is made due late only when slots s + 2 and s + 4 are both inactive at L = 352, or more slots at a larger L, because slot s + 4 otherwise starts before the top-N budget ends. No test has such a gap while the top-N port is stalled. |
+| No test upsets the top-N release token | The testbench compares the watchdog's top-N release token with the model in every cycle of every top-level test, but the watchdog tests upset the other tokens only. |
 | Included bench parts are formatted by hand | `make format-check` checks the `.sv` files. The formatter cannot parse the included `.svh` parts of the model and the top-level bench on their own, so their layout is kept by hand. |
 | One mutant waived | M51 lies in `ym_clear_track`, which only times assertions and is not synthesized. It survives and is waived in `dv/mutants_survivors.tsv` with its reason. |
 
