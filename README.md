@@ -227,6 +227,7 @@ clusters, 2 muons per event, 18 jet capture entries) through
 | A top-N stall check made due late is not tested | `stall_check_late` makes the record port's check due late (slot s + 4 inactive). A top-N check is made due late only when slots s + 2 and s + 4 are both inactive at L = 352, or more slots at a larger L, because slot s + 4 otherwise starts before the top-N budget ends. No test has such a gap while the top-N port is stalled. |
 | No test upsets the top-N release token | The testbench compares the watchdog's top-N release token with the model in every cycle of every top-level test, but the watchdog tests upset the other tokens only. |
 | Included bench parts are formatted by hand | `make format-check` checks the `.sv` files. The formatter cannot parse the included `.svh` parts of the model and the top-level bench on their own, so their layout is kept by hand. |
+| Hadronic tau candidates are not built | Tau candidates built from the two tau seeds of the isolation sums through the jet unit's cone datapath, with a tau record beat, are not specified, built or tested. Records keep 56 beats and version 0x15. |
 | One mutant waived | M51 lies in `ym_clear_track`, which only times assertions and is not synthesized. It survives and is waived in `dv/mutants_survivors.tsv` with its reason. |
 
 The tool versions and the steps each tool runs are in
