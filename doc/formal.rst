@@ -7,7 +7,9 @@ the event aligner, the sum tree, the jet unit and the top-N unit. The jet unit
 has two, one for the clustering and one for the isolation. Each proof lives in
 its own folder under ``formal/``. The harness module ``<name>_fv.sv`` instantiates the
 unit, constrains its inputs and holds the checks, and ``<name>.sby`` tells
-SymbiYosys how to run it.
+SymbiYosys how to run it. The two jet unit harnesses share the input streams of
+``formal/jet_cluster/jet_streams_fv.sv`` (one weight token per slot with its 48
+beats and the rotation's token with its own, both free after a clear).
 
 Running the proofs
 ==================

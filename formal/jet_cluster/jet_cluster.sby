@@ -13,7 +13,7 @@ prove: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top jet_cluster_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_cluster_fv.sv
+read_slang -D SYNTHESIS -D FORMAL --top jet_cluster_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_streams_fv.sv jet_cluster_fv.sv
 prep -top jet_cluster_fv
 
 [files]
@@ -26,4 +26,5 @@ rtl/ym_bitonic_sorter.sv
 rtl/ym_jet_ht.sv
 rtl/ym_jet_iso.sv
 rtl/ym_jet_cluster.sv
+formal/jet_cluster/jet_streams_fv.sv
 formal/jet_cluster/jet_cluster_fv.sv

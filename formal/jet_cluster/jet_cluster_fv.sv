@@ -33,9 +33,7 @@ module jet_cluster_fv
   localparam int unsigned JetIndexW = $clog2(NumJets);
   localparam int unsigned StepW = $clog2(JetLoopCycles);
   localparam int unsigned AgeW = 7;
-  localparam logic [AgeW-1:0] AgeMax = '1;
   localparam int unsigned LastBeat = CandBeats - 1;
-  localparam int unsigned CandDelay = OffCandOut - OffCandIn;
   localparam int unsigned LoopCycles = JetLoopCycles * NumJets;
   localparam int unsigned SeedStep = 3;
   localparam int unsigned MemberStep = JetLoopCycles - 1;
@@ -129,32 +127,31 @@ module jet_cluster_fv
     init_q <= 1'b0;
   end
 
-  // Count cycles since each token. A clear does not move the tokens, but the
-  // streams of the event it loses are no longer bound to them.
-  assign event_take = weight_token_valid_i && !pipe_clear_i;
-  assign cand_take  = cand_token_valid_i && !pipe_clear_i;
+  // Count cycles since each token, and bind the streams to them
+  jet_streams_fv #(
+      .AgeW(AgeW)
+  ) u_streams (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .pipe_clear_i        (pipe_clear_i),
+      .weight_beat_i       (weight_beat_i),
+      .weight_token_valid_i(weight_token_valid_i),
+      .cand_beat_i         (cand_beat_i),
+      .cand_token_valid_i  (cand_token_valid_i),
+      .event_take_o        (event_take),
+      .cand_take_o         (cand_take),
+      .quiet_o             (quiet_q),
+      .cand_quiet_o        (cand_quiet_q),
+      .since_token_o       (since_token_q),
+      .since_cand_o        (since_cand_q)
+  );
 
+  // Keep the slot of the event's token
   always_ff @(posedge clk_i) begin
     if (!rst_ni) begin
-      since_token_q <= AgeMax;
-      since_cand_q  <= AgeMax;
-      quiet_q       <= 1'b0;
-      cand_quiet_q  <= 1'b0;
-      event_slot_q  <= '0;
-    end else begin
-      if (weight_token_valid_i) begin
-        since_token_q <= AgeW'(1);
-        event_slot_q  <= weight_token_i.slot;
-      end else if (since_token_q != AgeMax) begin
-        since_token_q <= since_token_q + 1'b1;
-      end
-      if (cand_token_valid_i) begin
-        since_cand_q <= AgeW'(1);
-      end else if (since_cand_q != AgeMax) begin
-        since_cand_q <= since_cand_q + 1'b1;
-      end
-      quiet_q      <= pipe_clear_i || (quiet_q && !event_take);
-      cand_quiet_q <= pipe_clear_i || (cand_quiet_q && !cand_take);
+      event_slot_q <= '0;
+    end else if (weight_token_valid_i) begin
+      event_slot_q <= weight_token_i.slot;
     end
   end
 
@@ -279,34 +276,10 @@ module jet_cluster_fv
     end
   end
 
-  // Send one weight token per slot with its 48 beats, and the rotation's token
-  // with its own 48 beats 24 cycles later. After a clear, the streams of the lost
-  // event may still come or stop.
+  // Bind the rotation's token to the slot of the event
   always_comb begin
-    if (weight_token_valid_i) begin
-      assume (since_token_q >= AgeW'(SlotCycles));
-      assume (weight_beat_i.valid && weight_beat_i.first && weight_beat_i.beat == '0);
-    end else if (!quiet_q && since_token_q <= AgeW'(LastBeat)) begin
-      assume (weight_beat_i.valid && !weight_beat_i.first);
-      assume (weight_beat_i.beat == 6'(since_token_q));
-    end else if (!quiet_q) begin
-      assume (!weight_beat_i.valid);
-    end
-
-    if (!quiet_q) begin
-      assume (cand_token_valid_i == (since_token_q == AgeW'(CandDelay)));
-    end else if (cand_token_valid_i) begin
-      assume (since_token_q == AgeW'(CandDelay));
-    end
-
     if (cand_token_valid_i) begin
       assume (cand_token_i.slot == event_slot_q);
-      assume (cand_beat_i.valid && cand_beat_i.first && cand_beat_i.beat == '0);
-    end else if (!cand_quiet_q && since_cand_q <= AgeW'(LastBeat)) begin
-      assume (cand_beat_i.valid && !cand_beat_i.first);
-      assume (cand_beat_i.beat == 6'(since_cand_q));
-    end else if (!cand_quiet_q) begin
-      assume (!cand_beat_i.valid);
     end
   end
 

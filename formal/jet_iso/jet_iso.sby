@@ -13,8 +13,8 @@ prove: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-prove: read_slang -D SYNTHESIS -D FORMAL --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_iso_fv.sv
-cover: read_slang -D SYNTHESIS -D FORMAL -D COVER --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_iso_fv.sv
+prove: read_slang -D SYNTHESIS -D FORMAL --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_streams_fv.sv jet_iso_fv.sv
+cover: read_slang -D SYNTHESIS -D FORMAL -D COVER --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_streams_fv.sv jet_iso_fv.sv
 prep -top jet_iso_fv
 
 [files]
@@ -27,4 +27,5 @@ rtl/ym_bitonic_sorter.sv
 rtl/ym_jet_ht.sv
 rtl/ym_jet_iso.sv
 rtl/ym_jet_cluster.sv
+formal/jet_cluster/jet_streams_fv.sv
 formal/jet_iso/jet_iso_fv.sv

@@ -34,9 +34,7 @@ module jet_iso_fv
   localparam int unsigned StepW = $clog2(JetLoopCycles);
   localparam int unsigned TagW = $clog2(NumIso);
   localparam int unsigned AgeW = 7;
-  localparam logic [AgeW-1:0] AgeMax = '1;
   localparam int unsigned LastBeat = CandBeats - 1;
-  localparam int unsigned CandDelay = OffCandOut - OffCandIn;
   localparam int unsigned LoopCycles = JetLoopCycles * NumJets;
 
   // Slot ages run from 1 in the first loop cycle (R + 184) to 64 in the jets' load cycle
@@ -214,31 +212,24 @@ module jet_iso_fv
     init_q <= 1'b0;
   end
 
-  // Count cycles since each token, as in the jet proof
-  assign event_take = weight_token_valid_i && !pipe_clear_i;
-  assign cand_take  = cand_token_valid_i && !pipe_clear_i;
-
-  always_ff @(posedge clk_i) begin
-    if (!rst_ni) begin
-      since_token_q <= AgeMax;
-      since_cand_q  <= AgeMax;
-      quiet_q       <= 1'b0;
-      cand_quiet_q  <= 1'b0;
-    end else begin
-      if (weight_token_valid_i) begin
-        since_token_q <= AgeW'(1);
-      end else if (since_token_q != AgeMax) begin
-        since_token_q <= since_token_q + 1'b1;
-      end
-      if (cand_token_valid_i) begin
-        since_cand_q <= AgeW'(1);
-      end else if (since_cand_q != AgeMax) begin
-        since_cand_q <= since_cand_q + 1'b1;
-      end
-      quiet_q      <= pipe_clear_i || (quiet_q && !event_take);
-      cand_quiet_q <= pipe_clear_i || (cand_quiet_q && !cand_take);
-    end
-  end
+  // Count cycles since each token, and bind the streams to them
+  jet_streams_fv #(
+      .AgeW(AgeW)
+  ) u_streams (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .pipe_clear_i        (pipe_clear_i),
+      .weight_beat_i       (weight_beat_i),
+      .weight_token_valid_i(weight_token_valid_i),
+      .cand_beat_i         (cand_beat_i),
+      .cand_token_valid_i  (cand_token_valid_i),
+      .event_take_o        (event_take),
+      .cand_take_o         (cand_take),
+      .quiet_o             (quiet_q),
+      .cand_quiet_o        (cand_quiet_q),
+      .since_token_o       (since_token_q),
+      .since_cand_o        (since_cand_q)
+  );
 
   // Follow the fill, then the slot ages from the loop start to the jets
   assign fill_write = event_take || (fill_q != '0 && !pipe_clear_i);
@@ -355,36 +346,6 @@ module jet_iso_fv
       assume (!rst_ni);
     end else begin
       assume (rst_ni);
-    end
-  end
-
-  // Streams as in the jet proof: one weight token per slot with its 48 beats, the
-  // rotation's token 24 cycles later with its own, and after a clear the streams
-  // of the lost event may still come or stop.
-  always_comb begin
-    if (weight_token_valid_i) begin
-      assume (since_token_q >= AgeW'(SlotCycles));
-      assume (weight_beat_i.valid && weight_beat_i.first && weight_beat_i.beat == '0);
-    end else if (!quiet_q && since_token_q <= AgeW'(LastBeat)) begin
-      assume (weight_beat_i.valid && !weight_beat_i.first);
-      assume (weight_beat_i.beat == 6'(since_token_q));
-    end else if (!quiet_q) begin
-      assume (!weight_beat_i.valid);
-    end
-
-    if (!quiet_q) begin
-      assume (cand_token_valid_i == (since_token_q == AgeW'(CandDelay)));
-    end else if (cand_token_valid_i) begin
-      assume (since_token_q == AgeW'(CandDelay));
-    end
-
-    if (cand_token_valid_i) begin
-      assume (cand_beat_i.valid && cand_beat_i.first && cand_beat_i.beat == '0);
-    end else if (!cand_quiet_q && since_cand_q <= AgeW'(LastBeat)) begin
-      assume (cand_beat_i.valid && !cand_beat_i.first);
-      assume (cand_beat_i.beat == 6'(since_cand_q));
-    end else if (!cand_quiet_q) begin
-      assume (!cand_beat_i.valid);
     end
   end
 
