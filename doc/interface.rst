@@ -4,7 +4,7 @@ yurt-met interface
 
 yurt-met is one phi-sector instance of a Level-1 particle-flow and pile-up
 correlator. It takes six 64-bit AXI4-Stream input links, accepts one event per
-slot of 64 cycles, and sends exactly one 56-beat record per slot at a fixed
+slot of 64 cycles, and sends exactly one 57-beat record per slot at a fixed
 latency L after the slot starts. Each record holds up to 96 weighted
 candidates, the local and chained transverse-momentum sums, the missing
 transverse energy (MET), the per-link status of the event, up to eight
@@ -819,6 +819,88 @@ event lost to a watchdog clear have no seeds. The isolation sums ride with the
 jets, so a released record whose jets never reached the packer has no
 isolation entries either.
 
+Hadronic taus
+-------------
+
+Each tau seed of the isolation (entries 6 and 7) starts a hadronic tau
+candidate, so an event has up to two taus. Tau t comes from isolation entry
+6 + t, and a missing seed gives an all-zero tau. The settings
+``TAU_SIGNAL_DR2``, ``TAU_PI0_PT`` and ``TAU_ISO_REL`` come from the event's
+bank.
+
+The members of the tau of seed s are the candidate slots c, the seed included,
+with ``pt`` > 0 and dR2(c, s) < ``TAU_SIGNAL_DR2`` that are of one of two
+kinds:
+
+* a prong: ``ctype`` 1 (charged) with ``vertex`` set;
+* a photon: ``ctype`` 2 (neutral) with ``em`` set.
+
+A neutral with ``em`` clear, every muon slot (``ctype`` 3) and a charged
+candidate without ``vertex`` are never members. dR2 is the one of the Jets
+section. Jet membership plays no part, and the two taus may share members.
+The seed is a prong at dR2 0, so every tau has at least one prong.
+
+A tau has these quantities:
+
+* its exact pT, the sum of the ``pt`` of its members (21 bits);
+* its prong count, the number of prong members;
+* its photon pT, the exact sum of the ``pt`` of its photon members (21 bits);
+* its decay mode: 0 for one prong with a photon pT below ``TAU_PI0_PT``, 1 for
+  one prong with a photon pT of at least ``TAU_PI0_PT``, 2 for three prongs and
+  3 for every other prong count;
+* its isolation: the tau is isolated when 128 x iso <= ``TAU_ISO_REL`` x pT,
+  with iso the exact isolation sum of the same seed (21 bits, before the
+  isolation entry saturates it) and pT the tau's exact pT, so a
+  ``TAU_ISO_REL`` of 128 allows an isolation sum equal to the tau pT.
+
+.. list-table:: Tau (128 bits)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 15:0
+     - ``pt``
+     - Exact pT, 0.25 GeV, saturated at 65535
+   * - 16
+     - ``pt_ovf``
+     - The exact pT exceeded 65535
+   * - 19:17
+     - ``prongs``
+     - Prong count, saturated at 7; 0 when there is no seed
+   * - 21:20
+     - ``mode``
+     - Decay mode, from the exact prong count
+   * - 22
+     - ``isolated``
+     - The tau passes the relative isolation
+   * - 23
+     - ``sat``
+     - A member has ``sat`` set
+   * - 39:24
+     - ``photon_pt``
+     - Photon pT, 0.25 GeV, saturated at 65535
+   * - 40
+     - ``photon_ovf``
+     - The exact photon pT exceeded 65535
+   * - 47:41
+     - ``slot``
+     - Candidate slot of the seed
+   * - 59:48
+     - ``eta``
+     - Seed eta, signed, pi/2048
+   * - 71:60
+     - ``phi``
+     - Seed phi, binary angle
+   * - 87:72
+     - ``iso``
+     - Isolation sum of the seed, as the isolation entry carries it
+
+A tau with no seed is all zero. An unlocked event, an empty record and an
+event lost to a watchdog clear have no taus. The taus ride with the jets, so a
+released record whose jets never reached the packer has no taus either.
+Taus are local to the instance and are not passed along the chain.
+
 Sums and cascade
 ================
 
@@ -920,9 +1002,9 @@ The result is within 2 LSB of atan2.
 Record format
 =============
 
-A record is 56 beats of 256 bits, in this order: a header beat, 48 candidate
+A record is 57 beats of 256 bits, in this order: a header beat, 48 candidate
 beats, a sums beat, a status beat, two jet beats, an event-sums beat, an
-isolation beat and a trailer beat. ``rec_tlast_o`` is set on
+isolation beat, a tau beat and a trailer beat. ``rec_tlast_o`` is set on
 the trailer. Reserved bits are zero.
 
 .. list-table:: Header beat (beat 0)
@@ -964,7 +1046,7 @@ the trailer. Reserved bits are zero.
    * - 63:56
      - ``version``
      - Release version of the record format, major in [7:4] and minor in
-       [3:0], ``0x15`` for 1.5
+       [3:0], ``0x16`` for 1.6
    * - 73:64
      - ``vtx_z0``
      - Vertex z0 used by the event
@@ -1212,7 +1294,12 @@ Isolation section, entry i in bits 32i + 31 to 32i: electrons in entries 0 to
 unlocked event and in a record whose jet beats are zero because its jets never
 reached the packer.
 
-.. list-table:: Trailer beat (beat 55)
+The tau beat (beat 55) carries the two taus of the Hadronic taus section, tau 0
+(from isolation entry 6) in bits 127 to 0 and tau 1 (from entry 7) in bits 255
+to 128. It is zero where the isolation beat is: in an empty record, in an
+unlocked event and in a record whose jets never reached the packer.
+
+.. list-table:: Trailer beat (beat 56)
    :header-rows: 1
 
    * - Bits
@@ -1238,11 +1325,11 @@ The block keeps four records. A record is assembled while the three before it
 wait. The storage of the record of slot s is written from R + 160, and the
 record of slot s + 4 writes the same storage from R + 4 x 64 + 160, which is
 132 cycles after the release of slot s. A cut decided 124 cycles after the
-release leaves the cut and its trailer inside that margin. A record of 56 beats
-sent within 124 cycles of its release therefore allows 124 - 56 = 68 stall
-cycles in a burst, and 64 - 56 = 8 stall cycles per slot in the long run. The
+release leaves the cut and its trailer inside that margin. A record of 57 beats
+sent within 124 cycles of its release therefore allows 124 - 57 = 67 stall
+cycles in a burst, and 64 - 57 = 7 stall cycles per slot in the long run. The
 consumer may stall (hold ``rec_tready_i`` low while ``rec_tvalid_o`` is high)
-for at most 8 cycles per slot in the long run and 68 cycles in a burst. No
+for at most 7 cycles per slot in the long run and 67 cycles in a burst. No
 record is cut while every record finishes within 124 cycles of its release
 time. When the block needs the storage of a record that has not finished 124
 cycles after its release time:
@@ -1266,7 +1353,7 @@ The fields of a record that depend on when it is sent (``sync_error``,
 ``dropped_records``, ``prev_truncated``) are taken in the cycle the record
 starts: the cycle of its first offer on an idle bus, or the cycle the previous
 trailer is accepted. Events in that same cycle count toward the next record.
-An empty record has all-zero candidate, sums, jet, event-sums and isolation beats, and its status
+An empty record has all-zero candidate, sums, jet, event-sums, isolation and tau beats, and its status
 beat carries only ``prev_truncated``. A pending ``sync_error`` is kept for the next
 record that is not empty.
 
@@ -1319,7 +1406,7 @@ on the trailer.
      - Top-N records dropped whole since the previous one sent, saturating
    * - 63:56
      - ``version``
-     - As in the main record, ``0x15``
+     - As in the main record, ``0x16``
 
 .. list-table:: Top-N entry (beats 1 to 16)
    :header-rows: 1
@@ -1453,9 +1540,9 @@ are written to and read from the staging bank.
    * - 0x000
      - ``ID``
      - RO
-     - 0x594D0105
+     - 0x594D0106
      - [31:16] block identifier 0x594D, [15:8] major and [7:0] minor release
-       version (1.5)
+       version (1.6)
    * - 0x004
      - ``CTRL``
      - RW
@@ -1694,6 +1781,21 @@ are written to and read from the staging bank.
      - banked
      - 4096
      - [17:0] inner bound of taus, 0 to 261121
+   * - 0x164
+     - ``TAU_SIGNAL_DR2``
+     - banked
+     - 4096
+     - [17:0] signal cone bound of hadronic taus, 1 to 261121
+   * - 0x168
+     - ``TAU_PI0_PT``
+     - banked
+     - 10
+     - [13:0] minimum photon pT of decay mode 1, 1 to 16383
+   * - 0x16C
+     - ``TAU_ISO_REL``
+     - banked
+     - 32
+     - [7:0] relative isolation bound of hadronic taus, 128 is 1.0
    * - 0x400 + 64l + 4r
      - ``DROPS[l][r]``
      - RO
@@ -1916,7 +2018,8 @@ rules (cut and drop) apply to them as before. If the sums of such a record had
 not reached the packer by T (a MET that arrives in cycle T has), its sums
 beat is all zero except ``sums_lost``.
 If the jets of a released record never reached the packer, because an upset
-removed their token, both of its jet beats and its isolation beat are zero.
+removed their token, both of its jet beats, its isolation beat and its tau beat
+are zero.
 The first event read out at T - 1 or later is processed normally, and its
 record is released P - 1 to P + 62 cycles after T. A spurious token can make
 the unit that receives it work on whatever its inputs hold until the clear,
@@ -2044,7 +2147,11 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - 136 + k
    * - Isolation request i through the jets' distance units
      - 188 + i for i = 0 to 4, 189 + i for i = 5 to 7
-   * - Jets, isolation sums and local HT sums complete
+   * - Tau request t through the jets' distance units, all members (pT, prong count)
+     - 197 + t for t = 0 and 1
+   * - Tau request t through the jets' distance units, photon members (photon pT)
+     - 200 + t for t = 0 and 1
+   * - Jets, isolation sums, taus and local HT sums complete
      - 248
    * - Every local partial complete (C)
      - 250
@@ -2072,6 +2179,8 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - 337
    * - Isolation beat offered, earliest
      - 338
+   * - Tau beat offered, earliest
+     - 339
 
 Every resource is free for the next event 64 cycles after it took the last
 one, or within its own reuse interval:
@@ -2122,7 +2231,10 @@ one, or within its own reuse interval:
      - 184 to 231
      - 64
    * - Isolation seed set
-     - 136 to 196
+     - 136 to 200
+     - 64
+   * - Tau settings (loop copy)
+     - 184 to 247
      - 64
    * - Jet member sums, sort and HT sums
      - 208 to 248
@@ -2139,3 +2251,9 @@ one, or within its own reuse interval:
    * - Top-N list (two buffers)
      - 208 to 210 + 126
      - 128
+
+The isolation seed set is read by the last tau request in R + 200, the cycle
+at whose end the next event's first seed is written, so that read still sees
+event s. The tau settings are copied when the jet loop starts and held until
+the taus are final, because the next event's settings reach the jet unit with
+its weight token at R + 200.

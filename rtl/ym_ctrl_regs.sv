@@ -105,7 +105,10 @@ module ym_ctrl_regs
       iso_eg_cone_dr2: JetDr2W'(IsoEgConeDefault),
       iso_eg_inner_dr2: JetDr2W'(IsoEgInnerDefault),
       iso_tau_cone_dr2: JetDr2W'(IsoTauConeDefault),
-      iso_tau_inner_dr2: JetDr2W'(IsoTauInnerDefault)
+      iso_tau_inner_dr2: JetDr2W'(IsoTauInnerDefault),
+      tau_signal_dr2: JetDr2W'(TauSignalDefault),
+      tau_pi0_pt: PtW'(TauPi0PtDefault),
+      tau_iso_rel: TauIsoRelW'(TauIsoRelDefault)
   };
 
   // Map a byte address to a setting

@@ -81,7 +81,7 @@ package ym_pkg;
 
   // Record
   localparam int unsigned RecordW = 256;
-  localparam int unsigned RecordBeats = 56;
+  localparam int unsigned RecordBeats = 57;
   localparam int unsigned CandBeats = 48;
   localparam int unsigned CandW = 128;
   localparam int unsigned BeatHeader = 0;
@@ -91,8 +91,9 @@ package ym_pkg;
   localparam int unsigned JetBeats = 2;
   localparam int unsigned BeatEventSums = 53;
   localparam int unsigned BeatIso = 54;
-  localparam int unsigned BeatTrailer = 55;
-  localparam logic [7:0] RecordVersion = 8'h15;
+  localparam int unsigned BeatTau = 55;
+  localparam int unsigned BeatTrailer = 56;
+  localparam logic [7:0] RecordVersion = 8'h16;
   localparam int unsigned NumRecordSlots = 4;
 
   // Jets
@@ -126,6 +127,16 @@ package ym_pkg;
   localparam int unsigned IsoEgInnerDefault = 64;
   localparam int unsigned IsoTauConeDefault = 65536;
   localparam int unsigned IsoTauInnerDefault = 4096;
+
+  // Hadronic taus, two per event from the isolation's tau seeds
+  localparam int unsigned NumTaus = 2;
+  localparam int unsigned TauW = 128;
+  localparam int unsigned TauProngsW = 3;
+  localparam int unsigned TauIsoRelW = 8;
+  localparam int unsigned TauIsoRelOne = 128;
+  localparam int unsigned TauSignalDefault = 4096;
+  localparam int unsigned TauPi0PtDefault = 10;
+  localparam int unsigned TauIsoRelDefault = 32;
 
   // Top-N output: a header, one beat per entry and a trailer of 64 bits
   localparam int unsigned TopnW = 64;
@@ -385,6 +396,30 @@ package ym_pkg;
     logic [IsoSumW-1:0]   sum;
   } ym_iso_t;
 
+  // Hadronic tau of a record beat; prongs 0 is a missing seed
+  typedef enum logic [1:0] {
+    TauOneProng    = 2'd0,
+    TauOneProngPi0 = 2'd1,
+    TauThreeProngs = 2'd2,
+    TauOtherProngs = 2'd3
+  } ym_tau_mode_e;
+
+  typedef struct packed {
+    logic [39:0]              reserved;
+    logic [IsoSumW-1:0]       iso;
+    logic [AngleW-1:0]        phi;
+    logic signed [AngleW-1:0] eta;
+    logic [CandSlotW-1:0]     slot;
+    logic                     photon_ovf;
+    logic [JetPtW-1:0]        photon_pt;
+    logic                     sat;
+    logic                     isolated;
+    ym_tau_mode_e             mode;
+    logic [TauProngsW-1:0]    prongs;
+    logic                     pt_ovf;
+    logic [JetPtW-1:0]        pt;
+  } ym_tau_t;
+
   // Sums: px, py and the scalar sum
   typedef struct packed {
     logic signed [SumXyW-1:0] px;
@@ -400,6 +435,7 @@ package ym_pkg;
     ym_jet_exact_t [NumJets-1:0] exact;
     ym_sums_t                    ht;
     ym_iso_t [NumIso-1:0]        iso;
+    ym_tau_t [NumTaus-1:0]       tau;
   } ym_jets_t;
 
   // One transfer per event: candidate, HT and track sums
@@ -639,6 +675,9 @@ package ym_pkg;
     logic [JetDr2W-1:0]     iso_eg_inner_dr2;
     logic [JetDr2W-1:0]     iso_tau_cone_dr2;
     logic [JetDr2W-1:0]     iso_tau_inner_dr2;
+    logic [JetDr2W-1:0]     tau_signal_dr2;
+    logic [PtW-1:0]         tau_pi0_pt;
+    logic [TauIsoRelW-1:0]  tau_iso_rel;
   } ym_bank_t;
 
   // Neutral weight table word, one byte per eta zone
