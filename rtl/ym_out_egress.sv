@@ -50,14 +50,14 @@ module ym_out_egress
   typedef logic [RecordW-1:0] beat_t;
   typedef logic [LabelW-1:0] label_t;
 
-  // Accepting beat b reads stored beat b + 2 when it is a candidate, jet or
-  // isolation beat
+  // Accepting beat b reads stored beat b + 2 when it is a candidate, jet,
+  // isolation or tau beat
   function automatic logic reads_ahead(input logic [BeatW-1:0] index, input logic jets);
     logic [BeatW-1:0] ahead;
     ahead = index + BeatW'(2);
     if (index < BeatW'(CandBeats - 1)) return 1'b1;
     return jets && (ahead == BeatW'(BeatJets) || ahead == BeatW'(BeatJets + 1) ||
-                    ahead == BeatW'(BeatIso));
+                    ahead == BeatW'(BeatIso) || ahead == BeatW'(BeatTau));
   endfunction
 
   logic                  send_prev_cut_q;
@@ -176,8 +176,8 @@ module ym_out_egress
     end
     status.prev_truncated = send_prev_cut_q;
 
-    // Read the stored beat after next. A record without jets reads no jet or
-    // isolation words.
+    // Read the stored beat after next. A record without jets reads no jet,
+    // isolation or tau words.
     read_o = accept && !cut && !empty && reads_ahead(index, send_jets_i);
 
     beat = '0;
@@ -246,6 +246,16 @@ module ym_out_egress
   };
 
   // Checks
+
+  // Keep the fixed beats apart from the RAM words. The event-sums beat sits
+  // between the jet and isolation words, and the tau beat is the last word
+  // before the trailer.
+  if (BeatSums != CandBeats + 1 || BeatStatus != BeatSums + 1 || BeatJets != BeatStatus + 1 ||
+      BeatEventSums != BeatJets + JetBeats || BeatIso != BeatEventSums + 1 ||
+      BeatTau != BeatIso + 1 || BeatTrailer != BeatTau + 1 || RecordBeats != BeatTrailer + 1)
+  begin : g_beat_order_check
+    $error("ym_out_egress: the record beats are not in the order of the record format");
+  end
 
 `ifndef SYNTHESIS
   a_free_own_storage :

@@ -47,6 +47,7 @@ module ym_out_store
   localparam int unsigned RamAddrW = $clog2(RamDepth);
   localparam logic [RamAddrW-1:0] JetWord = RamAddrW'(BeatJets - 1);
   localparam logic [RamAddrW-1:0] IsoWord = RamAddrW'(BeatIso - 1);
+  localparam logic [RamAddrW-1:0] TauWord = RamAddrW'(BeatTau - 1);
 
   typedef logic [RecordW-1:0] beat_t;
   typedef logic [LabelW-1:0] label_t;
@@ -71,6 +72,16 @@ module ym_out_store
     return fields;
   endfunction
 
+  // Tau beat with its reserved bits cleared
+  function automatic beat_t tau_beat(input ym_tau_t [NumTaus-1:0] taus);
+    ym_tau_t [NumTaus-1:0] fields;
+    fields = taus;
+    for (int unsigned t = 0; t < NumTaus; t++) begin
+      fields[t].reserved = '0;
+    end
+    return beat_t'(fields);
+  endfunction
+
   entry_t              [NumEntries-1:0] entry_q;
   logic                [NumEntries-1:0] live_q;
   logic                [NumEntries-1:0] unreleased_q;
@@ -88,10 +99,12 @@ module ym_out_store
   label_t                               prefetch_label_q;
   logic                                 jet_second_q;
   logic                                 iso_write_q;
+  logic                                 tau_write_q;
   logic                                 jet_prefetch_q;
   label_t                               jet_label_q;
   beat_t                                jet_hold_q;
   ym_iso_beat_t                         iso_hold_q;
+  beat_t                                tau_hold_q;
 
   logic                                 token_take;
   logic                                 beat_take;
@@ -182,35 +195,40 @@ module ym_out_store
   assign jet_take = jets_i.valid && jet_due_i && !pipe_clear_i && jet_open &&
       (jet_owner_slot == jets_i.slot);
 
-  // Write the two jet beats and the isolation beat in consecutive cycles, then
-  // read candidate beat 0 again. The RAM has one port, so the read-ahead made
-  // after the candidate beats is repeated once these writes are done.
+  // Write the two jet beats, the isolation beat and the tau beat in consecutive
+  // cycles, then read candidate beat 0 again. The RAM has one port, so the
+  // read-ahead made after the candidate beats is repeated once these writes
+  // are done.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       jet_second_q   <= 1'b0;
       iso_write_q    <= 1'b0;
+      tau_write_q    <= 1'b0;
       jet_prefetch_q <= 1'b0;
       jet_label_q    <= '0;
     end else if (pipe_clear_i) begin
       jet_second_q   <= 1'b0;
       iso_write_q    <= 1'b0;
+      tau_write_q    <= 1'b0;
       jet_prefetch_q <= 1'b0;
       jet_label_q    <= '0;
     end else begin
       jet_second_q   <= jet_take;
       iso_write_q    <= jet_second_q;
-      jet_prefetch_q <= iso_write_q;
+      tau_write_q    <= iso_write_q;
+      jet_prefetch_q <= tau_write_q;
       if (jet_take) begin
         jet_label_q <= jet_label;
       end
     end
   end
 
-  // Hold jet beat 1 and the isolation beat for their writes
+  // Hold jet beat 1, the isolation beat and the tau beat for their writes
   always_ff @(posedge clk_i) begin
     if (jet_take) begin
       jet_hold_q <= jet_beat(jets_i.jet[NumJets-1:JetsPerBeat]);
       iso_hold_q <= iso_beat(jets_i.iso);
+      tau_hold_q <= tau_beat(jets_i.tau);
     end
   end
 
@@ -221,6 +239,9 @@ module ym_out_store
     end else if (iso_write_q) begin
       jet_addr  = IsoWord;
       jet_wdata = beat_t'(iso_hold_q);
+    end else if (tau_write_q) begin
+      jet_addr  = TauWord;
+      jet_wdata = tau_hold_q;
     end else begin
       jet_addr  = JetWord;
       jet_wdata = jet_beat(jets_i.jet[JetsPerBeat-1:0]);
@@ -388,7 +409,7 @@ module ym_out_store
         (jet_prefetch_q && (jet_label_q == label_t'(e)));
     assign beat_here = beat_take && (write_label == label_t'(e));
     assign jet_here = (jet_take && (jet_label == label_t'(e))) ||
-        ((jet_second_q || iso_write_q) && (jet_label_q == label_t'(e)));
+        ((jet_second_q || iso_write_q || tau_write_q) && (jet_label_q == label_t'(e)));
     assign ram_write[e] = beat_here || jet_here;
     assign ram_read[e] = send_here || prefetch_here;
     assign wdata = beat_here ? beat_t'({beat_i.upper, beat_i.lower}) : jet_wdata;
@@ -447,8 +468,12 @@ module ym_out_store
   end
 
   // Keep every stored beat inside the RAM
-  if (BeatIso > RamDepth) begin : g_depth_check
-    $error("ym_out_store: beat %0d does not fit %0d RAM words", BeatIso, RamDepth);
+  if (BeatTau > RamDepth) begin : g_depth_check
+    $error("ym_out_store: beat %0d does not fit %0d RAM words", BeatTau, RamDepth);
+  end
+
+  if ($bits(ym_tau_t) * NumTaus != RecordW || $bits(ym_tau_t) != TauW) begin : g_tau_width_check
+    $error("ym_out_store: %0d taus do not fill a %0d-bit beat", NumTaus, RecordW);
   end
 
 `ifndef SYNTHESIS
@@ -484,7 +509,7 @@ module ym_out_store
 
   a_jet_writes_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      jet_take |-> !jet_second_q && !iso_write_q);
+      jet_take |-> !jet_second_q && !iso_write_q && !tau_write_q);
 
   a_ram_single_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ram_write & ram_read) == '0);
