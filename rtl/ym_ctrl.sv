@@ -56,7 +56,7 @@ module ym_ctrl
   localparam int unsigned DataW = 32;
   localparam int unsigned CounterW = 16;
   localparam int unsigned IrqW = 8;
-  localparam logic [DataW-1:0] BlockId = 32'h594D_0105;
+  localparam logic [DataW-1:0] BlockId = 32'h594D_0106;
 
   // Interrupt bits
   localparam int unsigned IrqSyncError = 0;

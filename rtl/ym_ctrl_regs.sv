@@ -61,7 +61,10 @@ module ym_ctrl_regs
     RegIsoEgConeDr2,
     RegIsoEgInnerDr2,
     RegIsoTauConeDr2,
-    RegIsoTauInnerDr2
+    RegIsoTauInnerDr2,
+    RegTauSignalDr2,
+    RegTauPi0Pt,
+    RegTauIsoRel
   } ym_setting_e;
 
   // Check every code of the enum, so that the select never runs off the end
@@ -150,6 +153,9 @@ module ym_ctrl_regs
       12'h158: decoded = RegIsoEgInnerDr2;
       12'h15C: decoded = RegIsoTauConeDr2;
       12'h160: decoded = RegIsoTauInnerDr2;
+      12'h164: decoded = RegTauSignalDr2;
+      12'h168: decoded = RegTauPi0Pt;
+      12'h16C: decoded = RegTauIsoRel;
       default: decoded = RegNone;
     endcase
     return decoded;
@@ -221,6 +227,9 @@ module ym_ctrl_regs
       RegIsoEgInnerDr2: word = DataW'(bank.iso_eg_inner_dr2);
       RegIsoTauConeDr2: word = DataW'(bank.iso_tau_cone_dr2);
       RegIsoTauInnerDr2: word = DataW'(bank.iso_tau_inner_dr2);
+      RegTauSignalDr2: word = DataW'(bank.tau_signal_dr2);
+      RegTauPi0Pt: word = DataW'(bank.tau_pi0_pt);
+      RegTauIsoRel: word = DataW'(bank.tau_iso_rel);
       default: word = '0;
     endcase
     return word;
@@ -286,6 +295,9 @@ module ym_ctrl_regs
       RegIsoEgInnerDr2: updated.iso_eg_inner_dr2 = word[JetDr2W-1:0];
       RegIsoTauConeDr2: updated.iso_tau_cone_dr2 = word[JetDr2W-1:0];
       RegIsoTauInnerDr2: updated.iso_tau_inner_dr2 = word[JetDr2W-1:0];
+      RegTauSignalDr2: updated.tau_signal_dr2 = word[JetDr2W-1:0];
+      RegTauPi0Pt: updated.tau_pi0_pt = word[PtW-1:0];
+      RegTauIsoRel: updated.tau_iso_rel = word[TauIsoRelW-1:0];
       default: ;
     endcase
     return updated;
@@ -298,8 +310,8 @@ module ym_ctrl_regs
       RegLatency: valid = (word[LatencyW-1:0] >= LatencyLow) && (word[LatencyW-1:0] <= LatencyHigh);
       RegRelock, RegTimeout: valid = word[7:0] != '0;
       RegCascadeWindow: valid = word[5:0] <= CascadeWindowHigh;
-      RegJetSeedPt, RegIsoEPt, RegIsoGPt, RegIsoTauPt: valid = word[PtW-1:0] != '0;
-      RegJetConeDr2, RegIsoEgConeDr2, RegIsoTauConeDr2:
+      RegJetSeedPt, RegIsoEPt, RegIsoGPt, RegIsoTauPt, RegTauPi0Pt: valid = word[PtW-1:0] != '0;
+      RegJetConeDr2, RegIsoEgConeDr2, RegIsoTauConeDr2, RegTauSignalDr2:
       valid = (word[JetDr2W-1:0] != '0) && (word[JetDr2W-1:0] <= ConeHigh);
       RegIsoEgInnerDr2, RegIsoTauInnerDr2: valid = word[JetDr2W-1:0] <= ConeHigh;
       default: valid = 1'b1;
@@ -406,6 +418,12 @@ module ym_ctrl_regs
     $error("ym_ctrl_regs: the isolation reset values are outside their ranges");
   end
 
+  if (TauSignalDefault == 0 || TauSignalDefault > JetConeMax || TauPi0PtDefault == 0 ||
+      TauPi0PtDefault >= 2 ** PtW || TauIsoRelDefault >= 2 ** TauIsoRelW)
+  begin : g_bad_tau_reset
+    $error("ym_ctrl_regs: the tau reset values are outside their ranges");
+  end
+
 `ifndef SYNTHESIS
   a_static_write_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) static_write_i |-> is_static(
@@ -435,6 +453,11 @@ module ym_ctrl_regs
         bank_q[b].iso_eg_cone_dr2 != '0 && bank_q[b].iso_eg_cone_dr2 <= ConeHigh &&
         bank_q[b].iso_tau_cone_dr2 != '0 && bank_q[b].iso_tau_cone_dr2 <= ConeHigh &&
         bank_q[b].iso_eg_inner_dr2 <= ConeHigh && bank_q[b].iso_tau_inner_dr2 <= ConeHigh);
+
+    a_tau_in_range :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        bank_q[b].tau_signal_dr2 != '0 && bank_q[b].tau_signal_dr2 <= ConeHigh &&
+        bank_q[b].tau_pi0_pt != '0);
   end
 `endif
 

@@ -7,7 +7,7 @@
 
 /* Block identification: [31:16] 0x594D, [15:8] major, [7:0] minor release */
 #define YM_ID                      0x000u
-#define YM_ID_VALUE                0x594D0105u
+#define YM_ID_VALUE                0x594D0106u
 
 /* Control and status */
 #define YM_CTRL                    0x004u
@@ -181,6 +181,25 @@
 #define YM_ISO_EG_INNER_DR2_RESET  64u
 #define YM_ISO_TAU_CONE_DR2_RESET  65536u
 #define YM_ISO_TAU_INNER_DR2_RESET 4096u
+
+/* Hadronic taus: a write outside the range is refused, TAU_ISO_REL takes every value */
+#define YM_TAU_SIGNAL_DR2          0x164u
+#define YM_TAU_SIGNAL_DR2_MASK     0x3FFFFu
+#define YM_TAU_SIGNAL_DR2_MIN      1u
+#define YM_TAU_SIGNAL_DR2_MAX      261121u
+#define YM_TAU_SIGNAL_DR2_RESET    4096u
+
+#define YM_TAU_PI0_PT              0x168u
+#define YM_TAU_PI0_PT_MASK         0x3FFFu
+#define YM_TAU_PI0_PT_MIN          1u
+#define YM_TAU_PI0_PT_MAX          16383u
+#define YM_TAU_PI0_PT_RESET        10u
+
+/* TAU_ISO_REL is in 1/128: a tau is isolated when 128 x iso <= TAU_ISO_REL x pT */
+#define YM_TAU_ISO_REL             0x16Cu
+#define YM_TAU_ISO_REL_MASK        0xFFu
+#define YM_TAU_ISO_REL_ONE         128u
+#define YM_TAU_ISO_REL_RESET       32u
 
 /* Drop counters per link and reason, read-only, 16 bits, saturating */
 #define YM_DROPS(link, reason)     (0x400u + 64u * (link) + 4u * (reason))
