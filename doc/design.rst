@@ -1092,7 +1092,7 @@ The record packer stores each event's record and sends it on the record port.
 It keeps four storage slots, selected by the slot count modulo 4. Because 2^16
 is a multiple of four, the label needs no care at the wrap. Each storage slot
 holds the event fields of the token, the sums beat, the event-sums beat, the
-candidate beats, the two jet beats and the isolation beat.
+candidate beats, the two jet beats, the isolation beat and the tau beat.
 
 ``ym_out_pack`` only connects two modules by name, and its ports are those of
 the packer.
@@ -1105,8 +1105,8 @@ the packer.
      - Contents
    * - ``ym_out_store``
      - The four storage slots: event registers, sums and
-       event-sums registers, the arrival flags, the candidate, jet and
-       isolation writes, and one RAM per label. It also builds the sums beat
+       event-sums registers, the arrival flags, the candidate, jet, isolation
+       and tau writes, and one RAM per label. It also builds the sums beat
        of the record on the bus and returns the RAM word that the egress reads.
    * - ``ym_out_egress``
      - The header, status, sums and event-sums beats, the read-ahead of the
@@ -1130,13 +1130,15 @@ the packer.
      - Read candidate beat 0 ahead, so the RAM output holds it
    * - R + 248
      - Write jet beat 0 (jets 0 to 3) into word 50 of the storage slot of the
-       jets' label, hold jet beat 1 and the isolation entries, and mark the
-       jets arrived
+       jets' label, hold jet beat 1, the isolation entries and the two taus,
+       and mark the jets arrived
    * - R + 249
      - Write jet beat 1 (jets 4 to 7) into word 51
    * - R + 250
      - Write the isolation beat into word 53
    * - R + 251
+     - Write the tau beat into word 54
+   * - R + 252
      - Read candidate beat 0 ahead again
    * - Sum tree report + 24
      - Store the MET, MHT and track MET fields as the sums and event-sums
@@ -1145,8 +1147,9 @@ the packer.
      - Offer the header, built from the event registers, on an idle bus, or
        queue the record behind the one being sent
    * - Each accepted beat
-     - Drive the next beat (candidate, jet or isolation beat from the RAM,
-       sums, status, event sums, trailer) and read the stored beat after it
+     - Drive the next beat (candidate, jet, isolation or tau beat from the
+       RAM, sums, status, event sums, trailer) and read the stored beat after
+       it
 
 The header is driven combinationally from the event registers in the release
 cycle, which is how a record released onto an idle bus is offered at slot
@@ -1157,17 +1160,19 @@ plus one. Words 48, 49 and 52 (the places of the sums, status and event-sums
 beats) are not used. If the sums beat is needed in the cycle its MET arrives,
 the MET bypasses the sums register. The record CRC is a 256-bit ``ym_crc32``
 over each accepted beat, and the header's version field is ``RecordVersion``
-(0x15).
+(0x16).
 
-The jets and the isolation entries are kept in the free words of the
-candidate RAM rather than in flops, which would cost 2400 flops for the four
-storage slots. The isolation entries ride with the jets (``jets_i.iso``) and need no
-token of their own. The RAM has one port, so jet beat 1 waits one cycle in a
-196-bit register and the isolation beat waits two cycles in a 208-bit
-register. The read-ahead of candidate beat 0 is repeated after the third
-write, because these writes come after the first read-ahead. The jet fields
-and the isolation entries are copied with their reserved bits cleared, and
-isolation entry i is placed in bits 32i + 31 to 32i of beat 54.
+The jets, the isolation entries and the taus are kept in the free words of
+the candidate RAM rather than in flops, which would cost 3104 flops for
+the four storage slots. The isolation entries and the taus ride with the jets
+(``jets_i.iso``, ``jets_i.tau``) and need no token of their own. The RAM has
+one port, so jet beat 1 waits one cycle in a 196-bit register, the isolation
+beat two cycles in a 208-bit register and the tau beat three cycles in a
+register of 176 field bits. The read-ahead of candidate beat 0 is repeated
+after the fourth write, because these writes come after the first
+read-ahead. The jet fields, the isolation entries and the taus are copied
+with their reserved bits cleared. Isolation entry i is placed in bits 32i + 31
+to 32i of beat 54, and tau t in bits 128t + 127 to 128t of beat 55.
 
 Beats are written only after the token of their event, so a lost token cannot
 overwrite the storage of a record still waiting for release. In the same way a
@@ -1186,9 +1191,13 @@ Jets are taken only when ``jets_i.valid`` and the watchdog's ``jet_due_i`` are
 both high, outside the clear cycle, and only for a storage slot whose record
 is not yet released and whose event has the jets' slot. Jets always arrive
 before the release, so a record whose jets were never taken sends both jet
-beats and the isolation beat as zero and reads none of their words. An
-unlocked event gets zero isolation entries from the jet unit, and an empty
-record sends a zero isolation beat. A watchdog clear
+beats, the isolation beat and the tau beat as zero and reads none of their
+words. The zero comes from the jets-arrived flag and not from the RAM, which
+still holds the words of the event four slots earlier. This matters for a
+record kept by a clear in its own release cycle after an upset removed its
+jets (DR-25). An unlocked event gets zero isolation entries and zero taus from
+the jet unit, and an empty record sends zero isolation and tau beats. A
+watchdog clear
 frees every storage slot whose record has not been released by T, so its
 release sends an empty record, and keeps the records on the bus, in the queue
 and released in cycle T. ``release_full_o`` is the packer's watchdog token: a
@@ -1201,25 +1210,25 @@ The egress learns that a later slot owns the label from an open count per
 label, as the top-N packer does, and does not compare slot counts, which
 repeat after 65,536 slots and restart at 0 when the timer starts again. The
 count rises at the start of each active slot and falls at each release.
-Records wait in a four-entry queue in release order. A record of 56 beats
-therefore allows 124 - 56 = 68 stall cycles in a burst and 64 - 56 = 8 per
-slot in the long run. A burst of 69 cycles still ends whole, because the
-trailer is on the bus at the deadline, and a burst of 70 cuts the record on
-its isolation beat. A storage slot stays in use until the last beat before
-the trailer is accepted, because the isolation beat comes from the RAM. The
-trailer's ``beats_sent`` is 55 for a whole record. The send-time fields
+Records wait in a four-entry queue in release order. A record of 57 beats
+therefore allows 124 - 57 = 67 stall cycles in a burst and 64 - 57 = 7 per
+slot in the long run. A burst of 68 cycles still ends whole, because the
+trailer is on the bus at the deadline, and a burst of 69 cuts the record on
+its tau beat. A storage slot stays in use until the last beat before the
+trailer is accepted, because the tau beat comes from the RAM. The trailer's
+``beats_sent`` is 56 for a whole record. The send-time fields
 (``sync_error``, ``dropped_records``, ``prev_truncated``) are latched when a
 record starts. ``busy_o`` is high while any storage slot is live, a record is
 on the bus or one is queued, and the control unit folds it into
 ``STATUS.busy``.
 
 The candidate beats of each storage slot are a ``ym_ram_1p`` of 64 words of
-256 bits, built from the 64 x 256 RAM macro (51 words are used). The event
-fields, the four sums and event-sums beats (DR-05, DR-15) and the held jet and
-isolation beats are flops. The assertions of ``ym_out_store`` check that a
+256 bits, built from the 64 x 256 RAM macro (52 words are used). The event
+fields, the four sums and event-sums beats (DR-05, DR-15) and the held jet,
+isolation and tau beats are flops. The assertions of ``ym_out_store`` check that a
 token finds its storage free, that beats arrive in order, that no RAM is
 written and read in one cycle or written by the candidate beats and the jets
-at once, that the three jet and isolation writes of one event are not
+at once, that the four jet, isolation and tau writes of one event are not
 overlapped by another event's, and that a clear frees every storage slot not
 yet released. Those of ``ym_out_egress`` check that a record frees or drops
 only its own storage.
@@ -1445,8 +1454,10 @@ range check of the merged value, the old register word and the switch-pending
 flag are all registered in the setup phase, so ``pslverr_o`` and the register
 writes of the access phase start from flops. The range check covers
 ``LATENCY``, ``RELOCK``, ``TIMEOUT`` and ``CASCADE_WINDOW``, and the banked
-registers with a range: ``JET_SEED_PT``, ``JET_CONE_DR2`` and the seven
-isolation settings from ``ISO_E_PT`` to ``ISO_TAU_INNER_DR2``. It compares
+registers with a range: ``JET_SEED_PT``, ``JET_CONE_DR2``, the seven
+isolation settings from ``ISO_E_PT`` to ``ISO_TAU_INNER_DR2``,
+``TAU_SIGNAL_DR2`` and ``TAU_PI0_PT``. ``TAU_ISO_REL`` takes every value of
+its eight bits. The check compares
 only the field bits of the merged word, so reserved bits written as ones never
 cause a refusal. Every ranged setting is checked in parallel, each on the write
 data merged with its current value, and the decoded address only selects one
