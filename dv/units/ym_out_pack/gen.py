@@ -10,7 +10,7 @@ from crc_vectors import write_crc_vectors  # noqa: E402
 SEED = 6
 MESSAGES = 12
 BEAT_BYTES = 32
-MAX_BEATS = 55
+MAX_BEATS = 56
 
 
 def main():

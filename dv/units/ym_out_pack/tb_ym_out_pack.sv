@@ -12,13 +12,17 @@ module tb_ym_out_pack;
   localparam logic [CrcW-1:0] CrcPoly = 32'hEDB8_8320;
   localparam int unsigned SumsLostBit = 181;
   localparam int unsigned ChainVtxBit = 182;
-  localparam int unsigned FormatBeats = 56;
+  localparam int unsigned FormatBeats = 57;
   localparam int unsigned FormatJetBeat = 51;
   localparam int unsigned FormatEventSumsBeat = 53;
   localparam int unsigned FormatIsoBeat = 54;
+  localparam int unsigned FormatTauBeat = 55;
   localparam int unsigned IsoEntryW = 32;
   localparam int unsigned IsoFieldsW = 26;
-  localparam logic [7:0] FormatVersion = 8'h15;
+  localparam int unsigned FormatTaus = 2;
+  localparam int unsigned TauEntryW = 128;
+  localparam int unsigned TauFieldsW = 88;
+  localparam logic [7:0] FormatVersion = 8'h16;
   localparam int unsigned StorageSlots = 4;
   localparam int unsigned StallPhase = 20;
 
@@ -46,6 +50,7 @@ module tb_ym_out_pack;
     bit        jets_taken;
     beat_t     jet_beat     [ JetBeats];
     beat_t     iso_beat;
+    beat_t     tau_beat;
   endclass
 
   logic          clk = 1'b0;
@@ -131,6 +136,7 @@ module tb_ym_out_pack;
   bit           flush_lost = 1'b1;
   int           clear_cycle = -1;
   int           chain_flagged         [$];
+  int           tau_full              [$];
 
   // Reference model state
   Record        recs                  [int];
@@ -175,6 +181,13 @@ module tb_ym_out_pack;
   int           iso_unlocked_sent;
   int           iso_without_jets;
   int           cuts_on_iso;
+  int           tau_filled_sent;
+  int           tau_both_sent;
+  int           tau_zero_sent;
+  int           tau_unlocked_sent;
+  int           tau_without_jets;
+  int           tau_stale_hidden;
+  int           cuts_on_tau;
   int           chain_flags_sent;
   int           chain_flags_lost;
 
@@ -202,12 +215,20 @@ module tb_ym_out_pack;
   // their own as well
   logic [31:0] iso_state = 32'h2468_ACE1;
   logic [31:0] chain_state = 32'h0F1E_2D3C;
+  logic [31:0] tau_state = 32'h3C5A_96E1;
 
   function automatic logic [31:0] iso_random32();
     iso_state ^= iso_state << 13;
     iso_state ^= iso_state >> 17;
     iso_state ^= iso_state << 5;
     return iso_state;
+  endfunction
+
+  function automatic logic [31:0] tau_random32();
+    tau_state ^= tau_state << 13;
+    tau_state ^= tau_state >> 17;
+    tau_state ^= tau_state << 5;
+    return tau_state;
   endfunction
 
   function automatic logic [31:0] chain_random32();
@@ -237,6 +258,26 @@ module tb_ym_out_pack;
   function automatic beat_t iso_expected(input logic [NumIso-1:0][IsoEntryW-1:0] entries);
     beat_t value = '0;
     for (int i = 0; i < NumIso; i++) value[IsoEntryW*i+:IsoFieldsW] = entries[i][IsoFieldsW-1:0];
+    return value;
+  endfunction
+
+  // Random taus of a locked event, some without a seed, with random reserved
+  // bits. With both set, neither tau is missing.
+  function automatic logic [FormatTaus-1:0][TauEntryW-1:0] make_taus(input bit both);
+    logic [FormatTaus-1:0][TauEntryW-1:0] value;
+    for (int t = 0; t < FormatTaus; t++) begin
+      logic [31:0] draw = tau_random32();
+      for (int w = 0; w < TauEntryW / 32; w++) value[t][32*w+:32] = tau_random32();
+      if (!both && draw[1:0] == 2'd0) value[t][TauFieldsW-1:0] = '0;
+      else if (value[t][TauFieldsW-1:0] == '0) value[t][0] = 1'b1;
+    end
+    return value;
+  endfunction
+
+  // Tau beat from the taus, reserved bits cleared
+  function automatic beat_t tau_expected(input logic [FormatTaus-1:0][TauEntryW-1:0] taus);
+    beat_t value = '0;
+    for (int t = 0; t < FormatTaus; t++) value[TauEntryW*t+:TauFieldsW] = taus[t][TauFieldsW-1:0];
     return value;
   endfunction
 
@@ -283,6 +324,7 @@ module tb_ym_out_pack;
     r.event_sums = '0;
     r.jets       = '0;
     r.iso_beat   = '0;
+    r.tau_beat   = '0;
     foreach (r.jet_beat[b]) r.jet_beat[b] = '0;
     if (!present && !beats_only) return r;
 
@@ -294,6 +336,7 @@ module tb_ym_out_pack;
     r.token.vtx_missing = ($urandom_range(3) == 0);
     r.token.vtx_z0      = 10'(random32());
     for (int l = 0; l < NumLinks; l++) r.token.link[l] = random32();
+    foreach (tau_full[i]) if (tau_full[i] == slot) r.token.locked = 1'b1;
 
     r.met.valid = 1'b1;
     r.met.slot = 16'(slot_base + slot);
@@ -393,9 +436,15 @@ module tb_ym_out_pack;
       r.jet_beat[j/JetsPerBeat][JetW*(j%JetsPerBeat)+:JetW] = r.jets.jet[j];
     end
 
-    // The jet unit sends no isolation entries for an unlocked event
-    if (r.token.locked) r.jets.iso = make_iso();
+    // The jet unit sends no isolation entries and no taus for an unlocked event
+    if (r.token.locked) begin
+      bit both = 1'b0;
+      foreach (tau_full[i]) if (tau_full[i] == slot) both = 1'b1;
+      r.jets.iso = make_iso();
+      r.jets.tau = make_taus(both);
+    end
     r.iso_beat = iso_expected(r.jets.iso);
+    r.tau_beat = tau_expected(r.jets.tau);
     return r;
   endfunction
 
@@ -476,6 +525,7 @@ module tb_ym_out_pack;
       return (cur_empty || !recs[cur].jets_taken) ? '0 : recs[cur].jet_beat[cur_beat-BeatJets];
       FormatEventSumsBeat: return (cur_empty || recs[cur].sums_lost) ? '0 : recs[cur].event_sums;
       FormatIsoBeat: return (cur_empty || !recs[cur].jets_taken) ? '0 : recs[cur].iso_beat;
+      FormatTauBeat: return (cur_empty || !recs[cur].jets_taken) ? '0 : recs[cur].tau_beat;
       BeatTrailer: return cur_trailer;
       default: return cur_empty ? '0 : recs[cur].cand[cur_beat-1];
     endcase
@@ -588,6 +638,21 @@ module tb_ym_out_pack;
           if (!recs[cur].token.locked) iso_unlocked_sent++;
           if (!recs[cur].jets_taken) iso_without_jets++;
         end
+        if (cur_beat == FormatTauBeat && !cur_empty) begin
+          int earlier = cur - StorageSlots;
+          if (exp_data != '0) tau_filled_sent++;
+          else tau_zero_sent++;
+          if (exp_data[TauFieldsW-1:0] != '0 && exp_data[TauEntryW+:TauFieldsW] != '0) begin
+            tau_both_sent++;
+          end
+          if (!recs[cur].token.locked) tau_unlocked_sent++;
+          if (!recs[cur].jets_taken) begin
+            tau_without_jets++;
+            if (earlier >= 0 && recs[earlier].jets_taken && recs[earlier].tau_beat != '0) begin
+              tau_stale_hidden++;
+            end
+          end
+        end
         if (cur_beat == BeatSums && !cur_empty && recs[cur].met.vtx_missing) begin
           if (exp_data[ChainVtxBit]) chain_flags_sent++;
           else chain_flags_lost++;
@@ -603,6 +668,7 @@ module tb_ym_out_pack;
           if (cur_beat == BeatJets || cur_beat == BeatJets + 1) cuts_on_jets++;
           if (cur_beat == FormatEventSumsBeat) cuts_on_event_sums++;
           if (cur_beat == FormatIsoBeat) cuts_on_iso++;
+          if (cur_beat == FormatTauBeat) cuts_on_tau++;
           cur_trailer = trailer(crc, 1'b1, cur_beat + 1);
           cur_beat    = BeatTrailer;
         end else if (cur_beat == BeatTrailer - 1) begin
@@ -668,6 +734,7 @@ module tb_ym_out_pack;
         if (recs[s].jets_removed) begin
           jets       = make_jets(s);
           jets.iso   = make_iso();
+          jets.tau   = make_taus(1'b1);
           jets.valid = 1'b0;
         end else if ((recs[s].present || recs[s].beats_only) && !flushed(s, now)) begin
           jets = recs[s].jets;
@@ -696,6 +763,7 @@ module tb_ym_out_pack;
     if (spurious_permille != 0 && !jet_due && $urandom_range(999) < spurious_permille) begin
       jets     = make_jets($urandom_range(num_active - 1));
       jets.iso = make_iso();
+      jets.tau = make_taus(1'b1);
       spurious_jets++;
     end
   endtask
@@ -757,6 +825,13 @@ module tb_ym_out_pack;
     iso_unlocked_sent    = 0;
     iso_without_jets     = 0;
     cuts_on_iso          = 0;
+    tau_filled_sent      = 0;
+    tau_both_sent        = 0;
+    tau_zero_sent        = 0;
+    tau_unlocked_sent    = 0;
+    tau_without_jets     = 0;
+    tau_stale_hidden     = 0;
+    cuts_on_tau          = 0;
     chain_flags_sent     = 0;
     chain_flags_lost     = 0;
     last_emit            = start_cycle + SlotCycles * (num_active - 1) + latency;
@@ -795,6 +870,10 @@ module tb_ym_out_pack;
         "tb_ym_out_pack: %s: %0d isolation beats with entries, %0d zero (%0d unlocked), %0d cut on the isolation beat, %0d chain vertex flags sent, %0d lost with the sums",
         name, iso_filled_sent, iso_zero_sent, iso_unlocked_sent, cuts_on_iso, chain_flags_sent,
         chain_flags_lost);
+    $display(
+        "tb_ym_out_pack: %s: %0d tau beats with taus (%0d with both), %0d zero (%0d unlocked, %0d without jets, %0d of them over a stored tau beat), %0d cut on the tau beat",
+        name, tau_filled_sent, tau_both_sent, tau_zero_sent, tau_unlocked_sent, tau_without_jets,
+        tau_stale_hidden, cuts_on_tau);
   endtask
 
   function automatic void expect_count(input string what, input int actual, input int low,
@@ -812,11 +891,13 @@ module tb_ym_out_pack;
     check_crc_vectors({cases, "/record_crc.txt"});
     if (RecordBeats != FormatBeats || BeatJets != FormatJetBeat || JetBeats != 2 ||
         BeatEventSums != FormatEventSumsBeat || BeatIso != FormatIsoBeat ||
-        BeatTrailer != FormatBeats - 1 || $bits(
+        BeatTau != FormatTauBeat || BeatTrailer != FormatBeats - 1 || $bits(
             ym_iso_t
-        ) != IsoEntryW || RecordVersion != FormatVersion || NumRecordSlots != StorageSlots) begin
+        ) != IsoEntryW || NumTaus != FormatTaus || $bits(
+            ym_tau_t
+        ) != TauEntryW || RecordVersion != FormatVersion || NumRecordSlots != StorageSlots) begin
       errors++;
-      $error("package record layout differs from the 56-beat format of release 1.4");
+      $error("package record layout differs from the 57-beat format of release 1.6");
     end
 
     static_cfg           = '0;
@@ -838,6 +919,9 @@ module tb_ym_out_pack;
     expect_count("event-sums beats with trk_saturated", track_saturated_sent, 1, 38);
     expect_count("isolation beats with entries", iso_filled_sent, 1, 39);
     expect_count("isolation beats of unlocked events", iso_unlocked_sent, 1, 39);
+    expect_count("tau beats with taus", tau_filled_sent, 1, 39);
+    expect_count("tau beats with both taus", tau_both_sent, 1, 39);
+    expect_count("tau beats of unlocked events", tau_unlocked_sent, 1, 39);
     expect_count("chain vertex flags sent", chain_flags_sent, 1, 39);
 
     missing.delete();
@@ -975,6 +1059,7 @@ module tb_ym_out_pack;
     expect_count("records without jets", jets_missing_sent, 2, 2);
     expect_count("records with jets", jet_records, 7, 7);
     expect_count("isolation beats without jets", iso_without_jets, 2, 2);
+    expect_count("tau beats without jets", tau_without_jets, 2, 2);
     no_jets.delete();
     missing.delete();
 
@@ -987,6 +1072,29 @@ module tb_ym_out_pack;
     expect_count("empty records", empties, 2, 2);
     expect_count("records without jets", jets_missing_sent, 2, 2);
     expect_count("isolation beats without jets", iso_without_jets, 2, 2);
+    expect_count("tau beats without jets", tau_without_jets, 2, 2);
+    clear_slot   = -1;
+
+    // At L 384 the read-out of slot 5 starts at phase 36. Its jets are lost
+    // and the clear lands in its release cycle, so record 5 is kept and sent
+    // with a zero tau beat while its storage still holds the tau beat of slot
+    // 1. Record 6 is lost, and records 7 to 9 come without their jets.
+    tau_full     = '{1, 5};
+    no_jets      = '{5};
+    clear_slot   = 5;
+    clear_offset = 0;
+    run_phase("clear at the release of a record without jets", LatencyDefault, 10, 0, 0, 0, 0);
+    expect_count("whole records", whole, 10, 10);
+    expect_count("empty records", empties, 1, 1);
+    expect_count("records without jets", jets_missing_sent, 4, 4);
+    expect_count("tau beats without jets", tau_without_jets, 4, 4);
+    expect_count("tau beats hidden over a stored one", tau_stale_hidden, 1, 4);
+    if (recs[5].lost || recs[5].jets_taken || !recs[1].jets_taken || recs[1].tau_beat == '0) begin
+      errors++;
+      $error("%s: record 5 is not a kept record without jets over the taus of slot 1", phase_name);
+    end
+    tau_full.delete();
+    no_jets.delete();
     clear_slot = -1;
 
     // Record 3 stalls on its first jet beat past the jets of slot 7, which
@@ -997,15 +1105,19 @@ module tb_ym_out_pack;
     run_phase("cut on the second jet beat", LatencyDefault, 10, 0, 3, FormatJetBeat + 1, 100);
     expect_count("cuts on a jet beat", cuts_on_jets, 1, 1);
 
-    // Bursts at the budget of 68 stall cycles and past it. After 69 the
-    // trailer is on the bus at the deadline, so 70 is the first to cut, on the
-    // isolation beat, and 71 cuts on the event-sums beat.
+    // Bursts at the budget of 67 stall cycles and past it. After 68 the
+    // trailer is on the bus at the deadline, so 69 is the first to cut, on the
+    // tau beat, 70 cuts on the isolation beat and 71 on the event-sums beat.
+    run_phase("67-cycle burst", LatencyDefault, 12, 0, 4, 10, 67);
+    expect_count("whole records", whole, 12, 12);
+    expect_count("cuts and drops", cut_records + drop_records, 0, 0);
     run_phase("68-cycle burst", LatencyDefault, 12, 0, 4, 10, 68);
     expect_count("whole records", whole, 12, 12);
     expect_count("cuts and drops", cut_records + drop_records, 0, 0);
     run_phase("69-cycle burst", LatencyDefault, 12, 0, 4, 10, 69);
-    expect_count("whole records", whole, 12, 12);
-    expect_count("cuts and drops", cut_records + drop_records, 0, 0);
+    expect_count("whole records", whole, 11, 11);
+    expect_count("dropped records", drop_records, 0, 0);
+    expect_count("cuts on the tau beat", cuts_on_tau, 1, 1);
     run_phase("70-cycle burst", LatencyDefault, 12, 0, 4, 10, 70);
     expect_count("whole records", whole, 11, 11);
     expect_count("dropped records", drop_records, 0, 0);
@@ -1015,12 +1127,12 @@ module tb_ym_out_pack;
     expect_count("dropped records", drop_records, 0, 0);
     expect_count("cuts on the event-sums beat", cuts_on_event_sums, 1, 1);
 
-    // Eight stall cycles in every slot keep up, nine fall behind
+    // Seven stall cycles in every slot keep up, eight fall behind
+    stall_per_slot = 7;
+    run_phase("7 stall cycles per slot", LatencyDefault, 80, 0, 0, 0, 0);
+    expect_count("whole records", whole, 80, 80);
     stall_per_slot = 8;
     run_phase("8 stall cycles per slot", LatencyDefault, 80, 0, 0, 0, 0);
-    expect_count("whole records", whole, 80, 80);
-    stall_per_slot = 9;
-    run_phase("9 stall cycles per slot", LatencyDefault, 80, 0, 0, 0, 0);
     expect_count("cuts and drops", cut_records + drop_records, 1, 80);
     stall_per_slot = 0;
 
