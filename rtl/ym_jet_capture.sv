@@ -36,6 +36,8 @@ module ym_jet_capture
     output logic [Entries-1:0][AngleW-1:0] phi_o,
     output logic [Entries-1:0]             sat_o,
     output logic [Entries-1:0]             seed_o,
+    output logic [Entries-1:0]             prong_o,
+    output logic [Entries-1:0]             photon_o,
     output logic [Entries-1:0][   PxW-1:0] px_o,
     output logic [Entries-1:0][   PxW-1:0] py_o
 );
@@ -137,6 +139,8 @@ module ym_jet_capture
     logic [AngleW-1:0] eta_in;
     logic [AngleW-1:0] phi_in;
     logic sat_in;
+    logic prong_in;
+    logic photon_in;
     logic [PxW-1:0] px_in;
     logic [PxW-1:0] py_in;
     logic pt_write;
@@ -147,6 +151,8 @@ module ym_jet_capture
     logic [AngleW-1:0] phi_q[Halves];
     logic sat_q[Halves];
     logic seed_q[Halves];
+    logic prong_q[Halves];
+    logic photon_q[Halves];
     logic [PxW-1:0] px_q[Halves];
     logic [PxW-1:0] py_q[Halves];
 
@@ -154,20 +160,26 @@ module ym_jet_capture
     assign eta_in = Upper ? pt_beat_i.upper.eta : pt_beat_i.lower.eta;
     assign phi_in = Upper ? pt_beat_i.upper.phi : pt_beat_i.lower.phi;
     assign sat_in = Upper ? pt_beat_i.upper.sat : pt_beat_i.lower.sat;
+    assign prong_in = Upper ? pt_beat_i.upper.ctype == CandCharged && pt_beat_i.upper.vertex :
+        pt_beat_i.lower.ctype == CandCharged && pt_beat_i.lower.vertex;
+    assign photon_in = Upper ? pt_beat_i.upper.ctype == CandNeutral && pt_beat_i.upper.em :
+        pt_beat_i.lower.ctype == CandNeutral && pt_beat_i.lower.em;
     assign px_in = Upper ? xy_beat_i.upper.px : xy_beat_i.lower.px;
     assign py_in = Upper ? xy_beat_i.upper.py : xy_beat_i.lower.py;
 
     assign pt_write = Beat == 0 ? pt_take : pt_run_q && pt_beat_q == BeatW'(Beat) && !clear_i;
     assign xy_write = Beat == 0 ? xy_take : xy_run_q && xy_beat_q == BeatW'(Beat) && !clear_i;
 
-    // Mark a seed candidate as it is written
+    // Mark seed, prong and photon candidates as they are written
     always_ff @(posedge clk_i) begin
       if (pt_write) begin
-        pt_q[pt_write_half]   <= pt_in;
-        eta_q[pt_write_half]  <= eta_in;
-        phi_q[pt_write_half]  <= phi_in;
-        sat_q[pt_write_half]  <= sat_in;
-        seed_q[pt_write_half] <= event_locked && pt_in != '0 && pt_in >= event_seed_pt;
+        pt_q[pt_write_half]     <= pt_in;
+        eta_q[pt_write_half]    <= eta_in;
+        phi_q[pt_write_half]    <= phi_in;
+        sat_q[pt_write_half]    <= sat_in;
+        seed_q[pt_write_half]   <= event_locked && pt_in != '0 && pt_in >= event_seed_pt;
+        prong_q[pt_write_half]  <= prong_in;
+        photon_q[pt_write_half] <= photon_in;
       end
     end
 
@@ -178,13 +190,15 @@ module ym_jet_capture
       end
     end
 
-    assign pt_o[e]   = pt_q[read_half_i];
-    assign eta_o[e]  = eta_q[read_half_i];
-    assign phi_o[e]  = phi_q[read_half_i];
-    assign sat_o[e]  = sat_q[read_half_i];
+    assign pt_o[e] = pt_q[read_half_i];
+    assign eta_o[e] = eta_q[read_half_i];
+    assign phi_o[e] = phi_q[read_half_i];
+    assign sat_o[e] = sat_q[read_half_i];
     assign seed_o[e] = seed_q[read_half_i];
-    assign px_o[e]   = px_q[read_half_i];
-    assign py_o[e]   = py_q[read_half_i];
+    assign prong_o[e] = prong_q[read_half_i];
+    assign photon_o[e] = photon_q[read_half_i];
+    assign px_o[e] = px_q[read_half_i];
+    assign py_o[e] = py_q[read_half_i];
   end
 
   // Fields the jets do not use

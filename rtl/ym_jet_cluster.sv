@@ -89,6 +89,11 @@ module ym_jet_cluster
   logic [Entries-1:0][AngleW-1:0] entry_phi;
   logic [Entries-1:0] entry_sat;
   logic [Entries-1:0] entry_seed;
+  logic [Entries-1:0] entry_prong;
+  logic [Entries-1:0] entry_photon;
+  logic tau_sum_valid;
+  logic tau_sum_photon;
+  logic tau_sum_tag;
   logic [Entries-1:0][PxW-1:0] entry_px;
   logic [Entries-1:0][PxW-1:0] entry_py;
 
@@ -202,6 +207,8 @@ module ym_jet_cluster
       .phi_o      (entry_phi),
       .sat_o      (entry_sat),
       .seed_o     (entry_seed),
+      .prong_o    (entry_prong),
+      .photon_o   (entry_photon),
       .px_o       (entry_px),
       .py_o       (entry_py)
   );
@@ -314,44 +321,54 @@ module ym_jet_cluster
       .Cfg (Cfg),
       .TagW(JetIndexW)
   ) u_cone (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (pipe_clear_i),
-      .pt_i           (entry_pt),
-      .eta_i          (entry_eta),
-      .phi_i          (entry_phi),
-      .sat_i          (entry_sat),
-      .px_i           (entry_px),
-      .py_i           (entry_py),
-      .seed_valid_i   (seed_valid),
-      .seed_found_i   (seed_found),
-      .seed_slot_i    (seed_slot),
-      .seed_eta_i     (seed_eta),
-      .seed_phi_i     (seed_phi),
-      .cone_dr2_i     (loop_cone_q),
-      .seed_tag_i     (loop_jet_q),
-      .iso_valid_i    (iso_valid),
-      .iso_found_i    (iso_found),
-      .iso_slot_i     (iso_slot),
-      .iso_cone_dr2_i (iso_cone),
-      .iso_inner_dr2_i(iso_inner),
-      .iso_tag_i      (iso_tag),
-      .exclude_i      (claim_q),
-      .member_valid_o (member_valid),
-      .member_tag_o   (member_tag),
-      .member_o       (member),
-      .sum_valid_i    (sum_issue),
-      .sum_tag_i      (sum_jet_q),
-      .sum_mask_i     (held_mask_q[sum_jet_q]),
-      .sum_valid_o    (sum_valid),
-      .sum_tag_o      (sum_tag),
-      .sum_pt_o       (sum_result.pt),
-      .sum_px_o       (sum_result.px),
-      .sum_py_o       (sum_result.py),
-      .sum_members_o  (sum_result.members),
-      .sum_sat_o      (sum_result.sat),
-      .iso_sum_valid_o(iso_sum_valid),
-      .iso_sum_tag_o  (iso_sum_tag)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (pipe_clear_i),
+      .pt_i            (entry_pt),
+      .eta_i           (entry_eta),
+      .phi_i           (entry_phi),
+      .sat_i           (entry_sat),
+      .prong_i         (entry_prong),
+      .photon_i        (entry_photon),
+      .px_i            (entry_px),
+      .py_i            (entry_py),
+      .seed_valid_i    (seed_valid),
+      .seed_found_i    (seed_found),
+      .seed_slot_i     (seed_slot),
+      .seed_eta_i      (seed_eta),
+      .seed_phi_i      (seed_phi),
+      .cone_dr2_i      (loop_cone_q),
+      .seed_tag_i      (loop_jet_q),
+      .iso_valid_i     (iso_valid),
+      .iso_found_i     (iso_found),
+      .iso_slot_i      (iso_slot),
+      .iso_cone_dr2_i  (iso_cone),
+      .iso_inner_dr2_i (iso_inner),
+      .iso_tag_i       (iso_tag),
+      .tau_valid_i     (1'b0),
+      .tau_found_i     (1'b0),
+      .tau_signal_dr2_i('0),
+      .tau_photon_i    (1'b0),
+      .tau_tag_i       ('0),
+      .exclude_i       (claim_q),
+      .member_valid_o  (member_valid),
+      .member_tag_o    (member_tag),
+      .member_o        (member),
+      .sum_valid_i     (sum_issue),
+      .sum_tag_i       (sum_jet_q),
+      .sum_mask_i      (held_mask_q[sum_jet_q]),
+      .sum_valid_o     (sum_valid),
+      .sum_tag_o       (sum_tag),
+      .sum_pt_o        (sum_result.pt),
+      .sum_px_o        (sum_result.px),
+      .sum_py_o        (sum_result.py),
+      .sum_members_o   (sum_result.members),
+      .sum_sat_o       (sum_result.sat),
+      .iso_sum_valid_o (iso_sum_valid),
+      .iso_sum_tag_o   (iso_sum_tag),
+      .tau_sum_valid_o (tau_sum_valid),
+      .tau_sum_photon_o(tau_sum_photon),
+      .tau_sum_tag_o   (tau_sum_tag)
   );
 
   // Claim the members and hold each jet's mask until its px and py exist
@@ -519,7 +536,8 @@ module ym_jet_cluster
 
   // Fields the jets do not use
   logic unused_inputs;
-  assign unused_inputs = ^{weight_token_i, cand_token_i, bank_i, seed_pt, xy_write, xy_half, xy_last};
+  assign unused_inputs = ^{weight_token_i, cand_token_i, bank_i, seed_pt, xy_write, xy_half, xy_last,
+      tau_sum_valid, tau_sum_photon, tau_sum_tag};
 
   // Checks
   if (OffJetLoop != OffCandIn + CandBeats) begin : g_bad_loop_start
