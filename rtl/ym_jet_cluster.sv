@@ -23,6 +23,7 @@ module ym_jet_cluster
 
   localparam int unsigned Entries = jet_slots(Cfg);
   localparam int unsigned JetIndexW = $clog2(NumJets);
+  localparam int unsigned TauTagW = $clog2(NumTaus);
   localparam int unsigned StepW = $clog2(JetLoopCycles);
   localparam int unsigned BeatW = $clog2(CandBeats);
   localparam int unsigned LastJet = NumJets - 1;
@@ -75,6 +76,9 @@ module ym_jet_cluster
   logic [JetDr2W-1:0] fill_cone_q;
   logic [JetExactPtW-1:0] fill_ht_pt_q;
   logic [AngleW-2:0] fill_ht_eta_q;
+  logic [JetDr2W-1:0] fill_tau_signal_q;
+  logic [PtW-1:0] fill_tau_pi0_q;
+  logic [TauIsoRelW-1:0] fill_tau_iso_rel_q;
 
   // Capture
   logic pt_half;
@@ -91,9 +95,6 @@ module ym_jet_cluster
   logic [Entries-1:0] entry_seed;
   logic [Entries-1:0] entry_prong;
   logic [Entries-1:0] entry_photon;
-  logic tau_sum_valid;
-  logic tau_sum_photon;
-  logic tau_sum_tag;
   logic [Entries-1:0][PxW-1:0] entry_px;
   logic [Entries-1:0][PxW-1:0] entry_py;
 
@@ -106,6 +107,9 @@ module ym_jet_cluster
   logic [JetDr2W-1:0] loop_cone_q;
   logic [JetExactPtW-1:0] loop_ht_pt_q;
   logic [AngleW-2:0] loop_ht_eta_q;
+  logic [JetDr2W-1:0] loop_tau_signal_q;
+  logic [PtW-1:0] loop_tau_pi0_q;
+  logic [TauIsoRelW-1:0] loop_tau_iso_rel_q;
   logic [Entries-1:0] claim_q;
   logic seed_start;
   logic seed_valid;
@@ -133,6 +137,18 @@ module ym_jet_cluster
   logic [JetIndexW-1:0] iso_sum_tag;
   ym_iso_t [NumIso-1:0] iso_entries;
   ym_iso_t [NumIso-1:0] out_iso_q;
+
+  // Taus
+  logic tau_valid;
+  logic tau_found;
+  logic [JetDr2W-1:0] tau_signal;
+  logic tau_photon;
+  logic [TauTagW-1:0] tau_tag;
+  logic tau_sum_valid;
+  logic tau_sum_photon;
+  logic [TauTagW-1:0] tau_sum_tag;
+  ym_tau_t [NumTaus-1:0] tau_entries;
+  ym_tau_t [NumTaus-1:0] out_tau_q;
 
   // Held masks and sums
   logic [NumJets-1:0] held_q;
@@ -173,10 +189,13 @@ module ym_jet_cluster
 
   always_ff @(posedge clk_i) begin
     if (event_take) begin
-      fill_slot_q   <= weight_token_i.slot;
-      fill_cone_q   <= bank_i[weight_token_i.bank].jet_cone_dr2;
-      fill_ht_pt_q  <= bank_i[weight_token_i.bank].ht_jet_pt;
+      fill_slot_q <= weight_token_i.slot;
+      fill_cone_q <= bank_i[weight_token_i.bank].jet_cone_dr2;
+      fill_ht_pt_q <= bank_i[weight_token_i.bank].ht_jet_pt;
       fill_ht_eta_q <= bank_i[weight_token_i.bank].ht_jet_eta;
+      fill_tau_signal_q <= bank_i[weight_token_i.bank].tau_signal_dr2;
+      fill_tau_pi0_q <= bank_i[weight_token_i.bank].tau_pi0_pt;
+      fill_tau_iso_rel_q <= bank_i[weight_token_i.bank].tau_iso_rel;
     end
   end
 
@@ -213,34 +232,48 @@ module ym_jet_cluster
       .py_o       (entry_py)
   );
 
-  // Find the isolation seeds and send their requests between the jet seeds
+  // Find the isolation seeds, send their and the taus' requests between the jet seeds
   ym_jet_iso #(
       .Cfg        (Cfg),
       .cand_beat_t(cand_beat_t)
   ) u_iso (
-      .clk_i              (clk_i),
-      .rst_ni             (rst_ni),
-      .clear_i            (pipe_clear_i),
-      .take_i             (event_take),
-      .locked_i           (weight_token_i.locked),
-      .bank_i             (bank_i[weight_token_i.bank]),
-      .write_i            (pt_write),
-      .beat_i             (pt_beat),
-      .cand_i             (weight_beat_i),
-      .loop_start_i       (pt_last),
-      .insert_o           (iso_insert),
-      .insert_eta_o       (iso_insert_eta),
-      .insert_phi_o       (iso_insert_phi),
-      .request_valid_o    (iso_valid),
-      .request_found_o    (iso_found),
-      .request_slot_o     (iso_slot),
-      .request_cone_dr2_o (iso_cone),
-      .request_inner_dr2_o(iso_inner),
-      .request_tag_o      (iso_tag),
-      .sum_valid_i        (iso_sum_valid),
-      .sum_tag_i          (iso_sum_tag),
-      .sum_pt_i           (sum_result.pt),
-      .iso_o              (iso_entries)
+      .clk_i                   (clk_i),
+      .rst_ni                  (rst_ni),
+      .clear_i                 (pipe_clear_i),
+      .take_i                  (event_take),
+      .locked_i                (weight_token_i.locked),
+      .bank_i                  (bank_i[weight_token_i.bank]),
+      .tau_signal_dr2_i        (loop_tau_signal_q),
+      .tau_pi0_pt_i            (loop_tau_pi0_q),
+      .tau_iso_rel_i           (loop_tau_iso_rel_q),
+      .write_i                 (pt_write),
+      .beat_i                  (pt_beat),
+      .cand_i                  (weight_beat_i),
+      .loop_start_i            (pt_last),
+      .insert_o                (iso_insert),
+      .insert_eta_o            (iso_insert_eta),
+      .insert_phi_o            (iso_insert_phi),
+      .request_valid_o         (iso_valid),
+      .request_found_o         (iso_found),
+      .request_slot_o          (iso_slot),
+      .request_cone_dr2_o      (iso_cone),
+      .request_inner_dr2_o     (iso_inner),
+      .request_tag_o           (iso_tag),
+      .tau_request_valid_o     (tau_valid),
+      .tau_request_found_o     (tau_found),
+      .tau_request_signal_dr2_o(tau_signal),
+      .tau_request_photon_o    (tau_photon),
+      .tau_request_tag_o       (tau_tag),
+      .sum_valid_i             (iso_sum_valid),
+      .sum_tag_i               (iso_sum_tag),
+      .sum_pt_i                (sum_result.pt),
+      .iso_o                   (iso_entries),
+      .tau_sum_valid_i         (tau_sum_valid),
+      .tau_sum_photon_i        (tau_sum_photon),
+      .tau_sum_tag_i           (tau_sum_tag),
+      .sum_count_i             (sum_result.members),
+      .sum_sat_i               (sum_result.sat),
+      .tau_o                   (tau_entries)
   );
 
   // Run eight iterations from the cycle after the last pT, whatever the data
@@ -273,10 +306,13 @@ module ym_jet_cluster
 
   always_ff @(posedge clk_i) begin
     if (pt_last) begin
-      loop_slot_q   <= fill_slot_q;
-      loop_cone_q   <= fill_cone_q;
-      loop_ht_pt_q  <= fill_ht_pt_q;
+      loop_slot_q <= fill_slot_q;
+      loop_cone_q <= fill_cone_q;
+      loop_ht_pt_q <= fill_ht_pt_q;
       loop_ht_eta_q <= fill_ht_eta_q;
+      loop_tau_signal_q <= fill_tau_signal_q;
+      loop_tau_pi0_q <= fill_tau_pi0_q;
+      loop_tau_iso_rel_q <= fill_tau_iso_rel_q;
     end
   end
 
@@ -345,11 +381,11 @@ module ym_jet_cluster
       .iso_cone_dr2_i  (iso_cone),
       .iso_inner_dr2_i (iso_inner),
       .iso_tag_i       (iso_tag),
-      .tau_valid_i     (1'b0),
-      .tau_found_i     (1'b0),
-      .tau_signal_dr2_i('0),
-      .tau_photon_i    (1'b0),
-      .tau_tag_i       ('0),
+      .tau_valid_i     (tau_valid),
+      .tau_found_i     (tau_found),
+      .tau_signal_dr2_i(tau_signal),
+      .tau_photon_i    (tau_photon),
+      .tau_tag_i       (tau_tag),
       .exclude_i       (claim_q),
       .member_valid_o  (member_valid),
       .member_tag_o    (member_tag),
@@ -520,6 +556,7 @@ module ym_jet_cluster
       out_jet_q   <= out_jet_d;
       out_exact_q <= out_exact_d;
       out_iso_q   <= iso_entries;
+      out_tau_q   <= tau_entries;
     end
   end
 
@@ -532,12 +569,12 @@ module ym_jet_cluster
     jets_o.exact = out_exact_q;
     jets_o.ht    = ht_sums;
     jets_o.iso   = out_iso_q;
+    jets_o.tau   = out_tau_q;
   end
 
   // Fields the jets do not use
   logic unused_inputs;
-  assign unused_inputs = ^{weight_token_i, cand_token_i, bank_i, seed_pt, xy_write, xy_half, xy_last,
-      tau_sum_valid, tau_sum_photon, tau_sum_tag};
+  assign unused_inputs = ^{weight_token_i, cand_token_i, bank_i, seed_pt, xy_write, xy_half, xy_last};
 
   // Checks
   if (OffJetLoop != OffCandIn + CandBeats) begin : g_bad_loop_start
@@ -572,18 +609,38 @@ module ym_jet_cluster
     return OffIsoRequest + entry + int'(entry >= IsoRequestSkip) - LastPtOffset;
   endfunction
 
-  localparam int unsigned IsoDelayMax = iso_request_delay(NumIso - 1);
+  // Tau requests after R: all members of each tau, then its photons
+  localparam int unsigned OffTauRequest = 197;
+  localparam int unsigned OffTauPhotonRequest = 200;
 
-  function automatic logic [IsoDelayMax:1] iso_request_mask();
-    logic [IsoDelayMax:1] mask;
+  function automatic int unsigned tau_request_delay(input int unsigned tau, input bit photon);
+    return (photon ? OffTauPhotonRequest : OffTauRequest) + tau - LastPtOffset;
+  endfunction
+
+  localparam int unsigned DelayMax = tau_request_delay(NumTaus - 1, 1'b1);
+
+  function automatic logic [DelayMax:1] tau_request_mask();
+    logic [DelayMax:1] mask;
+    mask = '0;
+    for (int unsigned t = 0; t < NumTaus; t++) begin
+      mask[tau_request_delay(t, 1'b0)] = 1'b1;
+      mask[tau_request_delay(t, 1'b1)] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  localparam logic [DelayMax:1] TauRequestAt = tau_request_mask();
+
+  function automatic logic [DelayMax:1] iso_request_mask();
+    logic [DelayMax:1] mask;
     mask = '0;
     for (int unsigned i = 0; i < NumIso; i++) mask[iso_request_delay(i)] = 1'b1;
     return mask;
   endfunction
 
-  localparam logic [IsoDelayMax:1] IsoRequestAt = iso_request_mask();
+  localparam logic [DelayMax:1] IsoRequestAt = iso_request_mask();
 
-  logic [IsoDelayMax:1] loop_started_q;
+  logic [DelayMax:1] loop_started_q;
 
   logic orphan;
   logic [AgeW-1:0] clear_age;
@@ -634,7 +691,7 @@ module ym_jet_cluster
     end else if (pipe_clear_i) begin
       loop_started_q <= '0;
     end else begin
-      loop_started_q <= IsoDelayMax'({loop_started_q, pt_last});
+      loop_started_q <= DelayMax'({loop_started_q, pt_last});
     end
   end
 
@@ -765,6 +822,42 @@ module ym_jet_cluster
   a_iso_request_only_on_time :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     iso_valid |-> (loop_started_q & IsoRequestAt) != '0);
+
+  for (genvar t = 0; t < NumTaus; t++) begin : g_tau_request
+    localparam int unsigned Delay = tau_request_delay(t, 1'b0);
+    localparam int unsigned PhotonDelay = tau_request_delay(t, 1'b1);
+
+    a_tau_request_on_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loop_started_q[Delay] |-> tau_valid && !tau_photon && tau_tag == TauTagW'(t) &&
+        tau_signal == loop_tau_signal_q);
+
+    a_tau_photon_request_on_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loop_started_q[PhotonDelay] |-> tau_valid && tau_photon && tau_tag == TauTagW'(t) &&
+        tau_signal == loop_tau_signal_q);
+
+    // A tau without a seed is all zero, and one with a seed names the isolation entry's slot and sum
+    a_missing_tau_zero :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jets_o.valid && jets_o.iso[IsoFirstTau+t].kind == IsoNone |-> jets_o.tau[t] == '0);
+
+    a_tau_seed :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      jets_o.valid && jets_o.iso[IsoFirstTau+t].kind == IsoTau |->
+        jets_o.tau[t].slot == jets_o.iso[IsoFirstTau+t].slot &&
+        jets_o.tau[t].iso == jets_o.iso[IsoFirstTau+t].sum && jets_o.tau[t].reserved == '0);
+  end
+
+  a_tau_request_only_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tau_valid |-> (loop_started_q & TauRequestAt) != '0);
+
+  a_tau_settings_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (loop_q || back_q) && !pt_last && !pipe_clear_i |=> $stable(
+      {loop_tau_signal_q, loop_tau_pi0_q, loop_tau_iso_rel_q}
+  ));
 
   a_iso_insert_only_between_seeds :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,7 +6,8 @@ module ym_jet_iso
     parameter ym_cfg_t Cfg = YmCfgFull,
     parameter type cand_beat_t = ym_pkg::ym_cand_beat_t,
     localparam int unsigned BeatW = $clog2(CandBeats),
-    localparam int unsigned TagW = $clog2(NumIso)
+    localparam int unsigned TagW = $clog2(NumIso),
+    localparam int unsigned TauTagW = $clog2(NumTaus)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -16,6 +17,11 @@ module ym_jet_iso
     input logic     take_i,
     input logic     locked_i,
     input ym_bank_t bank_i,
+
+    // Tau settings of the event in the loop
+    input logic [   JetDr2W-1:0] tau_signal_dr2_i,
+    input logic [       PtW-1:0] tau_pi0_pt_i,
+    input logic [TauIsoRelW-1:0] tau_iso_rel_i,
 
     // Weighted beats as the capture writes their pT
     input logic                   write_i,
@@ -34,11 +40,26 @@ module ym_jet_iso
     output logic [  JetDr2W-1:0] request_inner_dr2_o,
     output logic [     TagW-1:0] request_tag_o,
 
+    // Tau requests, in the same way after the isolation requests
+    output logic               tau_request_valid_o,
+    output logic               tau_request_found_o,
+    output logic [JetDr2W-1:0] tau_request_signal_dr2_o,
+    output logic               tau_request_photon_o,
+    output logic [TauTagW-1:0] tau_request_tag_o,
+
     // Sums and entries
     input  logic                      sum_valid_i,
     input  logic    [       TagW-1:0] sum_tag_i,
     input  logic    [JetExactPtW-1:0] sum_pt_i,
-    output ym_iso_t [     NumIso-1:0] iso_o
+    output ym_iso_t [     NumIso-1:0] iso_o,
+
+    // Tau sums on the same bus, and the taus
+    input  logic                      tau_sum_valid_i,
+    input  logic                      tau_sum_photon_i,
+    input  logic    [    TauTagW-1:0] tau_sum_tag_i,
+    input  logic    [JetMembersW-1:0] sum_count_i,
+    input  logic                      sum_sat_i,
+    output ym_tau_t [    NumTaus-1:0] tau_o
 );
 
   // Latencies of the seed tree, the distance stages and the sums
@@ -61,6 +82,7 @@ module ym_jet_iso
   localparam int unsigned FirstEntry[NumKinds] = '{0, IsoFirstG, IsoFirstTau};
 
   localparam logic [JetExactPtW-1:0] SumMax = JetExactPtW'(2 ** IsoSumW - 1);
+  localparam logic [JetExactPtW-1:0] PtMax = JetExactPtW'(2 ** JetPtW - 1);
 
   // Distance-stage age of request i, the ages in order without the seed's step
   function automatic int unsigned request_age(input int unsigned entry);
@@ -76,6 +98,16 @@ module ym_jet_iso
   localparam int unsigned LastAge = request_age(NumIso - 1);
   localparam int unsigned AgeW = $clog2(LastAge + 1);
 
+  // Tau requests follow: all members of taus 0 and 1, then their photons
+  localparam int unsigned TauRequests = 2 * NumTaus;
+  localparam int unsigned TauLastAge = request_age(NumIso + TauRequests - 1);
+  localparam int unsigned TauAgeW = $clog2(TauLastAge + 1);
+  localparam int unsigned TauEntryW = $clog2(TauRequests);
+  localparam int unsigned TauStages = 2;
+  localparam int unsigned ProductW = TauIsoRelW + JetExactPtW;
+  localparam int unsigned OneShift = $clog2(TauIsoRelOne);
+  localparam logic [JetMembersW-1:0] ProngsMax = JetMembersW'(2 ** TauProngsW - 1);
+
   // Loop ages at which a request is put into the seed register
   function automatic logic [2**AgeW-1:0] insert_ages();
     logic [2**AgeW-1:0] ages;
@@ -87,6 +119,17 @@ module ym_jet_iso
   endfunction
 
   localparam logic [2**AgeW-1:0] InsertAt = insert_ages();
+
+  function automatic logic [2**TauAgeW-1:0] tau_insert_ages();
+    logic [2**TauAgeW-1:0] ages;
+    ages = '0;
+    for (int unsigned r = 0; r < TauRequests; r++) begin
+      ages[request_age(NumIso+r)-1] = 1'b1;
+    end
+    return ages;
+  endfunction
+
+  localparam logic [2**TauAgeW-1:0] TauInsertAt = tau_insert_ages();
 
   // Beats whose lower and upper halves the configuration fills, padded to the beat count's range
   function automatic logic [2**BeatW-1:0] filled_beats(input bit upper);
@@ -105,6 +148,12 @@ module ym_jet_iso
     if (entry < TagW'(IsoFirstG)) return IsoElectron;
     if (entry < TagW'(IsoFirstTau)) return IsoPhoton;
     return IsoTau;
+  endfunction
+
+  function automatic ym_tau_mode_e tau_mode(input logic [JetMembersW-1:0] prongs, input logic pi0);
+    if (prongs == JetMembersW'(1)) return pi0 ? TauOneProngPi0 : TauOneProng;
+    if (prongs == JetMembersW'(3)) return TauThreeProngs;
+    return TauOtherProngs;
   endfunction
 
   typedef struct packed {
@@ -169,6 +218,37 @@ module ym_jet_iso
   logic [CandSlotW-1:0] result_slot_q[NumIso];
   logic [NumIso-1:0] result_ovf_q;
   logic [IsoSumW-1:0] result_sum_q[NumIso];
+
+  // Tau requests and results
+  logic tau_run_q;
+  logic [TauAgeW-1:0] tau_age_q;
+  logic [TauEntryW-1:0] tau_entry_q;
+  logic tau_insert;
+  logic tau_photon;
+  logic [TauTagW-1:0] tau_index;
+  logic tau_last_read;
+  logic [TagW-1:0] read_entry;
+  logic tau_request_valid_q;
+  logic tau_request_found_q;
+  logic [JetDr2W-1:0] tau_request_signal_q;
+  logic tau_request_photon_q;
+  logic [TauTagW-1:0] tau_request_tag_q;
+  logic tau_all_sum;
+  logic tau_photon_sum;
+  logic product_valid_q;
+  logic [TauTagW-1:0] product_tag_q;
+  logic [ProductW-1:0] product_q;
+  logic [ProductW-1:0] iso_scaled;
+  logic [NumTaus-1:0] tau_found_q;
+  seed_t tau_seed_q[NumTaus];
+  logic [JetExactPtW-1:0] iso_exact_q[NumTaus];
+  logic [JetExactPtW-1:0] tau_pt_q[NumTaus];
+  logic [JetMembersW-1:0] tau_prongs_q[NumTaus];
+  logic [NumTaus-1:0] prong_sat_q;
+  logic [JetExactPtW-1:0] photon_pt_q[NumTaus];
+  logic [NumTaus-1:0] photon_sat_q;
+  logic [NumTaus-1:0] pi0_q;
+  logic [NumTaus-1:0] isolated_q;
 
   // Latch the lock and thresholds at the token, which comes with beat 0
   assign gate_in = '{
@@ -263,11 +343,40 @@ module ym_jet_iso
     end
   end
 
-  // Read the seed, zero if missing, and send its bounds after it
-  assign pick_found   = set_valid_q[entry_q];
-  assign pick         = pick_found ? set_q[entry_q] : '0;
+  // Step through the tau requests from the loop start, in the free cycles after the last isolation request
+  assign tau_insert = tau_run_q && TauInsertAt[tau_age_q];
+  assign tau_photon = tau_entry_q >= TauEntryW'(NumTaus);
+  assign tau_index = TauTagW'(tau_entry_q % TauEntryW'(NumTaus));
+  assign tau_last_read = tau_insert && tau_entry_q == TauEntryW'(TauRequests - 1);
 
-  assign insert_o     = insert;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tau_run_q   <= 1'b0;
+      tau_age_q   <= '0;
+      tau_entry_q <= '0;
+    end else if (clear_i) begin
+      tau_run_q   <= 1'b0;
+      tau_age_q   <= '0;
+      tau_entry_q <= '0;
+    end else if (loop_start_i) begin
+      tau_run_q   <= 1'b1;
+      tau_age_q   <= '0;
+      tau_entry_q <= '0;
+    end else if (tau_run_q) begin
+      tau_age_q <= tau_age_q + 1'b1;
+      if (tau_insert) begin
+        tau_run_q   <= !tau_last_read;
+        tau_entry_q <= tau_entry_q + 1'b1;
+      end
+    end
+  end
+
+  // Read the seed, zero if missing, and send its bounds after it
+  assign read_entry   = tau_insert ? TagW'(IsoFirstTau + int'(tau_index)) : entry_q;
+  assign pick_found   = set_valid_q[read_entry];
+  assign pick         = pick_found ? set_q[read_entry] : '0;
+
+  assign insert_o     = insert || tau_insert;
   assign insert_eta_o = pick.eta;
   assign insert_phi_o = pick.phi;
 
@@ -303,6 +412,31 @@ module ym_jet_iso
   assign request_inner_dr2_o = request_q.inner_dr2;
   assign request_tag_o       = request_q.tag;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tau_request_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      tau_request_valid_q <= 1'b0;
+    end else begin
+      tau_request_valid_q <= tau_insert;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tau_insert) begin
+      tau_request_found_q  <= pick_found;
+      tau_request_signal_q <= tau_signal_dr2_i;
+      tau_request_photon_q <= tau_photon;
+      tau_request_tag_q    <= tau_index;
+    end
+  end
+
+  assign tau_request_valid_o      = tau_request_valid_q;
+  assign tau_request_found_o      = tau_request_found_q;
+  assign tau_request_signal_dr2_o = tau_request_signal_q;
+  assign tau_request_photon_o     = tau_request_photon_q;
+  assign tau_request_tag_o        = tau_request_tag_q;
+
   // Note each seed at its request and saturate its sum
   always_ff @(posedge clk_i) begin
     if (insert) begin
@@ -327,27 +461,109 @@ module ym_jet_iso
     end
   end
 
+  // Note each tau seed at its first request and keep the exact isolation sums of the tau seeds
+  assign tau_all_sum    = tau_sum_valid_i && !tau_sum_photon_i;
+  assign tau_photon_sum = tau_sum_valid_i && tau_sum_photon_i;
+
+  always_ff @(posedge clk_i) begin
+    if (tau_insert && !tau_photon) begin
+      tau_found_q[tau_index] <= pick_found;
+      tau_seed_q[tau_index]  <= pick;
+    end
+    if (sum_valid_i && sum_tag_i >= TagW'(IsoFirstTau)) begin
+      iso_exact_q[TauTagW'(sum_tag_i-TagW'(IsoFirstTau))] <= sum_pt_i;
+    end
+  end
+
+  // Store the tau and photon sums, and test the photon pT for decay mode 1
+  always_ff @(posedge clk_i) begin
+    if (tau_all_sum) begin
+      tau_pt_q[tau_sum_tag_i]     <= sum_pt_i;
+      tau_prongs_q[tau_sum_tag_i] <= sum_count_i;
+      prong_sat_q[tau_sum_tag_i]  <= sum_sat_i;
+    end
+    if (tau_photon_sum) begin
+      photon_pt_q[tau_sum_tag_i]  <= sum_pt_i;
+      photon_sat_q[tau_sum_tag_i] <= sum_sat_i;
+      pi0_q[tau_sum_tag_i]        <= sum_pt_i >= JetExactPtW'(tau_pi0_pt_i);
+    end
+  end
+
+  // Multiply in a stage of its own, straight from the pT tree, then compare
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      product_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      product_valid_q <= 1'b0;
+    end else begin
+      product_valid_q <= tau_all_sum;
+    end
+  end
+
+  assign iso_scaled = ProductW'({iso_exact_q[product_tag_q], OneShift'(0)});
+
+  always_ff @(posedge clk_i) begin
+    if (tau_all_sum) begin
+      product_tag_q <= tau_sum_tag_i;
+      product_q     <= ProductW'(tau_iso_rel_i) * ProductW'(sum_pt_i);
+    end
+    if (product_valid_q) begin
+      isolated_q[product_tag_q] <= iso_scaled <= product_q;
+    end
+  end
+
+  // Saturate the taus and zero a missing one
+  always_comb begin
+    for (int unsigned t = 0; t < NumTaus; t++) begin
+      tau_o[t] = '0;
+      if (tau_found_q[t]) begin
+        tau_o[t].pt = (tau_pt_q[t] > PtMax) ? '1 : JetPtW'(tau_pt_q[t]);
+        tau_o[t].pt_ovf = tau_pt_q[t] > PtMax;
+        tau_o[t].prongs = (tau_prongs_q[t] > ProngsMax) ? '1 : TauProngsW'(tau_prongs_q[t]);
+        tau_o[t].mode = tau_mode(tau_prongs_q[t], pi0_q[t]);
+        tau_o[t].isolated = isolated_q[t];
+        tau_o[t].sat = prong_sat_q[t] || photon_sat_q[t];
+        tau_o[t].photon_pt = (photon_pt_q[t] > PtMax) ? '1 : JetPtW'(photon_pt_q[t]);
+        tau_o[t].photon_ovf = photon_pt_q[t] > PtMax;
+        tau_o[t].slot = tau_seed_q[t].slot;
+        tau_o[t].eta = tau_seed_q[t].eta;
+        tau_o[t].phi = tau_seed_q[t].phi;
+        tau_o[t].iso = result_sum_q[IsoFirstTau+t];
+      end
+    end
+  end
+
   // Fields the seeds do not use
   logic unused_fields;
   assign unused_fields = ^{bank_i, cand_i};
 
   // Checks
-  for (genvar i = 0; i < NumIso; i++) begin : g_check
+  for (genvar i = 0; i < NumIso + TauRequests; i++) begin : g_check
     if (request_age(i) % JetLoopCycles == SeedLatency) begin : g_bad_step
       $error("ym_jet_iso: request %0d meets a jet seed in the distance stage", i);
     end
   end
 
-  if (OffJetLoop + LastAge >= OffCandIn + SlotCycles) begin : g_bad_hold
-    $error("ym_jet_iso: the requests end after the next event's seeds are written");
+  // The last read may share its cycle with the next event's first write, which lands at its end
+  if (OffJetLoop + TauLastAge - 1 > OffCandIn + SlotCycles) begin : g_bad_hold
+    $error("ym_jet_iso: the seed set is read after the next event's seeds are written");
   end
 
   if (OffJetLoop + LastAge + ConeLatency + SumLatency + 2 > OffJets - 1) begin : g_bad_result
     $error("ym_jet_iso: the sums are not ready for the jets at %0d", OffJets);
   end
 
-  if (LastAge + ConeLatency + 1 >= SumStart) begin : g_bad_tree
-    $error("ym_jet_iso: an isolation mask meets the jet sums in the pT tree");
+  if (OffJetLoop + TauLastAge + ConeLatency + SumLatency + 1 + TauStages > OffJets - 1)
+  begin : g_bad_tau_result
+    $error("ym_jet_iso: the taus are not final before the jets are loaded at %0d", OffJets - 1);
+  end
+
+  if (TauLastAge + ConeLatency + 1 >= SumStart) begin : g_bad_tree
+    $error("ym_jet_iso: an isolation or tau mask meets the jet sums in the trees");
+  end
+
+  if (request_age(NumIso) <= LastAge || NumIsoTau != NumTaus) begin : g_bad_tau_order
+    $error("ym_jet_iso: a tau is compared before the isolation sum of its seed");
   end
 
   if (LoopCycles >= SlotCycles + FirstAge + ConeLatency + 1) begin : g_bad_tree_prev
@@ -379,7 +595,28 @@ module ym_jet_iso
   assert property (@(posedge clk_i) disable iff (!rst_ni) loop_start_i |-> !run_q);
 
   a_set_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) write_i |-> !run_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_i |-> !run_q && (!tau_run_q || tau_last_read));
+
+  a_one_insert :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(insert && tau_insert));
+
+  a_tau_requests_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    loop_start_i && !clear_i ##1 !clear_i [* TauLastAge] |=> !tau_run_q && !tau_insert);
+
+  a_tau_sum_after_request :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tau_sum_valid_i |-> !tau_run_q && !tau_request_valid_q);
+
+  a_missing_tau_zero :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tau_sum_valid_i && !tau_found_q[tau_sum_tag_i] |-> sum_pt_i == '0 && sum_count_i == '0 &&
+      !sum_sat_i);
+
+  a_tau_has_prong :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tau_all_sum && tau_found_q[tau_sum_tag_i] && tau_signal_dr2_i != '0 |-> sum_count_i != '0);
 
   a_requests_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -392,7 +629,8 @@ module ym_jet_iso
   a_idle_after_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear_i |=> !run_q && age_q == '0 && entry_q == '0 && seen_q == '0 && set_valid_q == '0 &&
-      !request_valid_q);
+      !request_valid_q && !tau_run_q && tau_age_q == '0 && tau_entry_q == '0 &&
+      !tau_request_valid_q && !product_valid_q);
 `endif
 
 endmodule
