@@ -687,10 +687,11 @@ ym_jet_cluster
 --------------
 
 The jet unit clusters the candidate slots of an event into up to eight
-seeded-cone jets and hands them, with the event's local HT sums and eight
-isolation sums, to the record packer and the sum tree as one ``ym_jets_t`` at
-R + 248. It takes the candidate beats twice: from the weight unit, for pT,
-eta, phi and sat, and from the rotation, 24 cycles later, for px and py. The
+seeded-cone jets and hands them, with the event's local HT sums, eight
+isolation sums and two hadronic taus, to the record packer and the sum tree as
+one ``ym_jets_t`` at R + 248. It takes the candidate beats twice: from the
+weight unit, for pT, eta, phi and sat, and from the rotation, 24 cycles later,
+for px and py. The
 unit is built from seven modules.
 
 .. list-table::
@@ -703,28 +704,31 @@ unit is built from seven modules.
      - The double-buffered entry store and the sequencers of both streams
    * - ``ym_jet_seed``
      - The pipelined max tree that selects a seed, with an input that loads
-       an isolation seed into its last register
+       an isolation or tau seed into its last register
    * - ``ym_jet_cone``
      - One distance unit per entry and the member sums, a datapath that takes
-       a new seed or isolation request and a new mask in every cycle
+       a new jet seed, isolation request or tau request and a new mask in
+       every cycle
    * - ``ym_jet_add_tree``
      - A masked adder tree of four stages, used for pT, px, py and the member
        count
    * - ``ym_jet_ht``
      - The HT jet selection and a three-level adder tree of the HT sums
    * - ``ym_jet_iso``
-     - The isolation seed counters, the seed set, the request sequencer and
-       the isolation results
+     - The isolation seed counters, the seed set, the request sequencers of
+       the isolation seeds and the taus, and the isolation and tau results
    * - ``ym_jet_cluster``
-     - The loop, the claim mask, the held masks, the sort, the HT settings and
-       the output
+     - The loop, the claim mask, the held masks, the sort, the HT and tau
+       settings and the output
 
 The store holds one entry for each slot that the configuration fills
 (``jet_slots``, 96 in the full and 18 in the reduced configuration), in slot
 order as ``jet_slot_of`` gives them. An entry holds pT, eta, phi, sat, px, py
-and a seed flag, which is set at the write when the event is locked and the pT
-is nonzero and at least ``JET_SEED_PT``. An unlocked event therefore has no
-seed and gives eight zero jets. The half of an event is picked at its weight
+and three flags. The seed flag is set at the write when the event is locked and
+the pT is nonzero and at least ``JET_SEED_PT``. An unlocked event therefore has
+no seed and gives eight zero jets. The prong flag marks a charged candidate
+with ``vertex`` set and the photon flag a neutral with ``em`` set, so a muon
+slot is never either. The half of an event is picked at its weight
 token, and the rotation's token is taken only 24 cycles after it.
 
 .. list-table:: Jet schedule
@@ -734,7 +738,8 @@ token, and the rotation's token is taken only 24 cycles after it.
    * - Cycle
      - Step
    * - R + 136 + k
-     - Write pT, eta, phi, sat and the seed flag of the slots of beat k
+     - Write pT, eta, phi, sat and the seed, prong and photon flags of the
+       slots of beat k
    * - R + 160 + k
      - Write px and py of the slots of beat k
    * - R + 136 + k
@@ -767,6 +772,24 @@ token, and the rotation's token is taken only 24 cycles after it.
      - Add the pT of each isolation mask in the pT tree, four cycles each
    * - R + 195 to R + 199, R + 201 to R + 203
      - Saturate each isolation sum and store its entry
+   * - R + 196, 197, 199, 200
+     - Load tau seeds 0 and 1 for all members, then for photons, from set
+       entries 6 and 7 into the seed register
+   * - R + 198, 199, 201, 202
+     - Square the differences, and pick each entry's tau kind filter
+   * - R + 199, 200, 202, 203
+     - Test the signal cone with the kind filter and register the pT and
+       count masks
+   * - R + 200, 201, 203, 204
+     - Enter the tau masks into the pT and member-count trees
+   * - R + 204, 205
+     - Store the pT, prong count and prong sat of taus 0 and 1, and
+       multiply ``TAU_ISO_REL`` by the pT
+   * - R + 205, 206
+     - Compare 128 times the exact isolation sum with the product
+   * - R + 207, 208
+     - Store the photon pT and photon sat of taus 0 and 1 and compare the
+       photon pT with ``TAU_PI0_PT``
    * - R + 208 to R + 211
      - Sum the held masks of jets 0 to 3
    * - R + 190 + 6j, j = 4 to 7
@@ -779,9 +802,10 @@ token, and the rotation's token is taken only 24 cycles after it.
      - Add the HT sums in pairs, one level per cycle
    * - R + 247
      - Saturate the record pT, zero the jets never formed, load the output
-       with the isolation entries
+       with the isolation entries and the saturated taus
    * - R + 248
-     - ``jets_o.valid`` for one cycle, with ``jets_o.ht`` and ``jets_o.iso``
+     - ``jets_o.valid`` for one cycle, with ``jets_o.ht``, ``jets_o.iso``
+       and ``jets_o.tau``
 
 The HT settings are taken from the event's bank at its weight token and
 carried with the loop. Only the selection is registered, and the adders read
@@ -851,8 +875,9 @@ thresholds are taken from the event's bank at its weight token, like
      - 6 and 7
 
 The seed set holds the slot, eta and phi of each entry and a valid flag. It
-has one copy, because all eight requests read it by R + 195 and the next
-event's capture writes it from R + 200 (DR-23).
+has one copy, because all eight isolation requests read it by R + 195 and the
+tau requests by R + 200, while the next event's capture writes it from the end
+of R + 200 (DR-23, DR-27).
 
 The requests share the cone datapath with the jet seeds. Entry i is loaded
 into the seed register at R + 187 + i for i = 0 to 4 and at R + 188 + i for
@@ -880,6 +905,85 @@ missing seed gives an all-zero entry. The entries are loaded into the output
 with the jets at R + 247, so ``jets_o.iso`` is zero for an unlocked event and
 is never driven for an event that a clear has lost.
 
+Hadronic taus
+~~~~~~~~~~~~~
+
+The two taus are built on the same datapath from the tau seeds of the
+isolation, set entries 6 and 7. Each tau takes two requests, which
+``ym_jet_iso`` loads into the seed register after the isolation requests, in
+the last free cycles before the next event's capture writes the seed set.
+
+.. list-table:: Tau requests
+   :header-rows: 1
+   :widths: 14 8 12 33 33
+
+   * - Load
+     - Tau
+     - Request
+     - pT tree sums
+     - Member-count tree sums
+   * - R + 196
+     - 0
+     - all
+     - prong and photon members (tau pT)
+     - prong members (prong count and prong sat)
+   * - R + 197
+     - 1
+     - all
+     - prong and photon members (tau pT)
+     - prong members (prong count and prong sat)
+   * - R + 199
+     - 0
+     - photon
+     - photon members (photon pT)
+     - photon members (photon sat)
+   * - R + 200
+     - 1
+     - photon
+     - photon members (photon pT)
+     - photon members (photon sat)
+
+A request carries the seed's found flag, the signal bound
+``TAU_SIGNAL_DR2``, the request type and the tau number. The seed's eta and
+phi go into the seed register and its slot, eta and phi are kept for the
+result at the request for all members. Every request is issued for every
+event, and a missing seed is sent with its found flag clear, so its masks are
+empty. The read at R + 200 shares its cycle with the next event's first write
+to the seed set, which lands at the end of that cycle, so it still sees event
+s (DR-27).
+
+The kind filter of each entry is picked in the square stage from its prong
+and photon flags and the request type, so the member stage adds one gate to
+the isolation ring's path. A member of the signal cone has nonzero pT and
+dR2 < ``TAU_SIGNAL_DR2``, with the same clamped dR2 as the jets. The seed is
+not set apart, because it is a prong at dR2 0, and the claims play no part.
+The member stage registers a pT mask and a count mask, which enter the pT
+tree and the member-count tree four cycles after the load. The sat OR of the
+count mask is carried beside the count. A tau mask never reaches the claim
+mask, the held masks or the px and py trees, and the jet masks use the trees
+only from R + 208.
+
+``ym_jet_iso`` keeps the exact 21-bit isolation sums of entries 6 and 7
+beside their saturated entries. When the sum of an all request comes out of
+the trees, the tau's exact pT, prong count and prong sat are stored and the
+product ``TAU_ISO_REL`` x pT (8 x 21 bits) is registered in a stage of its
+own, fed straight from the pT tree's output register. In the next cycle 128 x
+iso is compared with the product, which sets ``isolated``. When the photon
+sum comes out, the photon pT and photon sat are stored and the photon pT is
+compared with ``TAU_PI0_PT``. The taus are final at R + 209. The decay mode
+is decoded from the exact prong count and that compare, and the pT, photon pT
+and prong count are saturated as the output is loaded at R + 247. A tau whose
+seed is missing is driven as zero.
+
+The three tau settings are taken from the event's bank at its weight token
+like the other jet settings, copied into the loop's copy when the loop starts
+at R + 184, and held there until the next loop starts. The next event's
+settings reach the unit with its weight token at R + 200, so event s's taus
+never see them (DR-26).
+
+Timing and checks
+~~~~~~~~~~~~~~~~~
+
 Every stage fits the 2604 ps period at the slow corner with at most two
 compare or add levels. The first tree level also takes the half select of the
 store and the claim mask, and the fan-out of the seed to 96 distance units
@@ -888,8 +992,10 @@ seed and an isolation seed is placed at the input of the seed register, after
 the last tree level, so the fan-out is driven straight from the register. The
 other request fields are selected at the input of the first distance-stage
 register. The ring test adds a second 19-bit compare beside the cone compare,
-and the select between a jet mask and an isolation mask adds one gate level
-in front of the first stage of the pT tree.
+and the select between a jet mask, an isolation mask and a tau mask adds two
+gate levels in front of the first stage of the pT tree and one in front of the
+member-count tree. The tau product has a stage of its own and the isolation
+compare follows in the next stage.
 
 .. list-table:: Resources and their hold
    :header-rows: 1
@@ -902,10 +1008,16 @@ in front of the first stage of the pT tree.
      - 136 to 232
      - 128
    * - Isolation seed set
-     - 136 to 195
+     - 136 to 200
      - 64
    * - Isolation results
      - 187 to 247
+     - 64
+   * - Tau settings (loop copy)
+     - 184 to 247
+     - 64
+   * - Tau results
+     - 196 to 247
      - 64
    * - Claim mask, seed tree, distance units
      - 184 to 231
@@ -913,24 +1025,33 @@ in front of the first stage of the pT tree.
    * - Held masks and seeds of the eight jets
      - 187 to 247
      - 64
-   * - Adder trees
+   * - pT tree
+     - 191 to 235
+     - 64
+   * - Member-count tree
+     - 200 to 235
+     - 64
+   * - px and py trees
      - 208 to 235
      - 64
    * - Sorter and output registers
      - 237 to 248
      - 64
 
-The unit holds about 27,000 flops. Over half of them are the store
-(2 x 96 x 72 bits), and the distance units take about 5,200. The isolation
+The unit holds about 28,000 flops. Over half of them are the store
+(2 x 96 x 74 bits), and the distance units take about 5,200. The isolation
 logic adds about 1,100, most of them in the seed set, the results and their
+output register. The taus add about 1,300: the prong and photon flags of the
+store, the kind filters and masks of the distance units, the results and the
 output register. There is no RAM.
 
 A watchdog clear (``pipe_clear_i``) discards the weight token of its cycle
 and returns the stream sequencers, the half select, the loop counters, the
 claim mask, the held flags, the sum and output sequencers, the isolation
-seed counters, the seed set's valid flags, the request sequencer and the
-valid stages of the tree, the distance units, the isolation masks, the adder
-trees and the sorter to their reset values. The rotation's token is then ignored until 24 cycles
+seed counters, the seed set's valid flags, the request sequencers of the
+isolation seeds and the taus and the valid stages of the tree, the distance
+units, the isolation and tau masks, the adder trees, the tau product and the
+sorter to their reset values. The rotation's token is then ignored until 24 cycles
 after the next weight token, so the rest of a lost event never reaches the
 store. The valid output is gated by the clear, so jets due in the cycle of
 the clear are lost with their event. The store, the held masks and the jet
@@ -951,24 +1072,32 @@ The assertions check the following:
 * ``jets_o.valid`` comes exactly 112 cycles after every weight token that no
   clear discarded, and never otherwise, with the missing jets last and zero;
 * the unit is idle in the cycle after a clear;
-* no stage of the cone datapath takes a jet seed and an isolation request in
-  one cycle, the seed tree never loads both, and the pT tree never takes a
-  jet mask and an isolation mask in one cycle;
-* an isolation request forms no jet member, and only jet members change the
-  claim mask and the held flags;
+* no stage of the cone datapath takes two of a jet seed, an isolation request
+  and a tau request in one cycle, the seed register never loads two, and
+  neither the pT tree nor the member-count tree takes two masks in one cycle;
+* an isolation or tau request forms no jet member, and only jet members
+  change the claim mask and the held flags;
 * an isolation ring leaves out its seed, and the pT tree returns the sum of
   the isolation mask;
+* each tau mask holds the entries of the signal cone of its kind, and the
+  trees return its pT sum, its member count and its sat OR;
 * each seed counter matches the valid flags of its kind and never passes its
-  quota, the seed set is not written while requests are issued, and all
-  eight requests have entered the distance stage by R + 196;
-* a missing seed gives a zero sum.
+  quota, the seed set is written during the requests only in the cycle of
+  the last tau read, and all eight isolation requests have entered the
+  distance stage by R + 196;
+* each tau request comes in its cycle of the schedule, and the tau settings
+  stay in place from the loop start to the output;
+* a missing seed gives a zero sum and an all-zero tau, a tau with a seed
+  counts at least one prong, and it carries the slot and sum of its
+  isolation entry.
 
 Elaboration fails if the loop start is not the cycle after the last pT, if
 seed select and cone test do not fill six cycles, or if the sort cannot end
-before R + 248. It also fails if an isolation request meets a jet seed in the
-distance stage, if the requests end after R + 199, if an isolation mask meets
-a jet mask in the pT tree, or if the isolation sums are not ready for the
-output at R + 247.
+before R + 248. It also fails if an isolation or tau request meets a jet seed
+in the distance stage, if the seed set is read after R + 200, if an isolation
+or tau mask meets a jet mask in the trees, if the isolation sums are not ready
+for the output at R + 247 or if the taus are not final by then. Every request has
+its own load cycle and the same latency, so no two requests meet in a tree.
 
 ym_sum_tree
 -----------
