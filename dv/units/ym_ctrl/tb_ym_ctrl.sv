@@ -66,7 +66,7 @@ module tb_ym_ctrl;
   localparam int IrqTopnCut = 6;
   localparam int IrqTopnDrop = 7;
 
-  localparam logic [31:0] IdValue = 32'h594D_0105;
+  localparam logic [31:0] IdValue = 32'h594D_0106;
   localparam int JetSeedMax = 16383;
   localparam int JetConeMax = 261121;
   localparam int HtJetPtReset = 120;
@@ -1053,6 +1053,9 @@ module tb_ym_ctrl;
       12'h158: word = 32'(b.iso_eg_inner_dr2);
       12'h15C: word = 32'(b.iso_tau_cone_dr2);
       12'h160: word = 32'(b.iso_tau_inner_dr2);
+      12'h164: word = 32'(b.tau_signal_dr2);
+      12'h168: word = 32'(b.tau_pi0_pt);
+      12'h16C: word = 32'(b.tau_iso_rel);
       default: word = 'x;
     endcase
     return word;
@@ -1119,6 +1122,9 @@ module tb_ym_ctrl;
       add_reg(IsoAddr[i], IsoName[i], KindBanked, IsoReset[i], IsoMask[i], 0, IsoLow[i],
               IsoHigh[i]);
     end
+    add_reg(12'h164, "TAU_SIGNAL_DR2", KindBanked, 4096, 32'h3FFFF, 0, 1, JetConeMax);
+    add_reg(12'h168, "TAU_PI0_PT", KindBanked, 10, 32'h3FFF, 0, 1, 16383);
+    add_reg(12'h16C, "TAU_ISO_REL", KindBanked, 32, 32'hFF);
   endfunction
 
   // Reset values of every register, then each access type
@@ -1131,8 +1137,8 @@ module tb_ym_ctrl;
         12'h044,
         12'h070,
         12'h0FC,
-        12'h164,
-        12'h168,
+        12'h170,
+        12'h174,
         12'h3FC,
         12'h580,
         12'h7FC,

@@ -39,17 +39,23 @@ module tb_ym_top_regs;
   localparam logic [11:0] AddrHtJetEta = 12'h144;
   localparam logic [11:0] AddrIsoEPt = 12'h148;
   localparam logic [11:0] AddrIsoTauInnerDr2 = 12'h160;
+  localparam logic [11:0] AddrTauSignalDr2 = 12'h164;
+  localparam logic [11:0] AddrTauPi0Pt = 12'h168;
+  localparam logic [11:0] AddrTauIsoRel = 12'h16C;
   localparam logic [11:0] AddrDrops = 12'h400;
   localparam logic [11:0] AddrWtable = 12'h800;
   localparam int WtableWords = 256;
 
-  localparam logic [31:0] IdValue = 32'h594D_0105;
-  localparam logic [7:0] RecordVersionValue = 8'h15;
+  localparam logic [31:0] IdValue = 32'h594D_0106;
+  localparam logic [7:0] RecordVersionValue = 8'h16;
   localparam int TopnLead = 74;
-  localparam int RecordLength = 56;
+  localparam int RecordLength = 57;
   localparam int FirstJetBeat = 51;
   localparam int EventSumsBeat = 53;
   localparam int IsoBeat = 54;
+  localparam int TauBeat = 55;
+  localparam int TauPi0PtMax = 16383;
+  localparam int TauIsoRelMax = 255;
   localparam int JetSeedMax = 16383;
   localparam int JetConeMax = 261121;
   localparam logic [31:0] LinkIdReset = 32'h0002_C688;
@@ -188,8 +194,9 @@ module tb_ym_top_regs;
   };
 
   // Banked registers, field masks and reset values, in address order
-  localparam int NumBanked = 24;
+  localparam int NumBanked = 27;
   localparam int FirstIso = 17;
+  localparam int FirstTau = 24;
   localparam logic [31:0] BankedMask[NumBanked] = '{
       32'h7FF7_3FFF,
       32'h7FF7_3FFF,
@@ -214,7 +221,10 @@ module tb_ym_top_regs;
       32'h0003_FFFF,
       32'h0003_FFFF,
       32'h0003_FFFF,
-      32'h0003_FFFF
+      32'h0003_FFFF,
+      32'h0003_FFFF,
+      32'h0000_3FFF,
+      32'h0000_00FF
   };
   localparam logic [31:0] BankedReset[NumBanked] = '{
       32'h7FF0_0000,
@@ -240,7 +250,10 @@ module tb_ym_top_regs;
       32'd36864,
       32'd64,
       32'd65536,
-      32'd4096
+      32'd4096,
+      32'd4096,
+      32'd10,
+      32'd32
   };
 
   // Lower bounds of the ranged banked registers, -1 for none; every upper
@@ -269,7 +282,10 @@ module tb_ym_top_regs;
       1,
       0,
       1,
-      0
+      0,
+      1,
+      1,
+      -1
   };
 
   // Addresses that decode to no register
@@ -282,7 +298,7 @@ module tb_ym_top_regs;
       12'h04C,
       12'h070,
       12'h0FC,
-      12'h164,
+      12'h170,
       12'h200,
       12'h3FC,
       12'h580,
@@ -432,8 +448,8 @@ module tb_ym_top_regs;
     return AddrDrops + 12'(64 * link + 4 * reason);
   endfunction
 
-  // The banked registers are contiguous up to HT_JET_PT, and HT_JET_ETA and
-  // the isolation settings follow COMMIT
+  // The banked registers are contiguous up to HT_JET_PT, and HT_JET_ETA, the
+  // isolation settings and the tau settings follow COMMIT
   function automatic logic [11:0] banked_addr(input int index);
     return (index < 16) ? AddrTrkCut + 12'(4 * index) : AddrHtJetEta + 12'(4 * (index - 16));
   endfunction
@@ -553,6 +569,9 @@ module tb_ym_top_regs;
           end
           if (beat == IsoBeat && rec_tdata !== '0) begin
             fail($sformatf("isolation beat of a record without candidates: %h", rec_tdata));
+          end
+          if (beat == TauBeat && rec_tdata !== '0) begin
+            fail($sformatf("tau beat of a record without candidates: %h", rec_tdata));
           end
           if (beat == RecordLength - 1) begin
             check_trailer();
@@ -826,7 +845,8 @@ module tb_ym_top_regs;
     if (held !== start) fail($sformatf("%s not restored to 0x%08h", name, start));
   endtask
 
-  // Isolation settings of one bank, straight from the control unit's outputs
+  // Isolation and tau settings of one bank, straight from the control unit's
+  // outputs
   function automatic logic [31:0] bank_iso(input int bank, input int index);
     ym_bank_t settings;
     settings = u_top.u_ctrl.bank_o[bank];
@@ -837,7 +857,10 @@ module tb_ym_top_regs;
       3: return 32'(settings.iso_eg_cone_dr2);
       4: return 32'(settings.iso_eg_inner_dr2);
       5: return 32'(settings.iso_tau_cone_dr2);
-      default: return 32'(settings.iso_tau_inner_dr2);
+      6: return 32'(settings.iso_tau_inner_dr2);
+      7: return 32'(settings.tau_signal_dr2);
+      8: return 32'(settings.tau_pi0_pt);
+      default: return 32'(settings.tau_iso_rel);
     endcase
   endfunction
 
@@ -1323,6 +1346,29 @@ module tb_ym_top_regs;
               "JET_CONE_DR2 byte 1 giving 261889");
     expect_reg(AddrJetConeDr2, JetConeMax, "JET_CONE_DR2 after a refused byte write");
 
+    // Check the tau settings at their range edges
+    note("tau setting ranges");
+    expect_reg(AddrTauSignalDr2, banked_pattern(0, FirstTau),
+               "TAU_SIGNAL_DR2 before the range checks");
+    write_reg(AddrTauSignalDr2, 32'd0, 4'hF, ExpectError, "TAU_SIGNAL_DR2 0");
+    write_reg(AddrTauSignalDr2, JetConeMax + 1, 4'hF, ExpectError, "TAU_SIGNAL_DR2 261122");
+    expect_reg(AddrTauSignalDr2, banked_pattern(0, FirstTau), "TAU_SIGNAL_DR2 after 0 and 261122");
+    write_read_back(AddrTauSignalDr2, 32'd1, "TAU_SIGNAL_DR2 1");
+    write_read_back(AddrTauSignalDr2, JetConeMax, "TAU_SIGNAL_DR2 261121");
+    write_reg(AddrTauPi0Pt, 32'd0, 4'hF, ExpectError, "TAU_PI0_PT 0");
+    write_reg(AddrTauPi0Pt, TauPi0PtMax + 1, 4'hF, ExpectError, "TAU_PI0_PT 16384");
+    expect_reg(AddrTauPi0Pt, banked_pattern(0, FirstTau + 1), "TAU_PI0_PT after 0 and 16384");
+    write_read_back(AddrTauPi0Pt, 32'd1, "TAU_PI0_PT 1");
+    write_read_back(AddrTauPi0Pt, TauPi0PtMax, "TAU_PI0_PT 16383");
+    for (int value = 0; value <= TauIsoRelMax; value++) begin
+      write_read_back(AddrTauIsoRel, 32'(value), $sformatf("TAU_ISO_REL %0d", value));
+    end
+    write_reg(AddrTauIsoRel, 32'hFFFF_FF00, 4'hF, ExpectOk, "TAU_ISO_REL reserved bits");
+    expect_reg(AddrTauIsoRel, 32'h0, "TAU_ISO_REL after reserved bits");
+    write_reg(AddrTauSignalDr2, banked_pattern(0, FirstTau), 4'hF, ExpectOk, "TAU_SIGNAL_DR2");
+    write_reg(AddrTauPi0Pt, banked_pattern(0, FirstTau + 1), 4'hF, ExpectOk, "TAU_PI0_PT");
+    write_reg(AddrTauIsoRel, banked_pattern(0, FirstTau + 2), 4'hF, ExpectOk, "TAU_ISO_REL");
+
     // Every ranged register, reserved bits included
     note("ranges, reserved bits and byte writes of every ranged register");
     check_range(AddrLatency, "LATENCY", 32'h1FF, 352, 508, 32'd384);
@@ -1418,11 +1464,11 @@ module tb_ym_top_regs;
     write_reg(AddrJetConeDr2, 32'd300, 4'hF, ExpectError, "JET_CONE_DR2 write while pending");
     for (int index = FirstIso; index < NumBanked; index++) begin
       write_reg(banked_addr(index), BankedReset[index], 4'hF, ExpectError,
-                "isolation setting write while pending");
+                "isolation or tau setting write while pending");
       write_reg(banked_addr(index), 32'h0000_0001, 4'b0001, ExpectError,
-                "isolation setting byte write while pending");
+                "isolation or tau setting byte write while pending");
     end
-    expect_active_iso(-1, "isolation settings while the switch is pending");
+    expect_active_iso(-1, "isolation and tau settings while the switch is pending");
     expect_banked(1, "banked read-back after refused writes");
     write_reg(wtable_addr(5), 32'hDEAD_BEEF, 4'hF, ExpectError, "WTABLE write while pending");
     write_reg(wtable_addr(200), 32'h0, 4'b1000, ExpectError, "WTABLE byte write while pending");
@@ -1436,7 +1482,7 @@ module tb_ym_top_regs;
 
     note("run A: disable, records of active slots still leave");
     stop_run(1'b1, 32'(1) << StatusActiveBank);
-    expect_active_iso(1, "isolation settings after the switch");
+    expect_active_iso(1, "isolation and tau settings after the switch");
     last_slot = last_active_slot;
     for (int index = 0; index < NumBanked; index++) begin
       expect_reg(banked_addr(index), BankedReset[index], "staging bank after the switch");
