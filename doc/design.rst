@@ -3,7 +3,7 @@ yurt-met design guide
 =====================
 
 yurt-met is a fixed-latency pipeline that turns one event per 64-cycle slot
-into one 55-beat record. Six link receivers parse frames into a buffer that
+into one 57-beat record. Six link receivers parse frames into a buffer that
 holds four slots per link. At a programmable delay after each slot starts, the
 aligner reads the slot's frames out as one event and sends it down a static
 pipeline: object decode, collection sort, particle-flow linking, pile-up
@@ -1468,7 +1468,7 @@ trailer holds the CRC-32 of the beats sent (``ym_crc32`` at 64 bits, so you
 can check it with zlib's ``crc32`` over the beats taken as 8 bytes each, least
 significant byte first) and ``beats_sent``, which is 17 for a whole record.
 ``tlast`` marks the trailer, and the version field is ``RecordVersion``
-(0x15).
+(0x16).
 
 The buffer of slot s is written again by the copy of slot s + 2, 126 cycles
 after slot s's release. A record that finishes within those 126 cycles is
