@@ -530,6 +530,10 @@ module ym_jet_cone
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     (sum_load & iso_load) == '0 && (sum_load & tau_load) == '0 && (iso_load & tau_load) == '0);
 
+  a_tau_idle_after_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    clear_i |=> tau_valid_q == '0 && !tau_mask_valid_q && tau_sum_valid_q == '0);
+
   a_tau_not_member :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tau_valid_q[ConeLatency-1] |-> !member_valid_o && member_o == '0);
