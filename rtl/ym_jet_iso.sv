@@ -103,8 +103,11 @@ module ym_jet_iso
   localparam int unsigned TauLastAge = request_age(NumIso + TauRequests - 1);
   localparam int unsigned TauAgeW = $clog2(TauLastAge + 1);
   localparam int unsigned TauEntryW = $clog2(TauRequests);
-  localparam int unsigned TauStages = 2;
+  localparam int unsigned TauStages = 3;
   localparam int unsigned ProductW = TauIsoRelW + JetExactPtW;
+  localparam int unsigned PartBits = 2;
+  localparam int unsigned Parts = TauIsoRelW / PartBits;
+  localparam int unsigned PartW = JetExactPtW + PartBits;
   localparam int unsigned OneShift = $clog2(TauIsoRelOne);
   localparam logic [JetMembersW-1:0] ProngsMax = JetMembersW'(2 ** TauProngsW - 1);
 
@@ -235,6 +238,9 @@ module ym_jet_iso
   logic [TauTagW-1:0] tau_request_tag_q;
   logic tau_all_sum;
   logic tau_photon_sum;
+  logic part_valid_q;
+  logic [TauTagW-1:0] part_tag_q;
+  logic [Parts-1:0][PartW-1:0] part_q;
   logic product_valid_q;
   logic [TauTagW-1:0] product_tag_q;
   logic [ProductW-1:0] product_q;
@@ -372,7 +378,7 @@ module ym_jet_iso
   end
 
   // Read the seed, zero if missing, and send its bounds after it
-  assign read_entry   = tau_insert ? TagW'(IsoFirstTau + int'(tau_index)) : entry_q;
+  assign read_entry   = insert ? entry_q : TagW'(IsoFirstTau + int'(tau_index));
   assign pick_found   = set_valid_q[read_entry];
   assign pick         = pick_found ? set_q[read_entry] : '0;
 
@@ -489,24 +495,44 @@ module ym_jet_iso
     end
   end
 
-  // Multiply in a stage of its own, straight from the pT tree, then compare
+  // Multiply TAU_ISO_REL by the pT over two stages, then compare in a third. The
+  // synthesized adders ripple, so an 8 x 21 product does not fit one stage. Each
+  // part takes two bits of TAU_ISO_REL and needs one add.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      part_valid_q    <= 1'b0;
       product_valid_q <= 1'b0;
     end else if (clear_i) begin
+      part_valid_q    <= 1'b0;
       product_valid_q <= 1'b0;
     end else begin
-      product_valid_q <= tau_all_sum;
+      part_valid_q    <= tau_all_sum;
+      product_valid_q <= part_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tau_all_sum) begin
+      part_tag_q <= tau_sum_tag_i;
+      for (int unsigned k = 0; k < Parts; k++) begin
+        part_q[k] <= (tau_iso_rel_i[PartBits*k] ? PartW'(sum_pt_i) : '0) +
+            (tau_iso_rel_i[PartBits*k+1] ? PartW'({sum_pt_i, 1'b0}) : '0);
+      end
+    end
+  end
+
+  // Add the parts in pairs
+  always_ff @(posedge clk_i) begin
+    if (part_valid_q) begin
+      product_tag_q <= part_tag_q;
+      product_q <= (ProductW'(part_q[0]) + (ProductW'(part_q[1]) << PartBits)) +
+          ((ProductW'(part_q[2]) << (2 * PartBits)) + (ProductW'(part_q[3]) << (3 * PartBits)));
     end
   end
 
   assign iso_scaled = ProductW'({iso_exact_q[product_tag_q], OneShift'(0)});
 
   always_ff @(posedge clk_i) begin
-    if (tau_all_sum) begin
-      product_tag_q <= tau_sum_tag_i;
-      product_q     <= ProductW'(tau_iso_rel_i) * ProductW'(sum_pt_i);
-    end
     if (product_valid_q) begin
       isolated_q[product_tag_q] <= iso_scaled <= product_q;
     end
@@ -562,6 +588,10 @@ module ym_jet_iso
     $error("ym_jet_iso: an isolation or tau mask meets the jet sums in the trees");
   end
 
+  if (Parts != 4 || Parts * PartBits != TauIsoRelW) begin : g_bad_parts
+    $error("ym_jet_iso: the tau product adds four parts of %0d bits", PartBits);
+  end
+
   if (request_age(NumIso) <= LastAge || NumIsoTau != NumTaus) begin : g_bad_tau_order
     $error("ym_jet_iso: a tau is compared before the isolation sum of its seed");
   end
@@ -609,6 +639,12 @@ module ym_jet_iso
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tau_sum_valid_i |-> !tau_run_q && !tau_request_valid_q);
 
+  a_tau_product :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tau_all_sum && !clear_i ##1 !clear_i |=> product_valid_q && product_q == $past(
+      ProductW'(tau_iso_rel_i) * ProductW'(sum_pt_i), 2
+  ));
+
   a_missing_tau_zero :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tau_sum_valid_i && !tau_found_q[tau_sum_tag_i] |-> sum_pt_i == '0 && sum_count_i == '0 &&
@@ -630,7 +666,7 @@ module ym_jet_iso
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear_i |=> !run_q && age_q == '0 && entry_q == '0 && seen_q == '0 && set_valid_q == '0 &&
       !request_valid_q && !tau_run_q && tau_age_q == '0 && tau_entry_q == '0 &&
-      !tau_request_valid_q && !product_valid_q);
+      !tau_request_valid_q && !part_valid_q && !product_valid_q);
 `endif
 
 endmodule
