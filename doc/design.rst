@@ -783,9 +783,11 @@ token, and the rotation's token is taken only 24 cycles after it.
    * - R + 200, 201, 203, 204
      - Enter the tau masks into the pT and member-count trees
    * - R + 204, 205
-     - Store the pT, prong count and prong sat of taus 0 and 1, and
-       multiply ``TAU_ISO_REL`` by the pT
+     - Store the pT, prong count and prong sat of taus 0 and 1, and form
+       the four partial products of ``TAU_ISO_REL`` and the pT
    * - R + 205, 206
+     - Add the partial products in pairs
+   * - R + 206, 207
      - Compare 128 times the exact isolation sum with the product
    * - R + 207, 208
      - Store the photon pT and photon sat of taus 0 and 1 and compare the
@@ -966,9 +968,11 @@ only from R + 208.
 ``ym_jet_iso`` keeps the exact 21-bit isolation sums of entries 6 and 7
 beside their saturated entries. When the sum of an all request comes out of
 the trees, the tau's exact pT, prong count and prong sat are stored and the
-product ``TAU_ISO_REL`` x pT (8 x 21 bits) is registered in a stage of its
-own, fed straight from the pT tree's output register. In the next cycle 128 x
-iso is compared with the product, which sets ``isolated``. When the photon
+product ``TAU_ISO_REL`` x pT (8 x 21 bits) is formed in two stages of its
+own, fed straight from the pT tree's output register. The first stage forms
+four partial products, each of two bits of ``TAU_ISO_REL`` and the pT, and
+the second adds them in pairs. In the third cycle 128 x iso is compared with
+the product, which sets ``isolated``. When the photon
 sum comes out, the photon pT and photon sat are stored and the photon pT is
 compared with ``TAU_PI0_PT``. The taus are final at R + 209. The decay mode
 is decoded from the exact prong count and that compare, and the pT, photon pT
@@ -994,8 +998,10 @@ other request fields are selected at the input of the first distance-stage
 register. The ring test adds a second 19-bit compare beside the cone compare,
 and the select between a jet mask, an isolation mask and a tau mask adds two
 gate levels in front of the first stage of the pT tree and one in front of the
-member-count tree. The tau product has a stage of its own and the isolation
-compare follows in the next stage.
+member-count tree. The tau product takes two stages of its own and the
+isolation compare follows in a third. The adders that synthesis builds
+ripple, and a product formed in one stage missed the period by 124 ps before
+buffering in ``make synth``.
 
 .. list-table:: Resources and their hold
    :header-rows: 1
