@@ -89,7 +89,8 @@
       13: return value[13:0] != 0;
       14: return value[17:0] != 0 && value[17:0] <= JetConeMax;
       18, 19, 20: return value[13:0] != 0;
-      21, 23: return value[17:0] != 0 && value[17:0] <= JetConeMax;
+      21, 23, 25: return value[17:0] != 0 && value[17:0] <= JetConeMax;
+      26: return value[13:0] != 0;
       22, 24: return value[17:0] <= JetConeMax;
       default: return 1;
     endcase

@@ -183,11 +183,13 @@
       merge_first = -1;
     endfunction
 
-    // Jets that never reached the packer leave both jet beats and the isolation beat zero. Their
-    // HT sums never reach the sum tree either, so the event's local HT sums are taken as zero.
+    // Jets that never reached the packer leave both jet beats, the isolation beat and the tau beat
+    // zero. Their HT sums never reach the sum tree either, so the event's local HT sums are taken
+    // as zero.
     function void lose_jets();
       for (int beat = 0; beat < JetBeats; beat++) beats[BeatJets+beat] = '0;
       beats[BeatIso] = '0;
+      beats[BeatTau] = '0;
       jets.delete();
       local_ht  = '{px: 0, py: 0, sum: 0};
       jets_lost = 1;

@@ -386,12 +386,16 @@
   localparam bit [11:0] AddrIsoEgInnerDr2 = 12'h158;
   localparam bit [11:0] AddrIsoTauConeDr2 = 12'h15C;
   localparam bit [11:0] AddrIsoTauInnerDr2 = 12'h160;
+  localparam bit [11:0] AddrTauSignalDr2 = 12'h164;
+  localparam bit [11:0] AddrTauPi0Pt = 12'h168;
+  localparam bit [11:0] AddrTauIsoRel = 12'h16C;
   localparam bit [11:0] AddrWtable = 12'h800;
 
-  // Banked registers from 0x100 to 0x160. COMMIT sits at index 16 and is not banked.
-  localparam int unsigned NumBankRegs = 25;
+  // Banked registers from 0x100 to 0x16C. COMMIT sits at index 16 and is not banked.
+  localparam int unsigned NumBankRegs = 28;
   localparam int unsigned BankIsoFirst = 18;
-  localparam bit [31:0] IdValue = 32'h594D_0105;
+  localparam int unsigned BankTauFirst = 25;
+  localparam bit [31:0] IdValue = 32'h594D_0106;
   localparam bit [7:0] RecordVersionValue = RecordVersion;
 
   // Top-N stream
@@ -424,7 +428,10 @@
       32'h0003_FFFF,
       32'h0003_FFFF,
       32'h0003_FFFF,
-      32'h0003_FFFF
+      32'h0003_FFFF,
+      32'h0003_FFFF,
+      32'h0000_3FFF,
+      32'h0000_00FF
   };
 
   localparam bit [31:0] BankReset[NumBankRegs] = '{
@@ -452,7 +459,10 @@
       32'(IsoEgConeDefault),
       32'(IsoEgInnerDefault),
       32'(IsoTauConeDefault),
-      32'(IsoTauInnerDefault)
+      32'(IsoTauInnerDefault),
+      32'(TauSignalDefault),
+      32'(TauPi0PtDefault),
+      32'(TauIsoRelDefault)
   };
 
   localparam int AtanTable[CordicStages] = '{
