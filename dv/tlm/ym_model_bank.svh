@@ -81,6 +81,13 @@
       settings.tau_inner = int'(regs[BankIsoFirst+6][17:0]);
       return settings;
     endfunction
+    function ym_tau_settings_t tau();
+      ym_tau_settings_t settings;
+      settings.signal_dr2 = int'(regs[BankTauFirst][17:0]);
+      settings.pi0_pt     = int'(regs[BankTauFirst+1][13:0]);
+      settings.iso_rel    = int'(regs[BankTauFirst+2][7:0]);
+      return settings;
+    endfunction
   endclass
 
   // Range of a banked register's value, where it has one

@@ -108,6 +108,16 @@
         record.beats[BeatIso] = iso_beat(cand_beats, record.iso, cases);
         note_iso_cases(cases);
       end
+
+      // Hadronic taus on the isolation's tau seeds, with the same bank
+      record.tau = settings.tau();
+      if (event_locked) begin
+        ym_beat_t cand_beats[$];
+        ym_tau_cases_t cases;
+        foreach (record.beats[index]) cand_beats.push_back(record.beats[index]);
+        record.beats[BeatTau] = tau_beat(cand_beats, record.iso, record.tau, cases);
+        note_tau_cases(cases);
+      end
     endfunction
 
     function void note_iso_cases(ym_iso_cases_t cases);
@@ -123,4 +133,23 @@
       if (cases.cone_edge) cover_now[CovIsoConeEdge] = 1;
       if (cases.seam) cover_now[CovIsoSeam] = 1;
       if (cases.inner_past_cone) cover_now[CovIsoInnerPastCone] = 1;
+    endfunction
+
+    function void note_tau_cases(ym_tau_cases_t cases);
+      if (cases.mode[TauOneProng]) cover_now[CovTauOneProng] = 1;
+      if (cases.mode[TauOneProngPi0]) cover_now[CovTauOneProngPi0] = 1;
+      if (cases.mode[TauThreeProngs]) cover_now[CovTauThreeProngs] = 1;
+      if (cases.mode[TauOtherProngs]) cover_now[CovTauOtherProngs] = 1;
+      if (cases.isolated) cover_now[CovTauIsolated] = 1;
+      if (cases.not_isolated) cover_now[CovTauNotIsolated] = 1;
+      if (cases.iso_edge) cover_now[CovTauIsoEdge] = 1;
+      if (cases.pi0_edge) cover_now[CovTauPi0Edge] = 1;
+      if (cases.signal_edge) cover_now[CovTauSignalEdge] = 1;
+      if (cases.shared) cover_now[CovTauShared] = 1;
+      if (cases.both) cover_now[CovTauBoth] = 1;
+      if (cases.sat) cover_now[CovTauSaturated] = 1;
+      if (cases.prongs_sat) cover_now[CovTauProngsSaturated] = 1;
+      if (cases.near_neutral_hadron) cover_now[CovTauNearNeutralHadron] = 1;
+      if (cases.near_muon) cover_now[CovTauNearMuon] = 1;
+      if (cases.near_charged_off_vertex) cover_now[CovTauNearOffVertex] = 1;
     endfunction

@@ -102,6 +102,7 @@
     int        ht_jet_pt;
     int        ht_jet_eta;
     ym_iso_settings_t iso;
+    ym_tau_settings_t tau;
     bit        chain_vtx_missing;
     ym_mjet_t  jets          [          $];
     ym_msums_t local_ht;
@@ -125,6 +126,7 @@
       ht_jet_pt = HtJetPtDefault;
       ht_jet_eta = HtJetEtaDefault;
       iso = IsoSettingsReset;
+      tau = TauSettingsReset;
       chain_vtx_missing = 0;
       local_ht = '{px: 0, py: 0, sum: 0};
       local_trk = '{px: 0, py: 0, sum: 0};

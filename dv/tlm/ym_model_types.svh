@@ -136,6 +136,22 @@
     CovTopnTrailerAtCheck,
     CovTopnStallCheckLate,
     CovTopnBothStalled,
+    CovTauOneProng,
+    CovTauOneProngPi0,
+    CovTauThreeProngs,
+    CovTauOtherProngs,
+    CovTauIsolated,
+    CovTauNotIsolated,
+    CovTauIsoEdge,
+    CovTauPi0Edge,
+    CovTauSignalEdge,
+    CovTauShared,
+    CovTauBoth,
+    CovTauSaturated,
+    CovTauProngsSaturated,
+    CovTauNearNeutralHadron,
+    CovTauNearMuon,
+    CovTauNearOffVertex,
     NumCover
   } ym_cover_e;
 
@@ -226,7 +242,23 @@
       "c_topn_stall_at_budget",
       "c_topn_trailer_at_check",
       "c_topn_stall_check_late",
-      "c_topn_both_stalled"
+      "c_topn_both_stalled",
+      "c_tau_one_prong",
+      "c_tau_one_prong_pi0",
+      "c_tau_three_prongs",
+      "c_tau_other_prongs",
+      "c_tau_isolated",
+      "c_tau_not_isolated",
+      "c_tau_iso_edge",
+      "c_tau_pi0_edge",
+      "c_tau_signal_edge",
+      "c_tau_shared",
+      "c_tau_both",
+      "c_tau_saturated",
+      "c_tau_prongs_saturated",
+      "c_tau_near_neutral_hadron",
+      "c_tau_near_muon",
+      "c_tau_near_off_vertex"
   };
 
   typedef bit [NumCover-1:0] ym_cover_t;
