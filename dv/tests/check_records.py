@@ -8,14 +8,15 @@ import zlib
 
 import numpy as np
 
-RECORD_BEATS = 56
+RECORD_BEATS = 57
 CAND_BEATS = 48
 BEAT_SUMS = 49
 BEAT_STATUS = 50
 BEAT_JETS = 51
 BEAT_EVENT_SUMS = 53
 BEAT_ISO = 54
-RECORD_VERSION = 0x15
+BEAT_TAU = 55
+RECORD_VERSION = 0x16
 
 NUM_JETS = 8
 JETS_PER_BEAT = 4
@@ -29,6 +30,17 @@ ISO_SETTINGS_RESET = (40, 40, 60, 36864, 64, 65536, 4096)
 NUM_ISO = 8
 ISO_SUM_MAX = 65535
 ISO_KINDS = {1: "electron", 2: "photon", 3: "tau"}
+
+# TAU_SIGNAL_DR2, TAU_PI0_PT and TAU_ISO_REL after reset
+TAU_SETTINGS_RESET = (4096, 10, 32)
+NUM_TAUS = 2
+TAU_ISO_ONE = 128
+TAU_PRONGS_MAX = 7
+TAU_MODES = ("one prong", "one prong pi0", "three prongs", "other")
+TAU_FIELDS = (("pt", 0, 16), ("pt_ovf", 16, 1), ("prongs", 17, 3), ("mode", 20, 2),
+              ("isolated", 22, 1), ("sat", 23, 1), ("photon_pt", 24, 16), ("photon_ovf", 40, 1),
+              ("slot", 41, 7), ("eta", 48, 12), ("phi", 60, 12), ("iso", 72, 16),
+              ("reserved", 88, 40))
 
 SUM_XY_MAX = (1 << 24) - 1
 SUM_XY_MIN = -(1 << 24)
@@ -76,9 +88,10 @@ def read_records(path):
     The dump holds one record after another. A record is a line "R <slot> <beats>" followed by
     one line per beat in hexadecimal, the trailer last. A line "J <jet_seed_pt> <jet_cone_dr2>
     <jets_lost> <ht_jet_pt> <ht_jet_eta> <pv_dz> <iso_e_pt> <iso_g_pt> <iso_tau_pt>
-    <iso_eg_cone_dr2> <iso_eg_inner_dr2> <iso_tau_cone_dr2> <iso_tau_inner_dr2>" in decimal may
-    stand before the R line and applies to that record only. It can end after <jets_lost>,
-    <ht_jet_eta> or <pv_dz>, and the settings it lacks take their reset values, except that a
+    <iso_eg_cone_dr2> <iso_eg_inner_dr2> <iso_tau_cone_dr2> <iso_tau_inner_dr2>
+    <tau_signal_dr2> <tau_pi0_pt> <tau_iso_rel>" in decimal may stand before the R line and
+    applies to that record only. It can end after <jets_lost>, <ht_jet_eta>, <pv_dz> or
+    <iso_tau_inner_dr2>, and the settings it lacks take their reset values, except that a
     record without PV_DZ takes the vertex bits of its claimed muons as sent.
 
     A top-N record is a line "T <slot> <beats>" followed by its 64-bit beats in the same way. The
@@ -95,7 +108,7 @@ def read_records(path):
         lines = iter(enumerate(handle, start=1))
         for number, line in lines:
             parts = line.split()
-            if len(parts) in (4, 6, 7, 14) and parts[0] == "J":
+            if len(parts) in (4, 6, 7, 14, 17) and parts[0] == "J":
                 settings = tuple(int(part) for part in parts[1:])
                 continue
             if parts == ["X"]:
@@ -260,6 +273,73 @@ def check_iso(slot, beats, settings, shown):
         if field(value, 26, 6):
             failures.append(f"slot {slot}: isolation entry {index} has reserved bits set")
     return [entry for entry in expected if entry[3]], failures
+
+
+def tau_values(slots, iso_settings, tau_settings):
+    """Expected fields of both taus, all zero where the isolation has no tau seed."""
+    signal_dr2, pi0_pt, iso_rel = tau_settings
+    ctype, pt = slots["ctype"], slots["pt"]
+    prong = (ctype == CTYPE_CHARGED) & (slots["vertex"] == 1)
+    photon = (ctype == CTYPE_NEUTRAL) & (slots["em"] == 1)
+    seeds = [seed for seed, kind, _, _ in iso_seeds(slots, iso_settings) if kind == 3]
+    taus = []
+    for seed in seeds:
+        value = {name: 0 for name, _, _ in TAU_FIELDS}
+        if seed is None:
+            taus.append((value, None))
+            continue
+        dr2 = distance2(slots, seed)
+        inside = (pt > 0) & (dr2 < signal_dr2)
+        members = inside & (prong | photon)
+        exact_pt = int(pt[members].sum())
+        prongs = int((members & prong).sum())
+        photon_pt = int(pt[members & photon].sum())
+
+        # Isolation sum of the same seed with the tau bounds, before saturation
+        _, _, _, _, _, tau_cone, tau_inner = iso_settings
+        around = (pt > 0) & (dr2 >= tau_inner) & (dr2 < tau_cone)
+        around[seed] = False
+        iso = int(pt[around].sum())
+
+        if prongs == 1:
+            mode = 1 if photon_pt >= pi0_pt else 0
+        else:
+            mode = 2 if prongs == 3 else 3
+        value.update(pt=min(exact_pt, 65535), pt_ovf=int(exact_pt > 65535),
+                     prongs=min(prongs, TAU_PRONGS_MAX), mode=mode,
+                     isolated=int(TAU_ISO_ONE * iso <= iso_rel * exact_pt),
+                     sat=int(slots["sat"][members].any()), photon_pt=min(photon_pt, 65535),
+                     photon_ovf=int(photon_pt > 65535), slot=seed,
+                     eta=int(slots["eta"][seed]) & 0xFFF, phi=int(slots["phi"][seed]),
+                     iso=min(iso, ISO_SUM_MAX))
+        near = inside & ~members
+        taus.append((value, {"members": members, "near": int(near.sum()),
+                             "edge": TAU_ISO_ONE * iso == iso_rel * exact_pt}))
+    return taus
+
+
+def check_taus(slot, beats, iso_settings, tau_settings, shown):
+    """Compare the tau beat with taus formed again from the candidate beats, and each tau's
+    seed with the isolation's tau entry."""
+    failures = []
+    if shown:
+        taus = tau_values(candidate_slots(beats), iso_settings, tau_settings)
+    else:
+        taus = [({name: 0 for name, _, _ in TAU_FIELDS}, None)] * NUM_TAUS
+    for index, (wanted, _) in enumerate(taus):
+        value = field(beats[BEAT_TAU], 128 * index, 128)
+        for name, low, width in TAU_FIELDS:
+            got = field(value, low, width)
+            if got != wanted[name]:
+                failures.append(f"slot {slot}: tau {index} {name} is {got}, "
+                                f"expected {wanted[name]}")
+        entry = field(beats[BEAT_ISO], 32 * (NUM_ISO - NUM_TAUS + index), 32)
+        if field(entry, 24, 2) == 3 and (field(value, 41, 7) != field(entry, 17, 7) or
+                                         field(value, 72, 16) != field(entry, 0, 16)):
+            failures.append(f"slot {slot}: tau {index} seed slot or iso differs from its "
+                            f"isolation entry")
+    return [found for _, found in taus if found is not None], \
+        [wanted for wanted, found in taus if found is not None], failures
 
 
 def check_em(slot, slots):
@@ -771,7 +851,9 @@ def check(records):
     counts = {"empty": 0, "sums lost": 0, "jets": 0, "jets lost": 0, "ht jets": 0,
               "reset settings": 0, "reset ht settings": 0, "no pv_dz": 0, "vertex": 0,
               "window skipped": 0, "reset iso settings": 0, "iso entries": 0, "iso ovf": 0,
-              "charged em": 0, "neutral em": 0, "whole": 0}
+              "charged em": 0, "neutral em": 0, "whole": 0, "reset tau settings": 0, "taus": 0,
+              "isolated taus": 0, "shared members": 0, "near non-members": 0, "tau iso edges": 0}
+    modes = {name: 0 for name in TAU_MODES}
     kinds = {name: 0 for name in ISO_KINDS.values()}
     worst = {"px, py": 0.0, "MET": {"angle": 0.0, "magnitude": 0.0},
              "MHT": {"angle": 0.0, "magnitude": 0.0},
@@ -839,6 +921,23 @@ def check(records):
             counts["iso ovf"] += entry[1]
         failures += iso_failures
 
+        # Taus from the same candidates and seeds, none where the isolation beat is zero
+        if len(settings) < 16:
+            counts["reset tau settings"] += 1
+            tau_settings = TAU_SETTINGS_RESET
+        else:
+            tau_settings = settings[13:16]
+        found, taus, tau_failures = check_taus(slot, beats, iso_settings, tau_settings, shown)
+        counts["taus"] += len(taus)
+        for tau in taus:
+            modes[TAU_MODES[tau["mode"]]] += 1
+            counts["isolated taus"] += tau["isolated"]
+        if len(found) == NUM_TAUS:
+            counts["shared members"] += int((found[0]["members"] & found[1]["members"]).sum())
+        counts["near non-members"] += sum(tau["near"] for tau in found)
+        counts["tau iso edges"] += sum(tau["edge"] for tau in found)
+        failures += tau_failures
+
         # Candidates that may carry em
         charged_em, neutral_em, em_failures = check_em(slot, candidate_slots(beats))
         counts["charged em"] += charged_em
@@ -886,7 +985,7 @@ def check(records):
         counts["vertex"] += vertex
         counts["window skipped"] += skipped
         failures += track_failures
-    return candidates, counts, kinds, failures, worst
+    return candidates, counts, kinds, modes, failures, worst
 
 
 def main():
@@ -903,7 +1002,7 @@ def main():
         return 1
     print(f"check_records: checking {len(records)} records and {len(topn)} top-N records of "
           f"{args.dump}")
-    candidates, counts, kinds, failures, worst = check(records)
+    candidates, counts, kinds, modes, failures, worst = check(records)
 
     # Every active slot sends a top-N record, so a dump without one cannot be checked
     topn_counts, topn_failures = check_topn(records, topn, resets)
@@ -928,6 +1027,10 @@ def main():
         print(f"check_records: {counts['reset iso settings']} records have no isolation settings "
               f"in the dump, checked with the reset values " +
               " ".join(str(value) for value in ISO_SETTINGS_RESET))
+    if counts["reset tau settings"]:
+        print(f"check_records: {counts['reset tau settings']} records have no tau settings in "
+              f"the dump, checked with the reset values " +
+              " ".join(str(value) for value in TAU_SETTINGS_RESET))
     if counts["no pv_dz"]:
         print(f"check_records: {counts['no pv_dz']} records have no PV_DZ in the dump, so the "
               f"vertex window of their {counts['window skipped']} claimed muons was not checked")
@@ -938,6 +1041,11 @@ def main():
     print(f"check_records: {counts['iso entries']} isolation entries checked ({kinds['electron']} "
           f"electron, {kinds['photon']} photon, {kinds['tau']} tau, {counts['iso ovf']} with ovf), "
           f"em on {counts['charged em']} charged and {counts['neutral em']} neutral candidates")
+    print(f"check_records: {counts['taus']} taus checked (" +
+          ", ".join(f"{count} {name}" for name, count in modes.items()) +
+          f"), {counts['isolated taus']} isolated, {counts['tau iso edges']} at the isolation "
+          f"bound, {counts['shared members']} members shared by both taus, "
+          f"{counts['near non-members']} non-members in the signal cones")
     print(f"check_records: {topn_counts['records']} top-N records ({topn_counts['empty']} "
           f"empty, {topn_counts['unlocked']} unlocked, {topn_counts['cut']} cut), "
           f"{topn_counts['entries']} entries checked, {topn_counts['paired']} records and "
