@@ -498,6 +498,76 @@ class Generator:
         # The seeds go first, so the caps cut the light event rather than them
         return [(extra[link] + links[link])[:self.caps[link]] for link in range(5)] + [links[5]]
 
+    def taus(self, number):
+        """Tau seeds with prongs, photons and other candidates in and around the signal cone.
+
+        Sites sit at |eta| 1000 to 1500, where clusters have a weight above
+        zero. Prongs stay within 8 counts of the seed in each axis and the
+        clusters and unclaimed muons 44 to 62 counts from it, so no track links
+        to a cluster or claims such a muon. Every fourth event places a second
+        seed 30 to 50 counts from the first, so the two taus share members.
+        """
+        links = self.event([int(self.rng.integers(0, cap // 3 + 1)) for cap in self.caps[:5]]
+                           + [self.caps[5]])
+        vertex_z0 = z0_of(links[5][0]) if links[5] else 0
+        extra = [[] for _ in range(5)]
+
+        def track(pt, eta, phi, z0=None):
+            if z0 is None:
+                z0 = vertex_z0 + int(self.rng.integers(-10, 11))
+            extra[int(self.rng.integers(0, 2))].append(
+                pack(pt, eta, phi % 4096, int(np.clip(z0, -512, 511)),
+                     int(self.rng.integers(0, 2)), 7))
+
+        def cluster(pt, eta, phi, em):
+            extra[2 + int(self.rng.integers(0, 2))].append(pack(pt, eta, phi % 4096, 0, 0, 7, em))
+
+        def muon(pt, eta, phi):
+            extra[4].append(pack(pt, eta, phi % 4096, 0, 0, 7))
+
+        def ring(eta, phi, low=44, high=62):
+            radius = self.rng.uniform(low, high)
+            angle = self.rng.uniform(0, 2 * np.pi)
+            return (eta + int(round(radius * np.cos(angle))),
+                    phi + int(round(radius * np.sin(angle))))
+
+        def site(eta, phi, hard):
+            # Pick the prong count, three and one most often
+            prongs = int(self.rng.choice([1, 1, 1, 3, 3, 2, 4, 5, 8]))
+            track(int(self.rng.integers(60, 900)) if not hard else SATURATED, eta, phi)
+            for _ in range(prongs - 1):
+                pt = SATURATED if hard else int(self.rng.integers(1, 100))
+                track(pt, eta + int(self.rng.integers(-8, 9)), phi + int(self.rng.integers(-8, 9)))
+
+            # Add photons and neutral hadrons, sometimes past the signal cone
+            for _ in range(int(self.rng.integers(0, 4))):
+                far = self.rng.random() < 0.25
+                near_eta, near_phi = ring(eta, phi, 66, 90) if far else ring(eta, phi)
+                cluster(int(self.rng.integers(4, 120)), near_eta, near_phi,
+                        int(self.rng.random() < 0.6))
+
+            # Add an unclaimed muon, a pile-up track and a muon that a prong claims
+            if self.rng.random() < 0.3:
+                muon(int(self.rng.integers(10, 200)), *ring(eta, phi))
+            if self.rng.random() < 0.3:
+                track(int(self.rng.integers(5, 300)), eta + int(self.rng.integers(-20, 21)),
+                      phi + int(self.rng.integers(-20, 21)), vertex_z0 + 300)
+            if self.rng.random() < 0.15:
+                near_eta, near_phi = ring(eta, phi, 20, 30)
+                track(int(self.rng.integers(10, 59)), near_eta, near_phi)
+                muon(int(self.rng.integers(10, 200)), near_eta + 2, near_phi - 2)
+
+        for _ in range(int(self.rng.integers(1, 4))):
+            eta = int(self.rng.integers(1000, 1500)) * int(self.rng.choice([-1, 1]))
+            phi = int(self.rng.integers(0, 4096))
+            site(eta, phi, number % 16 == 5)
+            if number % 4 == 0:
+                other_eta, other_phi = ring(eta, phi, 30, 50)
+                site(other_eta, other_phi, False)
+
+        # The sites go first, so the caps cut the light event rather than them
+        return [(extra[link] + links[link])[:self.caps[link]] for link in range(5)] + [links[5]]
+
     def iso_edges(self, number):
         """Isolation seeds and neighbours at the thresholds and bounds of iso_edges."""
         return IsoEdges(self.rng, number).event()
@@ -888,10 +958,11 @@ MODES = {
     "iso_seam": ("iso_seam", 26, 24, "YmCfgFull"),
     "topn_ties": ("topn_ties", 27, 24, "YmCfgFull"),
     "topn_few": ("topn_few", 28, 32, "YmCfgFull"),
+    "taus": ("taus", 29, 64, "YmCfgFull"),
 }
 
 # Case files whose clusters take their em bits from the generator itself
-EXACT_EM = ("iso_edges", "iso_seam")
+EXACT_EM = ("iso_edges", "iso_seam", "taus")
 
 
 def main():
@@ -903,7 +974,8 @@ def main():
     for name, (mode, seed, count, config) in MODES.items():
         generator = Generator(seed, link_caps(config))
         if mode in ("seam", "saturated", "jets_seam", "jets_ties", "ht_edges", "trkmet_pileup",
-                    "trkmet_no_vertex", "iso_edges", "iso_seam", "topn_ties", "topn_few"):
+                    "trkmet_no_vertex", "iso_edges", "iso_seam", "topn_ties", "topn_few",
+                    "taus"):
             events = [getattr(generator, mode)(number) for number in range(count)]
         else:
             events = [getattr(generator, mode)() for _ in range(count)]
