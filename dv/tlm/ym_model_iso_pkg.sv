@@ -237,13 +237,16 @@ package ym_model_iso_pkg;
       for (int slot = 0; slot < NumCandSlots; slot++) begin
         bit wrapped;
         int distance;
-        if (pt[slot] == 0) continue;
         distance = iso_dr2(eta[seed], phi[seed], eta[slot], phi[slot], wrapped);
+
+        // Note a charged slot without vertex before the pT test, because its weight of 0 always
+        // leaves it with pT 0
+        if (distance < settings.signal_dr2 && off_vertex[slot]) cases.near_charged_off_vertex = 1;
+        if (pt[slot] == 0) continue;
         if (distance == settings.signal_dr2 && (prong[slot] || photon[slot])) cases.signal_edge = 1;
         if (distance >= settings.signal_dr2) continue;
         if (neutral_hadron[slot]) cases.near_neutral_hadron = 1;
         if (muon[slot]) cases.near_muon = 1;
-        if (off_vertex[slot]) cases.near_charged_off_vertex = 1;
         if (!prong[slot] && !photon[slot]) continue;
         exact_pt += pt[slot];
         any_sat |= sat[slot];
