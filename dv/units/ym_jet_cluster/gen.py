@@ -29,6 +29,11 @@ ISO_NAMES = {ELECTRON: "electron", PHOTON: "photon", TAU: "tau"}
 ISO_QUOTA = {ELECTRON: 3, PHOTON: 3, TAU: 2}
 ISO_FIRST = {ELECTRON: 0, PHOTON: 3, TAU: 6}
 ISO_DEFAULTS = (40, 40, 60, 36864, 64, 65536, 4096)
+NUM_TAUS = 2
+TAU_PRONGS_MAX = 7
+TAU_ISO_ONE = 128
+TAU_ISO_REL_MAX = 255
+TAU_DEFAULTS = (4096, 10, 32)
 
 CONFIGS = {
     "full": {"trk_cap": 48, "clu_cap": 40, "mu_cap": 8},
@@ -41,6 +46,9 @@ CLEAR_OFFSETS = range(JETS_DELAY + 1)
 
 # Offsets from the weight token of the first and last isolation request in the distance stage
 REQUEST_CUTS = (52, 60)
+
+# Offsets from the weight token of the first and last tau request load, and of the taus' output load
+TAU_CUTS = (60, 64, 111)
 
 
 def slot_filled(cfg, slot):
@@ -195,10 +203,11 @@ def iso_kind(ev, slot):
 
 
 def isolation(ev, filled, cov):
-    """Isolation entries (kind, slot, ovf, sum) of one event."""
+    """Isolation entries (kind, slot, ovf, sum) of one event, and the exact sums behind them."""
     entries = [(0, 0, 0, 0)] * NUM_ISO
+    exact = [0] * NUM_ISO
     if not ev["locked"]:
-        return entries
+        return entries, exact
     pt = np.where(filled, ev["pt"], 0)
     dr2, seam = distances(ev["eta"], ev["phi"])
     seeds = {kind: [] for kind in ISO_NAMES}
@@ -236,7 +245,105 @@ def isolation(ev, filled, cov):
             cov.hit("isolation sum past 65535", total > ISO_SUM_MAX)
             cov.hit("isolation sum of exactly 65535", total == ISO_SUM_MAX)
             entries[ISO_FIRST[kind] + n] = (kind, s, int(total > ISO_SUM_MAX), min(total, ISO_SUM_MAX))
-    return entries
+            exact[ISO_FIRST[kind] + n] = total
+    return entries, exact
+
+
+def tau_mode(prongs, photon_pt, pi0_pt):
+    if prongs == 1:
+        return int(photon_pt >= pi0_pt)
+    return 2 if prongs == 3 else 3
+
+
+def hadronic_taus(ev, filled, entries, exact, cov):
+    """Both taus of one event, each as (pt, pt_ovf, prongs, mode, isolated, sat, photon_pt, photon_ovf,
+    slot, eta, phi, iso)."""
+    zero = (0,) * 12
+    if not ev["locked"]:
+        return [zero] * NUM_TAUS
+    signal, pi0_pt, iso_rel = ev["tau"]
+    pt = np.where(filled, ev["pt"], 0)
+    dr2, seam = distances(ev["eta"], ev["phi"])
+    prong = filled & (ev["ctype"] == CHARGED) & (ev["vertex"] == 1)
+    photon = filled & (ev["ctype"] == NEUTRAL) & (ev["em"] == 1)
+    taus = []
+    seen_members = []
+    for t in range(NUM_TAUS):
+        entry = ISO_FIRST[TAU] + t
+        kind, s, _, iso_sum = entries[entry]
+        if kind != TAU:
+            taus.append(zero)
+            continue
+        cone = dr2[s] < signal
+        inside = cone & (pt > 0)
+        prongs = inside & prong
+        photons = inside & photon
+        members = prongs | photons
+        seen_members.append(members)
+        tau_pt = int(pt[members].sum())
+        photon_pt = int(pt[photons].sum())
+        count = int(np.count_nonzero(prongs))
+        mode = tau_mode(count, photon_pt, pi0_pt)
+        iso = exact[entry]
+        isolated = int(TAU_ISO_ONE * iso <= iso_rel * tau_pt)
+        sat = int(np.any(ev["sat"][members]))
+        taus.append((min(tau_pt, JET_PT_MAX), int(tau_pt > JET_PT_MAX), min(count, TAU_PRONGS_MAX), mode,
+                     isolated, sat, min(photon_pt, JET_PT_MAX), int(photon_pt > JET_PT_MAX), s,
+                     int(ev["eta"][s]), int(ev["phi"][s]), iso_sum))
+
+        # Member kinds and cone edges
+        near_kind = filled & cone
+        cov.hit("prong member besides the seed", np.count_nonzero(prongs) > 1)
+        cov.hit("photon member", np.any(photons))
+        cov.hit("neutral hadron inside the signal cone",
+                np.any(inside & (ev["ctype"] == NEUTRAL) & (ev["em"] == 0)))
+        cov.hit("charged without vertex inside the signal cone",
+                np.any(inside & (ev["ctype"] == CHARGED) & (ev["vertex"] == 0)))
+        cov.hit("muon slot with em and vertex inside the signal cone",
+                np.any(inside & (ev["ctype"] == MUON) & (ev["em"] == 1) & (ev["vertex"] == 1)))
+        cov.hit("pt 0 prong inside the signal cone", np.any(near_kind & prong & (pt == 0)))
+        cov.hit("pt 0 photon inside the signal cone", np.any(near_kind & photon & (pt == 0)))
+        cov.hit("tau member at dR2 = signal - 1", np.any(members & (dr2[s] == signal - 1)))
+        kinds = (prong | photon) & (pt > 0)
+        cov.hit("prong or photon at dR2 = signal left out", np.any(kinds & (dr2[s] == signal)))
+        cov.hit("tau member across the phi seam", np.any(members & seam[s]))
+        cov.hit("clamped prong or photon outside a signal of 261121", signal == CONE_MAX and np.any(kinds & (dr2[s] >= CONE_MAX)))
+
+        # Prong counts and modes
+        for n in (1, 2, 3, 4, TAU_PRONGS_MAX):
+            cov.hit(f"{n} prongs", count == n)
+        cov.hit("more than 7 prongs", count > TAU_PRONGS_MAX)
+        cov.hit("one prong, photon pT = TAU_PI0_PT", count == 1 and photon_pt == pi0_pt)
+        cov.hit("one prong, photon pT = TAU_PI0_PT - 1", count == 1 and photon_pt == pi0_pt - 1)
+        cov.hit("one prong, no photon", count == 1 and photon_pt == 0)
+        cov.hit("three prongs with photons", count == 3 and photon_pt > 0)
+
+        # Relative isolation
+        margin = TAU_ISO_ONE * iso - iso_rel * tau_pt
+        cov.hit("isolated at equality", margin == 0)
+        cov.hit("not isolated, just past equality", 0 < margin <= TAU_ISO_ONE)
+        cov.hit("isolated tau", isolated)
+        cov.hit("tau not isolated", not isolated)
+        cov.hit("exact iso decides against the saturated one",
+                iso > ISO_SUM_MAX and (TAU_ISO_ONE * ISO_SUM_MAX <= iso_rel * tau_pt) != bool(isolated))
+        for rel in (0, TAU_ISO_ONE, TAU_ISO_REL_MAX):
+            cov.hit(f"TAU_ISO_REL {rel}", iso_rel == rel)
+
+        # Sums and flags
+        cov.hit("sat tau member", sat)
+        cov.hit("tau pT past 65535", tau_pt > JET_PT_MAX)
+        cov.hit("tau pT of exactly 65535", tau_pt == JET_PT_MAX)
+        cov.hit("photon pT past 65535", photon_pt > JET_PT_MAX)
+        cov.hit("TAU_SIGNAL_DR2 1", signal == 1)
+        cov.hit("TAU_SIGNAL_DR2 261121", signal == CONE_MAX)
+        cov.hit("TAU_PI0_PT 1", pi0_pt == 1)
+        cov.hit("TAU_PI0_PT 16383", pi0_pt == PT_MAX)
+    found = len(seen_members)
+    cov.hit("no tau", found == 0)
+    cov.hit("one tau", found == 1)
+    cov.hit("two taus", found == 2)
+    cov.hit("taus sharing a member", found == 2 and np.any(seen_members[0] & seen_members[1]))
+    return taus
 
 
 # Events
@@ -617,6 +724,282 @@ def ev_iso_none(rng, slots):
     return ev, (1, 1000)
 
 
+def random_tau(rng):
+    """Signal cone, pi0 threshold and relative isolation bound."""
+    signal = int(rng.choice([rng.integers(1, 100), rng.integers(100, 20000), 4096, rng.integers(1, CONE_MAX + 1),
+                             CONE_MAX, 1]))
+    if rng.random() < 0.2:
+        signal = edge_cone(rng, 2, 100000)
+    pi0_pt = int(rng.choice([10, 1, rng.integers(1, 300), rng.integers(1, 5000), rng.integers(1, PT_MAX + 1), PT_MAX]))
+    iso_rel = int(rng.choice([32, 0, TAU_ISO_ONE, TAU_ISO_REL_MAX, rng.integers(0, 256), rng.integers(0, 256)]))
+    return signal, pi0_pt, iso_rel
+
+
+def muon_slots(slots):
+    return [s for s in slots if s % 2 == 1 and s // 2 >= MUON_BEAT]
+
+
+def inside(rng, eta0, phi0, signal):
+    """A position at a random dR2 below signal."""
+    limit = signal - 1
+    a = int(rng.integers(0, int(np.sqrt(limit)) + 1))
+    b = int(rng.integers(0, int(np.sqrt(limit - a * a)) + 1))
+    a, b = (a, b) if rng.random() < 0.5 else (b, a)
+    return eta0 + int(rng.choice([-1, 1])) * a, phi0 + int(rng.choice([-1, 1])) * b
+
+
+class TauPools:
+    """Free slots by kind, so that each tau takes its members without reuse."""
+
+    def __init__(self, rng, slots):
+        self.lower = [int(s) for s in rng.permutation(lower_slots(slots))]
+        self.upper = [int(s) for s in rng.permutation(upper_slots(slots))]
+        self.muon = [int(s) for s in rng.permutation(muon_slots(slots))]
+
+    def take_seed(self):
+        """The lowest free charged slot, so that the seeds come first in slot order."""
+        slot = min(self.lower)
+        self.lower.remove(slot)
+        return slot
+
+
+def put_prong(ev, rng, slot, pt, eta, phi, threshold, sat=0):
+    """A prong that is no tau seed: em set, or pT below the seed threshold."""
+    em = int(pt >= threshold or rng.random() < 0.5)
+    put(ev, rng, slot, pt, eta, phi, sat, em=em, vertex=1)
+
+
+def tau_settings(ev, signal, pi0_pt, iso_rel, threshold, cone=65536, inner=4096):
+    iso = list(ISO_DEFAULTS)
+    iso[2] = threshold
+    iso[5:7] = [cone, inner]
+    ev["iso"] = tuple(iso)
+    ev["tau"] = (signal, pi0_pt, iso_rel)
+    return ev
+
+
+def ev_tau_kinds(rng, slots, signal, phi0):
+    """Each candidate kind inside the signal cone, and prongs and photons at both sides of its edge."""
+    ev = blank()
+    pools = TauPools(rng, slots)
+    threshold = 500
+    eta0 = int(rng.integers(-1000, 1000))
+    seed = pools.take_seed()
+    put_seed(ev, rng, seed, TAU, int(rng.integers(threshold, 3000)), eta0, phi0)
+    if pools.lower:
+        put_prong(ev, rng, pools.lower.pop(), int(rng.integers(1, threshold)), *inside(rng, eta0, phi0, signal),
+                  threshold)
+    if pools.upper:
+        put(ev, rng, pools.upper.pop(), int(rng.integers(1, 4000)), *inside(rng, eta0, phi0, signal), em=1)
+    if pools.upper:
+        put(ev, rng, pools.upper.pop(), int(rng.integers(1, 4000)), *inside(rng, eta0, phi0, signal), em=0,
+            vertex=1)
+    if pools.lower:
+        put(ev, rng, pools.lower.pop(), int(rng.integers(1, 4000)), *inside(rng, eta0, phi0, signal),
+            em=int(rng.random() < 0.5), vertex=0)
+    if pools.muon:
+        put(ev, rng, pools.muon.pop(), int(rng.integers(1, 4000)), *inside(rng, eta0, phi0, signal), em=1, vertex=1)
+    if pools.lower:
+        put(ev, rng, pools.lower.pop(), 0, *inside(rng, eta0, phi0, signal), sat=1, em=1, vertex=1)
+    if pools.upper:
+        put(ev, rng, pools.upper.pop(), 0, *inside(rng, eta0, phi0, signal), sat=1, em=1)
+    for value in (signal - 1, signal):
+        for pool, is_prong in ((pools.lower, True), (pools.upper, False)):
+            spot = near(rng, eta0, phi0, value) if value >= 0 and pool else None
+            if spot is None:
+                continue
+            pt = int(rng.integers(1, threshold))
+            if is_prong:
+                put_prong(ev, rng, pool.pop(), pt, *spot, threshold, sat=int(rng.random() < 0.3))
+            else:
+                put(ev, rng, pool.pop(), pt, *spot, sat=int(rng.random() < 0.3), em=1)
+    return tau_settings(ev, signal, int(rng.integers(1, 2000)), int(rng.integers(0, 256)), threshold), (1, 1)
+
+
+def ev_tau_prongs(rng, slots, counts, pi0_pt, photon_pts):
+    """Taus far apart with the given prong counts and photon pT."""
+    ev = blank()
+    pools = TauPools(rng, slots)
+    threshold = 300
+    signal = 2000
+    seeds = [pools.take_seed() for _ in counts]
+    for t, (seed, count, photon_pt) in enumerate(zip(seeds, counts, photon_pts)):
+        eta0, phi0 = (-1000, 1000) if t == 0 else (1000, 3000)
+        put_seed(ev, rng, seed, TAU, int(rng.integers(threshold, 5000)), eta0, phi0)
+        for _ in range(count - 1):
+            put_prong(ev, rng, pools.lower.pop(), int(rng.integers(1, 5000)), *inside(rng, eta0, phi0, signal),
+                      threshold)
+        parts = int(rng.integers(1, 4)) if photon_pt >= 3 else 1
+        cuts = sorted(int(c) for c in rng.choice(np.arange(1, photon_pt), parts - 1, replace=False)) \
+            if parts > 1 else []
+        for low, high in zip([0] + cuts, cuts + [photon_pt]):
+            if high > low:
+                put(ev, rng, pools.upper.pop(), high - low, *inside(rng, eta0, phi0, signal), em=1)
+    return tau_settings(ev, signal, pi0_pt, int(rng.integers(0, 256)), threshold), (1, 400)
+
+
+def ring(ev, rng, pools, eta0, phi0, total, inner, cone, largest=False):
+    """Neutral hadrons in the isolation ring of a seed, with pT summing to total."""
+    while total > 0:
+        pt = min(total, PT_MAX if largest else int(rng.integers(1, PT_MAX + 1)))
+        spot = None
+        while spot is None:
+            spot = near(rng, eta0, phi0, int(rng.integers(inner, cone)))
+        put(ev, rng, pools.upper.pop(), pt, *spot)
+        total -= pt
+
+
+def ev_tau_isolation(rng, slots, iso_rel):
+    """A lone tau seed at the equality of the relative test, and one just past it."""
+    ev = blank()
+    pools = TauPools(rng, slots)
+    threshold, inner, cone = 128, 4096, 65536
+    for t in range(NUM_TAUS):
+        eta0, phi0 = (-1000, int(rng.integers(0, 4096))) if t == 0 else (1000, int(rng.integers(0, 4096)))
+        scale = int(rng.integers(1, 20))
+        tau_pt = TAU_ISO_ONE * scale
+        iso = iso_rel * scale + t
+        put_seed(ev, rng, pools.take_seed(), TAU, tau_pt, eta0, phi0)
+        ring(ev, rng, pools, eta0, phi0, iso, inner, cone)
+    return tau_settings(ev, 100, 10, iso_rel, threshold, cone, inner), (1, 1)
+
+
+def ev_tau_overflow(rng, slots):
+    """Tau pT past 65535 with the exact isolation sum past 65535 too, and a tau of exactly 65535."""
+    ev = blank()
+    pools = TauPools(rng, slots)
+    threshold, inner, cone, signal = 200, 4096, 65536, 400
+    seeds = [pools.take_seed() for _ in range(NUM_TAUS)]
+
+    # Tau 0: 66000 against an isolation sum of 70000
+    put_seed(ev, rng, seeds[0], TAU, 468, -1000, 10)
+    for _ in range(4):
+        put_prong(ev, rng, pools.lower.pop(), PT_MAX, *inside(rng, -1000, 10, signal), threshold, sat=1)
+    ring(ev, rng, pools, -1000, 10, 70000, inner, cone, largest=True)
+
+    # Tau 1: 65535 from the seed, two saturated prongs and two saturated photons
+    put_seed(ev, rng, seeds[1], TAU, 3, 1000, 2000)
+    for _ in range(2):
+        put_prong(ev, rng, pools.lower.pop(), PT_MAX, *inside(rng, 1000, 2000, signal), threshold, sat=1)
+        put(ev, rng, pools.upper.pop(), PT_MAX, *inside(rng, 1000, 2000, signal), sat=1, em=1)
+    return tau_settings(ev, signal, 10, TAU_ISO_ONE, 1, cone, inner), (1, 1)
+
+
+def ev_tau_photons(rng, slots):
+    """Photon pT past 65535, and two taus that share their members."""
+    ev = blank()
+    pools = TauPools(rng, slots)
+    signal = 900
+    seeds = [pools.take_seed() for _ in range(NUM_TAUS)]
+    put_seed(ev, rng, seeds[0], TAU, 700, 0, 4094)
+    put_seed(ev, rng, seeds[1], TAU, 650, 3, 2)
+    for _ in range(min(5, len(pools.upper))):
+        put(ev, rng, pools.upper.pop(), PT_MAX, *inside(rng, 1, 4095, signal // 4), sat=1, em=1)
+    for _ in range(2):
+        put_prong(ev, rng, pools.lower.pop(), 100, *inside(rng, 1, 0, signal // 4), 600)
+    return tau_settings(ev, signal, PT_MAX, TAU_ISO_REL_MAX, 600, 261121, 0), (1, 100)
+
+
+def ev_tau_saturated(rng, slots, together):
+    """Every slot saturated, charged slots as prongs and neutral slots as photons."""
+    ev = blank()
+    for slot in slots:
+        eta, phi = (100, 4095) if together else (int(rng.integers(-2048, 2048)), int(rng.integers(0, 4096)))
+        put(ev, rng, slot, PT_MAX, eta, phi, sat=1, em=int(slot % 2 == 1), vertex=1)
+    return tau_settings(ev, CONE_MAX, PT_MAX, TAU_ISO_REL_MAX, PT_MAX, CONE_MAX, 0)
+
+
+def ev_tau_beside_jets(rng, slots):
+    """Eight jets, all eight isolation seeds and both taus in one event."""
+    ev, settings = ev_iso_quota(rng, slots)
+    ev["tau"] = random_tau(rng)
+    return ev, settings
+
+
+def ev_tau_lone(rng, slots, seeds):
+    """A locked event with the given number of tau seeds among random candidates."""
+    ev = fill_random(blank(), rng, slots, (1, 1000))
+    threshold = PT_MAX
+    ev["pt"] = np.minimum(ev["pt"], PT_MAX - 1)
+    for slot in lower_slots(slots)[:seeds]:
+        put_seed(ev, rng, slot, TAU, PT_MAX, int(rng.integers(-2048, 2048)), int(rng.integers(0, 4096)), sat=1)
+    iso = list(random_iso(rng))
+    iso[2] = threshold
+    ev["iso"] = tuple(iso)
+    ev["tau"] = random_tau(rng)
+    return ev, (1, 1000)
+
+
+def ev_tau_pair(rng, slots, iso_rel):
+    """A tau of pT 400 with an isolation sum of 100, for a settings change between two events."""
+    ev = blank()
+    pools = TauPools(rng, slots)
+    put_seed(ev, rng, pools.take_seed(), TAU, 400, -500, 1000)
+    ring(ev, rng, pools, -500, 1000, 100, 4096, 65536)
+    return tau_settings(ev, 100, 10, iso_rel, 60), (1, 1)
+
+
+def ev_tau_late_read(rng, slots, first_slot):
+    """Two taus with photons, the first seed in the given slot, for a next event right behind."""
+    ev = blank()
+    pools = TauPools(rng, slots)
+    pools.lower.remove(first_slot)
+    seeds = [first_slot, pools.take_seed()]
+    for t, seed in enumerate(seeds):
+        eta0, phi0 = int(rng.integers(-1800, 1800)), int(rng.integers(0, 4096))
+        put_seed(ev, rng, seed, TAU, int(rng.integers(100, 3000)), eta0, phi0)
+        for _ in range(t + 1):
+            put(ev, rng, pools.upper.pop(), int(rng.integers(1, 3000)), *inside(rng, eta0, phi0, 2000), em=1)
+        put_prong(ev, rng, pools.lower.pop(), int(rng.integers(1, 100)), *inside(rng, eta0, phi0, 2000), 100)
+    return tau_settings(ev, 2000, int(rng.integers(1, 3000)), int(rng.integers(0, 256)), 100, 20000, 0), (1, 1)
+
+
+def tau_directed(rng):
+    """Tau cases as (event, settings, label, follows), where follows asks for the bank of the event before
+    and a start one slot after it."""
+    cases = []
+    for slots, where in ((ALL_SLOTS, "full"), (REDUCED_SLOTS, "reduced")):
+        for signal in (1, edge_cone(rng, 2, 200), edge_cone(rng, 1000, 70000), edge_cone(rng, 150000, CONE_MAX)):
+            for phi0 in (0, 4095, int(rng.integers(0, 4096))):
+                cases.append((*ev_tau_kinds(rng, slots, signal, phi0), f"tau member kinds, signal {signal}, "
+                              f"seed phi {phi0}, {where} slots", False))
+        pi0 = int(rng.integers(2, 5000))
+        prongs = [((1, 1), (pi0, pi0 - 1), pi0), ((2, 3), (0, 50), pi0), ((4, 1), (10, 0), 1),
+                  ((1, 1), (PT_MAX, PT_MAX - 1), PT_MAX)]
+        if where == "full":
+            prongs.append(((7, 8), (5, 0), PT_MAX))
+        else:
+            prongs += [((7,), (5,), PT_MAX), ((8,), (0,), 1)]
+        for counts, photons, pi0_pt in prongs:
+            cases.append((*ev_tau_prongs(rng, slots, counts, pi0_pt, photons),
+                          f"tau prongs {counts}, photon pT {photons}, TAU_PI0_PT {pi0_pt}, {where} slots", False))
+        for iso_rel in (0, TAU_ISO_ONE, TAU_ISO_REL_MAX, int(rng.integers(1, 255))):
+            cases.append((*ev_tau_isolation(rng, slots, iso_rel), f"tau isolation edge, TAU_ISO_REL {iso_rel}, "
+                          f"{where} slots", False))
+        cases.append((*ev_tau_overflow(rng, slots), f"tau pT 66000 and 65535, {where} slots", False))
+        cases.append((*ev_tau_photons(rng, slots), f"tau photon pT past 65535, {where} slots", False))
+        for seeds in (0, 1, 2, 3):
+            cases.append((*ev_tau_lone(rng, slots, seeds), f"{seeds} tau seeds, {where} slots", False))
+        cases.append((*ev_tau_beside_jets(rng, slots), f"taus beside eight jets, {where} slots", False))
+
+        # The next event on the same bank sets TAU_ISO_REL from 128 to 0
+        cases.append((*ev_tau_pair(rng, slots, TAU_ISO_ONE), f"tau pT 400 iso 100, TAU_ISO_REL 128, {where} slots",
+                      False))
+        cases.append((*ev_tau_pair(rng, slots, 0), f"tau pT 400 iso 100, TAU_ISO_REL 0 next, {where} slots", True))
+        cases.append((*ev_tau_pair(rng, slots, TAU_ISO_ONE), f"tau pT 400 iso 100, TAU_ISO_REL 128 again, "
+                      f"{where} slots", True))
+
+        # Tau seeds of the next event in its first beats, right behind the last seed read
+        for first in (0, 2, 0):
+            cases.append((*ev_tau_late_read(rng, slots, first), f"tau seed in slot {first} one slot behind, "
+                          f"{where} slots", True))
+    for together in (True, False):
+        place = "on one spot" if together else "spread"
+        cases.append((ev_tau_saturated(rng, ALL_SLOTS, together), (1, CONE_MAX), f"saturated prongs and photons "
+                      f"{place}", False))
+    return cases
+
+
 def with_ht(case, ht):
     ev, settings = case
     ev["ht"] = ht
@@ -705,12 +1088,37 @@ class Plan:
     def in_flight(self, t, bank):
         return [e for e in self.events[-4:] if e["bank"] == bank and e["t"] <= t <= e["t"] + JETS_DELAY]
 
-    def add(self, t, build, settings=None, label=None, locked=1):
+    def random_tau(self, ev):
+        """Tau settings, often on an edge of one of the event's own taus."""
+        rng = self.rng
+        signal, pi0_pt, iso_rel = random_tau(rng)
+        entries, exact = isolation(ev, FILLED["full"], Coverage())
+        seeds = [entries[ISO_FIRST[TAU] + t][1] for t in range(NUM_TAUS) if entries[ISO_FIRST[TAU] + t][0] == TAU]
+        if not seeds:
+            return signal, pi0_pt, iso_rel
+        seed = seeds[int(rng.integers(len(seeds)))]
+        dr2, _ = distances(ev["eta"], ev["phi"])
+        kinds = (ev["pt"] > 0) & (((ev["ctype"] == CHARGED) & (ev["vertex"] == 1)) |
+                                  ((ev["ctype"] == NEUTRAL) & (ev["em"] == 1)))
+        kinds[seed] = False
+        if kinds.any() and rng.random() < 0.3:
+            other = int(rng.choice(np.flatnonzero(kinds)))
+            signal = int(np.clip(dr2[seed][other] + rng.choice([0, 1]), 1, CONE_MAX))
+        ev["tau"] = (signal, pi0_pt, iso_rel)
+        taus = [tau for tau in hadronic_taus(ev, FILLED["full"], entries, exact, Coverage()) if tau[2] == 1]
+        if taus and rng.random() < 0.3:
+            photon_pt = taus[int(rng.integers(len(taus)))][6]
+            pi0_pt = int(np.clip(photon_pt + rng.choice([0, 1]), 1, PT_MAX))
+        return signal, pi0_pt, iso_rel
+
+    def add(self, t, build, settings=None, label=None, locked=1, bank=None):
         """Place an event at cycle t on a bank whose settings do not change under another event."""
         rng = self.rng
         banks = [0, 1] if rng.random() < 0.5 else [1, 0]
-        bank = None
-        if settings is not None:
+        if bank is not None:
+            if any((e["seed"], e["cone"]) != settings for e in self.in_flight(t, bank)):
+                sys.exit(f"gen: bank {bank} is not free for '{label}' at cycle {t}")
+        elif settings is not None:
             for b in banks:
                 if all((e["seed"], e["cone"]) == settings for e in self.in_flight(t, b)):
                     bank = b
@@ -738,6 +1146,8 @@ class Plan:
             ev["ht"] = self.random_ht(ev)
         if "iso" not in ev:
             ev["iso"] = random_iso(rng)
+        if "tau" not in ev:
+            ev["tau"] = self.random_tau(ev)
         if self.events and self.events[-1]["bank"] != bank and self.events[-1]["ht"] != ev["ht"]:
             self.bank_switches += 1
         self.slot = (self.slot + 1 + int(rng.random() < 0.1)) % (1 << 16)
@@ -769,6 +1179,16 @@ def build_plan(rng):
     # Directed cases, mostly back to back
     for ev, settings, label in directed(rng):
         plan.add(t, lambda st, e=ev: e, settings=settings, label=label)
+        t += SLOT_CYCLES if rng.random() < 0.8 else SLOT_CYCLES + int(rng.integers(1, 70))
+
+    # Tau cases, some on the bank of the event one slot before
+    for ev, settings, label, follows in tau_directed(rng):
+        if follows:
+            last = plan.events[-1]
+            t = last["t"] + SLOT_CYCLES
+            plan.add(t, lambda st, e=ev: e, settings=settings, label=label, bank=last["bank"])
+        else:
+            plan.add(t, lambda st, e=ev: e, settings=settings, label=label)
         t += SLOT_CYCLES if rng.random() < 0.8 else SLOT_CYCLES + int(rng.integers(1, 70))
     for empty in (False, True, False):
         plan.add(t, lambda st, e=empty: unlocked(rng, st, e), locked=0)
@@ -835,9 +1255,11 @@ def write(outdir, plan):
     lines += [f"C {c}" for c in plan.clears]
     lines += [f"R {s} {e}" for s, e in plan.resets]
     lost = 0
-    for ev in plan.events:
+    for n, ev in enumerate(plan.events):
+        previous = plan.events[n - 1] if n > 0 and not plan.events[n - 1]["lost"] else None
+        behind = plan.events[n + 1] if n + 1 < len(plan.events) else None
         lost += ev["lost"]
-        iso = " ".join(str(v) for v in ev["iso"])
+        iso = " ".join(str(v) for v in ev["iso"] + ev["tau"])
         lines.append(f"E {ev['t']} {ev['slot']} {ev['event_num']} {ev['locked']} {ev['bank']} {ev['seed']} "
                      f"{ev['cone']} {ev['ht'][0]} {ev['ht'][1]} {iso} {ev['lost']} {ev['orphan']} {ev['cut']} "
                      f"{ev['kind']}")
@@ -854,13 +1276,29 @@ def write(outdir, plan):
             for jet in jets:
                 lines.append(f"{tag} " + " ".join(str(v) for v in jet))
             lines.append(f"{tag}H " + " ".join(str(v) for v in ht_sums(jets, *ev["ht"], seen)))
-            entries = isolation(ev, FILLED[name], seen)
+            entries, exact = isolation(ev, FILLED[name], seen)
             lines.append(f"{tag}I " + " ".join(str(v) for entry in entries for v in entry))
             seen.hit("isolation beside eight jets", all(jet[3] for jet in jets) and any(e[0] for e in entries))
-        if ev["lost"] and any(e[0] for e in isolation(ev, FILLED["full"], Coverage())):
+            taus = hadronic_taus(ev, FILLED[name], entries, exact, seen)
+            lines.append(f"{tag}T " + " ".join(str(v) for tau in taus for v in tau))
+            seen.hit("two taus beside eight jets and eight isolation seeds",
+                     all(jet[3] for jet in jets) and all(e[0] for e in entries))
+            seen.hit("tau settings of the next event changed on the same bank",
+                     behind is not None and behind["bank"] == ev["bank"] and behind["t"] == ev["t"] + SLOT_CYCLES
+                     and behind["tau"] != ev["tau"] and any(tau[8] or tau[0] for tau in taus))
+            if previous is not None and ev["t"] == previous["t"] + SLOT_CYCLES and entries[ISO_FIRST[TAU]][1] == 0:
+                seen.hit("tau seed in slot 0 one slot behind two taus",
+                         entries[ISO_FIRST[TAU]][0] == TAU and
+                         all(e[0] == TAU for e in isolation(previous, FILLED[name], Coverage())[0][ISO_FIRST[TAU]:]))
+        entries, _ = isolation(ev, FILLED["full"], Coverage())
+        if ev["lost"] and any(e[0] for e in entries):
             cut = ev["cut"] - ev["t"]
             clears.hit("clear during the isolation requests", REQUEST_CUTS[0] <= cut <= REQUEST_CUTS[1])
             clears.hit("clear during the isolation sums", REQUEST_CUTS[1] < cut <= REQUEST_CUTS[1] + 8)
+        if ev["lost"] and entries[ISO_FIRST[TAU]][0] == TAU:
+            cut = ev["cut"] - ev["t"]
+            clears.hit("clear during the tau requests", TAU_CUTS[0] <= cut <= TAU_CUTS[1])
+            clears.hit("clear after the tau requests", TAU_CUTS[1] < cut <= TAU_CUTS[2])
     with open(outdir / "events.txt", "w") as out:
         out.write("\n".join(lines) + "\n")
 
@@ -881,11 +1319,25 @@ def write(outdir, plan):
                 "outsider at dR2 = inner - 1", "ring member at dR2 = cone - 1", "outsider at dR2 = cone",
                 "inner 0 with a member on the seed", "inner at or past the cone", "ring member across the phi seam",
                 "saturated ring member", "pt 0 inside the ring", "isolation sum past 65535",
-                "isolation sum of exactly 65535", "isolation beside eight jets"]
+                "isolation sum of exactly 65535", "isolation beside eight jets",
+                "prong member besides the seed", "photon member", "neutral hadron inside the signal cone",
+                "charged without vertex inside the signal cone", "muon slot with em and vertex inside the signal cone",
+                "pt 0 prong inside the signal cone", "pt 0 photon inside the signal cone",
+                "tau member at dR2 = signal - 1", "prong or photon at dR2 = signal left out",
+                "tau member across the phi seam", "clamped prong or photon outside a signal of 261121", "1 prongs", "2 prongs", "3 prongs",
+                "4 prongs", "7 prongs", "more than 7 prongs", "one prong, photon pT = TAU_PI0_PT",
+                "one prong, photon pT = TAU_PI0_PT - 1", "one prong, no photon", "three prongs with photons",
+                "isolated at equality", "not isolated, just past equality", "isolated tau", "tau not isolated",
+                "exact iso decides against the saturated one", "TAU_ISO_REL 0", "TAU_ISO_REL 128", "TAU_ISO_REL 255",
+                "sat tau member", "tau pT past 65535", "tau pT of exactly 65535", "photon pT past 65535",
+                "TAU_SIGNAL_DR2 1", "TAU_SIGNAL_DR2 261121", "TAU_PI0_PT 1", "TAU_PI0_PT 16383", "no tau", "one tau",
+                "two taus", "taus sharing a member", "two taus beside eight jets and eight isolation seeds",
+                "tau settings of the next event changed on the same bank", "tau seed in slot 0 one slot behind two taus"]
     for name in CONFIGS:
         full_only = ["96 members", "HT px beyond 22 bits"] if name == "full" else []
         cov[name].require(required + full_only, name)
-    clears.require(["clear during the isolation requests", "clear during the isolation sums"], "clears")
+    clears.require(["clear during the isolation requests", "clear during the isolation sums",
+                    "clear during the tau requests", "clear after the tau requests"], "clears")
     print(f"gen: {plan.bank_switches} bank switches with new HT settings")
     if plan.bank_switches == 0:
         sys.exit("gen: no bank switch with new HT settings")

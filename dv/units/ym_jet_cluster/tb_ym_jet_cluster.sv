@@ -101,6 +101,12 @@ module tb_ym_jet_cluster;
     logic [JetDr2W-1:0] tau_inner;
   } iso_settings_t;
 
+  typedef struct packed {
+    logic [JetDr2W-1:0]    signal_dr2;
+    logic [PtW-1:0]        pi0_pt;
+    logic [TauIsoRelW-1:0] iso_rel;
+  } tau_settings_t;
+
   // Cases
   int unsigned event_start[$];
   string event_kind[$];
@@ -110,6 +116,7 @@ module tb_ym_jet_cluster;
   logic [JetExactPtW-1:0] event_ht_pt[$];
   logic [AngleW-2:0] event_ht_eta[$];
   iso_settings_t event_iso[$];
+  tau_settings_t event_tau[$];
   bit event_lost[$];
   bit event_orphan[$];
   int unsigned event_cut[$];
@@ -202,6 +209,21 @@ module tb_ym_jet_cluster;
       want.iso[i].ovf  = 1'(read_int(fd, "iso ovf"));
       want.iso[i].sum  = IsoSumW'(read_int(fd, "iso sum"));
     end
+    read_tag(fd, {tag, "T"});
+    for (int unsigned t = 0; t < NumTaus; t++) begin
+      want.tau[t].pt         = JetPtW'(read_int(fd, "tau pt"));
+      want.tau[t].pt_ovf     = 1'(read_int(fd, "tau pt_ovf"));
+      want.tau[t].prongs     = TauProngsW'(read_int(fd, "tau prongs"));
+      want.tau[t].mode       = ym_tau_mode_e'(read_int(fd, "tau mode"));
+      want.tau[t].isolated   = 1'(read_int(fd, "tau isolated"));
+      want.tau[t].sat        = 1'(read_int(fd, "tau sat"));
+      want.tau[t].photon_pt  = JetPtW'(read_int(fd, "tau photon pt"));
+      want.tau[t].photon_ovf = 1'(read_int(fd, "tau photon_ovf"));
+      want.tau[t].slot       = CandSlotW'(read_int(fd, "tau slot"));
+      want.tau[t].eta        = AngleW'(read_int(fd, "tau eta"));
+      want.tau[t].phi        = AngleW'(read_int(fd, "tau phi"));
+      want.tau[t].iso        = IsoSumW'(read_int(fd, "tau iso"));
+    end
     return want;
   endfunction
 
@@ -255,6 +277,9 @@ module tb_ym_jet_cluster;
                           eg_inner: JetDr2W'(read_int(fd, "iso eg inner")),
                           tau_cone: JetDr2W'(read_int(fd, "iso tau cone")),
                           tau_inner: JetDr2W'(read_int(fd, "iso tau inner"))});
+      event_tau.push_back('{signal_dr2: JetDr2W'(read_int(fd, "tau signal")),
+                          pi0_pt: PtW'(read_int(fd, "tau pi0 pt")),
+                          iso_rel: TauIsoRelW'(read_int(fd, "tau iso rel"))});
       event_lost.push_back(1'(read_int(fd, "lost")));
       event_orphan.push_back(1'(read_int(fd, "orphan")));
       event_cut.push_back(read_int(fd, "cut"));
@@ -368,6 +393,41 @@ module tb_ym_jet_cluster;
     );
   endfunction
 
+  function automatic string tau_text(input ym_tau_t tau);
+    int fields[13];
+    fields = '{
+        int'(tau.pt),
+        int'(tau.pt_ovf),
+        int'(tau.prongs),
+        int'(tau.mode),
+        int'(tau.isolated),
+        int'(tau.sat),
+        int'(tau.photon_pt),
+        int'(tau.photon_ovf),
+        int'(tau.slot),
+        int'(tau.eta),
+        int'(tau.phi),
+        int'(tau.iso),
+        int'(tau.reserved != '0)
+    };
+    return $sformatf(
+        "pt %0d ovf %0d prongs %0d mode %0d isolated %0d sat %0d photon %0d ovf %0d slot %0d eta %0d phi %0d iso %0d reserved %0d",
+        fields[0],
+        fields[1],
+        fields[2],
+        fields[3],
+        fields[4],
+        fields[5],
+        fields[6],
+        fields[7],
+        fields[8],
+        fields[9],
+        fields[10],
+        fields[11],
+        fields[12]
+    );
+  endfunction
+
   function automatic string ht_text(input ym_sums_t ht);
     int fields[3];
     fields = '{int'(ht.sum), int'(ht.px), int'(ht.py)};
@@ -383,7 +443,7 @@ module tb_ym_jet_cluster;
     want = expected[unit][e];
     if (got === want) return;
     text = $sformatf(
-        "%s: event %0d (%s, slot %0d, bank %0d, seed %0d, cone %0d, HT %0d %0d) differs at %0d",
+        "%s: event %0d (%s, slot %0d, bank %0d, seed %0d, cone %0d, HT %0d %0d, tau %0d %0d %0d) differs at %0d",
         ConfigName[unit],
         e,
         event_kind[e],
@@ -393,6 +453,9 @@ module tb_ym_jet_cluster;
         event_cone[e],
         event_ht_pt[e],
         event_ht_eta[e],
+        event_tau[e].signal_dr2,
+        event_tau[e].pi0_pt,
+        event_tau[e].iso_rel,
         cycle
     );
     if (got.slot !== want.slot)
@@ -422,6 +485,14 @@ module tb_ym_jet_cluster;
         text = {
           text,
           $sformatf("\n  iso %0d %s\n  want  %s", i, iso_text(got.iso[i]), iso_text(want.iso[i]))
+        };
+      end
+    end
+    for (int unsigned t = 0; t < NumTaus; t++) begin
+      if (got.tau[t] !== want.tau[t]) begin
+        text = {
+          text,
+          $sformatf("\n  tau %0d %s\n  want  %s", t, tau_text(got.tau[t]), tau_text(want.tau[t]))
         };
       end
     end
@@ -484,8 +555,8 @@ module tb_ym_jet_cluster;
   endfunction
 
   // Hold each event's jet settings on its bank from its token to its jets, noise otherwise.
-  // Drive its HT and isolation settings in the token cycle only, since the unit must take them
-  // there.
+  // Drive its HT, isolation and tau settings in the token cycle only, since the unit must take
+  // them there.
   function automatic void drive_banks(input int unsigned cycle, inout int unsigned first_open);
     bank[0] = ym_bank_t'(random_bits());
     bank[1] = ym_bank_t'(random_bits());
@@ -505,6 +576,9 @@ module tb_ym_jet_cluster;
         bank[event_token[e].bank].iso_eg_inner_dr2  = event_iso[e].eg_inner;
         bank[event_token[e].bank].iso_tau_cone_dr2  = event_iso[e].tau_cone;
         bank[event_token[e].bank].iso_tau_inner_dr2 = event_iso[e].tau_inner;
+        bank[event_token[e].bank].tau_signal_dr2    = event_tau[e].signal_dr2;
+        bank[event_token[e].bank].tau_pi0_pt        = event_tau[e].pi0_pt;
+        bank[event_token[e].bank].tau_iso_rel       = event_tau[e].iso_rel;
       end
     end
   endfunction
