@@ -33,7 +33,6 @@ NUM_TAUS = 2
 TAU_PRONGS_MAX = 7
 TAU_ISO_ONE = 128
 TAU_ISO_REL_MAX = 255
-TAU_DEFAULTS = (4096, 10, 32)
 
 CONFIGS = {
     "full": {"trk_cap": 48, "clu_cap": 40, "mu_cap": 8},
@@ -275,9 +274,9 @@ def hadronic_taus(ev, filled, entries, exact, cov):
             taus.append(zero)
             continue
         cone = dr2[s] < signal
-        inside = cone & (pt > 0)
-        prongs = inside & prong
-        photons = inside & photon
+        within = cone & (pt > 0)
+        prongs = within & prong
+        photons = within & photon
         members = prongs | photons
         seen_members.append(members)
         tau_pt = int(pt[members].sum())
@@ -292,22 +291,23 @@ def hadronic_taus(ev, filled, entries, exact, cov):
                      int(ev["eta"][s]), int(ev["phi"][s]), iso_sum))
 
         # Member kinds and cone edges
-        near_kind = filled & cone
+        in_cone = filled & cone
         cov.hit("prong member besides the seed", np.count_nonzero(prongs) > 1)
         cov.hit("photon member", np.any(photons))
         cov.hit("neutral hadron inside the signal cone",
-                np.any(inside & (ev["ctype"] == NEUTRAL) & (ev["em"] == 0)))
+                np.any(within & (ev["ctype"] == NEUTRAL) & (ev["em"] == 0)))
         cov.hit("charged without vertex inside the signal cone",
-                np.any(inside & (ev["ctype"] == CHARGED) & (ev["vertex"] == 0)))
+                np.any(within & (ev["ctype"] == CHARGED) & (ev["vertex"] == 0)))
         cov.hit("muon slot with em and vertex inside the signal cone",
-                np.any(inside & (ev["ctype"] == MUON) & (ev["em"] == 1) & (ev["vertex"] == 1)))
-        cov.hit("pt 0 prong inside the signal cone", np.any(near_kind & prong & (pt == 0)))
-        cov.hit("pt 0 photon inside the signal cone", np.any(near_kind & photon & (pt == 0)))
+                np.any(within & (ev["ctype"] == MUON) & (ev["em"] == 1) & (ev["vertex"] == 1)))
+        cov.hit("pt 0 prong inside the signal cone", np.any(in_cone & prong & (pt == 0)))
+        cov.hit("pt 0 photon inside the signal cone", np.any(in_cone & photon & (pt == 0)))
         cov.hit("tau member at dR2 = signal - 1", np.any(members & (dr2[s] == signal - 1)))
         kinds = (prong | photon) & (pt > 0)
         cov.hit("prong or photon at dR2 = signal left out", np.any(kinds & (dr2[s] == signal)))
         cov.hit("tau member across the phi seam", np.any(members & seam[s]))
-        cov.hit("clamped prong or photon outside a signal of 261121", signal == CONE_MAX and np.any(kinds & (dr2[s] >= CONE_MAX)))
+        cov.hit("clamped prong or photon outside a signal of 261121",
+                signal == CONE_MAX and np.any(kinds & (dr2[s] >= CONE_MAX)))
 
         # Prong counts and modes
         for n in (1, 2, 3, 4, TAU_PRONGS_MAX):
@@ -993,6 +993,9 @@ def tau_directed(rng):
         for first in (0, 2, 0):
             cases.append((*ev_tau_late_read(rng, slots, first), f"tau seed in slot {first} one slot behind, "
                           f"{where} slots", True))
+        cases.append((unlocked(rng, (1, 1), False), (1, 1), "unlocked, one slot behind two taus", True))
+        cases.append((*ev_tau_late_read(rng, slots, 0), f"tau seed in slot 0 one slot behind an unlocked event, "
+                      f"{where} slots", True))
     for together in (True, False):
         place = "on one spot" if together else "spread"
         cases.append((ev_tau_saturated(rng, ALL_SLOTS, together), (1, CONE_MAX), f"saturated prongs and photons "
@@ -1324,15 +1327,17 @@ def write(outdir, plan):
                 "charged without vertex inside the signal cone", "muon slot with em and vertex inside the signal cone",
                 "pt 0 prong inside the signal cone", "pt 0 photon inside the signal cone",
                 "tau member at dR2 = signal - 1", "prong or photon at dR2 = signal left out",
-                "tau member across the phi seam", "clamped prong or photon outside a signal of 261121", "1 prongs", "2 prongs", "3 prongs",
-                "4 prongs", "7 prongs", "more than 7 prongs", "one prong, photon pT = TAU_PI0_PT",
+                "tau member across the phi seam", "clamped prong or photon outside a signal of 261121", "1 prongs",
+                "2 prongs", "3 prongs", "4 prongs", "7 prongs", "more than 7 prongs",
+                "one prong, photon pT = TAU_PI0_PT",
                 "one prong, photon pT = TAU_PI0_PT - 1", "one prong, no photon", "three prongs with photons",
                 "isolated at equality", "not isolated, just past equality", "isolated tau", "tau not isolated",
                 "exact iso decides against the saturated one", "TAU_ISO_REL 0", "TAU_ISO_REL 128", "TAU_ISO_REL 255",
                 "sat tau member", "tau pT past 65535", "tau pT of exactly 65535", "photon pT past 65535",
                 "TAU_SIGNAL_DR2 1", "TAU_SIGNAL_DR2 261121", "TAU_PI0_PT 1", "TAU_PI0_PT 16383", "no tau", "one tau",
                 "two taus", "taus sharing a member", "two taus beside eight jets and eight isolation seeds",
-                "tau settings of the next event changed on the same bank", "tau seed in slot 0 one slot behind two taus"]
+                "tau settings of the next event changed on the same bank",
+                "tau seed in slot 0 one slot behind two taus"]
     for name in CONFIGS:
         full_only = ["96 members", "HT px beyond 22 bits"] if name == "full" else []
         cov[name].require(required + full_only, name)
