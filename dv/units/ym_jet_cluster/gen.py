@@ -622,7 +622,9 @@ def random_iso(rng):
                                 rng.integers(cone, (1 << 18))]))
         return cone, inner
 
-    return (threshold(), threshold(), threshold(), *bounds(), *bounds())
+    # Keep ISO_TAU_PT in its register range, because a tau seed of pT 0 would be a tau without a prong
+    e_pt, g_pt, tau_pt = threshold(), threshold(), max(1, threshold())
+    return (e_pt, g_pt, tau_pt, *bounds(), *bounds())
 
 
 def lower_slots(slots):
