@@ -942,11 +942,12 @@ def ev_tau_pair(rng, slots, iso_rel):
 
 
 def ev_tau_late_read(rng, slots, first_slot):
-    """Two taus with photons, the first seed in the given slot, for a next event right behind."""
+    """Two taus with photons, seeded in the given slot and the next charged slot, for a next event right behind."""
     ev = blank()
     pools = TauPools(rng, slots)
-    pools.lower.remove(first_slot)
-    seeds = [first_slot, pools.take_seed()]
+    seeds = [first_slot, min(slot for slot in pools.lower if slot > first_slot)]
+    for seed in seeds:
+        pools.lower.remove(seed)
     for t, seed in enumerate(seeds):
         eta0, phi0 = int(rng.integers(-1800, 1800)), int(rng.integers(0, 4096))
         put_seed(ev, rng, seed, TAU, int(rng.integers(100, 3000)), eta0, phi0)
