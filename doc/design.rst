@@ -1044,10 +1044,10 @@ buffering in ``make synth``.
      - 237 to 248
      - 64
 
-The unit holds about 28,000 flops. Over half of them are the store
+The unit holds about 28,000 flops (27,905 in ``make synth``). Over half of them are the store
 (2 x 96 x 74 bits), and the distance units take about 5,200. The isolation
 logic adds about 1,100, most of them in the seed set, the results and their
-output register. The taus add about 1,300: the prong and photon flags of the
+output register. The taus add about 1,400: the prong and photon flags of the
 store, the kind filters and masks of the distance units, the results and the
 output register. There is no RAM.
 
