@@ -334,6 +334,7 @@ def hadronic_taus(ev, filled, entries, exact, cov):
         cov.hit("tau pT past 65535", tau_pt > JET_PT_MAX)
         cov.hit("tau pT of exactly 65535", tau_pt == JET_PT_MAX)
         cov.hit("photon pT past 65535", photon_pt > JET_PT_MAX)
+        cov.hit("photon pT of exactly 65535", photon_pt == JET_PT_MAX)
         cov.hit("TAU_SIGNAL_DR2 1", signal == 1)
         cov.hit("TAU_SIGNAL_DR2 261121", signal == CONE_MAX)
         cov.hit("TAU_PI0_PT 1", pi0_pt == 1)
@@ -902,6 +903,17 @@ def ev_tau_photons(rng, slots):
     return tau_settings(ev, signal, PT_MAX, TAU_ISO_REL_MAX, 600, 261121, 0), (1, 100)
 
 
+def ev_tau_photon_edge(rng, slots):
+    """Photon pT of exactly 65535, which keeps photon_ovf clear."""
+    ev = blank()
+    pools = TauPools(rng, slots)
+    signal = 900
+    put_seed(ev, rng, pools.take_seed(), TAU, 700, -300, 1500)
+    for pt in (PT_MAX, PT_MAX, PT_MAX, PT_MAX, JET_PT_MAX - 4 * PT_MAX):
+        put(ev, rng, pools.upper.pop(), pt, *inside(rng, -300, 1500, signal), em=1)
+    return tau_settings(ev, signal, PT_MAX, TAU_ISO_ONE, 600, 65536, 4096), (1, 100)
+
+
 def ev_tau_saturated(rng, slots, together):
     """Every slot saturated, charged slots as prongs and neutral slots as photons."""
     ev = blank()
@@ -981,6 +993,7 @@ def tau_directed(rng):
                           f"{where} slots", False))
         cases.append((*ev_tau_overflow(rng, slots), f"tau pT 66000 and 65535, {where} slots", False))
         cases.append((*ev_tau_photons(rng, slots), f"tau photon pT past 65535, {where} slots", False))
+        cases.append((*ev_tau_photon_edge(rng, slots), f"tau photon pT of exactly 65535, {where} slots", False))
         for seeds in (0, 1, 2, 3):
             cases.append((*ev_tau_lone(rng, slots, seeds), f"{seeds} tau seeds, {where} slots", False))
         cases.append((*ev_tau_beside_jets(rng, slots), f"taus beside eight jets, {where} slots", False))
@@ -1337,6 +1350,7 @@ def write(outdir, plan):
                 "isolated at equality", "not isolated, just past equality", "isolated tau", "tau not isolated",
                 "exact iso decides against the saturated one", "TAU_ISO_REL 0", "TAU_ISO_REL 128", "TAU_ISO_REL 255",
                 "sat tau member", "tau pT past 65535", "tau pT of exactly 65535", "photon pT past 65535",
+                "photon pT of exactly 65535",
                 "TAU_SIGNAL_DR2 1", "TAU_SIGNAL_DR2 261121", "TAU_PI0_PT 1", "TAU_PI0_PT 16383", "no tau", "one tau",
                 "two taus", "taus sharing a member", "two taus beside eight jets and eight isolation seeds",
                 "tau settings of the next event changed on the same bank",
