@@ -1795,7 +1795,7 @@ are written to and read from the staging bank.
      - ``TAU_ISO_REL``
      - banked
      - 32
-     - [7:0] relative isolation bound of hadronic taus, 128 is 1.0
+     - [7:0] relative isolation bound of hadronic taus, 0 to 255, 128 is 1.0
    * - 0x400 + 64l + 4r
      - ``DROPS[l][r]``
      - RO
