@@ -250,6 +250,7 @@ package ym_env_pkg;
     int       jets_seen;
     int       jets_lost;
     int       iso_seen;
+    int       tau_seen;
     int       dump_fd;
     int       progress_every;
 
@@ -290,6 +291,7 @@ package ym_env_pkg;
       jets_seen = 0;
       jets_lost = 0;
       iso_seen = 0;
+      tau_seen = 0;
       dump_fd = 0;
       progress_every = 100;
       irq_checked = 0;
@@ -511,6 +513,8 @@ package ym_env_pkg;
       if (beats_sent > BeatIso)
         for (int entry = 0; entry < NumIso; entry++)
         if (beats[BeatIso][32*entry+24+:2] != 0) iso_seen++;
+      if (beats_sent > BeatTau)
+        for (int tau = 0; tau < NumTaus; tau++) if (beats[BeatTau][TauW*tau+:TauW] != 0) tau_seen++;
       if (dump_fd != 0) begin
         $fwrite(dump_fd, "J %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
                 expected.jet_seed_pt, expected.jet_cone_dr2, expected.jets_lost,
@@ -523,12 +527,13 @@ package ym_env_pkg;
       records_seen++;
       if (records_seen % progress_every == 0)
         $display(
-            "tb_top: %0d records checked, %0d cut, %0d dropped, %0d jets, %0d isolation entries, %0d errors at cycle %0d",
+            "tb_top: %0d records checked, %0d cut, %0d dropped, %0d jets, %0d isolation entries, %0d taus, %0d errors at cycle %0d",
             records_seen,
             records_cut,
             records_dropped,
             jets_seen,
             iso_seen,
+            tau_seen,
             errors,
             model.cycle
         );
@@ -739,6 +744,7 @@ package ym_env_pkg;
       record = model.readout_of_slot(slot);
       expected = jets_value(jets, slot, record.ht_jet_pt, record.ht_jet_eta);
       expected.iso = ym_iso_beat_t'(record.beats[BeatIso]);
+      expected.tau = record.beats[BeatTau][NumTaus*TauW-1:0];
       if (seen != expected)
         error($sformatf(
               "jets of slot %0d differ\n  seen     %h\n  expected %h", seen.slot, seen, expected));
