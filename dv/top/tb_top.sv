@@ -51,6 +51,30 @@ module tb_top #(
   // Longest stall burst of a record that keeps it whole
   localparam int BurstBudget = StallBudget - RecordBeats;
 
+  // Random stalls of a run of this many slots or more stay at or below LongRunStallPermille,
+  // since at 57 beats a 10% rate reaches the burst budget in runs of thousands of slots
+  localparam int LongRunSlots = 1000;
+  localparam int LongRunStallPermille = 80;
+
+  // Tau settings: their limits and reset values, those that the events of tau_edges.txt are
+  // built around, and the tau of tau_switch.txt that must stay isolated across a switch
+  localparam int TauSignalReset = 4096;
+  localparam int TauPi0Reset = 10;
+  localparam int TauIsoRelReset = 32;
+  localparam int TauPi0Max = 16383;
+  localparam int TauIsoRelMax = 255;
+  localparam int TauEdgeSignal = 2501;
+  localparam int TauEdgePi0 = 40;
+  localparam int TauEdgeRel = 128;
+  localparam int TauHeldPt = 400;
+  localparam int TauHeldIso = 100;
+
+  // Clear of tau_watchdog in the jet loop of an event, after its tau requests
+  localparam int TauLoopClearOffset = 220;
+
+  // Case files of the tau tests, made by dv/top/gen_tau_events.py
+  localparam string TauCaseDir = "dv/top/cases";
+
   // Jet cases of the test plan, set from checked records and from the stimulus
   typedef enum int {
     JetCovEight,
@@ -87,6 +111,54 @@ module tb_top #(
   } jet_cover_e;
 
   typedef bit [NumJetCover-1:0] jet_cover_t;
+
+  // Tau cases of the test plan, set from checked records
+  typedef enum int {
+    TauCovIsoEqual,
+    TauCovIsoRelZero,
+    TauCovIsoRelOne,
+    TauCovIsoRelMax,
+    TauCovNoSeed,
+    TauCovTwoProngs,
+    TauCovFourProngs,
+    TauCovPtOverflow,
+    TauCovPhotonOverflow,
+    TauCovSatMember,
+    TauCovSignalInside,
+    TauCovSignalOutside,
+    TauCovSignalMin,
+    TauCovSignalMax,
+    TauCovPi0Equal,
+    TauCovPi0Below,
+    TauCovSeam,
+    TauCovSettingsHeld,
+    TauCovJetsLost,
+    NumTauCover
+  } tau_cover_e;
+
+  typedef bit [NumTauCover-1:0] tau_cover_t;
+
+  localparam string TauCoverNames[NumTauCover] = '{
+      "c_tau_iso_equal",
+      "c_tau_iso_rel_zero",
+      "c_tau_iso_rel_one",
+      "c_tau_iso_rel_max",
+      "c_tau_no_seed",
+      "c_tau_two_prongs",
+      "c_tau_four_prongs",
+      "c_tau_pt_overflow",
+      "c_tau_photon_overflow",
+      "c_tau_sat_member",
+      "c_tau_signal_inside",
+      "c_tau_signal_outside",
+      "c_tau_signal_min",
+      "c_tau_signal_max",
+      "c_tau_pi0_equal",
+      "c_tau_pi0_below",
+      "c_tau_seam",
+      "c_tau_settings_held",
+      "c_tau_jets_lost"
+  };
 
   localparam string JetCoverNames[NumJetCover] = '{
       "c_jet_eight",
@@ -251,6 +323,10 @@ module tb_top #(
   jet_cover_t jet_cover_held = '0;
   ym_cover_t cover_held = '0;
   int jet_cover_count[NumJetCover];
+  tau_cover_t tau_cover_now;
+  tau_cover_t tau_cover_hit;
+  tau_cover_t tau_cover_held = '0;
+  int tau_cover_count[NumTauCover];
 
   // Record beats as accepted, and the headers of the records checked so far
   ym_beat_t record_beats[$];
@@ -294,6 +370,18 @@ module tb_top #(
   bit iso_switch_late[$];
   ym_beat_t iso_records[int][$];
   int iso_clear_slots[$];
+
+  // Tau settings of the bank variants, the tau switches, the beats of each checked record of a
+  // tau test, and the slots of tau_watchdog lost in the jet loop or kept at a clear
+  ym_tau_settings_t tau_of[int];
+  int tau_variant;
+  int tau_switch_target[$];
+  int tau_switch_before[$];
+  int tau_switch_after[$];
+  bit tau_switch_late[$];
+  ym_beat_t tau_records[int][$];
+  int tau_clear_slots[$];
+  int tau_kept_slots[$];
 
   // Outcome of each planned stall burst: 0 whole, 1 cut, 2 dropped
   int budget_expect[int];
@@ -438,21 +526,28 @@ module tb_top #(
     for (int point = 0; point < NumCover; point++) if (model.cover_now[point]) cover_count[point]++;
     for (int point = 0; point < NumJetCover; point++)
     if (jet_cover_now[point]) jet_cover_count[point]++;
+    for (int point = 0; point < NumTauCover; point++)
+    if (tau_cover_now[point]) tau_cover_count[point]++;
 
     // Hold the hits while the unit assertions rest. Verilator's $assertoff stops the bench's
     // own cover properties too, whatever scope it names, so a hit then would go uncounted.
     cover_held |= model.cover_now;
     jet_cover_held |= jet_cover_now;
+    tau_cover_held |= tau_cover_now;
     if (now >= asserts_resume) begin
       cover_hit <= cover_held;
       jet_cover_hit <= jet_cover_held;
+      tau_cover_hit <= tau_cover_held;
       cover_held = '0;
       jet_cover_held = '0;
+      tau_cover_held = '0;
     end else begin
       cover_hit <= '0;
       jet_cover_hit <= '0;
+      tau_cover_hit <= '0;
     end
     jet_cover_now = '0;
+    tau_cover_now = '0;
 
     // Slot sync source
     slot_sync_i <= sync_running && (now + 1 == extra_sync ||
@@ -625,6 +720,8 @@ module tb_top #(
     check_budget_outcome(record_beats);
     if (iso_test() && found && board.errors == errors_before)
       iso_records[int'(record_beats[0][31:16])] = record_beats;
+    if (tau_test() && found && board.errors == errors_before)
+      tau_records[int'(record_beats[0][31:16])] = record_beats;
 
     if (found && board.errors == errors_before) begin
       topn_board.check_main(record_beats);
@@ -634,8 +731,12 @@ module tb_top #(
       if (record_beats.size() == RecordBeats) keep_vertex_dz(record_beats);
       if (record_beats.size() == RecordBeats && !record_beats[BeatHeader][33] &&
           record_beats[BeatHeader][32]) begin
-        if (jets_lost) jet_cover_now[JetCovTokenLost] = 1;
-        else check_record_jets(record_beats, seed_pt, cone_dr2);
+        if (jets_lost) begin
+          jet_cover_now[JetCovTokenLost] = 1;
+        end else begin
+          check_record_jets(record_beats, seed_pt, cone_dr2);
+          check_record_taus(record_beats);
+        end
         if (prev_seed_pt >= 0 && seed_pt != prev_seed_pt && cone_dr2 != prev_cone_dr2)
           jet_cover_now[JetCovSettingsSwitch] = 1;
         prev_seed_pt  = seed_pt;
@@ -762,6 +863,7 @@ module tb_top #(
   `include "dv/top/tb_top_jets_tests.svh"
   `include "dv/top/tb_top_trkmet_tests.svh"
   `include "dv/top/tb_top_iso_tests.svh"
+  `include "dv/top/tb_top_tau_tests.svh"
   `include "dv/top/tb_top_backpressure_tests.svh"
   `include "dv/top/tb_top_regs_tests.svh"
   `include "dv/top/tb_top_status_tests.svh"
@@ -803,6 +905,7 @@ module tb_top #(
     ht_variant = 0;
     pv_variant = 0;
     iso_variant = 0;
+    tau_variant = 0;
     stall_left = 0;
     record_open = 0;
     edge_on_time = -1;
@@ -838,6 +941,10 @@ module tb_top #(
     if (test_name == "iso_random") begin
       draw_iso_settings(0);
       $display("tb_top: first bank takes %s", iso_text(iso_of[0]));
+    end
+    if (test_name == "tau_random") begin
+      draw_tau_settings(0);
+      $display("tb_top: first bank takes %s", tau_text(tau_of[0]));
     end
     cycle_limit = 20000 + CycleLimitPerEvent * num_events;
     if (test_name == "regs_busy_edge") cycle_limit += 2 * (2 * BusyEdgeReach + 1) * 1200;
@@ -896,6 +1003,8 @@ module tb_top #(
     if (trkmet_test()) check_pv_switches();
     if (iso_test()) check_iso_switches();
     if (test_name == "iso_watchdog") check_iso_clears();
+    if (tau_test()) check_tau_switches();
+    if (test_name == "tau_watchdog") check_tau_clears();
     if (test_name == "iso_edges")
       for (int point = CovIsoElectron; point <= CovIsoInnerPastCone; point++)
       if (point != CovIsoSeam) check_iso_case(ym_cover_e'(point));
@@ -921,6 +1030,29 @@ module tb_top #(
       else board.error($sformatf("record of slot %0d never came to its planned outcome", slot));
     end
     repeat (2) @(negedge clk);
+
+    // Tau cases of each tau test, counted once the last checks above have set them
+    if (test_name == "tau_edges") begin
+      tau_cover_e edge_points[$];
+      for (int point = 0; point < NumTauCover; point++)
+      if (point != TauCovSeam && point != TauCovSettingsHeld && point != TauCovJetsLost)
+        edge_points.push_back(tau_cover_e'(point));
+      check_tau_cases(edge_points);
+    end
+    if (test_name == "tau_edges")
+      check_model_tau_cases('{CovTauOneProng, CovTauOneProngPi0, CovTauThreeProngs,
+                            CovTauOtherProngs, CovTauIsolated, CovTauNotIsolated, CovTauShared,
+                            CovTauBoth, CovTauSaturated, CovTauProngsSaturated,
+                            CovTauNearNeutralHadron, CovTauNearMuon, CovTauNearOffVertex});
+    if (test_name == "tau_seam") begin
+      check_tau_cases('{TauCovSeam});
+      check_model_tau_cases('{CovTauBoth});
+    end
+    if (test_name == "tau_switch") check_tau_cases('{TauCovSettingsHeld});
+    if (test_name == "tau_watchdog") check_tau_cases('{TauCovJetsLost});
+    if (test_name == "tau_random")
+      check_model_tau_cases('{CovTauOneProng, CovTauThreeProngs, CovTauIsolated, CovTauNotIsolated,
+                            CovTauBoth});
     board.final_checks();
     topn_board.final_checks();
     if (test_name == "throughput" && topn_board.records_seen != num_events)
@@ -935,10 +1067,14 @@ module tb_top #(
     foreach (jet_cover_count[point])
     if (jet_cover_count[point] > 0)
       $display("tb_top: cover %s hit %0d times", JetCoverNames[point], jet_cover_count[point]);
+    foreach (tau_cover_count[point])
+    if (tau_cover_count[point] > 0)
+      $display("tb_top: cover %s hit %0d times", TauCoverNames[point], tau_cover_count[point]);
 
     $display("tb_top: %0d interrupt bits and line samples checked, %0d watchdog clears",
              board.irq_checked, model.watchdog_count);
     $display("tb_top: %0d isolation entries checked", board.iso_seen);
+    $display("tb_top: %0d taus checked", board.tau_seen);
 `ifndef YM_NETLIST
     $display("tb_top: %0d top-N release tokens checked in their cycle", topn_tokens_checked);
     if (topn_tokens_checked == 0 && topn_board.records_seen > topn_board.records_empty)

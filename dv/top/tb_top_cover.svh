@@ -255,3 +255,77 @@
   cover property (@(posedge clk) jet_cover_hit[JetCovHtSettingsSwitch]);
   c_ht_range_taken :
   cover property (@(posedge clk) jet_cover_hit[JetCovHtRangeTaken]);
+
+  // Hadronic taus, from the model
+  c_tau_one_prong :
+  cover property (@(posedge clk) cover_hit[CovTauOneProng]);
+  c_tau_one_prong_pi0 :
+  cover property (@(posedge clk) cover_hit[CovTauOneProngPi0]);
+  c_tau_three_prongs :
+  cover property (@(posedge clk) cover_hit[CovTauThreeProngs]);
+  c_tau_other_prongs :
+  cover property (@(posedge clk) cover_hit[CovTauOtherProngs]);
+  c_tau_isolated :
+  cover property (@(posedge clk) cover_hit[CovTauIsolated]);
+  c_tau_not_isolated :
+  cover property (@(posedge clk) cover_hit[CovTauNotIsolated]);
+  c_tau_iso_edge :
+  cover property (@(posedge clk) cover_hit[CovTauIsoEdge]);
+  c_tau_pi0_edge :
+  cover property (@(posedge clk) cover_hit[CovTauPi0Edge]);
+  c_tau_signal_edge :
+  cover property (@(posedge clk) cover_hit[CovTauSignalEdge]);
+  c_tau_shared :
+  cover property (@(posedge clk) cover_hit[CovTauShared]);
+  c_tau_both :
+  cover property (@(posedge clk) cover_hit[CovTauBoth]);
+  c_tau_saturated :
+  cover property (@(posedge clk) cover_hit[CovTauSaturated]);
+  c_tau_prongs_saturated :
+  cover property (@(posedge clk) cover_hit[CovTauProngsSaturated]);
+  c_tau_near_neutral_hadron :
+  cover property (@(posedge clk) cover_hit[CovTauNearNeutralHadron]);
+  c_tau_near_muon :
+  cover property (@(posedge clk) cover_hit[CovTauNearMuon]);
+  c_tau_near_off_vertex :
+  cover property (@(posedge clk) cover_hit[CovTauNearOffVertex]);
+
+  // Hadronic taus, from the testbench's own taus and checks
+  c_tau_iso_equal :
+  cover property (@(posedge clk) tau_cover_hit[TauCovIsoEqual]);
+  c_tau_iso_rel_zero :
+  cover property (@(posedge clk) tau_cover_hit[TauCovIsoRelZero]);
+  c_tau_iso_rel_one :
+  cover property (@(posedge clk) tau_cover_hit[TauCovIsoRelOne]);
+  c_tau_iso_rel_max :
+  cover property (@(posedge clk) tau_cover_hit[TauCovIsoRelMax]);
+  c_tau_no_seed :
+  cover property (@(posedge clk) tau_cover_hit[TauCovNoSeed]);
+  c_tau_two_prongs :
+  cover property (@(posedge clk) tau_cover_hit[TauCovTwoProngs]);
+  c_tau_four_prongs :
+  cover property (@(posedge clk) tau_cover_hit[TauCovFourProngs]);
+  c_tau_pt_overflow :
+  cover property (@(posedge clk) tau_cover_hit[TauCovPtOverflow]);
+  c_tau_photon_overflow :
+  cover property (@(posedge clk) tau_cover_hit[TauCovPhotonOverflow]);
+  c_tau_sat_member :
+  cover property (@(posedge clk) tau_cover_hit[TauCovSatMember]);
+  c_tau_signal_inside :
+  cover property (@(posedge clk) tau_cover_hit[TauCovSignalInside]);
+  c_tau_signal_outside :
+  cover property (@(posedge clk) tau_cover_hit[TauCovSignalOutside]);
+  c_tau_signal_min :
+  cover property (@(posedge clk) tau_cover_hit[TauCovSignalMin]);
+  c_tau_signal_max :
+  cover property (@(posedge clk) tau_cover_hit[TauCovSignalMax]);
+  c_tau_pi0_equal :
+  cover property (@(posedge clk) tau_cover_hit[TauCovPi0Equal]);
+  c_tau_pi0_below :
+  cover property (@(posedge clk) tau_cover_hit[TauCovPi0Below]);
+  c_tau_seam :
+  cover property (@(posedge clk) tau_cover_hit[TauCovSeam]);
+  c_tau_settings_held :
+  cover property (@(posedge clk) tau_cover_hit[TauCovSettingsHeld]);
+  c_tau_jets_lost :
+  cover property (@(posedge clk) tau_cover_hit[TauCovJetsLost]);

@@ -69,6 +69,16 @@
     return settings;
   endfunction
 
+  // Isolation settings of the event of a slot, from the switches the bench made
+  function automatic ym_iso_settings_t iso_settings_of_slot(int slot);
+    int variant = 0;
+    foreach (iso_switch_target[index]) begin
+      int first = iso_switch_late[index] ? iso_switch_target[index] + 1 : iso_switch_target[index];
+      if (slot >= first) variant = iso_switch_after[index];
+    end
+    return iso_settings(variant);
+  endfunction
+
   // Random legal settings: mostly low thresholds and cones of a few hundred counts, with the
   // limits and an inner bound at or past the cone now and then
   function automatic int draw_iso_threshold();

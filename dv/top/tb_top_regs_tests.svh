@@ -185,3 +185,82 @@
     write_bank(0);
     banks_ready = 1;
   endtask
+
+  // Tau settings outside their ranges, at their limits, with reserved bits and after a byte merge
+  task automatic tau_range_probes();
+    bit [31:0] rdata;
+    bit err;
+    longint done_cycle;
+    bit [11:0] addr[5] = '{
+        AddrTauSignalDr2,
+        AddrTauSignalDr2,
+        AddrTauPi0Pt,
+        AddrTauPi0Pt,
+        AddrTauIsoRel
+    };
+    bit [31:0] value[5] = '{0, JetConeMax + 1, 0, TauPi0Max + 1, TauIsoRelMax + 1};
+    wait (banks_ready);
+    wait_pending_clear();
+
+    // Refuse each value outside the range, and keep the staging value
+    foreach (addr[index]) begin
+      apb_access(1, addr[index], value[index], 4'hF, 0, rdata, err, done_cycle);
+      if (!err)
+        board.error($sformatf("write of 0x%0h to 0x%03h was taken", value[index], addr[index]));
+      apb_read(addr[index], rdata);
+    end
+
+    // Take the limits and read them back
+    apb_write(AddrTauSignalDr2, 1);
+    apb_write(AddrTauPi0Pt, TauPi0Max);
+    apb_write(AddrTauIsoRel, 0);
+    check_tau_read(AddrTauSignalDr2, 1, "TAU_SIGNAL_DR2");
+    check_tau_read(AddrTauPi0Pt, TauPi0Max, "TAU_PI0_PT");
+    check_tau_read(AddrTauIsoRel, 0, "TAU_ISO_REL");
+    apb_write(AddrTauSignalDr2, JetConeMax);
+    apb_write(AddrTauPi0Pt, 1);
+    apb_write(AddrTauIsoRel, TauIsoRelMax);
+    check_tau_read(AddrTauSignalDr2, JetConeMax, "TAU_SIGNAL_DR2");
+    check_tau_read(AddrTauPi0Pt, 1, "TAU_PI0_PT");
+    check_tau_read(AddrTauIsoRel, TauIsoRelMax, "TAU_ISO_REL");
+
+    // Ignore reserved bits around an in-range field, and read the field alone back
+    apb_write(AddrTauSignalDr2, 32'hFFFC_0000 | 32'd2000);
+    check_tau_read(AddrTauSignalDr2, 2000, "TAU_SIGNAL_DR2");
+    apb_write(AddrTauPi0Pt, 32'hFFFF_C000 | 32'd77);
+    check_tau_read(AddrTauPi0Pt, 77, "TAU_PI0_PT");
+    apb_write(AddrTauIsoRel, 32'hFFFF_FF00 | 32'd200);
+    check_tau_read(AddrTauIsoRel, 200, "TAU_ISO_REL");
+
+    // Check the range after the byte merge: 0xFFFF with 3 in byte 2 is above 261121, and a
+    // zero low byte of 0x100 leaves TAU_PI0_PT at 0x100
+    apb_write(AddrTauSignalDr2, 32'hFFFF);
+    apb_access(1, AddrTauSignalDr2, 32'h0003_0000, 4'b0100, 0, rdata, err, done_cycle);
+    if (!err) board.error("TAU_SIGNAL_DR2 took 0x3FFFF after the byte merge");
+    check_tau_read(AddrTauSignalDr2, 32'hFFFF, "TAU_SIGNAL_DR2");
+    apb_write(AddrTauPi0Pt, 32'h0000_0101);
+    apb_access(1, AddrTauPi0Pt, 32'h0000_0000, 4'b0001, 0, rdata, err, done_cycle);
+    if (err) board.error("TAU_PI0_PT refused 0x100 after the byte merge");
+    check_tau_read(AddrTauPi0Pt, 32'h100, "TAU_PI0_PT");
+    apb_write(AddrTauPi0Pt, 32'h0000_0100);
+    apb_access(1, AddrTauPi0Pt, 32'h0000_0000, 4'b0010, 0, rdata, err, done_cycle);
+    if (!err) board.error("TAU_PI0_PT took 0 after the byte merge");
+
+    // Restore the staging copy of the current variant
+    write_tau(tau_settings(tau_variant));
+    $display("tb_top: tau setting range probes done at cycle %0d", model.cycle);
+  endtask
+
+  task automatic check_tau_read(bit [11:0] addr, bit [31:0] expected, string name);
+    bit [31:0] rdata;
+    apb_read(addr, rdata);
+    if (rdata != expected)
+      board.error($sformatf("%s reads 0x%0h, expected 0x%0h", name, rdata, expected));
+  endtask
+
+  // Reset values of both banks, read from the staging bank before and after the first commit
+  task automatic check_tau_reset();
+    check_tau_read(AddrTauSignalDr2, TauSignalReset, "TAU_SIGNAL_DR2");
+    check_tau_read(AddrTauPi0Pt, TauPi0Reset, "TAU_PI0_PT");
+    check_tau_read(AddrTauIsoRel, TauIsoRelReset, "TAU_ISO_REL");
+  endtask

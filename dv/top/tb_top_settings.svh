@@ -66,6 +66,14 @@
         num_events = 60;
         latency = PipeDepth + IsoClearDelay;
       end
+      "tau_random": num_events = 120;
+      "tau_edges": num_events = 80;
+      "tau_switch": num_events = 64;
+      "tau_seam": begin
+        num_events = 48;
+        phi_step   = 0;
+      end
+      "tau_watchdog": num_events = 60;
       "backpressure_budget": begin
         num_events = 70;
         stall_permille = 0;
@@ -130,6 +138,8 @@
     if (test_name == "fault_duplicate") link_id_map = {3'd1, 3'd6, 3'd0, 3'd7, 3'd2, 3'd5};
     void'($value$plusargs("events=%d", num_events));
     void'($value$plusargs("cases=%s", case_dir));
+    if (num_events >= LongRunSlots && stall_permille > LongRunStallPermille)
+      stall_permille = LongRunStallPermille;
   endtask
 
   function automatic string case_file();
@@ -155,6 +165,10 @@
       "topn_few": return {case_dir, prefix, "topn_few.txt"};
       "topn_saturated": return {case_dir, prefix, "jets_saturated.txt"};
       "topn_backpressure": return {case_dir, prefix, "full.txt"};
+      "tau_random", "tau_watchdog": return {TauCaseDir, "/tau.txt"};
+      "tau_edges": return {TauCaseDir, "/tau_edges.txt"};
+      "tau_seam": return {TauCaseDir, "/tau_seam.txt"};
+      "tau_switch": return {TauCaseDir, "/tau_switch.txt"};
       default: return {case_dir, prefix, "random.txt"};
     endcase
   endfunction

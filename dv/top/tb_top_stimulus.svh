@@ -203,11 +203,11 @@
     apb_write(AddrMuCut, cut_mu);
     apb_write(AddrZ0Range,
               variant == 0 ? {6'b0, 10'd400, 6'b0, 10'(-400)} : {6'b0, 10'd300, 6'b0, 10'(-350)});
-    apb_write(AddrLinkDr2, variant == 0 ? 1024 : 600);
+    apb_write(AddrLinkDr2, tau_exact_bank() ? 0 : variant == 0 ? 1024 : 600);
     apb_write(AddrEnergyMargin, variant == 0 ? 400 : 100);
     apb_write(AddrMuonDr2, 256);
     apb_write(AddrPvDz, pv_setting(variant));
-    apb_write(AddrConeDr2, variant == 0 ? 16384 : 9000);
+    apb_write(AddrConeDr2, tau_exact_bank() ? 0 : variant == 0 ? 16384 : 9000);
     apb_write(AddrMinDr2, variant == 0 ? 16 : 0);
     apb_write(AddrZoneEta01, {5'b0, 11'd1000, 5'b0, 11'd500});
     apb_write(AddrZoneEta2, 1500);
@@ -219,6 +219,7 @@
     apb_write(AddrHtJetPt, ht_pt);
     apb_write(AddrHtJetEta, ht_eta);
     write_iso(iso_settings(variant));
+    if (tau_test()) write_tau(tau_settings(variant));
     for (int index = 0; index < 256; index++)
       apb_write(12'(AddrWtable + 4 * index), weight_word(index, variant));
   endtask
@@ -244,6 +245,7 @@
     bit err;
     longint done_cycle;
     apb_read(AddrId, rdata);
+    if (tau_test()) check_tau_reset();
     apb_write(AddrLatency, LatencyMin - 1, 1);
     apb_write(AddrLatency, LatencyMax + 1, 1);
     apb_write(AddrRelock, 0, 1);
@@ -501,9 +503,11 @@
     // Keep the MET of a record released at a clear four cycles or more away from the clear.
     // The slots whose sum tree or MET token is removed take their partial at the close, where
     // the token's cycle does not depend on the merge, and the MET clear comes a slot later.
-    if (test_name == "iso_watchdog" ||
+    if (test_name == "iso_watchdog" || test_name == "tau_watchdog" ||
         (test_name.len() > 9 && test_name.substr(0, 8) == "watchdog_")) begin
       mode = $urandom_range(1, 0) ? 8 : 9;
+      // The records of tau_watchdog released at a clear take their partial at the close
+      if (test_name == "tau_watchdog" && (slot == 9 || slot == 29 || slot == 44)) mode = 6;
       if (test_name == "watchdog_lost_token" && (slot == 6 + 8 * StageMerge ||
                                                  slot == 6 + 8 * StageMet))
         mode = 6;
@@ -637,6 +641,22 @@
         if (slot == 50) switch_iso_bank(4, 1);
       end
       "iso_watchdog": if (slot == 2) iso_watchdog_sequence();
+      "tau_random":
+      if (slot >= 6 && slot % 12 == 6 && slot < num_events - 12)
+        switch_tau_bank(slot / 12 + 1, slot % 36 == 30);
+      "tau_edges": begin
+        if (slot == 4) tau_range_probes();
+        if (slot == 20) switch_tau_bank(1, 0);
+        if (slot == 40) switch_tau_bank(2, 1);
+        if (slot == 60) switch_tau_bank(3, 0);
+      end
+      "tau_switch": begin
+        if (slot == 4) switch_tau_bank(1, 0);
+        if (slot == 20) switch_tau_bank(2, 0);
+        if (slot == 36) switch_tau_bank(3, 1);
+        if (slot == 50) switch_tau_bank(4, 1);
+      end
+      "tau_watchdog": if (slot == 2) tau_watchdog_sequence();
       "topn_backpressure": begin
         if (slot == 2) topn_backpressure_plan();
         if (slot == num_events - 1) topn_busy_probe();

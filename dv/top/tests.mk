@@ -8,7 +8,7 @@ TOP_DV_FILES := dv/tlm/ym_model_iso_pkg.sv dv/tlm/ym_model_pkg.sv dv/top/ym_env_
 
 # Parts that the files above include, for the dependencies only
 TOP_DV_INCLUDES := $(wildcard dv/tlm/*.svh dv/top/*.svh)
-TOP_CASES := $(wildcard dv/tests/cases/*.txt)
+TOP_CASES := $(wildcard dv/tests/cases/*.txt dv/top/cases/*.txt)
 
 TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mid \
   random_init fault_crc fault_short fault_lost_trailer fault_silent fault_skew \
@@ -19,7 +19,7 @@ TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mi
   ht_mht_switch backpressure_budget bank_switch_drop trkmet_random trkmet_pileup \
   trkmet_pv_switch trkmet_no_vertex iso_random iso_edges iso_seam iso_switch iso_watchdog \
   topn_random topn_ties topn_few topn_saturated topn_backpressure topn_watchdog topn_watchdog_late \
-  stall_check_late
+  stall_check_late tau_random tau_edges tau_seam tau_switch tau_watchdog
 
 # Fixed seed per test
 TOP_SEED_clean_full := 101
@@ -78,6 +78,11 @@ TOP_SEED_topn_saturated := 194
 TOP_SEED_topn_backpressure := 195
 TOP_SEED_topn_watchdog := 196
 TOP_SEED_topn_watchdog_late := 197
+TOP_SEED_tau_random := 201
+TOP_SEED_tau_edges := 202
+TOP_SEED_tau_seam := 203
+TOP_SEED_tau_switch := 204
+TOP_SEED_tau_watchdog := 205
 
 .PHONY: top-build throughput $(addprefix top-,$(TOP_TESTS))
 

@@ -516,11 +516,12 @@ package ym_env_pkg;
       if (beats_sent > BeatTau)
         for (int tau = 0; tau < NumTaus; tau++) if (beats[BeatTau][TauW*tau+:TauW] != 0) tau_seen++;
       if (dump_fd != 0) begin
-        $fwrite(dump_fd, "J %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+        $fwrite(dump_fd, "J %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
                 expected.jet_seed_pt, expected.jet_cone_dr2, expected.jets_lost,
                 expected.ht_jet_pt, expected.ht_jet_eta, expected.pv_dz, expected.iso.e_pt,
                 expected.iso.g_pt, expected.iso.tau_pt, expected.iso.eg_cone,
-                expected.iso.eg_inner, expected.iso.tau_cone, expected.iso.tau_inner);
+                expected.iso.eg_inner, expected.iso.tau_cone, expected.iso.tau_inner,
+                expected.tau.signal_dr2, expected.tau.pi0_pt, expected.tau.iso_rel);
         $fwrite(dump_fd, "R %0d %0d\n", slot16, beats.size());
         foreach (beats[index]) $fwrite(dump_fd, "%h\n", beats[index]);
       end
