@@ -253,10 +253,14 @@ so they share its signals and state.
      - ``PV_DZ`` switches and the ``DEFAULT_Z0`` runs
    * - ``tb_top_iso_tests.svh``
      - Isolation settings, switches, probes and clears
+   * - ``tb_top_tau_tests.svh``
+     - Tau settings, switches and clears, and the tau beat formed again from
+       each record's own candidates
    * - ``tb_top_backpressure_tests.svh``
      - Planned outcome of the record stall bursts
    * - ``tb_top_regs_tests.svh``
-     - Static writes and commits around the cycle ``STATUS.busy`` clears
+     - Static writes and commits around the cycle ``STATUS.busy`` clears, and
+       the reset values and range probes of the tau settings
    * - ``tb_top_topn_tests.svh``
      - Top-N stall bursts, clears around top-N records, and the top-N
        latency and case checks
@@ -382,6 +386,48 @@ pT. An electron's cluster has exactly the pT of its track, so its residual is 0
 and it adds nothing to any sum. Photons sit at eta 1600 with no track within
 256 counts, so their weight is 111 as in ``jets_ties``, and their neighbours
 are muons, which neither enter a pile-up sum nor get claimed.
+
+The tau files are made by ``dv/top/gen_tau_events.py`` into ``dv/top/cases``.
+A tau needs photons within a few tens of counts of its seed track, so the
+events of ``tau_edges``, ``tau_seam`` and ``tau_switch`` run with
+``LINK_DR2`` 0 and ``CONE_DR2`` 0 in both banks. A track then links only to a
+cluster that sits exactly on it, and every cluster has an empty pile-up sum and
+the weight of its zone at table index 0. Their photons and neutral hadrons sit
+at \|eta\| 1500 or above (zone 3, weight 111), their tracks on the vertex and
+their muons more than 16 counts from every track, so the generator knows every
+weighted pT and isolation sum.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Case file
+     - Events
+   * - ``tau``
+     - 60 light events with one to four tau seeds of pT 60 to 900 (one in
+       twenty saturated), each with up to nine soft tracks within 60 counts,
+       up to three clusters 33 to 80 counts away in eta (70% of them em),
+       and pile-up tracks, muons and neutral hadrons within 120 counts. The
+       clusters keep clear of the seed's link distance, so the seed stays a
+       tau seed
+   * - ``tau_edges``
+     - 36 events in nine patterns, built for ``TAU_SIGNAL_DR2`` 2501,
+       ``TAU_PI0_PT`` 40, ``TAU_ISO_REL`` 128 and the reset isolation
+       settings: a prong and a photon at dR2 2500 and of each kind at 2501,
+       with a neutral hadron, a pile-up track and a muon inside the cone,
+       photon pT 40 on one tau and 39 on the other, isolation sums equal to
+       the tau pT and equal to 255/128 of it, three and four prongs, nine
+       prongs, five saturated prongs and five saturated photons, an event
+       with no tau seed, a seed at ``ISO_TAU_PT`` 60, and two seeds 30 counts
+       apart that share members
+   * - ``tau_seam``
+     - 24 events with a seed within 20 counts of the seam (below 4096 in even
+       events and above 0 in odd ones), prongs, photons and a neutral hadron
+       across it, and a second seed near phi 2048
+   * - ``tau_switch``
+     - 24 events, each with a tau of pT 400 whose only neighbour is a track
+       of pT 100 at dR2 10000 (isolation sum 100), and up to two more taus
+       with soft prongs and photons
 
 Upstream neighbour, consumer and APB master
 -------------------------------------------
@@ -672,10 +718,13 @@ position 2 with a window of 20, 10% random stalls and the ``random`` case
 file. Both banks then hold the reset jet settings (``JET_SEED_PT`` 20 and
 ``JET_CONE_DR2`` 65536), except the second bank of the commit and watchdog
 switch tests, which holds 40 and 40000, and the reset isolation settings,
-except in the isolation tests. Every test checks the top-N stream beside the
-records and ends by printing the number of isolation entries, top-N records
-and top-N entries it checked, and the range of the top-N latency on an idle
-bus.
+except in the isolation tests, and the reset tau settings, except in the tau
+tests. A run of 1000 slots or more stalls at random on at most 8% of cycles
+(DR-28), because at 57 beats a 10% rate reaches the 67-cycle burst budget in
+runs of thousands of slots. Every test checks the top-N stream beside the
+records and ends by printing the number of isolation entries, taus (nonzero
+taus compared with the model), top-N records and top-N entries it checked, and
+the range of the top-N latency on an idle bus.
 
 .. list-table::
    :header-rows: 1
@@ -762,7 +811,7 @@ bus.
    * - ``throughput``
      - 10000 events of the ``full`` case file with 5% stalls
      - Sustained full rate over a long run, with all 10000 top-N records
-       checked and counted
+       checked and counted, and the number of taus checked reported
    * - ``watchdog_lost_token``
      - 88 events, a token removed at each checked step in turn (aligner,
        decode, store, linker, weights, rotation, jets, sum tree, MET,
@@ -887,12 +936,12 @@ bus.
      - The records before the named event keep the old HT settings, the named
        event (or the next one with ``late_commit``) takes the new ones
    * - ``backpressure_budget``
-     - 70 events, no random stalls. A burst of 68 stall cycles on one record,
-       then 8 stall cycles on each of the next eight. Bursts of 69 and 70
+     - 70 events, no random stalls. A burst of 67 stall cycles on one record,
+       then 7 stall cycles on each of the next eight. Bursts of 68 and 69
        cycles, then one of 190 cycles
-     - No cut within the budget, none at 69 cycles (the trailer is on the bus
-       at the check), a cut at 70 cycles, the first burst that cuts a
-       56-beat record, and a cut and a drop at 190 cycles. The testbench
+     - No cut within the budget, none at 68 cycles (the trailer is on the bus
+       at the check), a cut at 69 cycles, the first burst that cuts a
+       57-beat record, and a cut and a drop at 190 cycles. The testbench
        checks the planned outcome of each burst against the trailer's
        ``truncated`` bit and the drop count. Around each of the two cuts and
        the drop it clears ``IRQ_STATUS`` and reads it with the setup phase
@@ -1018,6 +1067,57 @@ bus.
      - The event caught in its jet loop sends an empty record with a zero
        isolation beat, and the first event read out after the clear sends a
        whole record with isolation entries that equals the model's
+   * - ``tau_random``
+     - 120 events of the ``tau`` case file. The three tau settings drawn at
+       random (signal bounds mostly 1 to 8000, ``TAU_PI0_PT`` mostly 1 to
+       200, ``TAU_ISO_REL`` uniform or at 0, 128 and 255, and the limits now
+       and then) and switched every 12 slots, every third switch committed
+       after the named read-out
+     - Every tau of every record and of the jet unit's output at its token
+       against the model, the tau beat of every whole record against the
+       bench's own taus formed from the record's candidates and isolation
+       entries 6 and 7, and the records around each switch
+   * - ``tau_edges``
+     - 80 events of the ``tau_edges`` case file with the settings it is built
+       around. From slot 20 ``TAU_SIGNAL_DR2`` 1, ``TAU_PI0_PT`` 1 and
+       ``TAU_ISO_REL`` 0, from slot 40 (committed late) 261121, 16383 and
+       255, and from slot 60 the first settings with ``TAU_ISO_REL`` 255.
+       Reset values read before the configuration, and range probes of the
+       three settings at slot 4
+     - A member at dR2 equal to the bound minus one and a candidate of member
+       kind at the bound left out, photon pT equal to ``TAU_PI0_PT`` (mode 1)
+       and one below (mode 0), isolation at equality of the relative test,
+       ``TAU_ISO_REL`` 0, 128 and 255, signal bounds 1 and 261121, events with
+       no seed, one seed and two seeds, two, three, four and nine prongs (sent
+       as 7), pT and photon pT past 65535, saturated members, shared members,
+       and neutral hadrons, pile-up tracks and muons inside the cone that are
+       never members. Values 0 and past each range are refused, the limits and
+       in-range values with reserved bits set read back as the field alone,
+       and the range is checked after a byte merge
+   * - ``tau_seam``
+     - 48 events of the ``tau_seam`` case file with the reset tau settings and
+       no phi rotation between passes
+     - Members across the seam in both directions, and two seeds
+   * - ``tau_switch``
+     - 64 events of the ``tau_switch`` case file, four commits of the tau
+       settings alone: ``TAU_ISO_REL`` 128 at slot 4, 0 at slot 20 (named in
+       time, DR-26), 255 at slot 36 and the reset settings at slot 50 (both
+       named late)
+     - The records before the named event keep the old settings and the named
+       event (or the next one, with ``late_commit``) takes the new ones, with
+       a record around each switch that the two settings tell apart. The tau
+       of pT 400 and isolation sum 100 of the last event before the switch to
+       0 is isolated, and that of the named event is not
+   * - ``tau_watchdog``
+     - 60 events of the ``tau`` case file at L = 384 (R at phase 36). The
+       align tokens of slots 13 and 33 are removed, so the clears fall at
+       R + 220 of slots 10 and 30, in their jet loop after the tau requests.
+       The jet token of slot 44 is removed at R + 248, so that clear falls at
+       its release, R + 284 (DR-25)
+     - The events caught in the jet loop send empty records, and slots 14 and
+       34 whole records with taus. Record 44 is kept, locked and not empty,
+       with zero jet, isolation and tau beats, although record 40, which used
+       the same storage, carried taus
    * - ``topn_random``
      - 120 events
      - Top-N lists of full and light events, and every top-N record on an
@@ -1038,8 +1138,8 @@ bus.
        The top-N port stalls 108 cycles on slot 10, 46 on each of slots 11 to
        18, 47 on slots 19 and 20, 109 on slot 30, 110 on slot 42, 192 on slot
        54, across the check of slot 62 and 200 cycles on the last slot. The
-       record port stalls 68 cycles on slot 10, 8 on each of slots 11 to 20,
-       70 on slots 36 and 42 and 68 on slot 54
+       record port stalls 67 cycles on slot 10, 7 on each of slots 11 to 20,
+       69 on slots 36 and 42 and 67 on slot 54
      - Whole top-N records at both budgets, after one cycle past the long-run
        budget (slot 19) and with the trailer on the bus at the check, a cut at
        the second cycle past it (slot 20), a cut that still sends all 17
@@ -1391,12 +1491,12 @@ and the unit tests whose stimulus is built for it.
    * - ``c_stall_at_budget``
      - A record whose storage is needed finishes exactly 123 cycles after its
        release and is not cut
-     - Top-level ``backpressure_budget`` (a burst of 68 stall cycles, then 8
+     - Top-level ``backpressure_budget`` (a burst of 67 stall cycles, then 7
        per slot)
    * - ``c_trailer_at_check``
      - The trailer is on the bus in the cycle of the check, 124 cycles after
        the release, and the record is not cut
-     - Top-level ``backpressure_budget`` (a burst of 69 stall cycles)
+     - Top-level ``backpressure_budget`` (a burst of 68 stall cycles)
    * - ``c_stall_check_late``
      - The stall check of a record is made due by a slot after s + 4,
        because slot s + 4 is not active, and the record is cut, dropped or
@@ -1720,6 +1820,67 @@ that event's settings, and when it gives a candidate its em bit.
    * - ``c_topn_both_stalled``
      - Both ports stalled in one cycle
      - Top-level ``topn_backpressure`` (195), every test with random stalls
+
+The model sets the tau cover points ``c_tau_one_prong``,
+``c_tau_one_prong_pi0``, ``c_tau_three_prongs``, ``c_tau_other_prongs``,
+``c_tau_isolated``, ``c_tau_not_isolated``, ``c_tau_iso_edge``,
+``c_tau_pi0_edge``, ``c_tau_signal_edge``, ``c_tau_shared``, ``c_tau_both``,
+``c_tau_saturated``, ``c_tau_prongs_saturated``,
+``c_tau_near_neutral_hadron``, ``c_tau_near_muon`` and
+``c_tau_near_off_vertex`` when it forms the taus of a locked event. The
+testbench sets the others when it forms the taus of a whole, locked record
+from the record's own candidates with the settings it wrote for that event,
+and when a tau check of a switch or a clear passes. ``tau_edges`` fails unless
+every one of them except the seam, switch and clear points was hit, and
+``tau_random`` unless decay modes 0 and 2, isolated and not isolated taus and
+both seeds were.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Case
+     - Stimulus
+   * - ``c_tau_iso_equal``
+     - 128 x iso equal to ``TAU_ISO_REL`` x pT, with iso above 0
+     - Top-level ``tau_edges``
+   * - ``c_tau_iso_rel_zero``, ``c_tau_iso_rel_one``, ``c_tau_iso_rel_max``
+     - A record checked with ``TAU_ISO_REL`` 0, 128 and 255
+     - Top-level ``tau_edges`` and ``tau_switch``
+   * - ``c_tau_no_seed``
+     - A whole, locked record without a tau seed
+     - Top-level ``tau_edges`` and ``tau_random``
+   * - ``c_tau_two_prongs``, ``c_tau_four_prongs``
+     - A tau of two and of four prongs
+     - Top-level ``tau_edges``
+   * - ``c_tau_pt_overflow``, ``c_tau_photon_overflow``
+     - A tau pT and a photon pT past 65535
+     - Top-level ``tau_edges``
+   * - ``c_tau_sat_member``
+     - A member with ``sat`` set
+     - Top-level ``tau_edges``
+   * - ``c_tau_signal_inside``, ``c_tau_signal_outside``
+     - A member at dR2 ``TAU_SIGNAL_DR2`` - 1, and a candidate of member kind
+       at dR2 ``TAU_SIGNAL_DR2``
+     - Top-level ``tau_edges``
+   * - ``c_tau_signal_min``, ``c_tau_signal_max``
+     - A tau with ``TAU_SIGNAL_DR2`` 1 and with 261121
+     - Top-level ``tau_edges``
+   * - ``c_tau_pi0_equal``, ``c_tau_pi0_below``
+     - One prong with a photon pT equal to ``TAU_PI0_PT`` and one below it
+     - Top-level ``tau_edges``
+   * - ``c_tau_seam``
+     - A member across the phi seam from its seed
+     - Top-level ``tau_seam``
+   * - ``c_tau_settings_held``
+     - The tau of pT 400 and isolation 100 before a switch of ``TAU_ISO_REL``
+       from 128 to 0 is isolated (DR-26)
+     - Top-level ``tau_switch``
+   * - ``c_tau_jets_lost``
+     - A record kept at the clear after its jets were lost has a zero tau
+       beat (DR-25)
+     - Top-level ``tau_watchdog``
 
 Formal proofs
 =============
