@@ -561,7 +561,11 @@ every test.
   the testbench forms again from the record's own candidate slots with the
   event's settings, and the jet cover points are set on the way. In the
   cycle of each jet token that the model expects, the jet unit's output,
-  isolation entries included, equals the model's jets.
+  isolation entries and taus included, equals the model's jets.
+* In each whole, locked record that passed and whose jets reached the packer,
+  the tau beat equals the taus that the testbench forms again from the
+  record's own candidates and isolation entries 6 and 7, with the tau
+  settings it wrote for that event and the exact isolation sum of each seed.
 * In each whole record, received equals used plus dropped for each link,
   and the local sums equal the sums of the candidates' px and py.
 * In each whole record, the ``vertex`` bit and weight of every charged
@@ -591,8 +595,8 @@ every test.
 
 ``dv/tests/check_records.py`` then reads the dump and checks, without the
 model, the CRC of each record against zlib over the beats before the trailer,
-the record length of at most 56 beats, the version 0x15, the trailer's count
-(55 for a whole record) and truncated flag, each candidate's px and py within
+the record length of at most 57 beats, the version 0x16, the trailer's count
+(56 for a whole record) and truncated flag, each candidate's px and py within
 2 LSB of pT cos(phi) and pT sin(phi), and the MET, MHT and track MET within
 2 LSB of atan2 and within 1.27% + 1 of the hypot. It also forms the jets of
 every whole, locked record again with NumPy from that record's candidate beats
@@ -619,18 +623,21 @@ zero in an empty or unlocked record and in a record whose jets were lost. The
 candidate with ``em`` set needs a neutral candidate with ``em`` set in the
 same record, because the cluster it linked to is in the record. The script
 prints the number of isolation entries it checked by kind and how many had
-``ovf`` set.
+``ovf`` set. It forms both taus of each whole, locked record in the same way
+from the record's own candidates, the tau seeds it picked and the event's tau
+settings, and compares them with the tau beat, which must be zero where the
+isolation beat is.
 
 Ahead of each record the scoreboard writes a line with the event's settings:
 
 .. code-block:: text
 
-   J <jet_seed_pt> <jet_cone_dr2> <jets_lost> <ht_jet_pt> <ht_jet_eta> <pv_dz> <iso_e_pt> <iso_g_pt> <iso_tau_pt> <iso_eg_cone_dr2> <iso_eg_inner_dr2> <iso_tau_cone_dr2> <iso_tau_inner_dr2>
+   J <jet_seed_pt> <jet_cone_dr2> <jets_lost> <ht_jet_pt> <ht_jet_eta> <pv_dz> <iso_e_pt> <iso_g_pt> <iso_tau_pt> <iso_eg_cone_dr2> <iso_eg_inner_dr2> <iso_tau_cone_dr2> <iso_tau_inner_dr2> <tau_signal_dr2> <tau_pi0_pt> <tau_iso_rel>
 
 ``jets_lost`` is 1 for a record whose jet token
-was removed, whose jet and isolation beats must then be zero. A record without
+was removed, whose jet, isolation and tau beats must then be zero. A record without
 that line, or with a shorter line that ends after ``jets_lost``,
-``ht_jet_eta`` or ``pv_dz``, is checked with the reset values of the settings
+``ht_jet_eta``, ``pv_dz`` or ``iso_tau_inner_dr2``, is checked with the reset values of the settings
 it lacks. A record without ``pv_dz`` takes the ``vertex`` bits of its claimed
 muons as sent and skips their window test. The script prints how many records
 it checked in each of these ways, and it ends with the worst angle and
