@@ -1098,9 +1098,10 @@ the range of the top-N latency on an idle bus.
        no seed, one seed and two seeds, two, three, four and nine prongs (sent
        as 7), pT and photon pT past 65535, saturated members, shared members,
        and neutral hadrons, pile-up tracks and muons inside the cone that are
-       never members. Values 0 and past each range are refused, the limits and
-       in-range values with reserved bits set read back as the field alone,
-       and the range is checked after a byte merge
+       never members. Values 0 and past the range of ``TAU_SIGNAL_DR2`` and
+       ``TAU_PI0_PT`` are refused, 256 written to ``TAU_ISO_REL`` reads back
+       as 0, the limits and in-range values with reserved bits set read back
+       as the field alone, and the range is checked after a byte merge
    * - ``tau_seam``
      - 48 events of the ``tau_seam`` case file with the reset tau settings and
        no phi rotation between passes

@@ -191,14 +191,8 @@
     bit [31:0] rdata;
     bit err;
     longint done_cycle;
-    bit [11:0] addr[5] = '{
-        AddrTauSignalDr2,
-        AddrTauSignalDr2,
-        AddrTauPi0Pt,
-        AddrTauPi0Pt,
-        AddrTauIsoRel
-    };
-    bit [31:0] value[5] = '{0, JetConeMax + 1, 0, TauPi0Max + 1, TauIsoRelMax + 1};
+    bit [11:0] addr[4] = '{AddrTauSignalDr2, AddrTauSignalDr2, AddrTauPi0Pt, AddrTauPi0Pt};
+    bit [31:0] value[4] = '{0, JetConeMax + 1, 0, TauPi0Max + 1};
     wait (banks_ready);
     wait_pending_clear();
 
@@ -231,6 +225,10 @@
     check_tau_read(AddrTauPi0Pt, 77, "TAU_PI0_PT");
     apb_write(AddrTauIsoRel, 32'hFFFF_FF00 | 32'd200);
     check_tau_read(AddrTauIsoRel, 200, "TAU_ISO_REL");
+
+    // Every value of the TAU_ISO_REL field is in range, so 256 is taken as 0
+    apb_write(AddrTauIsoRel, TauIsoRelMax + 1);
+    check_tau_read(AddrTauIsoRel, 0, "TAU_ISO_REL");
 
     // Check the range after the byte merge: 0xFFFF with 3 in byte 2 is above 261121, and a
     // zero low byte of 0x100 leaves TAU_PI0_PT at 0x100
