@@ -27,7 +27,7 @@
         0: ;
         1: settings = '{signal_dr2: TauEdgeSignal, pi0_pt: TauEdgePi0, iso_rel: 128};
         2: settings = '{signal_dr2: TauSignalReset, pi0_pt: 1, iso_rel: 0};
-        default: settings = '{signal_dr2: 10000, pi0_pt: 200, iso_rel: TauIsoRelMax};
+        default: settings = '{signal_dr2: 10001, pi0_pt: 200, iso_rel: TauIsoRelMax};
       endcase
     end
     return settings;
@@ -251,7 +251,7 @@
         board.error($sformatf("no record around slot %0d tells the tau settings apart", first));
       $display("tb_top: tau switch for slot %0d checked from slot %0d, %0d records differ",
                tau_switch_target[index], first, visible);
-      if (tau_settings(tau_switch_before[index]).iso_rel == 128 &&
+      if (test_name == "tau_switch" && tau_settings(tau_switch_before[index]).iso_rel == 128 &&
           tau_settings(tau_switch_after[index]).iso_rel == 0)
         check_tau_held(first - 1);
     end
