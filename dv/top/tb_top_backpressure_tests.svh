@@ -320,8 +320,10 @@
           topn_drops++;
         end
         default: begin
-          // A record held behind a cut one until past the later check is dropped
-          stall_plan[gap-5] = StallBudget + SlotCycles + int'(margin) + 2;
+          // A record held behind a cut one until past the later check is dropped. The cut
+          // record's trailer is accepted one cycle after that check, so the 57 beats of the next
+          // record put its trailer on the bus in the cycle of its own check.
+          stall_plan[gap-5] = StallBudget + SlotCycles + int'(margin) + 1;
           budget_expect[gap-5] = 1;
           budget_expect[gap-4] = 2;
           budget_expect[gap-3] = 0;
