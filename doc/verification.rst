@@ -973,12 +973,12 @@ the range of the top-N latency on an idle bus.
      - 56 events, no random stalls. ``CTRL.enable`` is cleared in slot g - 1
        and set again in slot g for g = 12, 28 and 44, so slot g alone is not
        active while the records before it are owed. The record port stalls
-       74 cycles on slot 8, 75 on slot 24 and 194 on slot 39, and the top-N
+       73 cycles on slot 8, 74 on slot 24 and 193 on slot 39, and the top-N
        port 110 cycles on slot 10, 192 on slot 25 and 109 on slot 42
      - The record of slot g - 4 is checked from the cycle after the start of
        slot g + 4, 129 cycles after its release, and not at release + 124: a
-       burst of 74 cycles stays whole with the trailer on the bus at that
-       check, 75 cycles cut the record, and a record held behind a cut one past the
+       burst of 73 cycles stays whole with the trailer on the bus at that
+       check, 74 cycles cut the record, and a record held behind a cut one past the
        check is dropped. The top-N record of slot g - 2 is checked 126
        cycles after its release once slot g + 2 has started: it is cut after
        110 cycles, dropped behind the cut record of slot g - 3, and whole
