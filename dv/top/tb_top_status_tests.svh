@@ -27,7 +27,7 @@
 
   bit stop_covered[3][int];
 
-  // A top-N stall of 112 cycles puts both trailers of the last slot in one cycle, 55 cycles
+  // A top-N stall of 113 cycles puts both trailers of the last slot in one cycle, 56 cycles
   // after the release
   function automatic stop_plan_t stop_plan(int round);
     case (round)
@@ -35,13 +35,13 @@
       1: return '{31, 1, 0, 0};
       2: return '{62, 7, 0, 0};
       3: return '{63, 8, 0, 0};
-      4: return '{10, 0, 150, 0};
-      5: return '{40, 0, 119, 0};
-      6: return '{50, 0, 120, 0};
-      7: return '{20, 0, 112, 0};
-      8: return '{21, 3, 115, 0};
-      9: return '{5, 0, 113, 0};
-      10: return '{25, 1, 112, 0};
+      4: return '{10, 0, 151, 0};
+      5: return '{40, 0, 120, 0};
+      6: return '{50, 0, 121, 0};
+      7: return '{20, 0, 113, 0};
+      8: return '{21, 3, 116, 0};
+      9: return '{5, 0, 114, 0};
+      10: return '{25, 1, 113, 0};
       default: return '{1, 0, 0, 1};
     endcase
   endfunction
