@@ -13,6 +13,11 @@ module tb_chain;
   localparam int CleanPvDz[NumMembers] = '{40, 0, 8, 20, 80, 160, 400, 1023};
   localparam int ElectronTracks = 4;
 
+  // Tau settings of each member in chain_saturated, none at its reset value
+  localparam int TauSignalRamp[NumMembers] = '{1, 100, 1024, 9000, 16384, 45000, 99999, 261121};
+  localparam int TauPi0Ramp[NumMembers] = '{16383, 1, 16383, 8192, 1, 16383, 100, 1};
+  localparam int TauIsoRelRamp[NumMembers] = '{0, 255, 128, 1, 200, 64, 255, 16};
+
   // Top-N stalls of each member in chain_topn_stall, from none to far past the long-run budget
   localparam int TopnStallRamp[NumMembers] = '{0, 100, 400, 600, 750, 850, 950, 990};
 
@@ -659,6 +664,11 @@ module tb_chain;
       apb_write(member, 12'h13C, chain.settings[member].ht_jet_pt);
       apb_write(member, 12'h144, chain.settings[member].ht_jet_eta);
     end
+    if (test_name == "chain_saturated") begin
+      apb_write(member, 12'h164, chain.settings[member].tau_signal_dr2);
+      apb_write(member, 12'h168, chain.settings[member].tau_pi0_pt);
+      apb_write(member, 12'h16C, chain.settings[member].tau_iso_rel);
+    end
     for (int index = 0; index < 256; index++) begin
       bit [31:0] word = bank_variant == 0 ? weight_word(index, member) : 32'h8080_8080;
       apb_write(member, 12'(AddrWtable + 4 * index), word);
@@ -1298,6 +1308,15 @@ module tb_chain;
         chain.settings[member].pv_dz      = CleanPvDz[member];
       end
     end
+
+    // Give every member its own tau settings in the saturated chain
+    if (test_name == "chain_saturated") begin
+      foreach (chain.settings[member]) begin
+        chain.settings[member].tau_signal_dr2 = TauSignalRamp[member];
+        chain.settings[member].tau_pi0_pt     = TauPi0Ramp[member];
+        chain.settings[member].tau_iso_rel    = TauIsoRelRamp[member];
+      end
+    end
     for (int member = 0; member < NumMembers; member++) begin
       model[member] = new();
       model[member].verbose = $test$plusargs("verbose");
@@ -1437,9 +1456,18 @@ module tb_chain;
              chain.iso_entries.sum(), chain.iso_kinds[IsoElectron], chain.iso_kinds[IsoPhoton],
              chain.iso_kinds[IsoTau]);
     for (int member = 0; member < NumMembers; member++) begin
-      $display("tb_chain: member %0d: %0d isolation entries, %0d with ovf", member,
-               chain.iso_entries[member], chain.iso_ovf[member]);
+      $display("tb_chain: member %0d: %0d isolation entries, %0d with ovf, %0d taus", member,
+               chain.iso_entries[member], chain.iso_ovf[member], chain.taus[member]);
     end
+    $display(
+        "tb_chain: %0d taus, modes %0d, %0d, %0d and %0d, %0d isolated, %0d isolation bits not decidable from the record",
+        chain.taus.sum(), chain.tau_modes[TauOneProng], chain.tau_modes[TauOneProngPi0],
+        chain.tau_modes[TauThreeProngs], chain.tau_modes[TauOtherProngs], chain.tau_isolated,
+        chain.tau_iso_unknown);
+    $display(
+        "tb_chain: taus with pt_ovf %0d, photon pT %0d, photon_ovf %0d, over 7 prongs %0d, sat %0d, seeds in each other's cone %0d",
+        chain.tau_pt_ovf, chain.tau_photons, chain.tau_photon_ovf, chain.tau_prongs_capped,
+        chain.tau_sat, chain.tau_shared);
 
     // Every slot that got a main record got a top-N record
     for (int member = 0; member < NumMembers; member++) begin
@@ -1498,9 +1526,12 @@ module tb_chain;
       end
     end
 
-    // Saturated traffic must overflow the isolation sums of every member, with every kind seen
+    // Saturated traffic must overflow the isolation sums of every member, with every kind seen,
+    // and give every member taus
     if (test_name == "chain_saturated") begin
       foreach (chain.iso_ovf[member]) if (chain.iso_ovf[member] == 0) ran = 0;
+      foreach (chain.taus[member]) if (chain.taus[member] == 0) ran = 0;
+      if (chain.tau_pt_ovf == 0 || chain.tau_sat == 0) ran = 0;
       for (int kind = IsoElectron; kind <= IsoTau; kind++) if (chain.iso_kinds[kind] == 0) ran = 0;
     end
     if (test_name == "chain_vtx_missing" && (chain.vtx_own == 0 || chain.vtx_inherited == 0 ||

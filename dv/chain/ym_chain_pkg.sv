@@ -115,6 +115,9 @@ package ym_chain_pkg;
     int ht_jet_pt;
     int ht_jet_eta;
     int pv_dz;
+    int tau_signal_dr2;
+    int tau_pi0_pt;
+    int tau_iso_rel;
   } ym_jet_settings_t;
 
   // HT sums over jets formed again from a record's own candidate slots
@@ -194,6 +197,94 @@ package ym_chain_pkg;
       end
     end
     return ht;
+  endfunction
+
+  function automatic ym_cand_t slot_cand(ym_beat_t beats[$], int slot);
+    return ym_cand_t'(beats[1+slot/2][CandW*(slot%2)+:CandW]);
+  endfunction
+
+  // Clamped distance of the Jets section
+  function automatic int clamped_dr2(ym_cand_t cand, ym_cand_t seed);
+    int deta = magnitude(int'(cand.eta) - int'(seed.eta));
+    int dphi = magnitude((int'(cand.phi) - int'(seed.phi) + 2048 + 4096) % 4096 - 2048);
+    if (deta > JetDeltaClamp) deta = JetDeltaClamp;
+    if (dphi > JetDeltaClamp) dphi = JetDeltaClamp;
+    return deta * deta + dphi * dphi;
+  endfunction
+
+  // Taus formed again from a record's own candidates and tau isolation entries
+  typedef struct {
+    ym_tau_t tau[NumTaus];
+    bit      iso_known[NumTaus];
+    int      exact_pt[NumTaus];
+    int      exact_prongs[NumTaus];
+    int      exact_photon_pt[NumTaus];
+  } ym_taus_t;
+
+  function automatic ym_taus_t record_taus(ym_beat_t beats[$], ym_jet_settings_t settings);
+    ym_cand_t cand [2*CandBeats];
+    ym_taus_t taus;
+
+    for (int slot = 0; slot < 2 * CandBeats; slot++) cand[slot] = slot_cand(beats, slot);
+
+    for (int index = 0; index < NumTaus; index++) begin
+      ym_iso_t  entry = ym_iso_t'(beats[BeatIso][32*(IsoFirstTau+index)+:32]);
+      ym_cand_t seed;
+      ym_tau_t  tau = '0;
+      longint   pt = 0;
+      longint   photon_pt = 0;
+      longint   iso_floor;
+      int       prongs = 0;
+      bit       sat = 0;
+
+      taus.iso_known[index] = 1;
+      taus.exact_pt[index] = 0;
+      taus.exact_prongs[index] = 0;
+      taus.exact_photon_pt[index] = 0;
+      if (entry.kind == IsoNone) begin
+        taus.tau[index] = '0;
+        continue;
+      end
+      seed = cand[entry.slot];
+
+      // Add up the prongs and photons inside the signal cone
+      for (int slot = 0; slot < 2 * CandBeats; slot++) begin
+        bit prong = cand[slot].ctype == CandCharged && cand[slot].vertex;
+        bit photon = cand[slot].ctype == CandNeutral && cand[slot].em;
+        if (!(prong || photon) || cand[slot].pt == 0) continue;
+        if (clamped_dr2(cand[slot], seed) >= settings.tau_signal_dr2) continue;
+        pt += cand[slot].pt;
+        sat |= cand[slot].sat;
+        if (prong) prongs++;
+        if (photon) photon_pt += cand[slot].pt;
+      end
+
+      tau.pt = pt > 65535 ? 16'hFFFF : 16'(pt);
+      tau.pt_ovf = pt > 65535;
+      tau.prongs = prongs > 7 ? 3'd7 : 3'(prongs);
+      if (prongs == 1) tau.mode = photon_pt >= settings.tau_pi0_pt ? TauOneProngPi0 : TauOneProng;
+      else if (prongs == 3) tau.mode = TauThreeProngs;
+      else tau.mode = TauOtherProngs;
+      tau.sat = sat;
+      tau.photon_pt = photon_pt > 65535 ? 16'hFFFF : 16'(photon_pt);
+      tau.photon_ovf = photon_pt > 65535;
+      tau.slot = entry.slot;
+      tau.eta = seed.eta;
+      tau.phi = seed.phi;
+      tau.iso = entry.sum;
+
+      // The entry keeps the exact isolation sum only below 65536. Above it the bit is decided
+      // only when even 65536 fails the bound.
+      iso_floor = entry.ovf ? 65536 : longint'(entry.sum);
+      tau.isolated = 128 * iso_floor <= longint'(settings.tau_iso_rel) * pt;
+      taus.iso_known[index] = !entry.ovf || !tau.isolated;
+
+      taus.tau[index] = tau;
+      taus.exact_pt[index] = int'(pt);
+      taus.exact_prongs[index] = prongs;
+      taus.exact_photon_pt[index] = int'(photon_pt);
+    end
+    return taus;
   endfunction
 
   // Track sums over the vertex candidates of a record's own slots
@@ -356,6 +447,16 @@ package ym_chain_pkg;
     int                      iso_entries        [NumMembers];
     int                      iso_ovf            [NumMembers];
     int                      iso_kinds          [         4];
+    int                      taus               [NumMembers];
+    int                      tau_modes          [         4];
+    int                      tau_isolated;
+    int                      tau_iso_unknown;
+    int                      tau_pt_ovf;
+    int                      tau_photons;
+    int                      tau_photon_ovf;
+    int                      tau_prongs_capped;
+    int                      tau_sat;
+    int                      tau_shared;
 
     function new();
       errors = 0;
@@ -384,9 +485,19 @@ package ym_chain_pkg;
       vtx_cut_off = 0;
       vtx_own_restart = 0;
       foreach (iso_kinds[kind]) iso_kinds[kind] = 0;
+      foreach (tau_modes[mode]) tau_modes[mode] = 0;
+      tau_isolated = 0;
+      tau_iso_unknown = 0;
+      tau_pt_ovf = 0;
+      tau_photons = 0;
+      tau_photon_ovf = 0;
+      tau_prongs_capped = 0;
+      tau_sat = 0;
+      tau_shared = 0;
       foreach (iso_entries[member]) begin
         iso_entries[member] = 0;
         iso_ovf[member] = 0;
+        taus[member] = 0;
       end
       foreach (settings[member]) begin
         settings[member].seed_pt = JetSeedPtDefault;
@@ -394,6 +505,9 @@ package ym_chain_pkg;
         settings[member].ht_jet_pt = HtJetPtDefault;
         settings[member].ht_jet_eta = HtJetEtaDefault;
         settings[member].pv_dz = PvDzReset;
+        settings[member].tau_signal_dr2 = TauSignalDefault;
+        settings[member].tau_pi0_pt = TauPi0PtDefault;
+        settings[member].tau_iso_rel = TauIsoRelDefault;
       end
     endfunction
 
@@ -479,6 +593,8 @@ package ym_chain_pkg;
         if (iso.ovf) iso_ovf[member]++;
       end
 
+      check_taus(member, state.event_num, beats);
+
       // HT of the jets formed again, and the event-sums beat
       ht = record_ht(beats, settings[member]);
       sums.jets_ht_pt = ht.pt;
@@ -524,6 +640,55 @@ package ym_chain_pkg;
       sums.trk_saturated = event_sums[231];
       sums.local_trk = longint'(event_sums[255:232]);
       state.member[member] = sums;
+    endfunction
+
+    // Tau beat against the taus formed again from the record's candidates
+    function void check_taus(int member, bit [15:0] event_num, ym_beat_t beats[$]);
+      ym_taus_t expected = record_taus(beats, settings[member]);
+      ym_tau_t  found = '0;
+      for (int index = 0; index < NumTaus; index++) begin
+        ym_tau_t seen = ym_tau_t'(beats[BeatTau][TauW*index+:TauW]);
+        ym_tau_t want = expected.tau[index];
+
+        // Leave out the isolated bit where the entry lost the exact sum
+        if (!expected.iso_known[index]) begin
+          want.isolated = seen.isolated;
+          tau_iso_unknown++;
+        end
+        if (seen != want)
+          error($sformatf(
+                "member %0d event %0d: tau %0d is %h, its candidates give %h (exact pT %0d, %0d prongs, photon pT %0d, signal dR2 %0d, pi0 pT %0d, iso rel %0d)",
+                member,
+                event_num,
+                index,
+                seen,
+                want,
+                expected.exact_pt[index],
+                expected.exact_prongs[index],
+                expected.exact_photon_pt[index],
+                settings[member].tau_signal_dr2,
+                settings[member].tau_pi0_pt,
+                settings[member].tau_iso_rel
+                ));
+        if (seen.prongs == 0) continue;
+
+        // Tally what the taus reached
+        taus[member]++;
+        tau_modes[seen.mode]++;
+        if (seen.isolated) tau_isolated++;
+        if (seen.pt_ovf) tau_pt_ovf++;
+        if (seen.photon_pt != 0) tau_photons++;
+        if (seen.photon_ovf) tau_photon_ovf++;
+        if (expected.exact_prongs[index] > 7) tau_prongs_capped++;
+        if (seen.sat) tau_sat++;
+
+        // Count the pairs whose seeds sit in each other's signal cone
+        if (index > 0 && found.prongs != 0 && clamped_dr2(
+                slot_cand(beats, seen.slot), slot_cand(beats, found.slot)
+            ) < settings[member].tau_signal_dr2)
+          tau_shared++;
+        found = seen;
+      end
     endfunction
 
     // Transfer on a member's cascade output
