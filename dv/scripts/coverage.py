@@ -533,6 +533,60 @@ def uncovered_by_unit(files, sources, owners):
     return details
 
 
+# Lines of each RTL file added or changed since a commit
+def changed_lines(since):
+    command = ["git", "diff", "--unified=0", "--no-color", since, "--", "rtl"]
+    result = subprocess.run(command, capture_output=True, text=True)
+    if result.returncode != 0:
+        raise SystemExit(f"coverage: cannot compare with {since}:\n{result.stderr}")
+    changed = defaultdict(set)
+    name = None
+    for line in result.stdout.splitlines():
+        if line.startswith("+++ "):
+            name = os.path.normpath(line[6:]) if line.startswith("+++ b/") else None
+            continue
+        match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if match and name:
+            first = int(match.group(1))
+            count = int(match.group(2) or 1)
+            changed[name].update(range(first, first + count))
+    return changed
+
+
+def uncovered_since(files, sources, since):
+    changed = changed_lines(since)
+    totals = [0, 0, 0, 0]
+    details = []
+    for name in sorted(changed):
+        coverage = files.get(name)
+        if coverage is None:
+            continue
+        lines = changed[name]
+        source = sources[name]
+        line_points = {number: hit for number, hit in coverage.line_hits.items() if number in lines}
+        branch_points = {key: count for key, count in coverage.branches.items() if key[0] in lines}
+        missed_lines = [number for number, hit in line_points.items() if not hit]
+        missed_branches = sorted(key for key, count in branch_points.items() if not count)
+        totals[0] += len(line_points)
+        totals[1] += len(missed_lines)
+        totals[2] += len(branch_points)
+        totals[3] += len(missed_branches)
+
+        # Name each missed line and branch
+        for first, last in line_ranges(missed_lines):
+            span = f"{first}" if first == last else f"{first}-{last}"
+            details.append(f"  {name} line {span:9} {source[first - 1].strip()[:60]}")
+        for line, _, outcome in missed_branches:
+            what = BRANCH_NAMES.get(outcome, outcome)
+            details.append(f"  {name} branch {line:<7} {what:20} {source[line - 1].strip()[:50]}")
+    return [
+        "",
+        f"Changed since {since}: {totals[0]} lines with {totals[1]} missed, "
+        f"{totals[2]} branches with {totals[3]} missed",
+        *details,
+    ]
+
+
 def report(args, build, problems, start):
     failures = list(problems)
     output = []
@@ -594,6 +648,10 @@ def report(args, build, problems, start):
         emit(f"Test plan: {TEST_PLAN} not found")
         failures.append(f"{TEST_PLAN} not found, so the plan's cover points cannot be checked")
 
+    # Uncovered lines and branches that changed since the given commit
+    if args.since:
+        output.extend(uncovered_since(files, sources, args.since))
+
     # Verdict
     details = uncovered_by_unit(files, sources, owners)
     verdict = ["", f"Total: lines {line_total:.1f}%, branches {branch_total:.1f}%"]
@@ -617,6 +675,11 @@ def main():
     parser.add_argument("--threshold", type=float, default=90.0, help="percent required")
     parser.add_argument("--report-only", action="store_true", help="report the last run again")
     parser.add_argument("--waivers-only", action="store_true", help="check the exclusion file only")
+    parser.add_argument(
+        "--since",
+        default=os.environ.get("COVERAGE_SINCE", ""),
+        help="also list the uncovered RTL lines changed since this commit (or COVERAGE_SINCE)",
+    )
     args = parser.parse_args()
     os.chdir(ROOT)
 
