@@ -1231,6 +1231,17 @@ the model by the scoreboard and checked again by ``check_records.py`` on the
 chain's dump, and the testbench counts the entries of each kind and those with
 ``ovf`` set on each member.
 
+The taus of every record are formed again from its own candidates. Each tau
+isolation entry (6 and 7) gives the seed slot, the members are the prongs and
+photons within the member's ``TAU_SIGNAL_DR2`` of it, and the tau beat must
+equal the result in every field, with the decay mode from the member's
+``TAU_PI0_PT`` and the isolated bit from its ``TAU_ISO_REL``. Where the entry
+has ``ovf`` set the record no longer holds the exact isolation sum, so the
+isolated bit is left out of this check unless an isolation sum of 65536
+already fails the bound. The scoreboard compares the tau beat with each
+member's model as part of the record. Taus are local to each member, so no
+tau is compared across the chain.
+
 Each member has its own top-N consumer, which holds ``topn_tready_i`` low in
 20% of the cycles at random, and never in ``chain_latency`` and
 ``chain_mixed_latency``. The testbench checks that a top-N beat stays until
@@ -1268,7 +1279,12 @@ slot start + L - 74.
        one way the first four tracks of link 1 link to a cluster, so the
        records hold electron, photon and tau seeds at the reset isolation
        settings. The test fails unless every kind is seen and every member
-       sends isolation sums with ``ovf`` set. In the six of every seven slots
+       sends isolation sums with ``ovf`` set. Members 0 to 7 have
+       ``TAU_SIGNAL_DR2`` 1, 100, 1024, 9000, 16384, 45000, 99999 and
+       261121, ``TAU_PI0_PT`` 16383, 1, 16383, 8192, 1, 16383, 100 and 1, and
+       ``TAU_ISO_REL`` 0, 255, 128, 1, 200, 64, 255 and 16. The test fails
+       unless every member sends taus and some taus have ``pt_ovf`` and
+       ``sat`` set. In the six of every seven slots
        whose links carry their full cap, a member that keeps the saturated
        objects of a track link must list 16 top-N entries at pT 16383 with
        ``sat`` set, and one that drops them on every link must list none. The
