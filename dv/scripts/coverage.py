@@ -128,7 +128,16 @@ def is_current(test, newest):
     return test.outcome() != "PASS" or test.data.exists()
 
 
+# Start the benches that take longest to build and run, so that a short run of
+# few cores still ends with the chain and top-level data
+def run_order(test):
+    kind = test.name.split()[0]
+    rank = {"chain": 0, "top": 1}.get(kind, 2)
+    return (rank, test.name != "top throughput")
+
+
 def run_tests(tests, build, jobs):
+    tests = sorted(tests, key=run_order)
     say(f"coverage: running {len(tests)} tests: {', '.join(test.name for test in tests)}")
     command = ["make", "-k", "--no-print-directory", f"BUILD={build}"]
 
@@ -674,6 +683,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)), help="cores")
     parser.add_argument("--threshold", type=float, default=90.0, help="percent required")
     parser.add_argument("--report-only", action="store_true", help="report the last run again")
+    parser.add_argument(
+        "--no-run", action="store_true", help="take the current data only and run no test"
+    )
     parser.add_argument("--waivers-only", action="store_true", help="check the exclusion file only")
     parser.add_argument(
         "--since",
@@ -705,7 +717,11 @@ def main():
         # Run the tests that make test left without current data
         newest = newest_input()
         missing = [test for test in tests if not is_current(test, newest)]
-        if missing:
+        if missing and args.no_run:
+            say(f"coverage: {len(missing)} tests have no current data and are not run")
+            for test in missing:
+                test.result = build / "not run"
+        elif missing:
             run_tests(missing, args.tests, args.jobs)
         else:
             say("coverage: every test has current data from make test")
