@@ -1178,11 +1178,13 @@ Reduced configuration
 (8 tracks, 8 clusters and 2 muons per event, link caps 8, 8 and 4), as the
 layout build does. The model and the case files (``reduced_full`` and
 ``reduced_random``, generated from the same script with the caps read from the
-package) use the same caps, and the record layout is unchanged. The reduced
-tests run in their own build folder and are named ``reduced_`` followed by the
-test: ``clean_random``, ``clean_full``, ``latency_min``, ``latency_max``,
-``fault_crc``, ``fault_short``, ``fault_overcap``, ``backpressure_cut``,
-``topn_backpressure`` and ``topn_watchdog``. The top-N list holds 16 entries
+package) use the same caps, and the record layout is unchanged. Every reduced
+test checks the 57-beat record, tau beat included, against the model and with
+``check_records.py``. The reduced tests run in their own build folder and are
+named ``reduced_`` followed by the test: ``clean_random``, ``clean_full``,
+``latency_min``, ``latency_max``, ``fault_crc``, ``fault_short``,
+``fault_overcap``, ``backpressure_cut``, ``topn_backpressure`` and
+``topn_watchdog``. The top-N list holds 16 entries
 in the reduced build too, and the last two tests bring its cuts, drops and
 empty records to the reduced build.
 In ``fault_overcap`` the slow frames use a gap of ``TIMEOUT`` - 1 cycles so
@@ -1235,12 +1237,13 @@ The taus of every record are formed again from its own candidates. Each tau
 isolation entry (6 and 7) gives the seed slot, the members are the prongs and
 photons within the member's ``TAU_SIGNAL_DR2`` of it, and the tau beat must
 equal the result in every field, with the decay mode from the member's
-``TAU_PI0_PT`` and the isolated bit from its ``TAU_ISO_REL``. Where the entry
-has ``ovf`` set the record no longer holds the exact isolation sum, so the
-isolated bit is left out of this check unless an isolation sum of 65536
-already fails the bound. The scoreboard compares the tau beat with each
-member's model as part of the record. Taus are local to each member, so no
-tau is compared across the chain.
+``TAU_PI0_PT``. The exact isolation sum of the seed is added up again from the
+candidates at the reset tau isolation bounds, which no chain test changes. It
+must agree with the entry's sum and ``ovf``, and it decides the isolated bit
+against the member's ``TAU_ISO_REL``, also where the entry saturates. The
+scoreboard compares the tau beat with each member's model as part of the
+record. Taus are local to each member, so no tau is compared across the
+chain.
 
 Each member has its own top-N consumer, which holds ``topn_tready_i`` low in
 20% of the cycles at random, and never in ``chain_latency`` and

@@ -1460,10 +1460,10 @@ module tb_chain;
                chain.iso_entries[member], chain.iso_ovf[member], chain.taus[member]);
     end
     $display(
-        "tb_chain: %0d taus, modes %0d, %0d, %0d and %0d, %0d isolated, %0d isolation bits not decidable from the record",
+        "tb_chain: %0d taus, modes %0d, %0d, %0d and %0d, %0d isolated, %0d with an isolation sum above 65535",
         chain.taus.sum(), chain.tau_modes[TauOneProng], chain.tau_modes[TauOneProngPi0],
         chain.tau_modes[TauThreeProngs], chain.tau_modes[TauOtherProngs], chain.tau_isolated,
-        chain.tau_iso_unknown);
+        chain.tau_iso_ovf);
     $display(
         "tb_chain: taus with pt_ovf %0d, photon pT %0d, photon_ovf %0d, over 7 prongs %0d, sat %0d, seeds in each other's cone %0d",
         chain.tau_pt_ovf, chain.tau_photons, chain.tau_photon_ovf, chain.tau_prongs_capped,

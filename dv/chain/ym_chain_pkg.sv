@@ -118,6 +118,8 @@ package ym_chain_pkg;
     int tau_signal_dr2;
     int tau_pi0_pt;
     int tau_iso_rel;
+    int iso_tau_cone;
+    int iso_tau_inner;
   } ym_jet_settings_t;
 
   // HT sums over jets formed again from a record's own candidate slots
@@ -215,7 +217,8 @@ package ym_chain_pkg;
   // Taus formed again from a record's own candidates and tau isolation entries
   typedef struct {
     ym_tau_t tau[NumTaus];
-    bit      iso_known[NumTaus];
+    bit      entry_ok[NumTaus];
+    int      exact_iso[NumTaus];
     int      exact_pt[NumTaus];
     int      exact_prongs[NumTaus];
     int      exact_photon_pt[NumTaus];
@@ -233,11 +236,12 @@ package ym_chain_pkg;
       ym_tau_t  tau = '0;
       longint   pt = 0;
       longint   photon_pt = 0;
-      longint   iso_floor;
+      longint   iso = 0;
       int       prongs = 0;
       bit       sat = 0;
 
-      taus.iso_known[index] = 1;
+      taus.entry_ok[index] = 1;
+      taus.exact_iso[index] = 0;
       taus.exact_pt[index] = 0;
       taus.exact_prongs[index] = 0;
       taus.exact_photon_pt[index] = 0;
@@ -247,12 +251,15 @@ package ym_chain_pkg;
       end
       seed = cand[entry.slot];
 
-      // Add up the prongs and photons inside the signal cone
+      // Add up the isolation ring, then the prongs and photons inside the signal cone
       for (int slot = 0; slot < 2 * CandBeats; slot++) begin
+        int dr2 = clamped_dr2(cand[slot], seed);
         bit prong = cand[slot].ctype == CandCharged && cand[slot].vertex;
         bit photon = cand[slot].ctype == CandNeutral && cand[slot].em;
-        if (!(prong || photon) || cand[slot].pt == 0) continue;
-        if (clamped_dr2(cand[slot], seed) >= settings.tau_signal_dr2) continue;
+        if (cand[slot].pt == 0) continue;
+        if (slot != entry.slot && dr2 >= settings.iso_tau_inner && dr2 < settings.iso_tau_cone)
+          iso += cand[slot].pt;
+        if (!(prong || photon) || dr2 >= settings.tau_signal_dr2) continue;
         pt += cand[slot].pt;
         sat |= cand[slot].sat;
         if (prong) prongs++;
@@ -273,11 +280,9 @@ package ym_chain_pkg;
       tau.phi = seed.phi;
       tau.iso = entry.sum;
 
-      // The entry keeps the exact isolation sum only below 65536. Above it the bit is decided
-      // only when even 65536 fails the bound.
-      iso_floor = entry.ovf ? 65536 : longint'(entry.sum);
-      tau.isolated = 128 * iso_floor <= longint'(settings.tau_iso_rel) * pt;
-      taus.iso_known[index] = !entry.ovf || !tau.isolated;
+      tau.isolated = 128 * iso <= longint'(settings.tau_iso_rel) * pt;
+      taus.exact_iso[index] = int'(iso);
+      taus.entry_ok[index] = entry.ovf == (iso > 65535) && entry.sum == (iso > 65535 ? 16'hFFFF : 16'(iso));
 
       taus.tau[index] = tau;
       taus.exact_pt[index] = int'(pt);
@@ -450,7 +455,7 @@ package ym_chain_pkg;
     int                      taus               [NumMembers];
     int                      tau_modes          [         4];
     int                      tau_isolated;
-    int                      tau_iso_unknown;
+    int                      tau_iso_ovf;
     int                      tau_pt_ovf;
     int                      tau_photons;
     int                      tau_photon_ovf;
@@ -487,7 +492,7 @@ package ym_chain_pkg;
       foreach (iso_kinds[kind]) iso_kinds[kind] = 0;
       foreach (tau_modes[mode]) tau_modes[mode] = 0;
       tau_isolated = 0;
-      tau_iso_unknown = 0;
+      tau_iso_ovf = 0;
       tau_pt_ovf = 0;
       tau_photons = 0;
       tau_photon_ovf = 0;
@@ -508,6 +513,8 @@ package ym_chain_pkg;
         settings[member].tau_signal_dr2 = TauSignalDefault;
         settings[member].tau_pi0_pt = TauPi0PtDefault;
         settings[member].tau_iso_rel = TauIsoRelDefault;
+        settings[member].iso_tau_cone = IsoTauConeDefault;
+        settings[member].iso_tau_inner = IsoTauInnerDefault;
       end
     endfunction
 
@@ -650,11 +657,15 @@ package ym_chain_pkg;
         ym_tau_t seen = ym_tau_t'(beats[BeatTau][TauW*index+:TauW]);
         ym_tau_t want = expected.tau[index];
 
-        // Leave out the isolated bit where the entry lost the exact sum
-        if (!expected.iso_known[index]) begin
-          want.isolated = seen.isolated;
-          tau_iso_unknown++;
-        end
+        if (!expected.entry_ok[index])
+          error($sformatf(
+                "member %0d event %0d: isolation entry %0d is %h, its candidates give an exact sum of %0d",
+                member,
+                event_num,
+                IsoFirstTau + index,
+                beats[BeatIso][32*(IsoFirstTau+index)+:32],
+                expected.exact_iso[index]
+                ));
         if (seen != want)
           error($sformatf(
                 "member %0d event %0d: tau %0d is %h, its candidates give %h (exact pT %0d, %0d prongs, photon pT %0d, signal dR2 %0d, pi0 pT %0d, iso rel %0d)",
@@ -676,6 +687,7 @@ package ym_chain_pkg;
         taus[member]++;
         tau_modes[seen.mode]++;
         if (seen.isolated) tau_isolated++;
+        if (expected.exact_iso[index] > 65535) tau_iso_ovf++;
         if (seen.pt_ovf) tau_pt_ovf++;
         if (seen.photon_pt != 0) tau_photons++;
         if (seen.photon_ovf) tau_photon_ovf++;
