@@ -581,13 +581,20 @@ def uncovered_since(files, sources, since):
         totals[2] += len(branch_points)
         totals[3] += len(missed_branches)
 
-        # Name each missed line and branch
-        for first, last in line_ranges(missed_lines):
+        # Name each missed line and branch, marking those Verilator cannot count
+        blind = [number for number in missed_lines if number in coverage.blind_lines]
+        plain = [number for number in missed_lines if number not in coverage.blind_lines]
+        spans = [(first, last, "") for first, last in line_ranges(plain)]
+        spans += [(first, last, "  (ends in return)") for first, last in line_ranges(blind)]
+        for first, last, note in sorted(spans):
             span = f"{first}" if first == last else f"{first}-{last}"
-            details.append(f"  {name} line {span:9} {source[first - 1].strip()[:60]}")
-        for line, _, outcome in missed_branches:
+            details.append(f"  {name} line {span:9} {source[first - 1].strip()[:60]}{note}")
+        for key in missed_branches:
+            line, _, outcome = key
             what = BRANCH_NAMES.get(outcome, outcome)
-            details.append(f"  {name} branch {line:<7} {what:20} {source[line - 1].strip()[:50]}")
+            if key in coverage.blind:
+                what += ", ends in return"
+            details.append(f"  {name} branch {line:<7} {what:28} {source[line - 1].strip()[:50]}")
     return [
         "",
         f"Changed since {since}: {totals[0]} lines with {totals[1]} missed, "
