@@ -112,7 +112,7 @@ TOP_REDUCED_OBJ := $(TOP_REDUCED_BUILD)/obj
 TOP_REDUCED_BIN := $(TOP_REDUCED_OBJ)/Vtb_top_reduced
 TOP_REDUCED_DV_FILES := $(TOP_DV_FILES) dv/top/tb_top_reduced.sv
 TOP_REDUCED_TESTS := clean_random clean_full latency_min latency_max fault_crc fault_short \
-  fault_overcap backpressure_cut topn_backpressure topn_watchdog
+  fault_overcap backpressure_cut topn_backpressure topn_watchdog tau_seam
 
 TOP_SEED_reduced_clean_random := 131
 TOP_SEED_reduced_clean_full := 132
@@ -124,6 +124,7 @@ TOP_SEED_reduced_latency_max := 137
 TOP_SEED_reduced_fault_short := 138
 TOP_SEED_reduced_topn_backpressure := 139
 TOP_SEED_reduced_topn_watchdog := 140
+TOP_SEED_reduced_tau_seam := 141
 
 $(TOP_REDUCED_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_REDUCED_DV_FILES) \
   $(TOP_DV_INCLUDES) $(BENCH_BUILD)
