@@ -1,20 +1,26 @@
 [tasks]
 prove
 cover
+cover_tau
 
 [options]
 prove: mode prove
 prove: depth 3
 cover: mode cover
 cover: depth 62
+cover_tau: mode cover
+cover_tau: depth 68
+cover_tau: skip 63
 
 [engines]
-prove: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc boolector
+cover_tau: smtbmc boolector
 
 [script]
 prove: read_slang -D SYNTHESIS -D FORMAL --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_streams_fv.sv jet_iso_fv.sv
 cover: read_slang -D SYNTHESIS -D FORMAL -D COVER --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_streams_fv.sv jet_iso_fv.sv
+cover_tau: read_slang -D SYNTHESIS -D FORMAL -D COVER -D COVER_TAU --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_streams_fv.sv jet_iso_fv.sv
 prep -top jet_iso_fv
 
 [files]

@@ -33,6 +33,7 @@ module jet_iso_fv
   localparam int unsigned JetIndexW = $clog2(NumJets);
   localparam int unsigned StepW = $clog2(JetLoopCycles);
   localparam int unsigned TagW = $clog2(NumIso);
+  localparam int unsigned TauTagW = $clog2(NumTaus);
   localparam int unsigned AgeW = 7;
   localparam int unsigned LastBeat = CandBeats - 1;
   localparam int unsigned LoopCycles = JetLoopCycles * NumJets;
@@ -58,6 +59,25 @@ module jet_iso_fv
   localparam ym_iso_kind_e KindCode[NumKinds] = '{IsoElectron, IsoPhoton, IsoTau};
   localparam int unsigned NoKind = NumKinds;
 
+  // Tau requests after R: each tau's all-member request, then its photon request
+  localparam int unsigned NumTauRequests = 2 * NumTaus;
+  localparam int unsigned TauLoad[NumTauRequests] = '{196, 197, 199, 200};
+  localparam int unsigned TauEntry[NumTauRequests] = '{
+      IsoFirstTau,
+      IsoFirstTau + 1,
+      IsoFirstTau,
+      IsoFirstTau + 1
+  };
+  localparam bit TauPhotonOnly[NumTauRequests] = '{1'b0, 1'b0, 1'b1, 1'b1};
+
+  // Stages after the seed register load: distance terms, squares and masks, then the trees
+  localparam int unsigned TermStage = 2;
+  localparam int unsigned MaskStage = 3;
+  localparam int unsigned TreeStage = 4;
+
+  // The seed set holds an event from its fill to the last tau load
+  localparam int unsigned SetHoldEnd = 200;
+
   function automatic logic [CandBeats-1:0] filled_beats(input bit upper);
     for (int unsigned k = 0; k < CandBeats; k++) begin
       filled_beats[k] = jet_slot_filled(JetCfg, 2 * k + int'(upper));
@@ -66,6 +86,56 @@ module jet_iso_fv
 
   localparam logic [CandBeats-1:0] LowerFilled = filled_beats(1'b0);
   localparam logic [CandBeats-1:0] UpperFilled = filled_beats(1'b1);
+
+  function automatic logic [Entries-1:0][CandSlotW-1:0] entry_slots();
+    for (int unsigned e = 0; e < Entries; e++) begin
+      entry_slots[e] = CandSlotW'(jet_slot_of(JetCfg, e));
+    end
+  endfunction
+
+  localparam logic [Entries-1:0][CandSlotW-1:0] EntrySlot = entry_slots();
+
+  // Slot age of a cycle given after R
+  function automatic int unsigned age_of(input int unsigned offset);
+    return offset - OffJetLoop + 1;
+  endfunction
+
+  // Tau request at a stage after its load, or none
+  function automatic int tau_request_at(input int age, input int unsigned stage);
+    for (int unsigned r = 0; r < NumTauRequests; r++) begin
+      if (age == int'(age_of(TauLoad[r]) + stage)) return r;
+    end
+    return -1;
+  endfunction
+
+  function automatic int unsigned tau_loads_before(input int age);
+    int unsigned count;
+    count = 0;
+    for (int unsigned r = 0; r < NumTauRequests; r++) begin
+      if (int'(age_of(TauLoad[r])) < age) count++;
+    end
+    return count;
+  endfunction
+
+  // Distance terms of the Jets section: the difference, phi taken modulo 4096, as a
+  // magnitude clamped to 511
+  function automatic logic [8:0] ref_eta_term(input logic [AngleW-1:0] eta_c,
+                                              input logic [AngleW-1:0] eta_s);
+    logic signed [AngleW:0] deta;
+    deta = $signed({eta_c[AngleW-1], eta_c}) - $signed({eta_s[AngleW-1], eta_s});
+    if (deta > $signed((AngleW + 1)'(JetDeltaClamp))) return 9'(JetDeltaClamp);
+    if (deta < -$signed((AngleW + 1)'(JetDeltaClamp))) return 9'(JetDeltaClamp);
+    return (deta < 0) ? 9'(-deta) : 9'(deta);
+  endfunction
+
+  function automatic logic [8:0] ref_phi_term(input logic [AngleW-1:0] phi_c,
+                                              input logic [AngleW-1:0] phi_s);
+    logic signed [AngleW-1:0] dphi;
+    dphi = $signed(phi_c - phi_s);
+    if (dphi > $signed(AngleW'(JetDeltaClamp))) return 9'(JetDeltaClamp);
+    if (dphi < -$signed(AngleW'(JetDeltaClamp))) return 9'(JetDeltaClamp);
+    return (dphi < 0) ? 9'(-dphi) : 9'(dphi);
+  endfunction
 
   // Slot age of request i in the distance stage
   function automatic int unsigned request_age(input int unsigned entry);
@@ -130,15 +200,25 @@ module jet_iso_fv
   endfunction
 
   typedef struct packed {
-    logic               locked;
-    logic [PtW-1:0]     e_pt;
-    logic [PtW-1:0]     g_pt;
-    logic [PtW-1:0]     tau_pt;
-    logic [JetDr2W-1:0] eg_cone;
-    logic [JetDr2W-1:0] eg_inner;
-    logic [JetDr2W-1:0] tau_cone;
-    logic [JetDr2W-1:0] tau_inner;
+    logic                  locked;
+    logic [PtW-1:0]        e_pt;
+    logic [PtW-1:0]        g_pt;
+    logic [PtW-1:0]        tau_pt;
+    logic [JetDr2W-1:0]    eg_cone;
+    logic [JetDr2W-1:0]    eg_inner;
+    logic [JetDr2W-1:0]    tau_cone;
+    logic [JetDr2W-1:0]    tau_inner;
+    logic [JetDr2W-1:0]    tau_signal;
+    logic [PtW-1:0]        tau_pi0_pt;
+    logic [TauIsoRelW-1:0] tau_iso_rel;
   } settings_t;
+
+  typedef struct packed {
+    logic                 found;
+    logic [CandSlotW-1:0] slot;
+    logic [AngleW-1:0]    eta;
+    logic [AngleW-1:0]    phi;
+  } tau_seed_t;
 
   typedef struct packed {
     logic                 found;
@@ -189,6 +269,26 @@ module jet_iso_fv
   logic      [  NumJets-1:0]             prev_held_q;
   logic                                  prev_pt_last_q;
   logic                                  prev_clear_q;
+
+  logic      [  Entries-1:0]             prong_d;
+  logic      [  Entries-1:0]             photon_d;
+  logic      [  Entries-1:0]             fill_prong_q;
+  logic      [  Entries-1:0]             fill_photon_q;
+  logic      [  Entries-1:0]             loop_prong_q;
+  logic      [  Entries-1:0]             loop_photon_q;
+  int                                    tau_load;
+  int                                    tau_term;
+  int                                    tau_mask;
+  int                                    tau_tree;
+  int                                    tau_mask_index;
+  tau_seed_t                             tau_seed_q          [NumTauRequests];
+  logic      [  Entries-1:0]             tau_any_ref;
+  logic      [  Entries-1:0]             tau_prong_ref;
+  logic      [  Entries-1:0]             tau_photon_ref;
+  logic      [  Entries-1:0]             ref_pt_mask_q;
+  logic      [  Entries-1:0]             ref_count_mask_q;
+  logic      [  Entries-1:0]             fill_prong_store;
+  logic      [  Entries-1:0]             fill_photon_store;
 
   logic                                  cover_past_quota;
 
@@ -272,7 +372,10 @@ module jet_iso_fv
           eg_cone: bank_i[weight_token_i.bank].iso_eg_cone_dr2,
           eg_inner: bank_i[weight_token_i.bank].iso_eg_inner_dr2,
           tau_cone: bank_i[weight_token_i.bank].iso_tau_cone_dr2,
-          tau_inner: bank_i[weight_token_i.bank].iso_tau_inner_dr2
+          tau_inner: bank_i[weight_token_i.bank].iso_tau_inner_dr2,
+          tau_signal: bank_i[weight_token_i.bank].tau_signal_dr2,
+          tau_pi0_pt: bank_i[weight_token_i.bank].tau_pi0_pt,
+          tau_iso_rel: bank_i[weight_token_i.bank].tau_iso_rel
       };
     end
   end
@@ -336,6 +439,69 @@ module jet_iso_fv
   always_ff @(posedge clk_i) begin
     if (age == int'(request_age(NumIso - 1))) begin
       done_q <= entry_ref;
+    end
+  end
+
+  // Tau member kinds of each entry from the weighted beats, copied for the loop at its start
+  always_comb begin
+    prong_d  = fill_prong_q;
+    photon_d = fill_photon_q;
+    for (int unsigned e = 0; e < Entries; e++) begin
+      if (fill_write && fill_beat == 6'(EntrySlot[e] / 2)) begin
+        ym_cand_t cand;
+        cand = EntrySlot[e][0] ? weight_beat_i.upper : weight_beat_i.lower;
+        prong_d[e] = cand.ctype == CandCharged && cand.vertex;
+        photon_d[e] = cand.ctype == CandNeutral && cand.em;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_prong_q  <= prong_d;
+    fill_photon_q <= photon_d;
+    if (loop_start) begin
+      loop_prong_q  <= prong_d;
+      loop_photon_q <= photon_d;
+    end
+  end
+
+  // Follow each tau request from its load through its stages
+  assign tau_load = tau_request_at(age, 0);
+  assign tau_term = tau_request_at(age, TermStage);
+  assign tau_mask = tau_request_at(age, MaskStage);
+  assign tau_tree = tau_request_at(age, TreeStage);
+  assign tau_mask_index = (tau_mask >= 0) ? tau_mask : 0;
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned r = 0; r < NumTauRequests; r++) begin
+      if (tau_load == int'(r)) begin
+        tau_seed_q[r] <= '{
+            found: seed_q[TauEntry[r]].found,
+            slot: seed_q[TauEntry[r]].slot,
+            eta: seed_q[TauEntry[r]].eta,
+            phi: seed_q[TauEntry[r]].phi
+        };
+      end
+    end
+  end
+
+  // Tau members: pT above 0 and inside the signal cone, of the request's kinds
+  for (genvar e = 0; e < Entries; e++) begin : g_tau_ref
+    logic [19:0] dr2;
+    logic        in_signal;
+
+    assign dr2 = 20'(u_jet.u_cone.g_entry[e].deta2_q) + 20'(u_jet.u_cone.g_entry[e].dphi2_q);
+    assign in_signal = tau_mask >= 0 && tau_seed_q[tau_mask_index].found && u_jet.entry_pt[e] != '0 &&
+        dr2 < 20'(loop_settings_q.tau_signal);
+    assign tau_prong_ref[e] = in_signal && loop_prong_q[e];
+    assign tau_photon_ref[e] = in_signal && loop_photon_q[e];
+    assign tau_any_ref[e] = tau_prong_ref[e] || tau_photon_ref[e];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (tau_mask >= 0) begin
+      ref_pt_mask_q    <= TauPhotonOnly[tau_mask_index] ? tau_photon_ref : tau_any_ref;
+      ref_count_mask_q <= TauPhotonOnly[tau_mask_index] ? tau_photon_ref : tau_prong_ref;
     end
   end
 
@@ -437,7 +603,11 @@ module jet_iso_fv
     if (rst_ni && !init_q) begin
       assert (!(u_jet.iso_insert && u_jet.u_seed.g_level[3].level_valid));
       assert (!(u_jet.seed_valid && u_jet.iso_valid));
+      assert (!(u_jet.seed_valid && u_jet.u_cone.tau_valid_i));
+      assert (!(u_jet.iso_valid && u_jet.u_cone.tau_valid_i));
       assert ((u_jet.u_cone.cone_valid_q & u_jet.u_cone.iso_valid_q) == '0);
+      assert ((u_jet.u_cone.cone_valid_q & u_jet.u_cone.tau_valid_q) == '0);
+      assert ((u_jet.u_cone.iso_valid_q & u_jet.u_cone.tau_valid_q) == '0);
       assert ((u_jet.u_cone.sum_load & u_jet.u_cone.iso_load) == '0);
     end
   end
@@ -451,7 +621,7 @@ module jet_iso_fv
       end
       assert (u_jet.u_cone.u_px_tree.load_i == u_jet.u_cone.sum_load);
       assert (u_jet.u_cone.u_py_tree.load_i == u_jet.u_cone.sum_load);
-      assert (u_jet.u_cone.u_count_tree.load_i == u_jet.u_cone.sum_load);
+      assert (u_jet.u_cone.u_count_tree.load_i == (u_jet.u_cone.sum_load | u_jet.u_cone.tau_load));
       assert (!(u_jet.sum_issue && u_jet.u_cone.iso_mask_valid_q));
     end
   end
@@ -472,11 +642,122 @@ module jet_iso_fv
     end
   end
 
+  // Seed set reads: the isolation and tau loads alone, each with the seed of its entry
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      assert (u_jet.iso_insert == (insert_due != '0 || tau_load >= 0));
+      for (int unsigned r = 0; r < NumTauRequests; r++) begin
+        if (tau_load == int'(r) && seed_q[TauEntry[r]].found) begin
+          assert (u_jet.iso_insert_eta == seed_q[TauEntry[r]].eta);
+          assert (u_jet.iso_insert_phi == seed_q[TauEntry[r]].phi);
+        end
+      end
+    end
+  end
+
+  // Tau requests: each stage in its cycle, with the found flag of its entry, its kind and
+  // the loop's signal cone
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      for (int unsigned r = 0; r < NumTauRequests; r++) begin
+        if (tau_request_at(age, 1) == int'(r)) begin
+          assert (u_jet.tau_tag == TauTagW'(r % NumTaus));
+          if (tau_seed_q[r].found) begin
+            assert (u_jet.seed_eta == tau_seed_q[r].eta);
+            assert (u_jet.seed_phi == tau_seed_q[r].phi);
+          end
+        end
+      end
+      assert (u_jet.u_cone.tau_valid_i == (tau_request_at(age, 1) >= 0));
+      for (int unsigned s = 0; s < 2; s++) begin
+        assert (u_jet.u_cone.tau_valid_q[s] == (tau_request_at(age, TermStage + s) >= 0));
+      end
+      assert (u_jet.u_cone.tau_mask_valid_q == (tau_tree >= 0));
+      for (int unsigned s = 0; s < 4; s++) begin
+        assert (u_jet.u_cone.tau_sum_valid_q[s] == (tau_request_at(age, TreeStage + 1 + s) >= 0));
+      end
+      for (int unsigned s = 0; s < 2; s++) begin
+        for (int unsigned r = 0; r < NumTauRequests; r++) begin
+          if (tau_request_at(age, TermStage + s) == int'(r)) begin
+            assert (u_jet.u_cone.cone_seed_q[s].found == tau_seed_q[r].found);
+            assert (u_jet.u_cone.cone_seed_q[s].photon == TauPhotonOnly[r]);
+            assert (u_jet.u_cone.cone_seed_q[s].cone_dr2 == loop_settings_q.tau_signal);
+          end
+        end
+      end
+    end
+  end
+
+  // Tau distance terms against the seed of the isolation entry
+  for (genvar e = 0; e < Entries; e++) begin : g_tau_terms
+    always_comb begin
+      if (rst_ni && !init_q) begin
+        for (int unsigned r = 0; r < NumTauRequests; r++) begin
+          if (tau_term == int'(r) && tau_seed_q[r].found) begin
+            assert (u_jet.u_cone.g_entry[e].deta_q == ref_eta_term(
+                u_jet.entry_eta[e], tau_seed_q[r].eta
+            ));
+            assert (u_jet.u_cone.g_entry[e].dphi_q == ref_phi_term(
+                u_jet.entry_phi[e], tau_seed_q[r].phi
+            ));
+          end
+        end
+      end
+    end
+  end
+
+  // Tau masks against the reference, into the pT and count trees alone
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      if (tau_tree >= 0) begin
+        assert (u_jet.u_cone.u_pt_tree.load_i[0]);
+        assert (u_jet.u_cone.u_pt_tree.mask_i == ref_pt_mask_q);
+        assert (u_jet.u_cone.u_count_tree.load_i[0]);
+        assert (u_jet.u_cone.u_count_tree.mask_i == ref_count_mask_q);
+      end
+      if (u_jet.u_cone.tau_valid_q[1]) begin
+        assert (!u_jet.member_valid);
+        assert (u_jet.member == '0);
+      end
+      assert ((u_jet.u_cone.tau_load & u_jet.u_cone.sum_load) == '0);
+      assert ((u_jet.u_cone.tau_load & u_jet.u_cone.iso_load) == '0);
+      assert (u_jet.u_cone.u_pt_tree.load_i ==
+          (u_jet.u_cone.sum_load | u_jet.u_cone.iso_load | u_jet.u_cone.tau_load));
+    end
+  end
+
+  // Taus at the jets: all zero without a seed, else with the seed's slot, eta and phi
+  always_comb begin
+    if (rst_ni && !init_q && jets.valid) begin
+      for (int unsigned t = 0; t < NumTaus; t++) begin
+        if (tau_seed_q[t].found) begin
+          assert (jets.tau[t].slot == tau_seed_q[t].slot);
+          assert (jets.tau[t].eta == tau_seed_q[t].eta);
+          assert (jets.tau[t].phi == tau_seed_q[t].phi);
+        end else begin
+          assert (jets.tau[t] == '0);
+        end
+      end
+    end
+  end
+
+  assign cover_past_quota = u_jet.u_iso.hit[2] && u_jet.u_iso.seen_base[2] == 2'(NumIsoTau);
+
+`ifdef COVER_TAU
+  // Reach a tau with two prongs and a photon, and a photon request with a member.
+  // They lie past the other goals and have a task of their own.
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      cover (tau_mask == 0 && (tau_prong_ref & (tau_prong_ref - 1'b1)) != '0 &&
+          tau_photon_ref != '0);
+      cover (tau_mask == 2 && tau_photon_ref != '0);
+    end
+  end
+`else
   // Reach seeds of every kind in the seed set, full photon and tau quotas, a tau
   // past its quota, and a request whose sum is not 0. The seed set covers come
   // in the fill, so that the deep steps search for the sum alone.
   always_comb begin
-    cover_past_quota = u_jet.u_iso.hit[2] && u_jet.u_iso.seen_base[2] == 2'(NumIsoTau);
     if (rst_ni && !init_q) begin
       cover (u_jet.u_iso.set_valid_q[0]);
       cover (u_jet.u_iso.set_valid_q[IsoFirstG]);
@@ -487,6 +768,7 @@ module jet_iso_fv
       cover (u_jet.iso_sum_valid && u_jet.sum_result.pt != '0);
     end
   end
+`endif
 
   // Fill, loop and sum schedule, for the induction
   always_comb begin
@@ -535,6 +817,86 @@ module jet_iso_fv
       assert (u_jet.back_q == (age > int'(SumStart) && age <= int'(LastSlotAge)));
       if (u_jet.back_q) begin
         assert (u_jet.back_age_q == 6'(age - int'(SumStart) - 1));
+      end
+    end
+  end
+
+  // Prong and photon flags of the half in its fill and of the half in the loop
+  for (genvar e = 0; e < Entries; e++) begin : g_kind_store
+    assign fill_prong_store[e]  = u_jet.u_capture.g_entry[e].prong_q[u_jet.u_capture.pt_half_q];
+    assign fill_photon_store[e] = u_jet.u_capture.g_entry[e].photon_q[u_jet.u_capture.pt_half_q];
+
+    always_comb begin
+      if (rst_ni && !init_q && fill_q > 6'(EntrySlot[e] / 2)) begin
+        assert (fill_prong_store[e] == fill_prong_q[e]);
+        assert (fill_photon_store[e] == fill_photon_q[e]);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_ni && !init_q && age_q != '0) begin
+      assert (u_jet.entry_prong == loop_prong_q);
+      assert (u_jet.entry_photon == loop_photon_q);
+      assert ((u_jet.u_capture.pt_half_q != u_jet.read_half_q) == (fill_q != '0));
+    end
+  end
+
+  // Tau settings: the event's own from the weight token, and in the loop until its jets
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      if (fill_q != '0) begin
+        assert (u_jet.fill_tau_signal_q == settings_q.tau_signal);
+        assert (u_jet.fill_tau_pi0_q == settings_q.tau_pi0_pt);
+        assert (u_jet.fill_tau_iso_rel_q == settings_q.tau_iso_rel);
+      end
+      if (age_q != '0) begin
+        assert (u_jet.loop_tau_signal_q == loop_settings_q.tau_signal);
+        assert (u_jet.loop_tau_pi0_q == loop_settings_q.tau_pi0_pt);
+        assert (u_jet.loop_tau_iso_rel_q == loop_settings_q.tau_iso_rel);
+      end
+    end
+  end
+
+  // Tau sequence, for the induction
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      assert (u_jet.u_iso.tau_run_q == (age >= 1 && age <= int'(age_of(SetHoldEnd))));
+      if (u_jet.u_iso.tau_run_q) begin
+        assert (u_jet.u_iso.tau_age_q == 5'(age - 1));
+        assert (u_jet.u_iso.tau_entry_q == 2'(tau_loads_before(age)));
+      end
+      assert (u_jet.u_iso.tau_request_valid_q == (tau_request_at(age, 1) >= 0));
+      for (int unsigned r = 0; r < NumTauRequests; r++) begin
+        if (tau_request_at(age, 1) == int'(r)) begin
+          assert (u_jet.u_iso.tau_request_found_q == tau_seed_q[r].found);
+          assert (u_jet.u_iso.tau_request_photon_q == TauPhotonOnly[r]);
+          assert (u_jet.u_iso.tau_request_signal_q == loop_settings_q.tau_signal);
+        end
+      end
+    end
+  end
+
+  // Tau seeds from their first request to the jets, for the induction
+  always_comb begin
+    if (rst_ni && !init_q) begin
+      for (int unsigned t = 0; t < NumTaus; t++) begin
+        if (age > int'(age_of(TauLoad[t]))) begin
+          assert (u_jet.u_iso.tau_found_q[t] == tau_seed_q[t].found);
+          if (tau_seed_q[t].found) begin
+            assert (u_jet.u_iso.tau_seed_q[t] ==
+                {tau_seed_q[t].slot, tau_seed_q[t].eta, tau_seed_q[t].phi});
+          end
+        end
+        if (u_jet.out_valid_q) begin
+          if (tau_seed_q[t].found) begin
+            assert (u_jet.out_tau_q[t].slot == tau_seed_q[t].slot);
+            assert (u_jet.out_tau_q[t].eta == tau_seed_q[t].eta);
+            assert (u_jet.out_tau_q[t].phi == tau_seed_q[t].phi);
+          end else begin
+            assert (u_jet.out_tau_q[t] == '0);
+          end
+        end
       end
     end
   end
