@@ -4,8 +4,8 @@ Formal proofs
 
 Six units of yurt-met have formal proofs: the slot timer, the record packer,
 the event aligner, the sum tree, the jet unit and the top-N unit. The jet unit
-has two, one for the clustering and one for the isolation. Each proof lives in
-its own folder under ``formal/``. The harness module ``<name>_fv.sv`` instantiates the
+has two, one for the clustering and one for the isolation and the hadronic
+taus. Each proof lives in its own folder under ``formal/``. The harness module ``<name>_fv.sv`` instantiates the
 unit, constrains its inputs and holds the checks, and ``<name>.sby`` tells
 SymbiYosys how to run it. The two jet unit harnesses share the input streams of
 ``formal/jet_cluster/jet_streams_fv.sv`` (one weight token per slot with its 48
@@ -56,10 +56,12 @@ below were measured on an 8-core machine that other jobs loaded heavily, with
 a load average of 20 to 28, each proof with its own make target
 (``make build/results/formal.NAME``) or one task at a time, so they are well
 above the times of an idle machine.
-On that machine ``make build/results/formal.out_pack`` took 292 s,
-``make build/results/formal.topn`` 461 s,
-``make build/results/formal.jet_cluster`` 267 s and
-``make build/results/formal.jet_iso`` 298 s.
+On that machine ``make build/results/formal.out_pack`` took 292 s and
+``make build/results/formal.topn`` 461 s. The two jet unit proofs were last
+run with the hadronic taus in place, with ``make -j2`` and a load average of
+10 to 16. Then ``make -j2 build/results/formal.jet_cluster`` took 191 s and
+``make -j2 build/results/formal.jet_iso`` 775 s, and each task time in the
+table is the elapsed time that SymbiYosys gives for it in that run.
 
 .. list-table::
    :header-rows: 1
@@ -95,13 +97,15 @@ On that machine ``make build/results/formal.out_pack`` took 292 s,
    * - ``jet_cluster``
      - ``ym_jet_cluster`` and its parts
      - smtbmc with yices, k-induction, depth 3
-     - 69 s to 111 s
-     - 266 s (depth 70, boolector)
+     - 32 s
+     - 190 s (depth 70, boolector)
    * - ``jet_iso``
      - ``ym_jet_iso`` in ``ym_jet_cluster``
-     - smtbmc with yices, k-induction, depth 3
-     - 20 s to 42 s
-     - 298 s to 599 s (depth 62, boolector)
+     - smtbmc with bitwuzla, k-induction, depth 3
+     - 214 s
+     - 607 s (depth 62, boolector), ``cover_tau`` 774 s (depth 68 from
+       step 63, boolector), of which about 3 minutes went by waiting for a
+       job slot
    * - ``topn``
      - ``ym_topn`` and its parts
      - abc pdr
@@ -322,6 +326,8 @@ The unit runs with four capture entries (``trk_cap`` 2, ``clu_cap`` 1 and
 ``mu_cap`` 1, in candidate slots 0, 1, 2 and 81) and the other sizes of the
 reduced configuration. The loop, the seed select and the cone test keep their
 full schedule of eight iterations, and only the number of entries is smaller.
+The isolation and tau requests run between the jet seeds as in the product,
+so the checks hold with them in the distance stages and the trees.
 
 The candidate fields, both banks of settings, the token fields and the
 pipeline clear are free. Each weight token comes at least 64 cycles after the
@@ -334,8 +340,8 @@ the second, where the claim keeps it out, and a clear in the middle of the
 loop. It runs on boolector, which needs about a third of the time that yices
 takes for it.
 
-Isolation
-=========
+Isolation and taus
+==================
 
 The ``jet_iso`` proof runs the jet unit with eight capture entries
 (``trk_cap`` 4, ``clu_cap`` 3 and ``mu_cap`` 1, in candidate slots 0 to 6 and
@@ -344,23 +350,44 @@ and the taus can fill their quotas, and a tau can come past its quota. The
 harness builds its own seed set from the weighted beats of each fill. It takes
 the slots in order, each beat's lower half before its upper half, gives each
 slot its kind by the rules of the isolation table, and keeps it while its kind
-has room. The lock and the isolation settings are taken at the weight token.
-The proof shows that:
+has room. It also marks each entry as a prong (``ctype`` 1 with ``vertex``
+set) or a photon (``ctype`` 2 with ``em`` set) from the same beats. The lock,
+the isolation settings and the three tau settings are taken at the weight
+token and copied for the loop when it starts. The proof shows that:
 
-* each request puts its entry's seed eta and phi into the seed register, and
-  carries that seed's found flag and slot and the inner and cone bounds of its
-  kind, with zeros where the entry has no seed;
+* each isolation request puts its entry's seed eta and phi into the seed
+  register, and carries that seed's found flag and slot and the inner and cone
+  bounds of its kind, with zeros where the entry has no seed;
 * every isolation entry of the jets carries the kind and slot of the reference
   entry, and kind 0 and slot 0 where there is no seed;
 * request i enters the distance stages at R + 188 + i for i = 0 to 4 and at
   R + 189 + i for i = 5 to 7, with tag i, and no request comes at another
   time;
+* the four tau requests load the seed register at R + 196, 197, 199 and 200,
+  from isolation entries 6, 7, 6 and 7, with the entry's seed eta and phi
+  where it has a seed. No other cycle reads the seed set, so every read falls
+  within its hold from R + 136 to R + 200;
+* each tau request enters the distance stages one cycle after its load with
+  its entry's found flag, tag t, its kind (all members, then photons) and the
+  loop's ``TAU_SIGNAL_DR2``, and every entry's two distance terms against the
+  tau seed are those of the Jets section;
+* four cycles after its load, the all-member request of tau t loads the pT
+  tree with the entries that are prongs or photons, have ``pt`` > 0 and lie at
+  dR2 < ``TAU_SIGNAL_DR2`` from the seed, and the member-count tree with the
+  prongs among them. The photon request loads both trees with the photons
+  among them. A request without a seed loads both trees with an empty mask;
 * no stage takes two requests in one cycle: the seed register, the input of
-  the distance stages, both distance stages and every stage of the pT tree;
-* an isolation request never gives a member mask, the claim mask and the held
-  jet flags change only in the cycle after a jet seed's cone test, a loop start
-  or a clear, and the px, py and member-count trees load only in the stages of
-  the jet sums.
+  the distance stages, both distance stages and every stage of the pT and
+  member-count trees;
+* an isolation or tau request never gives a member mask, the claim mask and
+  the held jet flags change only in the cycle after a jet seed's cone test, a
+  loop start or a clear, the px and py trees load only in the stages of the
+  jet sums, and the member-count tree only in those and the tau stages;
+* the tau settings that the jet unit holds for the loop are those of the
+  loop's own event from R + 184 until its jets are loaded at R + 247, also
+  after the next event's weight token at R + 200;
+* every tau of the jets is all zero when its isolation entry has no seed, and
+  otherwise carries the seed's slot, eta and phi.
 
 The streams are constrained as in the jet proof. The weighted beats also keep
 the layout of the record: a lower half is never a neutral candidate, an upper
@@ -368,10 +395,22 @@ half never a charged one, and a slot that the configuration never fills is
 empty. The candidate fields, the settings, the token fields and the pipeline
 clear are otherwise free.
 
+As in the jet proof, the tau masks are checked against the squares of the
+distance terms that the unit computes. The terms themselves are checked
+against the seed.
+
+The induction runs on bitwuzla, because with yices it did not finish in ten
+minutes once the tau distance terms were checked.
+
 The cover task reaches requests with an electron, a photon and a tau seed,
 the last photon and the last tau entry, a tau past its quota and an isolation
-sum other than 0. To shorten its search, it keeps the clear low and sets to 0
-every candidate field that the seeds and the pT sums do not read.
+sum other than 0. The ``cover_tau`` task reaches an all-member mask of tau 0
+with two prongs and a photon, and a photon mask of tau 0 with a member. The
+photon request of tau 0 reaches its mask stage 66 cycles after the first
+weight token, so ``cover_tau`` runs to depth 68 and checks its goals only from
+step 63 (``skip``). To shorten their search, both tasks keep the clear low and
+set to 0 every candidate field that the seeds, the tau kinds and the pT sums
+do not read.
 
 Each proved property also runs in simulation as a concurrent assertion:
 
@@ -385,22 +424,33 @@ Each proved property also runs in simulation as a concurrent assertion:
      - ``a_iso_seed`` of the checker ``iso_seed_check`` in the
        ``ym_jet_cluster`` unit test
    * - Request cycles
-     - ``a_iso_request_on_time`` and ``a_iso_request_only_on_time`` of
-       ``ym_jet_cluster``
+     - ``a_iso_request_on_time``, ``a_iso_request_only_on_time``,
+       ``a_tau_request_on_time``, ``a_tau_photon_request_on_time`` and
+       ``a_tau_request_only_on_time`` of ``ym_jet_cluster``
+   * - Seed set held to the last tau read
+     - ``a_set_held`` and ``a_tau_requests_done`` of ``ym_jet_iso``
    * - One request per stage
-     - ``a_insert_without_seed`` of ``ym_jet_seed``, ``a_one_request_per_stage``,
+     - ``a_insert_without_seed`` of ``ym_jet_seed``, ``a_one_insert`` of
+       ``ym_jet_iso``, ``a_one_request_per_stage``,
        ``a_one_mask_into_pt_tree`` and ``a_one_load_per_tree_stage`` of
        ``ym_jet_cone``
-   * - No isolation mask in the jets
-     - ``a_iso_not_member`` of ``ym_jet_cone`` and ``a_claims_by_jets_only`` of
-       ``ym_jet_cluster``
+   * - No isolation or tau mask in the jets
+     - ``a_iso_not_member`` and ``a_tau_not_member`` of ``ym_jet_cone`` and
+       ``a_claims_by_jets_only`` of ``ym_jet_cluster``
+   * - Tau masks
+     - ``a_tau_members`` of ``ym_jet_cone``
+   * - Tau settings held for the loop
+     - ``a_tau_settings_held`` of ``ym_jet_cluster``
+   * - Missing tau and tau seed at the jets
+     - ``a_missing_tau_zero`` and ``a_tau_seed`` of ``ym_jet_cluster``
    * - Seed choice and cone test
      - ``a_highest`` and ``a_seed_unclaimed`` of ``ym_jet_seed``,
        ``a_cone_members`` of ``ym_jet_cone``
 
-The seed eta, phi and bounds that a request carries have no assertion of their
-own in simulation. The unit test checks them through the isolation sums, which
-it compares with the model.
+The seed eta, phi and bounds that a request carries and the prong and photon
+flags of the entries have no assertion of their own in simulation. The unit
+test checks them through the isolation sums and the taus, which it compares
+with the model.
 
 Top-N unit
 ==========
@@ -516,3 +566,9 @@ What is not proven
   proof runs at eight capture entries, not at 96, so a kind cannot have more
   than four candidates and the electrons cannot fill their quota together
   with the taus.
+* For the taus, the isolation proof checks the masks but not what is made of
+  them: the tau pT, prong count, photon pT and sat from the trees, the decay
+  mode, the product ``TAU_ISO_REL`` x pT, the isolation compare, the
+  saturations and the ``iso`` field. The cone unit's ``a_tau_sum`` checks the
+  tree sums in simulation, and the unit test and the record check compare
+  the taus with the model.
