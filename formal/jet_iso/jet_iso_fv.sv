@@ -744,13 +744,16 @@ module jet_iso_fv
   assign cover_past_quota = u_jet.u_iso.hit[2] && u_jet.u_iso.seen_base[2] == 2'(NumIsoTau);
 
 `ifdef COVER_TAU
-  // Reach a tau with two prongs and a photon, and a photon request with a member.
+  // Reach a tau with two prongs and a photon, a photon request with a member, and
+  // the last seed set read of a tau seed beside the next event's weight token.
   // They lie past the other goals and have a task of their own.
   always_comb begin
     if (rst_ni && !init_q) begin
       cover (tau_mask == 0 && (tau_prong_ref & (tau_prong_ref - 1'b1)) != '0 &&
           tau_photon_ref != '0);
       cover (tau_mask == 2 && tau_photon_ref != '0);
+      cover (tau_load == NumTauRequests - 1 && seed_q[TauEntry[NumTauRequests-1]].found &&
+          event_take);
     end
   end
 `else
