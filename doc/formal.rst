@@ -59,8 +59,8 @@ above the times of an idle machine.
 On that machine ``make build/results/formal.out_pack`` took 292 s and
 ``make build/results/formal.topn`` 461 s. The two jet unit proofs were last
 run with the hadronic taus in place, with ``make -j2`` and a load average of
-10 to 16. Then ``make -j2 build/results/formal.jet_cluster`` took 191 s and
-``make -j2 build/results/formal.jet_iso`` 775 s, and each task time in the
+7 to 16. Then ``make -j2 build/results/formal.jet_cluster`` took 191 s and
+``make -j2 build/results/formal.jet_iso`` 1075 s, and each task time in the
 table is the elapsed time that SymbiYosys gives for it in that run.
 
 .. list-table::
@@ -102,8 +102,8 @@ table is the elapsed time that SymbiYosys gives for it in that run.
    * - ``jet_iso``
      - ``ym_jet_iso`` in ``ym_jet_cluster``
      - smtbmc with bitwuzla, k-induction, depth 3
-     - 214 s
-     - 607 s (depth 62, boolector), ``cover_tau`` 774 s (depth 68 from
+     - 229 s
+     - 579 s (depth 62, boolector), ``cover_tau`` 1074 s (depth 68 from
        step 63, boolector), of which about 3 minutes went by waiting for a
        job slot
    * - ``topn``
@@ -405,7 +405,9 @@ minutes once the tau distance terms were checked.
 The cover task reaches requests with an electron, a photon and a tau seed,
 the last photon and the last tau entry, a tau past its quota and an isolation
 sum other than 0. The ``cover_tau`` task reaches an all-member mask of tau 0
-with two prongs and a photon, and a photon mask of tau 0 with a member. The
+with two prongs and a photon, a photon mask of tau 0 with a member, and the
+read of tau 1's seed at R + 200 in the cycle of the next event's weight token,
+whose first seeds the set takes at the end of that cycle. The
 photon request of tau 0 reaches its mask stage 66 cycles after the first
 weight token, so ``cover_tau`` runs to depth 68 and checks its goals only from
 step 63 (``skip``). To shorten their search, both tasks keep the clear low and
