@@ -16,7 +16,8 @@ R5-1 to R5-3. The plan of the isolation sums and the top-N output was
 reviewed and added DR-21 to DR-24, and the specification of the isolation sums
 was reviewed, with the requirements, the plan and the specification only,
 before its tests were run, and added R6-1 to R6-4. The specification of the
-top-N output was reviewed in the same way and added R7-1 to R7-3. The
+top-N output was reviewed in the same way and added R7-1 to R7-3. The plan of
+the hadronic tau candidates was reviewed and added DR-25 to DR-28. The
 table gives each case, its severity,
 the fix that the specification now carries, and the test or run that covers
 it. A test is named by its folder under ``dv/units/`` or by its top-level test
@@ -363,6 +364,46 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - minor
      - The top-N entry carries ``sat``.
      - ``topn_saturated``, ``chain_saturated``
+   * - DR-25
+     - With L = 384 and R at phase 36, an upset removes event s's jets at
+       R + 248 and the clear lands at R + 284, the release cycle, so record s
+       is kept. Zeroing the tau beat only for empty, unlocked and cleared
+       events would send the tau beat that storage label s still holds from
+       event s - 4.
+     - serious
+     - The tau beat is also zero in a record whose jets never reached the
+       packer, as the isolation beat is.
+     - ``ym_out_pack`` (jets lost before a kept release), ``tau_watchdog``
+   * - DR-26
+     - A commit naming event s + 1 sets ``TAU_ISO_REL`` from 128 to 0. Event
+       s + 1's weight token at R + 200 would reload the jet unit's settings
+       before event s's photon pT and isolation product are formed, so event
+       s's tau (pT 400, iso 100) would be reported not isolated.
+     - serious
+     - The three tau settings are copied with the loop's settings when the
+       loop starts and held until the taus are final. The schedule's hold
+       table lists them.
+     - ``ym_jet_cluster`` (settings changed in the next event's bank),
+       ``tau_switch``
+   * - DR-27
+     - A tau seed read at R + 200 would break the isolation unit's set-held
+       assertion and its elaboration check that every request ends before
+       R + 200, on every event, although the data read in R + 200 is still
+       this event's.
+     - minor
+     - The seed set's hold is restated as ending at R + 200, the cycle at
+       whose end the next event's first seed is written, and both checks
+       moved to the last read.
+     - formal ``jet_iso`` (every seed read by R + 200, with a cover of the
+       last read beside the next weight token), ``ym_jet_cluster`` (the next
+       event's first tau seed in slot 0, one slot behind)
+   * - DR-28
+     - At 57 beats a consumer that stalls at random on 10% of cycles averages
+       6.3 stall cycles per record against 7 per slot, and in 10,000-slot
+       runs some reach the 67-cycle burst budget and cut a record.
+     - minor
+     - Long random runs stall at most 8% of cycles. Short runs may keep 10%.
+     - ``throughput``, ``backpressure_budget``
    * - R6-1
      - "Released" meant the first offer of a record in one section and its
        release time in others. With a dropped switching record, the first
