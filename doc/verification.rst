@@ -1980,8 +1980,10 @@ rows per unit and class for such a narrow draw. The draw of M70 to M73 used
 top-N release offset, pulse and slot of the slot timer, and the line that adds
 the top-N packer's busy to the block's busy. The lines of the ``TOPN_CUTS``
 and ``TOPN_DROPS`` counters carry no operator of the list, so no fault can be
-drawn on them. Rows whose line was later removed from the RTL left the table,
-so it now holds 63 faults, 33 in control logic and 30 in the datapath.
+drawn on them. The draw of M74 to M79 used ``--match '[Tt]au|prong|photon'``
+on the jet unit and the record packer, which keeps it to the lines of the
+hadronic taus. Rows whose line was later removed from the RTL left the table,
+so it now holds 69 faults, 37 in control logic and 32 in the datapath.
 
 ``make mutants`` makes one job of each mutant. The job copies the design to
 its own folder under ``build/mutants``, applies the fault with
