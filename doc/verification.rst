@@ -1126,6 +1126,17 @@ the range of the top-N latency on an idle bus.
        34 whole records with taus. Record 44 is kept, locked and not empty,
        with zero jet, isolation and tau beats, although record 40, which used
        the same storage, carried taus
+   * - ``tau_pileup``
+     - 64 events of the ``taus`` case file of ``dv/tests/gen_events.py`` with
+       the reset settings, so the clusters take pile-up weights and the
+       tracks link as in normal running. Each event has one to three tau
+       sites at \|eta\| 1000 to 1500 with one to eight prongs, em and non-em
+       clusters inside and just outside the signal cone, unclaimed muons,
+       muons claimed by a track near the seed and pile-up tracks, and every
+       fourth event a second seed close enough to share members
+     - Every tau against the model and against the bench's own taus of the
+       record's candidates, with neutral hadrons, muon slots and tracks off
+       the vertex beside the seeds never counted
    * - ``topn_random``
      - 120 events
      - Top-N lists of full and light events, and every top-N record on an

@@ -74,6 +74,7 @@
         phi_step   = 0;
       end
       "tau_watchdog": num_events = 60;
+      "tau_pileup": num_events = 64;
       "backpressure_budget": begin
         num_events = 70;
         stall_permille = 0;
@@ -169,6 +170,7 @@
       "tau_edges": return {TauCaseDir, "/tau_edges.txt"};
       "tau_seam": return {TauCaseDir, "/tau_seam.txt"};
       "tau_switch": return {TauCaseDir, "/tau_switch.txt"};
+      "tau_pileup": return {case_dir, prefix, "taus.txt"};
       default: return {case_dir, prefix, "random.txt"};
     endcase
   endfunction

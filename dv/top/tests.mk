@@ -19,7 +19,7 @@ TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mi
   ht_mht_switch backpressure_budget bank_switch_drop trkmet_random trkmet_pileup \
   trkmet_pv_switch trkmet_no_vertex iso_random iso_edges iso_seam iso_switch iso_watchdog \
   topn_random topn_ties topn_few topn_saturated topn_backpressure topn_watchdog topn_watchdog_late \
-  stall_check_late tau_random tau_edges tau_seam tau_switch tau_watchdog
+  stall_check_late tau_random tau_edges tau_seam tau_switch tau_watchdog tau_pileup
 
 # Fixed seed per test
 TOP_SEED_clean_full := 101
@@ -83,6 +83,7 @@ TOP_SEED_tau_edges := 202
 TOP_SEED_tau_seam := 203
 TOP_SEED_tau_switch := 204
 TOP_SEED_tau_watchdog := 205
+TOP_SEED_tau_pileup := 206
 
 .PHONY: top-build throughput $(addprefix top-,$(TOP_TESTS))
 
