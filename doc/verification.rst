@@ -1868,10 +1868,10 @@ The model sets the tau cover points ``c_tau_one_prong``,
 ``c_tau_near_off_vertex`` when it forms the taus of a locked event. The
 testbench sets the others when it forms the taus of a whole, locked record
 from the record's own candidates with the settings it wrote for that event,
-and when a tau check of a switch or a clear passes. ``tau_edges`` fails unless
-every one of them except the seam, switch and clear points was hit, and
-``tau_random`` unless decay modes 0 and 2, isolated and not isolated taus and
-both seeds were.
+and when a tau check of a switch or a clear passes. The test ``tau_edges``
+fails unless every one of them except the seam, switch and clear points was
+hit, and the test ``tau_random`` fails unless decay modes 0 and 2, isolated
+and not isolated taus and both seeds were.
 
 .. list-table::
    :header-rows: 1
