@@ -1,17 +1,18 @@
 # yurt-met
 
-Version 1.5. The `ID` register reads 0x594D0105, and every record and top-N
-record carries version 0x15.
+Version 1.6. The `ID` register reads 0x594D0106, and every record and top-N
+record carries version 0x16.
 
 yurt-met is one phi-sector instance of a Level-1 trigger correlator for a
 hadron-collider experiment. It takes six 64-bit AXI4-Stream links (tracks,
 calorimeter clusters, muons and the primary vertex), accepts one event every
 64-cycle slot at 384 MHz, links tracks to clusters, weights every candidate
-against pile-up, and sends one 56-beat record per slot at a fixed latency with
+against pile-up, and sends one 57-beat record per slot at a fixed latency with
 up to 96 weighted candidates, the chained transverse-momentum sums, the
 missing transverse energy (MET), up to eight seeded-cone jets, the chained
-jet HT and missing HT (MHT), the chained track-only MET, and the isolation
-sums of up to eight electron, photon and tau seeds. A second stream sends,
+jet HT and missing HT (MHT), the chained track-only MET, the isolation
+sums of up to eight electron, photon and tau seeds, and up to two hadronic
+tau candidates. A second stream sends,
 for every slot, the 16 candidates with the highest weighted pT in descending
 order, as an 18-beat top-N record on its own port. Instances of one chip chain
 their partial sums through a cascade port.
@@ -74,6 +75,13 @@ their partial sums through a cascade port.
   programmable inner and outer dR2 bound, through the jet unit's own distance
   units and pT adder tree in the cycles its loop leaves free, in an isolation
   beat.
+- Hadronic tau candidates from the two tau seeds: the prongs (vertex tracks)
+  and photons (candidates with `em` set) inside a programmable signal cone,
+  with the exact tau pT, prong count, photon pT, decay mode and a relative
+  isolation against the seed's isolation sum. Four requests pass through the
+  jet unit's one set of distance units, pT tree and member-count tree in the
+  cycles that the jet loop and the isolation leave free, and the taus ride
+  with the jets to a tau beat.
 - A sorted top-N output: a two-wide streaming insertion sort keeps the 16
   hardest candidates of each event as the packer takes them, ties to the
   lower candidate slot, and a packer with two lists sends one 18-beat record
@@ -160,50 +168,56 @@ The site tools and how they are called are described in
 ## Measured results
 
 Every figure below names the make target that measured it. The checks of
-`.ci/run` come from one run on a clean clone of commit 656fb69 on an 8-core
-machine that ran nothing else (`make lint elab`, `make checks` and `make
-coverage` with an empty home folder, 30 minutes from start to end). Every check
-passed. `make synth`, `make pnr`, `make eq` and `make gls` ran in the working
-tree at commit 1d77534, whose RTL is the same as that of 656fb69 and of this
-commit.
+`.ci/run` come from one run on a clean clone of commit d63d9cf on an 8-core
+machine that ran little else (`make lint elab`, `make checks` and `make
+coverage` with an empty home folder, 44 minutes from start to end). `make
+lint elab`, `make test`, `make formal` and `make mutants` passed. `make
+coverage` failed there only because the test plan named a test where the report
+reads cover point names; with that sentence reworded (the next commits) it
+passed on the same data, and its figures below come from that rerun. The later
+commits add the test `tau_pileup` and change documents only; `tau_pileup` was
+run on its own (below). `make synth`, `make pnr`, `make eq` and `make gls` ran
+in the working tree with the RTL of d63d9cf, which is that of this commit.
 
 | Target | Requirement | Result |
 |---|---|---|
-| `.ci/run` | CI near half an hour | 30 minutes on 8 cores (29 minutes 30 s for `make checks`, 2 s for `make coverage`) |
-| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator, and every unit test again from a second seed in the four-state simulator (203 runs) | 203 passed, 0 failed |
-| `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record and every top-N record bit-identical to the model, jet, event-sums and isolation beats included, 5% random stalls on the record port and 10% on the top-N port |
-| `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 352, 384, 474 and 508, in every fault, watchdog, jet, HT, track MET, isolation and top-N test, and at each member's own L (352 to 508) in `chain_mixed_latency` |
+| `.ci/run` | CI near half an hour | 44 minutes on 8 cores (44 minutes for `make checks`, 3 s for `make coverage`) |
+| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator, and every unit test again from a second seed in the four-state simulator (215 runs at d63d9cf) | 215 passed, 0 failed; `tau_pileup`, added after, passed on its own in both simulators |
+| `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record and every top-N record bit-identical to the model, jet, event-sums, isolation and tau beats included (19,250 taus), 5% random stalls on the record port and 10% on the top-N port |
+| `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 352, 384, 474 and 508, in every fault, watchdog, jet, HT, track MET, isolation, tau and top-N test, and at each member's own L (352 to 508) in `chain_mixed_latency` |
 | `make test` (every top-level and chain test) | Every top-N record at a fixed depth after read-out | first beat of every top-N record with the top-N bus idle at exactly slot start + L - 74: 278, 310 and 434 cycles at L = 352, 384 and 508 |
 | `make test` (every top-level test) | The watchdog's top-N release token in its cycle | compared with the model in every cycle, none missing or extra (10,000 in `throughput`) |
 | `make test` (`throughput`, Verilator run, record check) | Candidate px, py within 2 LSB of floating point | worst 0.556 LSB |
 | `make test` (`throughput`, Verilator run, record check) | MET, MHT and track MET angle within 2 LSB of atan2 | worst 0.518 LSB (MET), 0.518 LSB (MHT), 0.520 LSB (track MET) |
 | `make test` (`throughput`, Verilator run, record check) | MET, MHT and track MET magnitude within the bound 1.27% of hypot + 1 LSB | worst 0.991 of the bound (MET), 0.987 (MHT), 0.988 (track MET) |
-| `make test` (record check of every top-level and chain test) | Jets, HT sums, vertex bits, track sums and isolation sums equal to an independent NumPy computation from each record's own candidates | all equal in every locked record, with 64,500 jets, 53,750 HT jets, 463,750 vertex candidates and 71,500 isolation entries (25,250 electron, 27,000 photon, 19,250 tau) in `throughput` |
+| `make test` (record check of every top-level and chain test) | Jets, HT sums, vertex bits, track sums, isolation sums and hadronic taus equal to an independent NumPy computation from each record's own candidates | all equal in every locked record, with 64,500 jets, 53,750 HT jets, 463,750 vertex candidates, 71,500 isolation entries (25,250 electron, 27,000 photon, 19,250 tau) and 19,250 taus in `throughput`, and the tau beat zero in every empty record and every record whose jets were lost |
+| `make test` (`tau_random`, `tau_edges`, `tau_seam`, `tau_switch`, `tau_watchdog`, `tau_pileup`) | Hadronic taus as specified, with each event's own settings, and a zero tau beat wherever the isolation beat is zero | every tau beat equal to the model and to the testbench's own taus from the record's candidates (679 taus in the first five tests and 126 in `tau_pileup`, which runs the reset settings with pile-up weights, claimed muons and off-vertex tracks beside the seeds): members at dR2 equal to the bound - 1 in and at the bound out, photon pT at `TAU_PI0_PT` and one below, isolation at equality (68 taus at the bound), `TAU_ISO_REL` 0, 128 and 255, signal bounds 1 and 261121, 2 to 9 prongs, pT and photon pT past 65535; a tau of pT 400 and isolation sum 100 isolated under its own `TAU_ISO_REL` of 128 while the next event's commit sets 0 (DR-26); a record kept through a clear in its release cycle after its jets were lost sends zero jet, isolation and tau beats (DR-25) |
+| `make test` (`ym_jet_cluster`) | Both taus of every event equal to an independent model in the unit test | every tau field equal in the full and reduced unit, beside full jet loops and all eight isolation requests, with the tau settings driven only in the token cycle, from seeds 1 and 2 in Verilator and the four-state simulator |
 | `make test` (record check of every top-level and chain test) | Each top-N record lists the 16 hardest candidates of its main record, ties to the lower slot, with a CRC equal to zlib's | all equal wherever the main record is whole and not empty, 10,000 top-N records and 160,000 entries in `throughput`, every CRC equal to zlib's `crc32` |
-| `make test` (`backpressure_budget`) | No record cut within the stall budget of 68 cycles in a burst and 8 per slot | no cut at 68 and 69 stall cycles in a burst nor at 8 per slot after it, a cut at 70, and `record_cut` and `record_drop` read clear with the setup phase one cycle before each decision and set one cycle after it |
-| `make test` (`stall_check_late`) | A stall check applies once a later active slot that shares the storage has started, also when the slot that normally shares it is not active | with slot s + 4 not active, a record is whole after a 74-cycle burst with its trailer on the bus at the check (the cycle after the phase 0 of slot s + 8), cut after 75, and dropped behind a cut record; top-N records cut after 110 cycles, dropped behind a cut one and whole after 109, with `RECORD_CUTS`, `RECORD_DROPS`, `TOPN_CUTS`, `TOPN_DROPS` and the interrupt bits checked at each decision |
+| `make test` (`backpressure_budget`) | No record cut within the stall budget of 67 cycles in a burst and 7 per slot | no cut at 67 and 68 stall cycles in a burst nor at 7 per slot after it, a cut at 69, and `record_cut` and `record_drop` read clear with the setup phase one cycle before each decision and set one cycle after it |
+| `make test` (`stall_check_late`) | A stall check applies once a later active slot that shares the storage has started, also when the slot that normally shares it is not active | with slot s + 4 not active, a record is whole after a 73-cycle burst with its trailer on the bus at the check (the cycle after the phase 0 of slot s + 8), cut after 74, and dropped behind a cut record; top-N records cut after 110 cycles, dropped behind a cut one and whole after 109, with `RECORD_CUTS`, `RECORD_DROPS`, `TOPN_CUTS`, `TOPN_DROPS` and the interrupt bits checked at each decision |
 | `make test` (`topn_backpressure`) | No top-N record cut within its stall budget of 108 cycles in a burst and 46 per slot | no top-N cut at 108 in a burst nor at 46 per slot after it, none at 109 or at 47 in one slot (trailer on the bus at the check), a cut at 110 and at a second slot of 47, with the record port stalled on the same slots to its own budget |
-| `make gls` (record check) | The same bounds on the reduced netlist | worst px, py 0.524 LSB; MET 0.505 LSB and 0.783 of the bound, MHT 0.507 LSB and 0.905, track MET 0.511 LSB and 0.888; 42 isolation entries and 80 top-N records with 557 entries equal to the NumPy computation |
-| `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum 12,582,144 (8 x 96 x 16383), largest merged HT 12,156,186 and largest merged track sum 6,291,072, all in 24 bits, with no sum saturation flag; 5,081 isolation entries, 4,475 of them saturated with `ovf` set; full top-N lists at pT 16383 with `sat` set |
+| `make gls` (record check) | The same bounds on the reduced netlist | worst px, py 0.524 LSB; MET 0.505 LSB and 0.783 of the bound, MHT 0.507 LSB and 0.905, track MET 0.511 LSB and 0.888; 42 isolation entries, 16 taus and 80 top-N records with 557 entries equal to the NumPy computation |
+| `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum 12,582,144 (8 x 96 x 16383), largest merged HT 12,156,186 and largest merged track sum 6,291,072, all in 24 bits, with no sum saturation flag; 5,081 isolation entries, 4,475 of them saturated with `ovf` set; 1,597 taus at per-member tau settings, each equal to the taus formed again from its own record; full top-N lists at pT 16383 with `sat` set |
 | `make test` (`chain_vtx_missing`) | A default vertex up the chain is flagged below it | every member below a member with a missing vertex shows `chain_vtx_missing`, and a member whose upstream partial was left out shows only its own flag |
-| `make formal` | Proofs of the slot timer, record packer (at 56 beats, and with a stalling consumer and a slot timer that stops and starts again, one record or one drop per release), aligner, sum tree (with the HT and track sums and the chain vertex flag), jet unit (disjoint jets, seed choice, cone test terms), isolation (seed set, request cycles, one request per stage, no isolation mask in the jets) and top-N unit, with the watchdog clear left free | 7 of 7 proved, unbounded (by induction, and by PDR for the record packer's stream checks and the top-N unit), each with its cover tasks, 8 minutes for the longest (`formal/topn`) in `.ci/run`. The packer proofs run at a 16-bit and a 2-bit slot count; their covers reach a cut, a drop, a wrap of a 3-bit slot count under stall (step 513) and a restart (steps 449 and 513) |
-| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.4% of lines, 99.1% of branches after exclusions, merged from 19 unit, 56 top-level and 7 chain tests, every RTL file at 90% or more on its own (`ym_jet_cluster` 94.6% of lines is the lowest); 117 of 117 cover points of the test plan found and hit |
-| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 63 faults: 58 killed, 4 survivors (M10, M33, M38, M45) that `dv/mutants_survivors.tsv` records as proved equivalent and 1 waived with its reason (M51), 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants` |
-| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 715,737 cells, 140,312 registers, 109,531 um2; worst setup slack -28.7 ps before buffering at 5 endpoints (watchdog carry sum, the aligner's `token_q` slot bits to `carry_q`; see the known issues) and +9.4 ps by the layout estimate |
-| `make pnr` | Reduced build (`ym_top_pnr`) with the jet, HT, track, isolation and top-N units, both corners, every net routed, no DRC, no negative slack | 262,788 cells; +57.0 ps before buffering in its synthesis step, 0 failing endpoints; 416,551 of 416,551 nets routed, 0 DRC; setup +126.7 ps WC, +661.5 ps BC; hold +50.7 ps WC, +18.5 ps BC |
-| `make eq` | Routed reduced netlist equal to its RTL | equivalent (79 s) |
-| `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records and 80 top-N records bit-identical to the model, 0 of 7,359 cycles with an unknown control output |
+| `make formal` | Proofs of the slot timer, record packer (at 57 beats, and with a stalling consumer and a slot timer that stops and starts again, one record or one drop per release), aligner, sum tree (with the HT and track sums and the chain vertex flag), jet unit (disjoint jets, seed choice, cone test terms), isolation and taus (seed set, request cycles of the isolation and tau requests, every seed read by R + 200, one request per stage, the tau masks against the harness's own kind filter and signal bound, no isolation or tau mask in the jets, the tau settings held for the loop, a zero tau without a seed) and top-N unit, with the watchdog clear left free | 7 of 7 proved, unbounded (by induction, and by PDR for the record packer's stream checks and the top-N unit), each with its cover tasks, 16 minutes for the longest (`formal/jet_iso`, 966 s) in `.ci/run`. The packer proofs run at a 16-bit and a 2-bit slot count; their covers reach a cut, a drop, a wrap of a 3-bit slot count under stall (step 513) and a restart (steps 449 and 513) |
+| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.5% of lines, 99.0% of branches after exclusions, merged from 19 unit, 61 top-level and 7 chain tests, every RTL file at 90% or more on its own (`ym_stream_egress` 96.4% of lines is the lowest); 135 of 135 cover points of the test plan found and hit |
+| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 69 faults: 63 killed, 4 survivors (M10, M33, M38, M45) that `dv/mutants_survivors.tsv` records as proved equivalent and 2 waived with their reasons (M51, M74), 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants`; `ym_jet_cone`, the file of M38 and M45, has gained the tau requests since, around unchanged clamp lines |
+| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 721,515 cells, 141,970 registers, 110,402 um2; worst setup slack +95.5 ps before buffering (the watchdog's carry sum), 0 failing endpoints, and +12.0 ps by the layout estimate (the jet unit's `read_half_q` to the first stage of the px tree) |
+| `make pnr` | Reduced build (`ym_top_pnr`) with the jet, HT, track, isolation, tau and top-N units, both corners, every net routed, no DRC, no negative slack | 265,941 cells; -23.2 ps before buffering in its synthesis step at 5 endpoints (the register read path from `paddr_i`, see the known issues), +37.4 ps by the layout estimate; 427,275 of 427,275 nets routed, 0 DRC; setup +35.1 ps WC, +601.2 ps BC; hold +43.3 ps WC, +15.3 ps BC |
+| `make eq` | Routed reduced netlist equal to its RTL | equivalent (116 s) |
+| `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records and 80 top-N records bit-identical to the model, 0 of 7,360 cycles with an unknown control output |
 
 The five largest units of the full design, from `make synth` (`units.txt`;
 each combinational cell counts for the unit of the first register it feeds):
 
 | Unit | Cells | Registers |
 |---|---|---|
-| `u_obj_store` | 237,448 | 40,649 |
-| `u_jet_cluster` | 144,038 | 26,504 |
-| `u_pu_weight` | 139,569 | 25,402 |
+| `u_obj_store` | 237,016 | 40,649 |
+| `u_jet_cluster` | 149,401 | 27,905 |
+| `u_pu_weight` | 139,595 | 25,402 |
 | `u_pf_link` | 56,727 | 15,666 |
-| `u_ctrl` | 30,293 | 5,849 |
+| `u_ctrl` | 31,022 | 5,929 |
 
 The layout runs the reduced configuration of `rtl/ym_pkg.sv` (8 tracks, 8
 clusters, 2 muons per event, 18 jet capture entries) through
@@ -213,22 +227,25 @@ clusters, 2 muons per event, 18 jet capture entries) through
 
 | Item | Reason |
 |---|---|
+| CI takes longer than half an hour | The clean-clone `.ci/run` of d63d9cf took 44 minutes on 8 cores, against about 30 minutes before the taus. The tau tests, the six new mutants (each a build of the jet or packer unit test) and `formal/jet_iso`, which grew from about 6 to 16 minutes with its tau covers, account for most of the growth. The run was not profiled further. |
 | Reduced layout build is above 40,000 cells | 262,788 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 4 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. |
-| Full design is negative before buffering | In `make synth` the full design misses 2604 ps by 28.7 ps before buffering at 5 endpoints, all in the watchdog's carry sum (the aligner's `token_q` slot bits to the watchdog's `carry_q`), and meets by 9.4 ps by the layout estimate. The reduced build has no negative path before buffering (+57.0 ps, the same path, in the synthesis step of `make pnr`). The pile-up reciprocal product, which missed by 140.9 ps in the reduced build because synthesis merged its per-lane pT^2 copies, is now four 8 x 8 partial products over two stages with each lane's copy gated by its own cone, and it is no longer among the failing paths. The aligner's vote and the watchdog's carry sum were restructured once; the carry sum met by +201.4 ps in a full synthesis with the earlier pile-up unit, and the same path has swung by about 100 ps between synthesis runs that differed only in other units. After these two rounds the miss is listed with its figure here. |
-| Hold margin after layout depends on a repair after routing | The repairs of hold before routing stop at the flow's buffer allowance short of their 25 ps margin, and routing takes more off the fast corner. A repair on the extracted wires after detailed routing (`syn/route_hold.tcl`) closes the gap, and the best-corner hold slack of the reduced layout is +18.5 ps after it (`make pnr`). That hook reads the flow's own detailed-route arguments, so a new version of the flow can break it. |
+| Reduced build is negative before buffering on the register read path | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 23.2 ps before buffering at 5 endpoints, all on the APB read path from `paddr_i[4]` through the register decode to `prdata_q` and `setup_word_q`, which grew with the three tau registers. It meets by 37.4 ps by the layout estimate and by 35.1 ps at the slow corner after layout. The full design meets by 95.5 ps before buffering (`make synth`), where the watchdog's carry sum is the worst path; that path missed by 28.7 ps in the previous release's synthesis and has swung by over 100 ps between runs that differed only in other units. The read path has not been restructured. |
+| Hold margin after layout depends on a repair after routing | The repairs of hold before routing stop at the flow's buffer allowance short of their 25 ps margin, and routing takes more off the fast corner. A repair on the extracted wires after detailed routing (`syn/route_hold.tcl`) closes the gap, and the best-corner hold slack of the reduced layout is +15.3 ps after it (`make pnr`). That hook reads the flow's own detailed-route arguments, so a new version of the flow can break it. |
 | Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. Verilator turns the bench's own cover properties off with them, whatever scope is named, so the bench holds its jet cover hits until the assertions are back on. |
 | Jet proof is partial | `formal/jet_cluster` proves at four capture entries the seed choice, the cone test's clamped distance terms and its member rule, that no slot joins two jets and that every jet holds its own seed. It takes the squares of the distance terms from the unit, because a harness that squared them itself did not close its induction within 10 minutes. The squaring, the member sums and the sort are checked in simulation only (`a_cone_members`, the unit test and the record check). |
 | Sum tree assertions off in the jet upset phases | The `ym_sum_tree` unit test turns off the two jets-timing assertions for its phases that drop or move jets. Verilator turns every assertion off with them, so in those phases the unit's other assertions run only in the four-state simulator. |
-| Coverage leaves out the reduced tests | `make coverage` measures the unit, full-configuration top-level and chain tests. The reduced bench is built without coverage. The ten reduced tests were run once with coverage on, and hit no line or branch that the unit tests miss. |
-| Isolation sums have no proof | `formal/jet_iso` proves at eight capture entries the seed set, the request cycles, one request per stage and that no isolation mask reaches the jets. The ring test, the pT sums and their saturation are checked in simulation only (`a_iso_ring`, `a_iso_sum`, the unit test and the record check). At eight entries the electron and tau quotas cannot both be full. |
+| Coverage leaves out the reduced tests | `make coverage` measures the unit, full-configuration top-level and chain tests. The reduced bench is built without coverage. The ten reduced tests of the previous release were run once with coverage on, and hit no line or branch that the unit tests miss; `reduced_tau_seam` was not run that way. |
+| Isolation and tau sums have no proof | `formal/jet_iso` proves at eight capture entries the seed set, the request cycles of the isolation and tau requests, one request per stage, that no isolation or tau mask reaches the jets, the tau masks (kind filter and signal bound, with the squares taken from the unit), the held tau settings and the zero tau of a missing seed. The ring test, the pT sums, the tau pT, prong count, photon pT, decay mode, isolation product and compare, and their saturation are checked in simulation only (`a_iso_ring`, `a_iso_sum`, `a_tau_sum`, `a_tau_product`, the unit test and the record check). Its induction closes with bitwuzla and did not close within 10 minutes with yices, and the proof with its tau covers takes about 18 minutes on a loaded machine. At eight entries the electron and tau quotas cannot both be full. |
 | The watchdog's carry sum relies on an invariant | The carry of lost objects is one sum of the carry, the running sum, the align, the release and the replaced entry. It equals the carry plus the next running sum while the running count of objects in flight holds, which `a_flight_sum` checks in every cycle and `a_carry_adds_lost` at every clear, but not from an arbitrary register state. A form that corrects the sum with the sign and top bit of the lost count removes the dependence, but it cost 386 ps in the reduced build. |
 | Packer proofs restart the timer on a 64-cycle grid | `formal/out_pack` and `formal/topn` restart their slot timer only on a multiple of 64 cycles after reset, the top-N harness only 448 cycles or more after the last active slot started, and both hold one latency across stops. A shorter gap changes only age counters, which reach their deadline before the first release of the new run; that is reasoned, not proved. The harnesses' own concurrent assertions are linted but not simulated. |
 | No mutant on the `TOPN_CUTS` and `TOPN_DROPS` counter lines | The draw of M70 to M73 (`--match topn`) placed faults on the top-N release offset, pulse and slot of the slot timer and on the line that adds the top-N packer's busy to the block's busy, and all four are killed. The lines that feed and read these two counters carry no operator of the fixed list, so no fault can be drawn on them. The `ym_ctrl` unit test checks both counters, their saturation and clear. |
 | A top-N stall check made due late is not tested | `stall_check_late` makes the record port's check due late (slot s + 4 inactive). A top-N check is made due late only when slots s + 2 and s + 4 are both inactive at L = 352, or more slots at a larger L, because slot s + 4 otherwise starts before the top-N budget ends. No test has such a gap while the top-N port is stalled. |
 | No test upsets the top-N release token | The testbench compares the watchdog's top-N release token with the model in every cycle of every top-level test, but the watchdog tests upset the other tokens only. |
 | Included bench parts are formatted by hand | `make format-check` checks the `.sv` files. The formatter cannot parse the included `.svh` parts of the model and the top-level bench on their own, so their layout is kept by hand. |
-| Hadronic tau candidates are not built | Tau candidates built from the two tau seeds of the isolation sums through the jet unit's cone datapath, with a tau record beat, are not specified, built or tested. Records keep 56 beats and version 0x15. |
-| One mutant waived | M51 lies in `ym_clear_track`, which only times assertions and is not synthesized. It survives and is waived in `dv/mutants_survivors.tsv` with its reason. |
+| Tau edge cases come from directed tests | The isolation bound, the `TAU_PI0_PT` edge and the signal-cone edge are reached by `tau_edges`, `tau_switch` and the `ym_jet_cluster` unit test. No random top-level run reached the isolation bound or a one-prong tau with photons in `throughput`. `tau_edges`, `tau_seam` and `tau_switch` run with `LINK_DR2` and `CONE_DR2` at 0 so that every weighted pT is exact, so only `tau_random`, `tau_watchdog` and `tau_pileup` form taus under pile-up weighting and normal linking. |
+| Chain tau runs are narrow | No chain test changes the tau isolation bounds or switches the tau settings between banks (DR-26 is tested at the top level and in the unit test), and the chain checks have no path for a cut or dropped record, which the chain tests do not produce. Photon members are rare in `chain_saturated`. |
+| A claimed muon near a tau seed | A claimed muon carries its track's `vertex` bit but is never a member, because its `ctype` is 3. The model and both record checkers follow that rule, and `tau_pileup` places claimed and unclaimed muons beside seeds, but no check counts the claimed ones apart. |
+| Two mutants waived | M51 lies in `ym_clear_track`, which only times assertions and is not synthesized. M74 sets the photon flag of a jet seed's request in `ym_jet_cone`, which only the tau member test of a tau request reads. The equivalence passes of Yosys did not close their induction on M74 within 30 minutes. Both survive and are waived in `dv/mutants_survivors.tsv` with their reasons. |
 
 The tool versions and the steps each tool runs are in
 [tools/README.rst](tools/README.rst).
