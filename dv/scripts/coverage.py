@@ -526,19 +526,26 @@ def uncovered_by_unit(files, sources, owners):
             details.append(f"{unit}: {coverage.name}")
 
             # List the missed lines, then the missed branches
-            blind = [number for number in missed_lines if number in coverage.blind_lines]
-            plain = [number for number in missed_lines if number not in coverage.blind_lines]
-            spans = [(first, last, "") for first, last in line_ranges(plain)]
-            spans += [(first, last, "  (ends in return)") for first, last in line_ranges(blind)]
-            for first, last, note in sorted(spans):
-                span = f"{first}" if first == last else f"{first}-{last}"
-                details.append(f"  line {span:9} {source[first - 1].strip()[:70]}{note}")
-            for key in missed_branches:
-                line, _, outcome = key
-                what = BRANCH_NAMES.get(outcome, outcome)
-                if key in coverage.blind:
-                    what += ", ends in return"
-                details.append(f"  branch {line:<7} {what:28} {source[line - 1].strip()[:60]}")
+            details += missed_details(coverage, source, missed_lines, missed_branches, "  ", 70, 60)
+    return details
+
+
+def missed_details(coverage, source, missed_lines, missed_branches, prefix, line_text, branch_text):
+    """Name each missed line span and branch, marking those Verilator cannot count."""
+    details = []
+    blind = [number for number in missed_lines if number in coverage.blind_lines]
+    plain = [number for number in missed_lines if number not in coverage.blind_lines]
+    spans = [(first, last, "") for first, last in line_ranges(plain)]
+    spans += [(first, last, "  (ends in return)") for first, last in line_ranges(blind)]
+    for first, last, note in sorted(spans):
+        span = f"{first}" if first == last else f"{first}-{last}"
+        details.append(f"{prefix}line {span:9} {source[first - 1].strip()[:line_text]}{note}")
+    for key in missed_branches:
+        line, _, outcome = key
+        what = BRANCH_NAMES.get(outcome, outcome)
+        if key in coverage.blind:
+            what += ", ends in return"
+        details.append(f"{prefix}branch {line:<7} {what:28} {source[line - 1].strip()[:branch_text]}")
     return details
 
 
@@ -582,19 +589,7 @@ def uncovered_since(files, sources, since):
         totals[3] += len(missed_branches)
 
         # Name each missed line and branch, marking those Verilator cannot count
-        blind = [number for number in missed_lines if number in coverage.blind_lines]
-        plain = [number for number in missed_lines if number not in coverage.blind_lines]
-        spans = [(first, last, "") for first, last in line_ranges(plain)]
-        spans += [(first, last, "  (ends in return)") for first, last in line_ranges(blind)]
-        for first, last, note in sorted(spans):
-            span = f"{first}" if first == last else f"{first}-{last}"
-            details.append(f"  {name} line {span:9} {source[first - 1].strip()[:60]}{note}")
-        for key in missed_branches:
-            line, _, outcome = key
-            what = BRANCH_NAMES.get(outcome, outcome)
-            if key in coverage.blind:
-                what += ", ends in return"
-            details.append(f"  {name} branch {line:<7} {what:28} {source[line - 1].strip()[:50]}")
+        details += missed_details(coverage, source, missed_lines, missed_branches, f"  {name} ", 60, 50)
     return [
         "",
         f"Changed since {since}: {totals[0]} lines with {totals[1]} missed, "
