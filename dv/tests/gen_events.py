@@ -926,11 +926,11 @@ class TopnTies(JetTies):
         return self.words
 
 
-def write(path, mode, seed, events):
+def write(path, mode, seed, events, maker="dv/tests/gen_events.py"):
     # The first line names the generator and seed, then "events N" and six
     # lines per event, one per link: "L <count> <word> ...", words in hex
     with open(path, "w") as handle:
-        handle.write(f"# made by dv/tests/gen_events.py, mode {mode}, seed {seed}\n")
+        handle.write(f"# made by {maker}, mode {mode}, seed {seed}\n")
         handle.write(f"events {len(events)}\n")
         for links in events:
             for words in links:

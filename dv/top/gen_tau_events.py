@@ -8,7 +8,7 @@ import sys
 import numpy as np
 
 sys.path.insert(0, str(pathlib.Path(__file__).resolve().parents[1] / "tests"))
-from gen_events import SATURATED, Generator, link_caps, neutral_raw_pt, pack  # noqa: E402
+from gen_events import SATURATED, Generator, link_caps, neutral_raw_pt, pack, write  # noqa: E402
 
 # Settings of bank variant 0 of tau_edges and tau_switch, and the reset isolation bounds of taus.
 # Both tests take LINK_DR2 0 and CONE_DR2 0, so no track links to a cluster that it does not sit
@@ -279,16 +279,6 @@ class TauRandom(Generator):
         return [(extra[link] + links[link])[:caps[link]] for link in range(5)] + [links[5]]
 
 
-def write(path, mode, seed, events):
-    with open(path, "w") as handle:
-        handle.write(f"# made by dv/top/gen_tau_events.py, mode {mode}, seed {seed}\n")
-        handle.write(f"events {len(events)}\n")
-        for links in events:
-            for words in links:
-                handle.write(" ".join(["L", str(len(words))] + [f"{w:016x}" for w in words]))
-                handle.write("\n")
-
-
 # File name: seed and events
 MODES = {
     "tau": (31, 60),
@@ -312,7 +302,7 @@ def main():
         else:
             kind = {"tau_edges": TauEdges, "tau_seam": TauSeam, "tau_switch": TauSwitch}[name]
             events = [kind(rng, number).event() for number in range(count)]
-        write(out / f"{name}.txt", name, seed, events)
+        write(out / f"{name}.txt", name, seed, events, "dv/top/gen_tau_events.py")
         print(f"gen_tau_events: {name}.txt with {count} events (seed {seed})")
 
 
