@@ -93,7 +93,7 @@ package ym_pkg;
   localparam int unsigned BeatIso = 54;
   localparam int unsigned BeatTau = 55;
   localparam int unsigned BeatTrailer = 56;
-  localparam logic [7:0] RecordVersion = 8'h16;
+  localparam logic [7:0] RecordVersion = 8'h17;
   localparam int unsigned NumRecordSlots = 4;
 
   // Jets
@@ -111,6 +111,24 @@ package ym_pkg;
   localparam int unsigned JetConeDefault = 65536;
   localparam int unsigned HtJetPtDefault = 120;
   localparam int unsigned HtJetEtaDefault = 2047;
+
+  // Jet energy calibration
+  localparam int unsigned JetCalFactorW = 12;
+  localparam int unsigned JetCalOne = 1024;
+  localparam int unsigned JetCalFracW = 10;
+  localparam int unsigned JetCalEtaBins = 16;
+  localparam int unsigned JetCalPtBins = 32;
+  localparam int unsigned JetCalEtaShift = 7;
+  localparam int unsigned JetCalShiftW = 4;
+  localparam int unsigned JetCalShiftDefault = 5;
+  localparam int unsigned JetCalWords = 256;
+  localparam int unsigned JetCalAddrW = 8;
+  localparam int unsigned JetCalPtW = 23;
+  localparam int unsigned JetCalXyW = 24;
+
+  // HT and MHT sums, wide enough for eight instances at the largest factor
+  localparam int unsigned HtSumPtW = 26;
+  localparam int unsigned HtSumXyW = 27;
 
   // Isolation: three electron, three photon and two tau seeds per event
   localparam int unsigned NumIsoE = 3;
@@ -364,7 +382,8 @@ package ym_pkg;
 
   // Jet of a record beat
   typedef struct packed {
-    logic [14:0]              reserved;
+    logic [2:0]               reserved;
+    logic [JetCalFactorW-1:0] factor;
     logic                     pt_ovf;
     logic                     sat;
     logic [JetMembersW-1:0]   members;
@@ -373,12 +392,22 @@ package ym_pkg;
     logic [JetPtW-1:0]        pt;
   } ym_jet_t;
 
-  // Exact jet momentum, kept inside for the HT and MHT
+  // Exact jet momentum before calibration, from the member sums
   typedef struct packed {
     logic [JetExactPtW-1:0]        pt;
     logic signed [JetExactXyW-1:0] px;
     logic signed [JetExactXyW-1:0] py;
   } ym_jet_exact_t;
+
+  // Calibrated jet momentum, exact at full width, kept inside for the HT and MHT
+  typedef struct packed {
+    logic [JetCalPtW-1:0]        pt;
+    logic signed [JetCalXyW-1:0] px;
+    logic signed [JetCalXyW-1:0] py;
+  } ym_jet_cal_t;
+
+  // One calibration table word: the factors of two pT bins, the odd bin on top
+  typedef logic [2*JetCalFactorW-1:0] ym_jtab_word_t;
 
   // Isolation entry of a record beat; kind 0 is a missing seed
   typedef enum logic [1:0] {
@@ -427,15 +456,22 @@ package ym_pkg;
     logic [SumPtW-1:0]        sum;
   } ym_sums_t;
 
+  // HT and MHT sums, never saturated inside the block
+  typedef struct packed {
+    logic signed [HtSumXyW-1:0] px;
+    logic signed [HtSumXyW-1:0] py;
+    logic [HtSumPtW-1:0]        sum;
+  } ym_ht_sums_t;
+
   // Finished jets of one event, in record order, with the event's HT sums
   typedef struct packed {
-    logic                        valid;
-    logic [SlotW-1:0]            slot;
-    ym_jet_t [NumJets-1:0]       jet;
-    ym_jet_exact_t [NumJets-1:0] exact;
-    ym_sums_t                    ht;
-    ym_iso_t [NumIso-1:0]        iso;
-    ym_tau_t [NumTaus-1:0]       tau;
+    logic                      valid;
+    logic [SlotW-1:0]          slot;
+    ym_jet_t [NumJets-1:0]     jet;
+    ym_jet_cal_t [NumJets-1:0] exact;
+    ym_ht_sums_t               ht;
+    ym_iso_t [NumIso-1:0]      iso;
+    ym_tau_t [NumTaus-1:0]     tau;
   } ym_jets_t;
 
   // One transfer per event: candidate, HT and track sums
@@ -443,11 +479,10 @@ package ym_pkg;
     logic              valid;
     logic [EventW-1:0] event_num;
     ym_sums_t          sums;
-    ym_sums_t          ht;
+    ym_ht_sums_t       ht;
     ym_sums_t          trk;
     logic              incomplete;
     logic              saturated;
-    logic              ht_saturated;
     logic              trk_saturated;
     logic              vtx_missing;
   } ym_cascade_t;
@@ -457,14 +492,13 @@ package ym_pkg;
     logic [SlotW-1:0] slot;
     ym_sums_t         local_sums;
     ym_sums_t         merged;
-    ym_sums_t         local_ht;
-    ym_sums_t         merged_ht;
+    ym_ht_sums_t      local_ht;
+    ym_ht_sums_t      merged_ht;
     ym_sums_t         local_trk;
     ym_sums_t         merged_trk;
     logic             merged_partial;
     logic             incomplete;
     logic             saturated;
-    logic             ht_saturated;
     logic             trk_saturated;
     logic             vtx_missing;
     logic             head;
@@ -517,14 +551,13 @@ package ym_pkg;
     logic [SlotW-1:0] slot;
     ym_sums_t         local_sums;
     ym_sums_t         merged;
-    ym_sums_t         local_ht;
-    ym_sums_t         merged_ht;
+    ym_ht_sums_t      local_ht;
+    ym_ht_sums_t      merged_ht;
     ym_sums_t         local_trk;
     ym_sums_t         merged_trk;
     logic             merged_partial;
     logic             incomplete;
     logic             saturated;
-    logic             ht_saturated;
     logic             trk_saturated;
     logic             vtx_missing;
     logic             head;
@@ -651,33 +684,35 @@ package ym_pkg;
   } ym_cut_t;
 
   typedef struct packed {
-    ym_cut_t                trk;
-    ym_cut_t                clu;
-    ym_cut_t                mu;
-    logic signed [Z0W-1:0]  z0_min;
-    logic signed [Z0W-1:0]  z0_max;
-    logic [Dr2W-1:0]        link_dr2;
-    logic [PtW-1:0]         energy_margin;
-    logic [Dr2W-1:0]        muon_dr2;
-    logic [Z0W-1:0]         pv_dz;
-    logic [Dr2W-1:0]        cone_dr2;
-    logic [Dr2W-1:0]        min_dr2;
-    logic [2:0][AngleW-2:0] zone_eta;
-    logic [9:0]             log_offset;
-    logic [PtW-1:0]         jet_seed_pt;
-    logic [JetDr2W-1:0]     jet_cone_dr2;
-    logic [JetExactPtW-1:0] ht_jet_pt;
-    logic [AngleW-2:0]      ht_jet_eta;
-    logic [PtW-1:0]         iso_e_pt;
-    logic [PtW-1:0]         iso_g_pt;
-    logic [PtW-1:0]         iso_tau_pt;
-    logic [JetDr2W-1:0]     iso_eg_cone_dr2;
-    logic [JetDr2W-1:0]     iso_eg_inner_dr2;
-    logic [JetDr2W-1:0]     iso_tau_cone_dr2;
-    logic [JetDr2W-1:0]     iso_tau_inner_dr2;
-    logic [JetDr2W-1:0]     tau_signal_dr2;
-    logic [PtW-1:0]         tau_pi0_pt;
-    logic [TauIsoRelW-1:0]  tau_iso_rel;
+    ym_cut_t                 trk;
+    ym_cut_t                 clu;
+    ym_cut_t                 mu;
+    logic signed [Z0W-1:0]   z0_min;
+    logic signed [Z0W-1:0]   z0_max;
+    logic [Dr2W-1:0]         link_dr2;
+    logic [PtW-1:0]          energy_margin;
+    logic [Dr2W-1:0]         muon_dr2;
+    logic [Z0W-1:0]          pv_dz;
+    logic [Dr2W-1:0]         cone_dr2;
+    logic [Dr2W-1:0]         min_dr2;
+    logic [2:0][AngleW-2:0]  zone_eta;
+    logic [9:0]              log_offset;
+    logic [PtW-1:0]          jet_seed_pt;
+    logic                    jet_cal_enable;
+    logic [JetCalShiftW-1:0] jet_cal_shift;
+    logic [JetDr2W-1:0]      jet_cone_dr2;
+    logic [JetExactPtW-1:0]  ht_jet_pt;
+    logic [AngleW-2:0]       ht_jet_eta;
+    logic [PtW-1:0]          iso_e_pt;
+    logic [PtW-1:0]          iso_g_pt;
+    logic [PtW-1:0]          iso_tau_pt;
+    logic [JetDr2W-1:0]      iso_eg_cone_dr2;
+    logic [JetDr2W-1:0]      iso_eg_inner_dr2;
+    logic [JetDr2W-1:0]      iso_tau_cone_dr2;
+    logic [JetDr2W-1:0]      iso_tau_inner_dr2;
+    logic [JetDr2W-1:0]      tau_signal_dr2;
+    logic [PtW-1:0]          tau_pi0_pt;
+    logic [TauIsoRelW-1:0]   tau_iso_rel;
   } ym_bank_t;
 
   // Neutral weight table word, one byte per eta zone
