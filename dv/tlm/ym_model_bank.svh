@@ -4,6 +4,7 @@
   class ym_bank;
     bit [31:0] regs[NumBankRegs];
     bit [31:0] wtable[256];
+    bit [31:0] jtable[JetCalWords];
 
     function void reset_regs();
       for (int index = 0; index < NumBankRegs; index++) regs[index] = BankReset[index];
@@ -12,6 +13,7 @@
     function void copy_from(ym_bank other);
       regs   = other.regs;
       wtable = other.wtable;
+      jtable = other.jtable;
     endfunction
 
     function int pt_min(int collection);
@@ -87,6 +89,12 @@
       settings.pi0_pt     = int'(regs[BankTauFirst+1][13:0]);
       settings.iso_rel    = int'(regs[BankTauFirst+2][7:0]);
       return settings;
+    endfunction
+    function bit jet_cal_enable();
+      return regs[BankJetCal][0];
+    endfunction
+    function int jet_cal_shift();
+      return int'(regs[BankJetCal][JetCalShiftLsb+:JetCalShiftW]);
     endfunction
   endclass
 

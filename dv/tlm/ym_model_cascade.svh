@@ -10,8 +10,8 @@
         if (state.done || state.complete_cycle != cycle) continue;
         if (chain_pos == 0) begin
           finish_event(state, own_sums(state), state.record.local_ht, state.record.local_trk, 0, 0,
-                       0, 0, 0);
-          if (state.locked) send_cascade(cycle + HopLatency, state, 0, 0, 0, 0);
+                       0, 0);
+          if (state.locked) send_cascade(cycle + HopLatency, state, 0, 0, 0);
         end else if (state.locked && held_valid) begin
           held_valid = 0;
           if (held.event_num == state.event_num) merge_partial(state, held_value);
@@ -45,8 +45,8 @@
         ym_event state = events[index];
         if (state.done || chain_pos == 0 || state.close_cycle != cycle) continue;
         finish_event(state, own_sums(state), state.record.local_ht, state.record.local_trk, 0,
-                     state.locked, 0, 0, 0);
-        if (state.locked) send_cascade(cycle + HopLatency, state, 1, 0, 0, 0);
+                     state.locked, 0, 0);
+        if (state.locked) send_cascade(cycle + HopLatency, state, 1, 0, 0);
       end
 
       while (events.size() > 0 && events[0].done && events[0].close_cycle < cycle)
@@ -65,41 +65,38 @@
       return '{px: state.local_px, py: state.local_py, sum: state.local_sum};
     endfunction
 
-    // The three sets merge as one, each with its own saturation flag
+    // The three sets merge as one. The candidate and track sums saturate with their own flags,
+    // and the HT sums are added at their full width.
     function void merge_partial(ym_event state, ym_casc_bits_t partial);
       ym_cascade_t value = ym_cascade_t'(partial);
       ym_msums_t merged, merged_ht, merged_trk;
       bit saturated = 0;
-      bit ht_saturated = 0;
       bit trk_saturated = 0;
       if (verbose) $display("ym_model: cycle %0d partial %0d merged", cycle, value.event_num);
       merged = merge_sums(own_sums(state), sums_of(value.sums), saturated);
-      merged_ht = merge_sums(state.record.local_ht, sums_of(value.ht), ht_saturated);
+      merged_ht = merge_ht(state.record.local_ht, ht_sums_of(value.ht));
       merged_trk = merge_sums(state.record.local_trk, sums_of(value.trk), trk_saturated);
       if (saturated) cover_now[CovSaturatedChainSum] = 1;
-      if (ht_saturated) cover_now[CovHtSaturatedChainSum] = 1;
-      if (saturated != ht_saturated) cover_now[CovHtSaturatedApart] = 1;
       if (trk_saturated) cover_now[CovTrkSaturatedChainSum] = 1;
       if (value.trk_saturated && state.locked) cover_now[CovTrkSaturatedUpstream] = 1;
       if (discard_before_merge) cover_now[CovDr08FaultyPartialInChain] = 1;
       discard_before_merge = 0;
       state.merged = 1;
       finish_event(state, merged, merged_ht, merged_trk, 1, value.incomplete,
-                   saturated | value.saturated, ht_saturated | value.ht_saturated,
-                   trk_saturated | value.trk_saturated, value.vtx_missing);
+                   saturated | value.saturated, trk_saturated | value.trk_saturated,
+                   value.vtx_missing);
       send_cascade(cycle + HopLatency, state, value.incomplete, saturated | value.saturated,
-                   ht_saturated | value.ht_saturated, trk_saturated | value.trk_saturated);
+                   trk_saturated | value.trk_saturated);
     endfunction
 
     function void finish_event(ym_event state, ym_msums_t merged, ym_msums_t merged_ht,
                                ym_msums_t merged_trk, bit merged_partial, bit incomplete,
-                               bit saturated, bit ht_saturated, bit trk_saturated,
-                               bit vtx_missing_up = 0);
+                               bit saturated, bit trk_saturated, bit vtx_missing_up = 0);
       ym_record  record = state.record;
       ym_msums_t local_ht = record.local_ht;
       ym_msums_t local_trk = record.local_trk;
       int mag, mht_mag, trkmet_mag;
-      bit overflow, mht_overflow, trkmet_overflow;
+      bit overflow, mht_overflow, trkmet_overflow, ht_saturated;
       incomplete |= record.jets_lost;
       if (!state.locked) begin
         merged = '{px: 0, py: 0, sum: 0};
@@ -109,10 +106,10 @@
         local_trk = '{px: 0, py: 0, sum: 0};
         incomplete = 0;
         saturated = 0;
-        ht_saturated = 0;
         trk_saturated = 0;
         merged_partial = 0;
       end
+      record.merged_ht = merged_ht;
 
       // Sums beat
       met_magnitude(merged.px, merged.py, mag, overflow);
@@ -129,11 +126,13 @@
       record.chain_vtx_missing = record.beats[BeatHeader][36] | vtx_missing_up;
       record.beats[BeatSums][182] = record.chain_vtx_missing;
 
-      // Event-sums beat
+      // Event-sums beat. Only the merged HT fields saturate, and the MHT takes the full sums.
       met_magnitude(merged_ht.px, merged_ht.py, mht_mag, mht_overflow);
       if (mht_overflow) cover_now[CovMhtOverflow] = 1;
       record.beats[BeatEventSums] = '0;
-      record.beats[BeatEventSums][73:0] = pack_sums(merged_ht.px, merged_ht.py, merged_ht.sum);
+      record.beats[BeatEventSums][73:0] = record_ht_fields(merged_ht, ht_saturated);
+      if (merged_partial && ht_saturated) cover_now[CovHtSaturatedChainSum] = 1;
+      if (merged_partial && saturated != ht_saturated) cover_now[CovHtSaturatedApart] = 1;
       record.beats[BeatEventSums][89:74] = 16'(mht_mag);
       record.beats[BeatEventSums][101:90] = 12'(cordic_angle(merged_ht.px, merged_ht.py));
       record.beats[BeatEventSums][102] = mht_overflow;
@@ -174,18 +173,19 @@
     endfunction
 
     function void send_cascade(longint when, ym_event state, bit incomplete, bit saturated,
-                               bit ht_saturated, bit trk_saturated);
+                               bit trk_saturated);
       ym_casc_out_t transfer;
       ym_cascade_t  value = '0;
       value.valid = 1;
       value.event_num = state.event_num;
       value.sums = ym_sums_t'(state.record.beats[BeatSums][147:74]);
-      value.ht = ym_sums_t'(state.record.beats[BeatEventSums][73:0]);
+      value.ht = ht_sums_value(state.record.merged_ht);
       value.trk = ym_sums_t'(state.record.beats[BeatEventSums][201:128]);
       value.incomplete = incomplete || state.record.jets_lost;
       value.saturated = saturated;
-      value.ht_saturated = ht_saturated;
       value.trk_saturated = trk_saturated;
+      if (state.record.merged_ht.sum > (longint'(1) <<< SumPtW) - 1)
+        cover_now[CovJcalHtPastField] = 1;
       value.vtx_missing = state.record.chain_vtx_missing;
       transfer.cycle = when;
       transfer.value = ym_casc_bits_t'(value);

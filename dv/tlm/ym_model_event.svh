@@ -82,14 +82,22 @@
       record.local_trk = trk_sums;
       record.pv_dz = settings.pv_dz();
 
-      // Jets from the record's own candidates, with the event's bank
+      // Jets from the record's own candidates, calibrated with the table of the event's bank
       record.jet_seed_pt = settings.jet_seed_pt();
       record.jet_cone_dr2 = settings.jet_cone_dr2();
+      record.jet_cal_enable = settings.jet_cal_enable();
+      record.jet_cal_shift = settings.jet_cal_shift();
+      record.jet_cal_table = settings.jtable;
       record.jets.delete();
       if (event_locked) begin
         ym_beat_t cand_beats[$];
+        ym_jcal_cases_t cases = '0;
         foreach (record.beats[index]) cand_beats.push_back(record.beats[index]);
         cluster_jets(cand_beats, record.jet_seed_pt, record.jet_cone_dr2, record.jets);
+        calibrate_jets(record.jets, record.jet_cal_enable, record.jet_cal_shift,
+                       record.jet_cal_table, cases);
+        sort_jets(record.jets, cases);
+        note_jcal_cases(cases);
       end
       for (int beat = 0; beat < JetBeats; beat++)
       record.beats[BeatJets+beat] = jet_beat(record.jets, beat);
@@ -133,6 +141,20 @@
       if (cases.cone_edge) cover_now[CovIsoConeEdge] = 1;
       if (cases.seam) cover_now[CovIsoSeam] = 1;
       if (cases.inner_past_cone) cover_now[CovIsoInnerPastCone] = 1;
+    endfunction
+
+    function void note_jcal_cases(ym_jcal_cases_t cases);
+      if (cases.factor_zero) cover_now[CovJcalFactorZero] = 1;
+      if (cases.factor_one) cover_now[CovJcalFactorOne] = 1;
+      if (cases.factor_unity) cover_now[CovJcalFactorUnity] = 1;
+      if (cases.factor_max) cover_now[CovJcalFactorMax] = 1;
+      if (cases.pt_bin_edge) cover_now[CovJcalPtBinEdge] = 1;
+      if (cases.pt_bin_clamp) cover_now[CovJcalPtBinClamp] = 1;
+      if (cases.eta_bin_edge) cover_now[CovJcalEtaBinEdge] = 1;
+      if (cases.eta_bin_last) cover_now[CovJcalEtaBinLast] = 1;
+      if (cases.zero_pt_jet) cover_now[CovJcalZeroPtJet] = 1;
+      if (cases.zero_pt_tie) cover_now[CovJcalZeroPtTie] = 1;
+      if (cases.sort_reordered) cover_now[CovJcalSortReordered] = 1;
     endfunction
 
     function void note_tau_cases(ym_tau_cases_t cases);

@@ -103,9 +103,13 @@
     int        ht_jet_eta;
     ym_iso_settings_t iso;
     ym_tau_settings_t tau;
+    bit        jet_cal_enable;
+    int        jet_cal_shift;
+    bit [31:0] jet_cal_table [JetCalWords];
     bit        chain_vtx_missing;
     ym_mjet_t  jets          [          $];
     ym_msums_t local_ht;
+    ym_msums_t merged_ht;
     ym_msums_t local_trk;
     int        pv_dz;
     longint    sums_cycle;
@@ -127,8 +131,11 @@
       ht_jet_eta = HtJetEtaDefault;
       iso = IsoSettingsReset;
       tau = TauSettingsReset;
+      jet_cal_enable = 0;
+      jet_cal_shift = JetCalShiftDefault;
       chain_vtx_missing = 0;
       local_ht = '{px: 0, py: 0, sum: 0};
+      merged_ht = '{px: 0, py: 0, sum: 0};
       local_trk = '{px: 0, py: 0, sum: 0};
       pv_dz = int'(BankReset[7]);
       sums_cycle = -1;
@@ -180,6 +187,7 @@
       ready = 1;
       jets.delete();
       local_ht  = '{px: 0, py: 0, sum: 0};
+      merged_ht = '{px: 0, py: 0, sum: 0};
       local_trk = '{px: 0, py: 0, sum: 0};
       foreach (token_cycle[stage]) token_cycle[stage] = -1;
       merge_first = -1;

@@ -65,6 +65,24 @@
         return response;
       end
 
+      // Calibration table: the factor of the even pT bin in [11:0], the odd one in [27:16]
+      if (address >= AddrJetCal) begin
+        int index = int'((address - AddrJetCal) >> 2);
+        if (pending) begin
+          response.err   = 1;
+          response.rdata = 0;
+          if (apply) cover_now[CovDr11BankWritePending] = 1;
+        end else if (in.pwrite) begin
+          if (apply)
+            bank[!active_bank].jtable[index] = merge_bytes(
+                bank[!active_bank].jtable[index], in.pwdata, in.pstrb
+            ) & JetCalWordMask;
+        end else begin
+          response.rdata = bank[!active_bank].jtable[index];
+        end
+        return response;
+      end
+
       if (address >= AddrBankFirst && address < AddrBankFirst + 4 * NumBankRegs &&
           address != AddrCommit) begin
         bank_reg = int'((address - AddrBankFirst) >> 2);

@@ -152,6 +152,18 @@
     CovTauNearNeutralHadron,
     CovTauNearMuon,
     CovTauNearOffVertex,
+    CovJcalFactorZero,
+    CovJcalFactorOne,
+    CovJcalFactorUnity,
+    CovJcalFactorMax,
+    CovJcalPtBinEdge,
+    CovJcalPtBinClamp,
+    CovJcalEtaBinEdge,
+    CovJcalEtaBinLast,
+    CovJcalZeroPtJet,
+    CovJcalZeroPtTie,
+    CovJcalSortReordered,
+    CovJcalHtPastField,
     NumCover
   } ym_cover_e;
 
@@ -258,7 +270,19 @@
       "c_tau_prongs_saturated",
       "c_tau_near_neutral_hadron",
       "c_tau_near_muon",
-      "c_tau_near_off_vertex"
+      "c_tau_near_off_vertex",
+      "c_jcal_factor_zero",
+      "c_jcal_factor_one",
+      "c_jcal_factor_unity",
+      "c_jcal_factor_max",
+      "c_jcal_pt_bin_edge",
+      "c_jcal_pt_bin_clamp",
+      "c_jcal_eta_bin_edge",
+      "c_jcal_eta_bin_last",
+      "c_jcal_zero_pt_jet",
+      "c_jcal_zero_pt_tie",
+      "c_jcal_sort_reordered",
+      "c_jcal_ht_past_field"
   };
 
   typedef bit [NumCover-1:0] ym_cover_t;
@@ -421,13 +445,23 @@
   localparam bit [11:0] AddrTauSignalDr2 = 12'h164;
   localparam bit [11:0] AddrTauPi0Pt = 12'h168;
   localparam bit [11:0] AddrTauIsoRel = 12'h16C;
+  localparam bit [11:0] AddrJetCalCtrl = 12'h170;
   localparam bit [11:0] AddrWtable = 12'h800;
+  localparam bit [11:0] AddrJetCal = 12'hC00;
 
-  // Banked registers from 0x100 to 0x16C. COMMIT sits at index 16 and is not banked.
-  localparam int unsigned NumBankRegs = 28;
+  // Banked registers from 0x100 to 0x170. COMMIT sits at index 16 and is not banked.
+  localparam int unsigned NumBankRegs = 29;
   localparam int unsigned BankIsoFirst = 18;
   localparam int unsigned BankTauFirst = 25;
-  localparam bit [31:0] IdValue = 32'h594D_0106;
+  localparam int unsigned BankJetCal = 28;
+  localparam bit [31:0] IdValue = 32'h594D_0107;
+
+  // JET_CAL_CTRL fields, and the bits of a calibration table word
+  localparam int JetCalShiftLsb = 8;
+  localparam bit [31:0] JetCalCtrlReset = 32'(JetCalShiftDefault) << JetCalShiftLsb;
+  localparam bit [31:0] JetCalWordMask = 32'h0FFF_0FFF;
+  localparam int JetCalOddLsb = 16;
+  localparam int JetCalFactorMax = (1 << JetCalFactorW) - 1;
   localparam bit [7:0] RecordVersionValue = RecordVersion;
 
   // Top-N stream
@@ -463,7 +497,8 @@
       32'h0003_FFFF,
       32'h0003_FFFF,
       32'h0000_3FFF,
-      32'h0000_00FF
+      32'h0000_00FF,
+      32'h0000_0F01
   };
 
   localparam bit [31:0] BankReset[NumBankRegs] = '{
@@ -494,7 +529,8 @@
       32'(IsoTauInnerDefault),
       32'(TauSignalDefault),
       32'(TauPi0PtDefault),
-      32'(TauIsoRelDefault)
+      32'(TauIsoRelDefault),
+      JetCalCtrlReset
   };
 
   localparam int AtanTable[CordicStages] = '{
