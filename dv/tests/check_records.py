@@ -16,13 +16,25 @@ BEAT_JETS = 51
 BEAT_EVENT_SUMS = 53
 BEAT_ISO = 54
 BEAT_TAU = 55
-RECORD_VERSION = 0x16
+RECORD_VERSION = 0x17
 
 NUM_JETS = 8
 JETS_PER_BEAT = 4
 JET_DELTA_CLAMP = 511
 JET_SETTINGS_RESET = (20, 65536)
 HT_SETTINGS_RESET = (120, 2047)
+
+# Jet energy calibration: JET_CAL_ENABLE and JET_CAL_SHIFT after reset, the factor of 1.0,
+# the bins and the fields of a table word
+JET_CAL_RESET = (0, 5)
+JET_CAL_ONE = 1024
+JET_CAL_FRACTION = 10
+JET_CAL_ETA_BINS = 16
+JET_CAL_PT_BINS = 32
+JET_CAL_ETA_SHIFT = 7
+JET_CAL_WORDS = 256
+JET_CAL_ODD_LSB = 16
+FACTOR_MASK = 0xFFF
 
 # ISO_E_PT, ISO_G_PT, ISO_TAU_PT, ISO_EG_CONE_DR2, ISO_EG_INNER_DR2, ISO_TAU_CONE_DR2 and
 # ISO_TAU_INNER_DR2 after reset
@@ -45,6 +57,9 @@ TAU_FIELDS = (("pt", 0, 16), ("pt_ovf", 16, 1), ("prongs", 17, 3), ("mode", 20, 
 SUM_XY_MAX = (1 << 24) - 1
 SUM_XY_MIN = -(1 << 24)
 SUM_PT_MAX = (1 << 24) - 1
+HT_XY_MAX = (1 << 26) - 1
+HT_XY_MIN = -(1 << 26)
+HT_PT_MAX = (1 << 26) - 1
 MAG_MAX = 65535
 WEIGHT_ONE = 128
 CTYPE_CHARGED = 1
@@ -82,17 +97,22 @@ def field(value, low, width, signed=False):
 
 def read_records(path):
     """Main records as (slot, beats, settings or None, line), top-N records as (slot, beats,
-    member or None, line) and the lines of the resets, with the settings a J line gives and the
-    line each record starts on.
+    member or None, line), the lines of the resets and the calibration tables, with the settings
+    a J line gives and the line each record starts on.
 
     The dump holds one record after another. A record is a line "R <slot> <beats>" followed by
     one line per beat in hexadecimal, the trailer last. A line "J <jet_seed_pt> <jet_cone_dr2>
     <jets_lost> <ht_jet_pt> <ht_jet_eta> <pv_dz> <iso_e_pt> <iso_g_pt> <iso_tau_pt>
     <iso_eg_cone_dr2> <iso_eg_inner_dr2> <iso_tau_cone_dr2> <iso_tau_inner_dr2>
-    <tau_signal_dr2> <tau_pi0_pt> <tau_iso_rel>" in decimal may stand before the R line and
-    applies to that record only. It can end after <jets_lost>, <ht_jet_eta>, <pv_dz> or
-    <iso_tau_inner_dr2>, and the settings it lacks take their reset values, except that a
-    record without PV_DZ takes the vertex bits of its claimed muons as sent.
+    <tau_signal_dr2> <tau_pi0_pt> <tau_iso_rel> <jet_cal_enable> <jet_cal_shift> <table>" in
+    decimal may stand before the R line and applies to that record only. It can end after
+    <jets_lost>, <ht_jet_eta>, <pv_dz>, <iso_tau_inner_dr2> or <tau_iso_rel>, and the settings
+    it lacks take their reset values, except that a record without PV_DZ takes the vertex bits
+    of its claimed muons as sent. A record without the calibration fields is checked with
+    JET_CAL_ENABLE clear.
+
+    <table> names a line "K <table> <word 0> ... <word 255>" earlier in the dump, which gives the
+    256 words of the event's calibration table in hexadecimal, as a read of JET_CAL returns them.
 
     A top-N record is a line "T <slot> <beats>" followed by its 64-bit beats in the same way. The
     chain testbench adds the member's chain position as a fourth field, because the top-N header
@@ -103,13 +123,18 @@ def read_records(path):
     records = []
     topn = []
     resets = []
+    tables = {}
     settings = None
     with open(path) as handle:
         lines = iter(enumerate(handle, start=1))
         for number, line in lines:
             parts = line.split()
-            if len(parts) in (4, 6, 7, 14, 17) and parts[0] == "J":
+            if len(parts) in (4, 6, 7, 14, 17, 20) and parts[0] == "J":
                 settings = tuple(int(part) for part in parts[1:])
+                continue
+            if len(parts) == JET_CAL_WORDS + 2 and parts[0] == "K":
+                tables[int(parts[1])] = np.array([int(word, 16) for word in parts[2:]],
+                                                 dtype=np.int64)
                 continue
             if parts == ["X"]:
                 resets.append(number)
@@ -125,7 +150,7 @@ def read_records(path):
             beats = [int(next(lines)[1], 16) for _ in range(count)]
             records.append((int(parts[1]), beats, settings, number))
             settings = None
-    return records, topn, resets
+    return records, topn, resets, tables
 
 
 def candidate_slots(beats):
@@ -161,7 +186,7 @@ def distance2(slots, seed):
 
 
 def cluster_jets(slots, seed_pt, cone_dr2):
-    """Seeded-cone jets in record order, each a dict of its exact fields."""
+    """Seeded-cone jets in the order formed, each a dict of its exact fields."""
     pt = slots["pt"]
     free = np.ones(pt.size, dtype=bool)
     jets = []
@@ -183,8 +208,40 @@ def cluster_jets(slots, seed_pt, cone_dr2):
             "members": int(members.sum()),
             "sat": int(slots["sat"][members].any()),
         })
-    # A stable sort keeps the jet formed first ahead on equal pT
-    return sorted(jets, key=lambda jet: -jet["pt"])
+    return jets
+
+
+def calibrate(jets, calibration):
+    """Calibrated pT, px and py of each jet with the factor of its bins, in record order.
+
+    The exact sums move to raw_pt, raw_px and raw_py. The factor is 1024 when calibration is
+    off. A stable sort keeps the jet formed first ahead on equal calibrated pT, pT 0 included.
+    """
+    enable, shift, table = calibration
+    if not jets:
+        return []
+    eta = np.array([jet["eta"] for jet in jets], dtype=np.int64)
+    raw = {name: np.array([jet[name] for jet in jets], dtype=np.int64)
+           for name in ("pt", "px", "py")}
+    if enable:
+        eta_bin = np.minimum(np.abs(eta) >> JET_CAL_ETA_SHIFT, JET_CAL_ETA_BINS - 1)
+        pt_bin = np.minimum(raw["pt"] >> shift, JET_CAL_PT_BINS - 1)
+        words = table[eta_bin * (JET_CAL_PT_BINS // 2) + (pt_bin >> 1)]
+        factor = np.where(pt_bin & 1, words >> JET_CAL_ODD_LSB, words) & FACTOR_MASK
+    else:
+        factor = np.full(len(jets), JET_CAL_ONE, dtype=np.int64)
+    # NumPy shifts signed integers arithmetically, so a half rounds up for either sign
+    half = 1 << (JET_CAL_FRACTION - 1)
+    calibrated = {name: (values * factor + half) >> JET_CAL_FRACTION
+                  for name, values in raw.items()}
+    result = []
+    for index, jet in enumerate(jets):
+        jet = dict(jet, factor=int(factor[index]))
+        for name in ("pt", "px", "py"):
+            jet["raw_" + name] = jet[name]
+            jet[name] = int(calibrated[name][index])
+        result.append(jet)
+    return sorted(result, key=lambda jet: -jet["pt"])
 
 
 def record_jets(beats):
@@ -200,24 +257,27 @@ def record_jets(beats):
             "members": field(value, 40, 7),
             "sat": field(value, 47, 1),
             "pt_ovf": field(value, 48, 1),
-            "reserved": field(value, 49, 15),
+            "factor": field(value, 49, 12),
+            "reserved": field(value, 61, 3),
         })
     return jets
 
 
-def check_jets(slot, beats, seed_pt, cone_dr2, lost):
-    """Compare the jet beats with jets formed again from the candidate beats."""
+def check_jets(slot, beats, seed_pt, cone_dr2, lost, calibration):
+    """Compare the jet beats with jets formed again from the candidate beats and calibrated."""
     locked = field(beats[0], 32, 1)
     formed = cluster_jets(candidate_slots(beats), seed_pt, cone_dr2) if locked else []
+    formed = calibrate(formed, calibration)
     shown = [] if lost else formed
     failures = []
     for index, seen in enumerate(record_jets(beats)):
         expected = {"pt": 0, "eta": 0, "phi": 0, "members": 0, "sat": 0, "pt_ovf": 0,
-                    "reserved": 0}
+                    "factor": 0, "reserved": 0}
         if index < len(shown):
             jet = shown[index]
             expected.update(pt=min(jet["pt"], 65535), eta=jet["eta"], phi=jet["phi"],
-                            members=jet["members"], sat=jet["sat"], pt_ovf=int(jet["pt"] > 65535))
+                            members=jet["members"], sat=jet["sat"], pt_ovf=int(jet["pt"] > 65535),
+                            factor=jet["factor"])
         for name, value in expected.items():
             if seen[name] != value:
                 failures.append(f"slot {slot}: jet {index} {name} is {seen[name]}, "
@@ -360,7 +420,7 @@ def check_em(slot, slots):
 
 
 def ht_sums(jets, ht_jet_pt, ht_jet_eta):
-    """HT, px and py over the jets that pass both HT settings."""
+    """HT, px and py over the calibrated jets that pass both HT settings."""
     chosen = [jet for jet in jets if jet["pt"] >= ht_jet_pt and abs(jet["eta"]) <= ht_jet_eta]
     return (sum(jet["pt"] for jet in chosen), sum(jet["px"] for jet in chosen),
             sum(jet["py"] for jet in chosen), len(chosen))
@@ -419,18 +479,21 @@ def check_event_sums(slot, beats, jets, ht_settings, lost, worst):
             if saturated:
                 failures.append(f"slot {slot}: ht_saturated without a partial")
 
-    # A saturated HT sum sits at a limit, unless the flag came with the partial, and HT never
-    # passes the candidate sum
+    # ht_saturated says that a merged HT field of the record sits at its limit. The MHT comes
+    # from the full sums, so a saturated px or py field leaves only the magnitude overflow to
+    # check. Calibrated HT can pass the candidate sum, so the two are not compared.
     limits = (merged[0] == SUM_PT_MAX, merged[1] in (SUM_XY_MAX, SUM_XY_MIN),
               merged[2] in (SUM_XY_MAX, SUM_XY_MIN))
-    if saturated and not any(limits) and not sums & MERGED_PARTIAL:
+    if saturated and not any(limits):
         failures.append(f"slot {slot}: ht_saturated with merged HT sums {merged}")
-    if merged[0] > field(sums, 74, 24):
-        failures.append(f"slot {slot}: merged HT {merged[0]} above the merged candidate sum "
-                        f"{field(sums, 74, 24)}")
+    if saturated and (limits[1] or limits[2]):
+        if not overflow or mag != MAG_MAX:
+            failures.append(f"slot {slot}: MHT magnitude {mag} without overflow beside "
+                            f"saturated merged HT sums {merged}")
+        return count, failures, 1
 
     failures += check_polar("MHT", slot, merged[1], merged[2], mag, angle, overflow, worst)
-    return count, failures
+    return count, failures, 0
 
 
 def vertex_slots(slots, vtx_z0, pv_dz):
@@ -845,10 +908,12 @@ def check_topn(records, topn, resets):
     return counts, failures
 
 
-def check(records):
+def check(records, tables):
     failures = []
     candidates = 0
     counts = {"empty": 0, "sums lost": 0, "jets": 0, "jets lost": 0, "ht jets": 0,
+              "calibrated": 0, "factors": 0, "zero pt": 0, "no calibration": 0,
+              "mht unchecked": 0,
               "reset settings": 0, "reset ht settings": 0, "no pv_dz": 0, "vertex": 0,
               "window skipped": 0, "reset iso settings": 0, "iso entries": 0, "iso ovf": 0,
               "charged em": 0, "neutral em": 0, "whole": 0, "reset tau settings": 0, "taus": 0,
@@ -902,9 +967,23 @@ def check(records):
             settings = settings + HT_SETTINGS_RESET
         seed_pt, cone_dr2, lost = settings[:3]
         counts["jets lost"] += lost
-        jets, jet_failures = check_jets(slot, beats, seed_pt, cone_dr2, lost)
+
+        # Calibration of the event's bank, off where the dump gives none
+        if len(settings) < 19:
+            counts["no calibration"] += 1
+            calibration = (0, JET_CAL_RESET[1], None)
+        elif settings[18] not in tables:
+            failures.append(f"slot {slot}: calibration table {settings[18]} not in the dump")
+            calibration = (0, JET_CAL_RESET[1], None)
+        else:
+            calibration = (settings[16], settings[17], tables[settings[18]])
+        jets, jet_failures = check_jets(slot, beats, seed_pt, cone_dr2, lost, calibration)
         if not lost:
             counts["jets"] += len(jets)
+            if calibration[0]:
+                counts["calibrated"] += len(jets)
+                counts["factors"] += sum(jet["factor"] != JET_CAL_ONE for jet in jets)
+                counts["zero pt"] += sum(jet["pt"] == 0 for jet in jets)
         failures += jet_failures
 
         # Isolation sums from the same candidates, none without jets or lock
@@ -971,8 +1050,9 @@ def check(records):
                                 worst["MET"])
 
         # HT from the jets, and the MHT
-        ht_jets, ht_failures = check_event_sums(slot, beats, jets, settings[3:5], lost,
-                                                worst["MHT"])
+        ht_jets, ht_failures, unchecked = check_event_sums(slot, beats, jets, settings[3:5],
+                                                           lost, worst["MHT"])
+        counts["mht unchecked"] += unchecked
         if not lost:
             counts["ht jets"] += ht_jets
         failures += ht_failures
@@ -993,7 +1073,7 @@ def main():
     parser.add_argument("dump")
     args = parser.parse_args()
     try:
-        records, topn, resets = read_records(args.dump)
+        records, topn, resets, tables = read_records(args.dump)
     except (OSError, ValueError, StopIteration) as error:
         print(f"check_records: cannot read {args.dump}: {error}")
         return 1
@@ -1002,7 +1082,7 @@ def main():
         return 1
     print(f"check_records: checking {len(records)} records and {len(topn)} top-N records of "
           f"{args.dump}")
-    candidates, counts, kinds, modes, failures, worst = check(records)
+    candidates, counts, kinds, modes, failures, worst = check(records, tables)
 
     # Every active slot sends a top-N record, so a dump without one cannot be checked
     topn_counts, topn_failures = check_topn(records, topn, resets)
@@ -1031,6 +1111,12 @@ def main():
         print(f"check_records: {counts['reset tau settings']} records have no tau settings in "
               f"the dump, checked with the reset values " +
               " ".join(str(value) for value in TAU_SETTINGS_RESET))
+    if counts["no calibration"]:
+        print(f"check_records: {counts['no calibration']} records have no calibration settings "
+              f"in the dump, checked with JET_CAL_ENABLE clear")
+    if counts["mht unchecked"]:
+        print(f"check_records: {counts['mht unchecked']} records have a saturated merged HT px "
+              f"or py field, so only their MHT overflow was checked")
     if counts["no pv_dz"]:
         print(f"check_records: {counts['no pv_dz']} records have no PV_DZ in the dump, so the "
               f"vertex window of their {counts['window skipped']} claimed muons was not checked")
@@ -1038,6 +1124,9 @@ def main():
           f"{counts['sums lost']} with sums lost, {counts['jets lost']} with jets lost), "
           f"{candidates} candidates, {counts['vertex']} vertex candidates, {counts['jets']} "
           f"jets, {counts['ht jets']} HT jets, {len(failures)} failures")
+    print(f"check_records: {counts['calibrated']} jets calibrated from {len(tables)} tables, "
+          f"{counts['factors']} of them with a factor other than 1024, {counts['zero pt']} "
+          f"calibrated to pT 0")
     print(f"check_records: {counts['iso entries']} isolation entries checked ({kinds['electron']} "
           f"electron, {kinds['photon']} photon, {kinds['tau']} tau, {counts['iso ovf']} with ovf), "
           f"em on {counts['charged em']} charged and {counts['neutral em']} neutral candidates")
