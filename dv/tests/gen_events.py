@@ -902,6 +902,77 @@ class IsoSeam(IsoSites):
         self.cluster(80, 1650, 4093 + 50, 0)
 
 
+# Jets of jcal_edges: the seed etas at the eta bin edges and limits, the etas of the pT edge
+# jets (eta bins 0, 1, 4, 6, 7, 9, 10 and 13), and the etas of eta bins 2 and 3 of the test's
+# tables, which hold factors 0 and 1
+JCAL_EDGE_ETA = (127, 128, -127, -128, 1919, 1920, 2047, -2047)
+JCAL_PT_ETA = (60, -190, 600, -800, 1000, -1200, 1400, -1700)
+JCAL_ZERO_ETA = 300
+JCAL_ONE_ETA = 400
+JCAL_SHIFTS = (5, 0)
+JCAL_PT_BINS = 32
+
+
+def jcal_edge_pts():
+    """Exact jet pT at both sides of every pT bin edge for JET_CAL_SHIFT 5 and 0, and past the
+    last bin."""
+    values = set()
+    for shift in JCAL_SHIFTS:
+        for pt_bin in range(1, JCAL_PT_BINS):
+            values.update({(pt_bin << shift) - 1, pt_bin << shift})
+        values.update({JCAL_PT_BINS << shift, (JCAL_PT_BINS << shift) + 8})
+    values.discard(0)
+    return sorted(values)
+
+
+class JcalEdges:
+    """Events of jcal_edges, for the tables and shifts of its bank variants.
+
+    Every jet is one to three tracks on the vertex, so its exact pT is the sum of their pT. The
+    eight jets of an event lie 512 phi counts apart, twice the cone radius, so no track joins
+    another jet. The first events hold the pT edges, eight jets each, then come the eta edges,
+    jets that calibrate to pT 0 and tie, and jets at the edge of bin 1 for JET_CAL_SHIFT 15.
+    """
+
+    def __init__(self, rng):
+        self.rng = rng
+        self.words = None
+
+    def track(self, pt, eta, phi):
+        link = 0 if len(self.words[0]) <= len(self.words[1]) else 1
+        self.words[link].append(pack(pt, eta, phi % 4096, int(self.rng.integers(-5, 6)), 0, 7))
+
+    def jet(self, position, eta, pts):
+        phi = 512 * position + 100
+        for member, pt in enumerate(pts):
+            self.track(pt, eta, phi + 40 * member)
+
+    def events(self):
+        plans = []
+        edges = jcal_edge_pts()
+        for first in range(0, len(edges), 8):
+            plans.append([(JCAL_PT_ETA[index], [pt])
+                          for index, pt in enumerate(edges[first:first + 8])])
+        plans.append([(eta, [200 + 90 * index]) for index, eta in enumerate(JCAL_EDGE_ETA)])
+
+        # Factor 0 in eta bin 2 and 1 in eta bin 3: three jets at pT 0 after calibration, one at 1
+        plans.append([(JCAL_ZERO_ETA, [300]), (-JCAL_ZERO_ETA - 20, [200]), (JCAL_ONE_ETA, [150]),
+                      (JCAL_PT_ETA[0], [500]), (JCAL_PT_ETA[2], [90]), (-JCAL_ONE_ETA, [700])])
+
+        # 32767 and 32768 on both sides of the first bin edge of JET_CAL_SHIFT 15
+        plans.append([(JCAL_PT_ETA[0], [SATURATED, SATURATED, 1]),
+                      (JCAL_PT_ETA[1], [SATURATED, SATURATED, 2]),
+                      (JCAL_PT_ETA[2], [SATURATED, SATURATED]), (JCAL_PT_ETA[3], [SATURATED]),
+                      (JCAL_PT_ETA[6], [SATURATED] * 3), (JCAL_PT_ETA[7], [50])])
+        events = []
+        for plan in plans:
+            self.words = [[] for _ in range(5)] + [[pack(0, 0, 0, 0, 0, 7)]]
+            for position, (eta, pts) in enumerate(plan):
+                self.jet(position, eta, pts)
+            events.append(self.words)
+        return events
+
+
 class TopnTies(JetTies):
     """One event of topn_ties, with the track, cluster and muon placement of JetTies.
 
@@ -959,10 +1030,11 @@ MODES = {
     "topn_ties": ("topn_ties", 27, 24, "YmCfgFull"),
     "topn_few": ("topn_few", 28, 32, "YmCfgFull"),
     "taus": ("taus", 29, 64, "YmCfgFull"),
+    "jcal_edges": ("jcal_edges", 30, 0, "YmCfgFull"),
 }
 
 # Case files whose clusters take their em bits from the generator itself
-EXACT_EM = ("iso_edges", "iso_seam", "taus")
+EXACT_EM = ("iso_edges", "iso_seam", "taus", "jcal_edges")
 
 
 def main():
@@ -973,7 +1045,10 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
     for name, (mode, seed, count, config) in MODES.items():
         generator = Generator(seed, link_caps(config))
-        if mode in ("seam", "saturated", "jets_seam", "jets_ties", "ht_edges", "trkmet_pileup",
+        if mode == "jcal_edges":
+            events = JcalEdges(generator.rng).events()
+            count = len(events)
+        elif mode in ("seam", "saturated", "jets_seam", "jets_ties", "ht_edges", "trkmet_pileup",
                     "trkmet_no_vertex", "iso_edges", "iso_seam", "topn_ties", "topn_few",
                     "taus"):
             events = [getattr(generator, mode)(number) for number in range(count)]
