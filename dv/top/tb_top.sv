@@ -72,6 +72,21 @@ module tb_top #(
   // Clear of tau_watchdog in the jet loop of an event, after its tau requests
   localparam int TauLoopClearOffset = 220;
 
+  // Calibration tests: the events of jcal_switch and jcal_apb, the cycles after a switching
+  // read-out and around its release that jcal_switch reads the table in, the seed etas that the
+  // events of jcal_edges are built around, the slots a switch needs before the end of a run, the
+  // slots between the switches of jcal_edges, and the cycles after a read-out from the first jet
+  // sum to the last HT add, between which jcal_watchdog must clear
+  localparam int JcalSwitchEvents = 120;
+  localparam int JcalApbEvents = 270;
+  localparam int JcalReadSpan = 180;
+  localparam int JcalReleaseReach = 8;
+  localparam int JcalEdgeEta[8] = '{127, 128, -127, -128, 1919, 1920, 2047, -2047};
+  localparam int JcalSwitchSlots = 24;
+  localparam int JcalEdgeSpan = 22;
+  localparam int JcalFirstSum = 212;
+  localparam int JcalLastAdd = OffJets - 1;
+
   // Case files of the tau tests, made by dv/top/gen_tau_events.py
   localparam string TauCaseDir = "dv/top/cases";
 
@@ -382,6 +397,19 @@ module tb_top #(
   ym_beat_t tau_records[int][$];
   int tau_clear_slots[$];
   int tau_kept_slots[$];
+
+  // Calibration settings of the bank variants, the calibration switches, the beats of each
+  // checked record of a calibration test, the clears of jcal_watchdog, and the calibration cases
+  // the testbench found in the checked records
+  ym_jcal_setting jcal_of[int];
+  int jcal_variant;
+  int jcal_switch_target[$];
+  int jcal_switch_before[$];
+  int jcal_switch_after[$];
+  bit jcal_switch_late[$];
+  ym_beat_t jcal_records[int][$];
+  int jcal_clear_slots[$];
+  int jcal_seen[string];
 
   // Outcome of each planned stall burst: 0 whole, 1 cut, 2 dropped
   int budget_expect[int];
@@ -699,6 +727,7 @@ module tb_top #(
     bit found = 0;
     bit jets_lost = 0;
     int seed_pt, cone_dr2, ht_pt, ht_eta;
+    ym_jcal_setting calibration;
     if (valid && ready) record_beats.push_back(data);
 
     // Take the record's jet settings before the scoreboard retires it
@@ -711,6 +740,9 @@ module tb_top #(
           jets_lost = model.records[index].jets_lost;
           ht_pt = model.records[index].ht_jet_pt;
           ht_eta = model.records[index].ht_jet_eta;
+          calibration =
+              new(model.records[index].jet_cal_enable, model.records[index].jet_cal_shift);
+          calibration.words = model.records[index].jet_cal_table;
           break;
         end
       end
@@ -722,6 +754,8 @@ module tb_top #(
       iso_records[int'(record_beats[0][31:16])] = record_beats;
     if (tau_test() && found && board.errors == errors_before)
       tau_records[int'(record_beats[0][31:16])] = record_beats;
+    if (jcal_test() && found && board.errors == errors_before)
+      jcal_records[int'(record_beats[0][31:16])] = record_beats;
 
     if (found && board.errors == errors_before) begin
       topn_board.check_main(record_beats);
@@ -734,8 +768,10 @@ module tb_top #(
         if (jets_lost) begin
           jet_cover_now[JetCovTokenLost] = 1;
         end else begin
-          check_record_jets(record_beats, seed_pt, cone_dr2);
+          check_record_jets(record_beats, seed_pt, cone_dr2, calibration);
           check_record_taus(record_beats);
+          if (test_name == "jcal_off" && !record_beats[BeatSums][181])
+            check_uncalibrated(record_beats, seed_pt, cone_dr2, ht_pt, ht_eta, calibration);
         end
         if (prev_seed_pt >= 0 && seed_pt != prev_seed_pt && cone_dr2 != prev_cone_dr2)
           jet_cover_now[JetCovSettingsSwitch] = 1;
@@ -868,6 +904,7 @@ module tb_top #(
   `include "dv/top/tb_top_regs_tests.svh"
   `include "dv/top/tb_top_status_tests.svh"
   `include "dv/top/tb_top_topn_tests.svh"
+  `include "dv/top/tb_top_jcal_tests.svh"
 
   // Test body
   initial begin
@@ -906,6 +943,7 @@ module tb_top #(
     pv_variant = 0;
     iso_variant = 0;
     tau_variant = 0;
+    jcal_variant = 0;
     stall_left = 0;
     record_open = 0;
     edge_on_time = -1;
@@ -946,6 +984,7 @@ module tb_top #(
       draw_tau_settings(0);
       $display("tb_top: first bank takes %s", tau_text(tau_of[0]));
     end
+    if (jcal_writes()) $display("tb_top: first bank takes %s", jcal_settings(0).text());
     cycle_limit = 20000 + CycleLimitPerEvent * num_events;
     if (test_name == "regs_busy_edge") cycle_limit += 2 * (2 * BusyEdgeReach + 1) * 1200;
     if (test_name == "status_stop") cycle_limit += StopRounds * 1500 + StopFirstSlots * SlotCycles;
@@ -1005,6 +1044,8 @@ module tb_top #(
     if (test_name == "iso_watchdog") check_iso_clears();
     if (tau_test()) check_tau_switches();
     if (test_name == "tau_watchdog") check_tau_clears();
+    if (jcal_test()) check_jcal_switches();
+    if (test_name == "jcal_watchdog") check_jcal_clears();
     if (test_name == "iso_edges")
       for (int point = CovIsoElectron; point <= CovIsoInnerPastCone; point++)
       if (point != CovIsoSeam) check_iso_case(ym_cover_e'(point));
@@ -1053,6 +1094,8 @@ module tb_top #(
     if (test_name == "tau_random")
       check_model_tau_cases('{CovTauOneProng, CovTauThreeProngs, CovTauIsolated, CovTauNotIsolated,
                             CovTauBoth});
+    if (test_name == "jcal_edges") check_jcal_edges();
+    if (jcal_writes()) report_jcal();
     board.final_checks();
     topn_board.final_checks();
     if (test_name == "throughput" && topn_board.records_seen != num_events)

@@ -29,13 +29,37 @@
     return deta * deta + dphi * dphi;
   endfunction
 
-  // Cluster the record's candidate slots, note the jet cases, and compare with its jet beats
-  function automatic void check_record_jets(ym_beat_t beats[$], int seed_pt, int cone_dr2);
+  // Cluster the record's candidate slots, calibrate the jets, note the jet cases, and compare with
+  // its jet beats
+  function automatic void check_record_jets(ym_beat_t beats[$], int seed_pt, int cone_dr2,
+                                            ym_jcal_setting calibration);
+    bit [JetW-1:0] expected[NumJets];
+    bit [15:0] slot16 = beats[BeatHeader][31:16];
+    form_record_jets(beats, seed_pt, cone_dr2, calibration, 1, expected);
+    for (int index = 0; index < NumJets; index++) begin
+      bit [JetW-1:0] seen = beats[BeatJets+index/JetsPerBeat][JetW*(index%JetsPerBeat)+:JetW];
+      if (seen != expected[index])
+        board.error($sformatf(
+                    "slot %0d jet %0d is %h, the seeded-cone jets of its candidates give %h with %s",
+                    slot16,
+                    index,
+                    seen,
+                    expected[index],
+                    calibration.text()
+                    ));
+    end
+  endfunction
+
+  // Jet entries of a record formed again from its candidate slots with the given calibration,
+  // noting the jet cases when asked
+  function automatic void form_record_jets(ym_beat_t beats[$], int seed_pt, int cone_dr2,
+                                           ym_jcal_setting calibration, bit note,
+                                           ref bit [JetW-1:0] expected[NumJets]);
     int pt[NumCandSlots], eta[NumCandSlots], phi[NumCandSlots], kind[NumCandSlots];
     bit sat[NumCandSlots], claimed[NumCandSlots];
-    int jet_pt[$], jet_seed[$], jet_members[$], order[$];
+    int jet_pt[$], jet_seed[$], jet_members[$], jet_factor[$], jet_cal[$], order[$];
     bit jet_sat[$];
-    bit [15:0] slot16 = beats[BeatHeader][31:16];
+    jet_cover_t cases = '0;
 
     // Slot fields
     for (int slot = 0; slot < NumCandSlots; slot++) begin
@@ -64,16 +88,16 @@
         end
       end
       if (seed < 0) break;
-      if (tied >= 0) jet_cover_now[JetCovSeedTie] = 1;
-      if (tied >= 0 && seed % 2 == 0 && tied % 2 == 1) jet_cover_now[JetCovSeedTieChargedFirst] = 1;
-      if (tied >= 0 && seed % 2 == 1 && tied % 2 == 0) jet_cover_now[JetCovSeedTieUpperFirst] = 1;
-      if (pt[seed] == seed_pt) jet_cover_now[JetCovSeedThreshold] = 1;
+      if (tied >= 0) cases[JetCovSeedTie] = 1;
+      if (tied >= 0 && seed % 2 == 0 && tied % 2 == 1) cases[JetCovSeedTieChargedFirst] = 1;
+      if (tied >= 0 && seed % 2 == 1 && tied % 2 == 0) cases[JetCovSeedTieUpperFirst] = 1;
+      if (pt[seed] == seed_pt) cases[JetCovSeedThreshold] = 1;
       claimed[seed] = 1;
       total = pt[seed];
       members = 1;
       any_sat = sat[seed];
-      if (kind[seed] == CandNeutral) jet_cover_now[JetCovNeutralMember] = 1;
-      if (kind[seed] == CandMuon) jet_cover_now[JetCovMuonMember] = 1;
+      if (kind[seed] == CandNeutral) cases[JetCovNeutralMember] = 1;
+      if (kind[seed] == CandMuon) cases[JetCovMuonMember] = 1;
 
       // Members inside the cone
       for (int slot = 0; slot < NumCandSlots; slot++) begin
@@ -82,71 +106,74 @@
         if (claimed[slot]) continue;
         distance = jet_distance(eta[seed], phi[seed], eta[slot], phi[slot], wrapped, clamped);
         if (pt[slot] == 0) begin
-          if (distance < cone_dr2 && kind[slot] != CandEmpty) jet_cover_now[JetCovZeroPtInCone] = 1;
+          if (distance < cone_dr2 && kind[slot] != CandEmpty) cases[JetCovZeroPtInCone] = 1;
           continue;
         end
-        if (distance == cone_dr2 - 1) jet_cover_now[JetCovConeInside] = 1;
-        if (distance == cone_dr2) jet_cover_now[JetCovConeOutside] = 1;
-        if (clamped && cone_dr2 == int'(JetConeMax)) jet_cover_now[JetCovConeClamp] = 1;
+        if (distance == cone_dr2 - 1) cases[JetCovConeInside] = 1;
+        if (distance == cone_dr2) cases[JetCovConeOutside] = 1;
+        if (clamped && cone_dr2 == int'(JetConeMax)) cases[JetCovConeClamp] = 1;
         if (distance >= cone_dr2) continue;
         claimed[slot] = 1;
         total += pt[slot];
         members++;
         any_sat |= sat[slot];
-        if (wrapped) jet_cover_now[JetCovSeam] = 1;
-        if (kind[slot] == CandNeutral) jet_cover_now[JetCovNeutralMember] = 1;
-        if (kind[slot] == CandMuon) jet_cover_now[JetCovMuonMember] = 1;
+        if (wrapped) cases[JetCovSeam] = 1;
+        if (kind[slot] == CandNeutral) cases[JetCovNeutralMember] = 1;
+        if (kind[slot] == CandMuon) cases[JetCovMuonMember] = 1;
       end
-      if (total > 65535) jet_cover_now[JetCovPtOverflow] = 1;
-      if (any_sat) jet_cover_now[JetCovSatMember] = 1;
+      if (any_sat) cases[JetCovSatMember] = 1;
       jet_pt.push_back(total);
       jet_seed.push_back(seed);
       jet_members.push_back(members);
       jet_sat.push_back(any_sat);
     end
     if (jet_pt.size() == NumJets) begin
-      jet_cover_now[JetCovEight] = 1;
+      cases[JetCovEight] = 1;
       for (int slot = 0; slot < NumCandSlots; slot++)
-      if (!claimed[slot] && pt[slot] >= seed_pt) jet_cover_now[JetCovMoreSeeds] = 1;
+      if (!claimed[slot] && pt[slot] >= seed_pt) cases[JetCovMoreSeeds] = 1;
     end
 
-    // Record order: descending exact pT, ties to the jet formed first
+    // Calibrate: the factor of the seed's eta bin and the pT bin, and the product rounded at 10
+    // fraction bits
     foreach (jet_pt[index]) begin
+      int factor = calibration.factor(eta[jet_seed[index]], jet_pt[index]);
+      int calibrated = int'((longint'(jet_pt[index]) * factor + 512) >>> 10);
+      jet_factor.push_back(factor);
+      jet_cal.push_back(calibrated);
+      if (calibrated > 65535) cases[JetCovPtOverflow] = 1;
+      if (note) note_jcal_jet(calibration, jet_pt[index], eta[jet_seed[index]], factor, calibrated);
+    end
+    if (note) note_jcal_event(calibration, jet_cal);
+
+    // Record order: descending calibrated pT, ties to the jet formed first
+    foreach (jet_cal[index]) begin
       int position = order.size();
       for (int other = 0; other < order.size(); other++) begin
-        if (jet_pt[index] > jet_pt[order[other]]) begin
+        if (jet_cal[index] > jet_cal[order[other]]) begin
           position = other;
           break;
         end
       end
-      if (position < order.size()) jet_cover_now[JetCovSortReordered] = 1;
-      foreach (order[other])
-      if (jet_pt[order[other]] == jet_pt[index]) jet_cover_now[JetCovPtTie] = 1;
+      if (position < order.size()) cases[JetCovSortReordered] = 1;
+      foreach (order[other]) if (jet_cal[order[other]] == jet_cal[index]) cases[JetCovPtTie] = 1;
       order.insert(position, index);
     end
 
-    // Jet beats
+    // Jet entries, zero past the last jet
     for (int index = 0; index < NumJets; index++) begin
-      bit [JetW-1:0] seen = beats[BeatJets+index/JetsPerBeat][JetW*(index%JetsPerBeat)+:JetW];
-      bit [JetW-1:0] expected = '0;
+      expected[index] = '0;
       if (index < order.size()) begin
         int jet = order[index];
-        expected[15:0] = jet_pt[jet] > 65535 ? 16'hFFFF : 16'(jet_pt[jet]);
-        expected[27:16] = 12'(eta[jet_seed[jet]]);
-        expected[39:28] = 12'(phi[jet_seed[jet]]);
-        expected[46:40] = 7'(jet_members[jet]);
-        expected[47] = jet_sat[jet];
-        expected[48] = jet_pt[jet] > 65535;
+        expected[index][15:0] = jet_cal[jet] > 65535 ? 16'hFFFF : 16'(jet_cal[jet]);
+        expected[index][27:16] = 12'(eta[jet_seed[jet]]);
+        expected[index][39:28] = 12'(phi[jet_seed[jet]]);
+        expected[index][46:40] = 7'(jet_members[jet]);
+        expected[index][47] = jet_sat[jet];
+        expected[index][48] = jet_cal[jet] > 65535;
+        expected[index][60:49] = 12'(jet_factor[jet]);
       end
-      if (seen != expected)
-        board.error($sformatf(
-                    "slot %0d jet %0d is %h, the seeded-cone jets of its candidates give %h",
-                    slot16,
-                    index,
-                    seen,
-                    expected
-                    ));
     end
+    if (note) jet_cover_now |= cases;
   endfunction
 
   // HT of the jets in two jet beats, or -1 where a clamped jet pT hides it

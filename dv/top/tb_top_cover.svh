@@ -329,3 +329,29 @@
   cover property (@(posedge clk) tau_cover_hit[TauCovSettingsHeld]);
   c_tau_jets_lost :
   cover property (@(posedge clk) tau_cover_hit[TauCovJetsLost]);
+
+  // Jet energy calibration, from the model
+  c_jcal_factor_zero :
+  cover property (@(posedge clk) cover_hit[CovJcalFactorZero]);
+  c_jcal_factor_one :
+  cover property (@(posedge clk) cover_hit[CovJcalFactorOne]);
+  c_jcal_factor_unity :
+  cover property (@(posedge clk) cover_hit[CovJcalFactorUnity]);
+  c_jcal_factor_max :
+  cover property (@(posedge clk) cover_hit[CovJcalFactorMax]);
+  c_jcal_pt_bin_edge :
+  cover property (@(posedge clk) cover_hit[CovJcalPtBinEdge]);
+  c_jcal_pt_bin_clamp :
+  cover property (@(posedge clk) cover_hit[CovJcalPtBinClamp]);
+  c_jcal_eta_bin_edge :
+  cover property (@(posedge clk) cover_hit[CovJcalEtaBinEdge]);
+  c_jcal_eta_bin_last :
+  cover property (@(posedge clk) cover_hit[CovJcalEtaBinLast]);
+  c_jcal_zero_pt_jet :
+  cover property (@(posedge clk) cover_hit[CovJcalZeroPtJet]);
+  c_jcal_zero_pt_tie :
+  cover property (@(posedge clk) cover_hit[CovJcalZeroPtTie]);
+  c_jcal_sort_reordered :
+  cover property (@(posedge clk) cover_hit[CovJcalSortReordered]);
+  c_jcal_ht_past_field :
+  cover property (@(posedge clk) cover_hit[CovJcalHtPastField]);

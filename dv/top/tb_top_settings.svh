@@ -120,6 +120,19 @@
         num_events = 60;
         latency = TopnLateClearLatency;
       end
+      "jcal_random": num_events = 120;
+      "jcal_edges": begin
+        num_events = 100;
+        phi_step   = 0;
+      end
+      "jcal_switch": num_events = JcalSwitchEvents;
+      "jcal_apb": num_events = JcalApbEvents;
+      "jcal_watchdog": num_events = 60;
+      "jcal_off": begin
+        num_events = 120;
+        chain_pos  = 0;
+      end
+      "jcal": num_events = 60;
       default: begin
         $display("FAIL tb_top %s: unknown test", test_name);
         $fatal(1, "tb_top: unknown test %s", test_name);
@@ -171,6 +184,8 @@
       "tau_seam": return {TauCaseDir, "/tau_seam.txt"};
       "tau_switch": return {TauCaseDir, "/tau_switch.txt"};
       "tau_pileup": return {case_dir, prefix, "taus.txt"};
+      "jcal_edges": return {case_dir, prefix, "jcal_edges.txt"};
+      "jcal_off": return {case_dir, prefix, "jets.txt"};
       default: return {case_dir, prefix, "random.txt"};
     endcase
   endfunction

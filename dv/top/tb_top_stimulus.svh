@@ -88,6 +88,8 @@
     if (test_name == "jets_ties") begin
       seed_pt  = 50;
       cone_dr2 = 10001;
+    end else if (test_name == "jcal_edges") begin
+      seed_pt = 1;
     end else if (test_name != "jets_seam" && test_name != "jets_saturated" && !ht_test()) begin
       case (variant)
         0: ;
@@ -193,11 +195,14 @@
     cut_mu = {1'b0, 11'd1700, 1'b0, 3'd1, 2'b0, 14'd8};
 
     // Open the |eta| cuts to 2047 for the seeds at the eta limits
-    if (test_name == "iso_seam") begin
+    if (test_name == "iso_seam" || test_name == "jcal_edges") begin
       cut_trk[30:20] = 11'd2047;
       cut_clu[30:20] = 11'd2047;
       cut_mu[30:20]  = 11'd2047;
     end
+
+    // Take tracks down to pT 1, for the jets at the bin edges of JET_CAL_SHIFT 0
+    if (test_name == "jcal_edges") cut_trk[13:0] = 14'd1;
     apb_write(AddrTrkCut, cut_trk);
     apb_write(AddrCluCut, cut_clu);
     apb_write(AddrMuCut, cut_mu);
@@ -220,6 +225,7 @@
     apb_write(AddrHtJetEta, ht_eta);
     write_iso(iso_settings(variant));
     if (tau_test()) write_tau(tau_settings(variant));
+    if (jcal_writes()) write_jcal(jcal_settings(variant));
     for (int index = 0; index < 256; index++)
       apb_write(12'(AddrWtable + 4 * index), weight_word(index, variant));
   endtask
@@ -446,9 +452,9 @@
     value.sums.px = SumXyW'(int'($urandom_range(60000, 0)) - 30000);
     value.sums.py = SumXyW'(int'($urandom_range(60000, 0)) - 30000);
     value.sums.sum = SumPtW'($urandom_range(200000, 0));
-    value.ht.px = SumXyW'(int'($urandom_range(40000, 0)) - 20000);
-    value.ht.py = SumXyW'(int'($urandom_range(40000, 0)) - 20000);
-    value.ht.sum = SumPtW'($urandom_range(value.sums.sum, 0));
+    value.ht.px = HtSumXyW'(int'($urandom_range(40000, 0)) - 20000);
+    value.ht.py = HtSumXyW'(int'($urandom_range(40000, 0)) - 20000);
+    value.ht.sum = HtSumPtW'($urandom_range(value.sums.sum, 0));
     value.trk.px = SumXyW'(int'($urandom_range(40000, 0)) - 20000);
     value.trk.py = SumXyW'(int'($urandom_range(40000, 0)) - 20000);
     value.trk.sum = SumPtW'($urandom_range(value.sums.sum, 0));
@@ -460,24 +466,22 @@
       $display("tb_top: slot %0d partial mode %0d, window %0d to %0d", slot, mode, complete, close);
     end
 
-    // Push a few merged sums of either set past their range. HT jets are candidates, so the HT
-    // sum of a partial never passes its candidate sum.
+    // Push a few merged sums past the range of the record's fields. Calibrated HT sums can pass
+    // the candidate sums, and the wider HT sums of the cascade hold them exactly. The HT values
+    // stay within 2^25, so no merge wraps the 26-bit and 27-bit sums.
     if ($urandom_range(19, 0) == 0) value.sums.px = SumXyW'(25'h0FF_FFF0);
     if ($urandom_range(19, 0) == 0) value.sums.py = SumXyW'(25'h100_0010);
     if ($urandom_range(19, 0) == 0) value.sums.sum = SumPtW'(24'hFF_FFF0);
-    if ($urandom_range(19, 0) == 0) value.ht.px = SumXyW'(25'h100_0004);
-    if ($urandom_range(19, 0) == 0) value.ht.py = SumXyW'(25'h0FF_FFFC);
+    if ($urandom_range(19, 0) == 0) value.ht.px = HtSumXyW'(-(1 << 24) + 4);
+    if ($urandom_range(19, 0) == 0) value.ht.py = HtSumXyW'((1 << 24) - 4);
     if ($urandom_range(19, 0) == 0) begin
       value.sums.sum = SumPtW'(24'hFF_FFF8);
-      value.ht.sum   = SumPtW'(24'hFF_FFF8);
+      value.ht.sum   = HtSumPtW'((1 << 24) - 8);
     end
-
-    // An upstream HT sum that saturated stays at its limit
     if ($urandom_range(19, 0) == 0) begin
-      value.sums.sum = '1;
-      value.ht.sum = '1;
-      value.saturated = 1;
-      value.ht_saturated = 1;
+      value.ht.sum = HtSumPtW'($urandom_range(1 << 25, 1 << 24));
+      value.ht.px  = HtSumXyW'(int'($urandom_range(1 << 25, 0)) - (1 << 24));
+      value.ht.py  = HtSumXyW'(int'($urandom_range(1 << 25, 0)) - (1 << 24));
     end
 
     // Track sums near full scale, so the track MET saturates, and a track sum that saturated up
@@ -563,8 +567,10 @@
 
   // Settings changes and stalls tied to slots
   task automatic slot_actions(int slot);
-    // Leave IRQ_STATUS to bank_switch_drop, whose own reads expect the bits of each switch
-    if (slot % 16 == 8 && test_name != "bank_switch_drop") begin
+    // Leave IRQ_STATUS to bank_switch_drop, whose own reads expect the bits of each switch, and
+    // the APB port to the reads that jcal_switch and jcal_apb place in given cycles
+    if (slot % 16 == 8 && test_name != "bank_switch_drop" && test_name != "jcal_switch" &&
+        test_name != "jcal_apb") begin
       wait_cycle(slot_start(slot) + 40);
       service_irq();
     end
@@ -657,6 +663,13 @@
         if (slot == 50) switch_tau_bank(4, 1);
       end
       "tau_watchdog": if (slot == 2) tau_watchdog_sequence();
+      "jcal_random", "jcal_off", "jcal", "jcal_edges": if (slot == 2) jcal_switch_runs();
+      "jcal_switch": if (slot == 2) jcal_switch_sequence();
+      "jcal_apb": if (slot == 2) jcal_apb_sequence();
+      "jcal_watchdog": begin
+        if (slot == 2) jcal_watchdog_sequence();
+        if (slot == 36) switch_jcal_bank(1, 0);
+      end
       "topn_backpressure": begin
         if (slot == 2) topn_backpressure_plan();
         if (slot == num_events - 1) topn_busy_probe();

@@ -19,7 +19,8 @@ TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mi
   ht_mht_switch backpressure_budget bank_switch_drop trkmet_random trkmet_pileup \
   trkmet_pv_switch trkmet_no_vertex iso_random iso_edges iso_seam iso_switch iso_watchdog \
   topn_random topn_ties topn_few topn_saturated topn_backpressure topn_watchdog topn_watchdog_late \
-  stall_check_late tau_random tau_edges tau_seam tau_switch tau_watchdog tau_pileup
+  stall_check_late tau_random tau_edges tau_seam tau_switch tau_watchdog tau_pileup \
+  jcal_random jcal_edges jcal_switch jcal_apb jcal_watchdog jcal_off
 
 # Fixed seed per test
 TOP_SEED_clean_full := 101
@@ -84,6 +85,12 @@ TOP_SEED_tau_seam := 203
 TOP_SEED_tau_switch := 204
 TOP_SEED_tau_watchdog := 205
 TOP_SEED_tau_pileup := 206
+TOP_SEED_jcal_random := 211
+TOP_SEED_jcal_edges := 212
+TOP_SEED_jcal_switch := 213
+TOP_SEED_jcal_apb := 214
+TOP_SEED_jcal_watchdog := 215
+TOP_SEED_jcal_off := 216
 
 .PHONY: top-build throughput $(addprefix top-,$(TOP_TESTS))
 
@@ -113,7 +120,7 @@ TOP_REDUCED_OBJ := $(TOP_REDUCED_BUILD)/obj
 TOP_REDUCED_BIN := $(TOP_REDUCED_OBJ)/Vtb_top_reduced
 TOP_REDUCED_DV_FILES := $(TOP_DV_FILES) dv/top/tb_top_reduced.sv
 TOP_REDUCED_TESTS := clean_random clean_full latency_min latency_max fault_crc fault_short \
-  fault_overcap backpressure_cut topn_backpressure topn_watchdog tau_seam
+  fault_overcap backpressure_cut topn_backpressure topn_watchdog tau_seam jcal
 
 TOP_SEED_reduced_clean_random := 131
 TOP_SEED_reduced_clean_full := 132
@@ -126,6 +133,7 @@ TOP_SEED_reduced_fault_short := 138
 TOP_SEED_reduced_topn_backpressure := 139
 TOP_SEED_reduced_topn_watchdog := 140
 TOP_SEED_reduced_tau_seam := 141
+TOP_SEED_reduced_jcal := 142
 
 $(TOP_REDUCED_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_REDUCED_DV_FILES) \
   $(TOP_DV_INCLUDES) $(BENCH_BUILD)

@@ -208,6 +208,55 @@ package ym_env_pkg;
     endfunction
   endclass
 
+  typedef bit [31:0] ym_jtab_t[JetCalWords];
+
+  // Calibration tables written to the dump, numbered across the scoreboards of a chain
+  int jcal_tables = 0;
+
+  // Calibration settings of one bank, as a test writes them
+  class ym_jcal_setting;
+    bit        enable;
+    int        shift;
+    bit [31:0] words  [JetCalWords];
+
+    function new(bit enable_value = 0, int shift_value = JetCalShiftDefault);
+      enable = enable_value;
+      shift  = shift_value;
+      foreach (words[index]) words[index] = '0;
+    endfunction
+
+    function bit [31:0] ctrl();
+      return (32'(shift) << JetCalShiftLsb) | 32'(enable);
+    endfunction
+
+    // Set the factor of one eta and pT bin
+    function void set_factor(int eta_bin, int pt_bin, int factor);
+      int index = int'(JetCalPtBins) / 2 * eta_bin + pt_bin / 2;
+      int lsb = pt_bin % 2 ? JetCalOddLsb : 0;
+      words[index][lsb+:JetCalFactorW] = JetCalFactorW'(factor);
+    endfunction
+
+    function int table_factor(int eta_bin, int pt_bin);
+      int lsb = pt_bin % 2 ? JetCalOddLsb : 0;
+      bit [31:0] word = words[int'(JetCalPtBins)/2*eta_bin+pt_bin/2];
+      return int'(word[lsb+:JetCalFactorW]);
+    endfunction
+
+    // Factor of a jet from its seed eta and exact pT, 1024 when off
+    function int factor(int eta, int pt);
+      int eta_bin = (eta < 0 ? -eta : eta) >> JetCalEtaShift;
+      int pt_bin = pt >> shift;
+      if (!enable) return int'(JetCalOne);
+      if (eta_bin > int'(JetCalEtaBins) - 1) eta_bin = int'(JetCalEtaBins) - 1;
+      if (pt_bin > int'(JetCalPtBins) - 1) pt_bin = int'(JetCalPtBins) - 1;
+      return table_factor(eta_bin, pt_bin);
+    endfunction
+
+    function string text();
+      return $sformatf("JET_CAL_ENABLE %0d JET_CAL_SHIFT %0d", enable, shift);
+    endfunction
+  endclass
+
   // Upstream neighbour partials
   class ym_cascade_src;
     ym_casc_out_t queue   [$];
@@ -281,6 +330,10 @@ package ym_env_pkg;
     int       irq_checked;
     int       clears_recovered;
 
+    // Calibration table last written to the dump, and its number
+    ym_jtab_t jcal_words;
+    int       jcal_dumped;
+
     function new(ym_model handle);
       model = handle;
       errors = 0;
@@ -295,6 +348,7 @@ package ym_env_pkg;
       dump_fd = 0;
       progress_every = 100;
       irq_checked = 0;
+      jcal_dumped = -1;
       restart();
     endfunction
 
@@ -516,12 +570,15 @@ package ym_env_pkg;
       if (beats_sent > BeatTau)
         for (int tau = 0; tau < NumTaus; tau++) if (beats[BeatTau][TauW*tau+:TauW] != 0) tau_seen++;
       if (dump_fd != 0) begin
-        $fwrite(dump_fd, "J %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
+        dump_jcal_table(expected.jet_cal_table);
+        $fwrite(dump_fd,
+                "J %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d\n",
                 expected.jet_seed_pt, expected.jet_cone_dr2, expected.jets_lost,
                 expected.ht_jet_pt, expected.ht_jet_eta, expected.pv_dz, expected.iso.e_pt,
                 expected.iso.g_pt, expected.iso.tau_pt, expected.iso.eg_cone,
                 expected.iso.eg_inner, expected.iso.tau_cone, expected.iso.tau_inner,
-                expected.tau.signal_dr2, expected.tau.pi0_pt, expected.tau.iso_rel);
+                expected.tau.signal_dr2, expected.tau.pi0_pt, expected.tau.iso_rel,
+                expected.jet_cal_enable, expected.jet_cal_shift, jcal_dumped);
         $fwrite(dump_fd, "R %0d %0d\n", slot16, beats.size());
         foreach (beats[index]) $fwrite(dump_fd, "%h\n", beats[index]);
       end
@@ -546,6 +603,18 @@ package ym_env_pkg;
       have_prev = 1;
       last_done = model.cycle;
       next_record();
+    endfunction
+
+    // Write a table line when the record's table differs from the last one written
+    function void dump_jcal_table(bit [31:0] words[JetCalWords]);
+      bit same = jcal_dumped >= 0;
+      foreach (words[index]) if (words[index] != jcal_words[index]) same = 0;
+      if (same) return;
+      jcal_words  = words;
+      jcal_dumped = jcal_tables++;
+      $fwrite(dump_fd, "K %0d", jcal_dumped);
+      foreach (words[index]) $fwrite(dump_fd, " %07h", words[index]);
+      $fwrite(dump_fd, "\n");
     endfunction
 
     function void next_record();
