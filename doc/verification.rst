@@ -467,7 +467,8 @@ unit of the block.
    * - ``ym_model_math.svh``
      - CRC, rotation, magnitude and angle, pile-up terms, candidate packing
    * - ``ym_model_jets.svh``
-     - Seeded-cone jets, HT sums, sum merges and the top-N entry of a slot
+     - Seeded-cone jets, their calibration and sort, HT sums, sum merges and
+       the top-N entry of a slot
    * - ``ym_model_bank.svh``
      - Settings banks and received frames
    * - ``ym_model_record.svh``
@@ -492,7 +493,7 @@ unit of the block.
      - Top-N records and their clears
 
 The isolation sums stay in their own package, ``ym_model_iso_pkg.sv``.
- It steps once per clock edge with the sampled inputs and models
+It steps once per clock edge with the sampled inputs and models
 the timer, the six receivers, the aligner with its lock and accounting, the
 register file with both banks, and the cascade windows. At each read-out it
 computes the event in one call (decode, cuts, collections, linking, weights,
@@ -501,7 +502,12 @@ files the expected record. The record takes
 its merged sums and MET when the event's cascade window settles, and its
 send-time fields when the port sends it. The jets are formed from the record's
 own candidate beats with the settings of the event's bank, by
-``cluster_jets``, which the tests can also call. The isolation beat is formed
+``cluster_jets``, which the tests can also call. ``calibrate_jets`` then
+scales them with the factors of the calibration table that the event's bank
+held at its read-out, and ``sort_jets`` orders them by calibrated pT. The
+table and ``JET_CAL_CTRL`` of an event are kept with its record. The model
+adds the HT sums of the cascade at their full 26 and 27 bits and saturates
+only the merged HT fields of the record. The isolation beat is formed
 in the same way by ``iso_beat`` in ``dv/tlm/ym_model_iso_pkg.sv``, which the
 isolation switch checks call with the testbench's own settings. ``jets_of_slot`` returns the
 expected jets of a recent slot, and the scoreboard's ``check_jets`` compares
@@ -559,7 +565,8 @@ every test.
 * Every beat, including the trailer's CRC, equals the model's record.
 * In each whole, locked record that passed, the jet beats equal the jets that
   the testbench forms again from the record's own candidate slots with the
-  event's settings, and the jet cover points are set on the way. In the
+  event's settings and calibrates with the event's table and
+  ``JET_CAL_CTRL``, and the jet cover points are set on the way. In the
   cycle of each jet token that the model expects, the jet unit's output,
   isolation entries and taus included, equals the model's jets.
 * In each whole, locked record that passed and whose jets reached the packer,
@@ -595,15 +602,20 @@ every test.
 
 ``dv/tests/check_records.py`` then reads the dump and checks, without the
 model, the CRC of each record against zlib over the beats before the trailer,
-the record length of at most 57 beats, the version 0x16, the trailer's count
+the record length of at most 57 beats, the version 0x17, the trailer's count
 (56 for a whole record) and truncated flag, each candidate's px and py within
 2 LSB of pT cos(phi) and pT sin(phi), and the MET, MHT and track MET within
 2 LSB of atan2 and within 1.27% + 1 of the hypot. It also forms the jets of
-every whole, locked record again with NumPy from that record's candidate beats
-and compares every field of the eight jet entries with the jet beats. From
-those jets it forms the HT sums for the event's HT settings and compares them
-with the local HT of the event-sums beat, and, where no partial was merged,
-with the merged HT sums. In the same record it finds the vertex candidates
+every whole, locked record again with NumPy from that record's candidate beats,
+calibrates them with the factors of the event's table and ``JET_CAL_SHIFT``
+(1024 when ``JET_CAL_ENABLE`` is clear), orders them by calibrated pT, and
+compares every field of the eight jet entries with the jet beats, the factor
+field included. From those jets it forms the HT sums for the event's HT
+settings and compares them with the local HT of the event-sums beat, and,
+where no partial was merged, with the merged HT sums. ``ht_saturated`` must
+come with a merged HT field at its limit. Where a merged HT px or py field
+saturated, the MHT was formed from the full sums that the record does not
+show, so only its overflow is checked. In the same record it finds the vertex candidates
 again: the charged candidates with weight 128 and the claimed muons whose z0
 lies within ``PV_DZ`` of the header's ``vtx_z0``. Every candidate's ``vertex``
 bit must match, every charged candidate's weight must follow the same window,
@@ -632,16 +644,23 @@ Ahead of each record the scoreboard writes a line with the event's settings:
 
 .. code-block:: text
 
-   J <jet_seed_pt> <jet_cone_dr2> <jets_lost> <ht_jet_pt> <ht_jet_eta> <pv_dz> <iso_e_pt> <iso_g_pt> <iso_tau_pt> <iso_eg_cone_dr2> <iso_eg_inner_dr2> <iso_tau_cone_dr2> <iso_tau_inner_dr2> <tau_signal_dr2> <tau_pi0_pt> <tau_iso_rel>
+   J <jet_seed_pt> <jet_cone_dr2> <jets_lost> <ht_jet_pt> <ht_jet_eta> <pv_dz> <iso_e_pt> <iso_g_pt> <iso_tau_pt> <iso_eg_cone_dr2> <iso_eg_inner_dr2> <iso_tau_cone_dr2> <iso_tau_inner_dr2> <tau_signal_dr2> <tau_pi0_pt> <tau_iso_rel> <jet_cal_enable> <jet_cal_shift> <table>
 
 ``jets_lost`` is 1 for a record whose jet token
-was removed, whose jet, isolation and tau beats must then be zero. A record without
-that line, or with a shorter line that ends after ``jets_lost``,
-``ht_jet_eta``, ``pv_dz`` or ``iso_tau_inner_dr2``, is checked with the reset values of the settings
-it lacks. A record without ``pv_dz`` takes the ``vertex`` bits of its claimed
-muons as sent and skips their window test. The script prints how many records
-it checked in each of these ways, and it ends with the worst angle and
-magnitude errors of the MET, MHT and track MET.
+was removed, whose jet, isolation and tau beats must then be zero. ``table``
+is the number of the event's calibration table, which the scoreboard writes
+once, before the first record that uses it, as a line ``K <table>`` followed by
+the 256 words of ``JET_CAL`` in hexadecimal, as a read returns them. The
+numbers run across the scoreboards of the chain bench, which share one dump. A
+record without that line, or with a shorter line that ends after
+``jets_lost``, ``ht_jet_eta``, ``pv_dz``, ``iso_tau_inner_dr2`` or
+``tau_iso_rel``, is checked with the reset values of the settings it lacks,
+which leave calibration off. A record without ``pv_dz`` takes the ``vertex``
+bits of its claimed muons as sent and skips their window test. The script
+prints how many records it checked in each of these ways, how many jets it
+calibrated and how many of them took a factor other than 1024 or came to pT 0,
+and it ends with the worst angle and magnitude errors of the MET, MHT and
+track MET.
 
 Each top-N record is written to the dump as a line ``T <slot> <beats>``,
 followed by its 64-bit beats in hexadecimal with the trailer last. The chain
@@ -726,7 +745,8 @@ file. Both banks then hold the reset jet settings (``JET_SEED_PT`` 20 and
 ``JET_CONE_DR2`` 65536), except the second bank of the commit and watchdog
 switch tests, which holds 40 and 40000, and the reset isolation settings,
 except in the isolation tests, and the reset tau settings, except in the tau
-tests. A run of 1000 slots or more stalls at random on at most 8% of cycles
+tests. Calibration is off in both banks and their tables are not written,
+except in the calibration tests and ``throughput``. A run of 1000 slots or more stalls at random on at most 8% of cycles
 (DR-28), because at 57 beats a 10% rate reaches the 67-cycle burst budget in
 runs of thousands of slots. Every test checks the top-N stream beside the
 records and ends by printing the number of isolation entries, taus (nonzero
@@ -816,9 +836,11 @@ the range of the top-N latency on an idle bus.
        stall from 10 cycles after the release of slot 43
      - Cut and dropped records, ``RECORD_CUTS``, ``RECORD_DROPS``
    * - ``throughput``
-     - 10000 events of the ``full`` case file with 5% stalls
-     - Sustained full rate over a long run, with all 10000 top-N records
-       checked and counted, and the number of taus checked reported
+     - 10000 events of the ``full`` case file with 5% stalls, calibration on
+       in both banks with one random table and ``JET_CAL_SHIFT`` 5
+     - Sustained full rate over a long run with calibrated jets, with all
+       10000 top-N records checked and counted, and the number of taus and
+       calibrated jets checked reported
    * - ``watchdog_lost_token``
      - 88 events, a token removed at each checked step in turn (aligner,
        decode, store, linker, weights, rotation, jets, sum tree, MET,
@@ -927,9 +949,11 @@ the range of the top-N latency on an idle bus.
    * - ``ht_mht_random``
      - 120 events of the ``jets`` case file, the HT settings drawn at random
        and switched every 12 slots, every third switch committed after the
-       named read-out, upstream partials with HT sums near full scale
-     - HT and MHT of every record, HT saturation from upstream, the MHT
-       magnitude saturated
+       named read-out, upstream partials with HT sums near and past the range
+       of the record's fields
+     - HT and MHT of every record, merged HT fields saturated at the record
+       while the HT sums on ``cascade_o`` stay exact, the MHT magnitude
+       saturated
    * - ``ht_mht_edges``
      - 60 events of the ``ht_edges`` case file, built around one jet pT and
        one seed \|eta\|, with the HT settings switched every 15 slots between
@@ -1137,6 +1161,82 @@ the range of the top-N latency on an idle bus.
      - Every tau against the model and against the bench's own taus of the
        record's candidates, with neutral hadrons, muon slots and tracks off
        the vertex beside the seeds never counted
+   * - ``jcal_random``
+     - 120 events. Calibration on, with a random table in each bank (a third
+       of the factors near 1024, most of the others anywhere from 0 to 4095,
+       and 0, 1, 1024 and 4095 now and then) and ``JET_CAL_SHIFT`` drawn
+       (mostly 3 to 7, also 0 and 15). The staging bank is rewritten and
+       switched about every 17 slots, every third switch committed after the
+       named read-out
+     - Calibrated jets, their factor fields and order and the HT and MHT of
+       every record against the model and against the bench's own calibrated
+       jets, the records around each switch formed again with both
+       calibrations, and a jet placed ahead of one of higher exact pT by its
+       factor
+   * - ``jcal_edges``
+     - 100 events of the ``jcal_edges`` case file with tracks down to pT 1,
+       \|eta\| cuts of 2047 and ``JET_SEED_PT`` 1. Each jet is one to three
+       tracks on the vertex: at both sides of every pT bin edge for
+       ``JET_CAL_SHIFT`` 5 and 0 and past bin 31, at 32767 and 32768, at seed
+       eta 127, 128, -127, -128, 1919, 1920, 2047 and -2047, and three jets
+       that calibrate to pT 0. The tables are built for them (factor 0 in eta
+       bin 2, 1 in bin 3, 1024 and 4095 in turn in bin 15, and a new factor
+       at every pT bin of bins 0, 1 and 14), with ``JET_CAL_SHIFT`` 5, then 0
+       from about slot 33, 15 from about slot 56 (named late) and 5 with
+       another table from about slot 77
+     - Every pT bin edge, the clamp past bin 31, the eta bin edges and bin
+       15, factors 0, 1, 1024 and 4095, and jets tied at calibrated pT 0 after
+       every other jet in the order formed (DR-31). The test fails unless each
+       of these reached a checked record. An eta of -2048 always fails the
+       \|eta\| cut, so no top-level test can place a seed there
+   * - ``jcal_switch``
+     - 120 events. Four switches of the calibration alone, each to a bank
+       whose table and ``JET_CAL_ENABLE`` differ from the active one (off, on,
+       off, on), two committed in the named slot and two after its read-out.
+       For each, the table is read back to back from the switching read-out
+       to 180 cycles after it and from 8 cycles before to 8 cycles after the
+       release, on even cycles for the first switch of each kind and on odd
+       cycles for the second
+     - Every read set up while the switch is pending, up to and including the
+       release, returns zero with ``pslverr_o``, and every later one returns
+       the word of the staging bank, which holds the table that was active
+       before the switch. The reads have a setup phase in every cycle of the
+       span, so refused reads meet every lookup of the event before the
+       switching one (DR-30). That event keeps the old table and enable, and
+       the switching event takes the new ones
+   * - ``jcal_apb``
+     - 270 events. The staging table written with each of the 16 byte strobe
+       patterns and with every reserved bit set, then read back whole.
+       ``JET_CAL_CTRL`` written with all ones, partial strobes and both
+       limits. A commit, with table and ``JET_CAL_CTRL`` accesses while it is
+       pending, then the other bank read back, written and read back in the
+       same way, and a commit back with the first bank read back. Then every
+       register of the map, ``DROPS`` included, and the first and last words
+       of both tables, each read with its setup phase at phase 63, and
+       ``SLOT_COUNT`` also at phases 62, 0 and 1
+     - Byte strobes merged into the stored word, reserved bits dropped, each
+       bank keeping its table across two switches, table accesses and
+       ``JET_CAL_CTRL`` writes refused while a switch is pending while
+       ``JET_CAL_CTRL`` reads are not, and every value of ``JET_CAL_CTRL``
+       taken. Each read returns the value of its setup phase, so
+       ``SLOT_COUNT`` read at phase 63 of slot n returns n and read at phase 0
+       returns n + 1 (DR-32)
+   * - ``jcal_watchdog``
+     - 60 events at L = 384 (R at phase 36), calibration on. The align tokens
+       of slots 13 and 33 are removed, so the clears fall at R + 220 of slots
+       10 and 30, while the jets of those events are in the calibration
+       stages. A switch to another table follows the second clear
+     - The event caught in its calibration sends an empty record, and the
+       first event read out after the clear (slots 14 and 34) sends
+       calibrated jets equal to the model's
+   * - ``jcal_off``
+     - 120 events of the ``jets`` case file at chain position 0, calibration
+       off in both banks with random tables and shifts written and switched
+       as in ``jcal_random``
+     - Every jet, the order, the local and merged HT sums and the MHT
+       magnitude and angle equal those of the model's jets without
+       calibration, and every formed jet's word is the uncalibrated word
+       with 0x400 in its factor field (DR-31)
    * - ``topn_random``
      - 120 events
      - Top-N lists of full and light events, and every top-N record on an
@@ -1197,7 +1297,9 @@ named ``reduced_`` followed by the test: ``clean_random``, ``clean_full``,
 ``fault_overcap``, ``backpressure_cut``, ``topn_backpressure`` and
 ``topn_watchdog``. The top-N list holds 16 entries
 in the reduced build too, and the last two tests bring its cuts, drops and
-empty records to the reduced build.
+empty records to the reduced build. ``reduced_jcal`` runs the test ``jcal``,
+60 events with calibration on, random tables in both banks and a switch to
+another table, as in ``jcal_random``.
 In ``fault_overcap`` the slow frames use a gap of ``TIMEOUT`` - 1 cycles so
 that over-cap frames still outlast their read-out. ``make gls`` runs
 ``reduced_clean_random`` on the synthesized reduced netlist from unknown
@@ -1433,10 +1535,12 @@ and the unit tests whose stimulus is built for it.
      - Top-level ``cascade_chain`` and every test at chain position above 0,
        unit ``ym_sum_tree``
    * - ``c_ht_saturated_chain_sum``
-     - A merged HT sum saturates in an instance down the chain
+     - A merged HT field of the record saturates in an instance down the
+       chain, with ``ht_saturated`` set
      - Top-level ``ht_mht_random`` and every test at chain position above 0
    * - ``c_ht_saturated_apart``
-     - In one merge, the sums of one set saturate and those of the other do not
+     - In one merge, a candidate sum saturates and no merged HT field does,
+       or the reverse
      - Top-level ``ht_mht_random`` and every test at chain position above 0
    * - ``c_mht_ovf``
      - The MHT magnitude saturates at 65535
@@ -1919,6 +2023,61 @@ and not isolated taus and both seeds were.
      - A record kept at the clear after its jets were lost has a zero tau
        beat (DR-25)
      - Top-level ``tau_watchdog``
+
+The model sets the calibration cover points when it calibrates the jets of a
+locked event with calibration on, and ``c_jcal_ht_past_field`` when it
+forwards a partial. The test ``jcal_edges`` fails unless each of the first ten
+below was hit, and ``jcal_random`` unless ``c_jcal_sort_reordered`` was.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Cover point
+     - Case
+     - Stimulus
+   * - ``c_jcal_factor_zero``
+     - A jet calibrated with factor 0
+     - Top-level ``jcal_edges`` (eta bin 2) and ``jcal_random``
+   * - ``c_jcal_factor_one``
+     - A jet calibrated with factor 1
+     - Top-level ``jcal_edges`` (eta bin 3) and ``jcal_random``
+   * - ``c_jcal_factor_unity``
+     - A jet calibrated with factor 1024 while calibration is on
+     - Top-level ``jcal_edges`` (eta bin 15) and ``jcal_random``
+   * - ``c_jcal_factor_max``
+     - A jet calibrated with factor 4095
+     - Top-level ``jcal_edges`` (eta bin 15) and ``jcal_random``
+   * - ``c_jcal_pt_bin_edge``
+     - A jet whose exact pT is b << ``JET_CAL_SHIFT`` for a b from 1 to 31,
+       the first pT of bin b
+     - Top-level ``jcal_edges``
+   * - ``c_jcal_pt_bin_clamp``
+     - A jet whose exact pT shifted by ``JET_CAL_SHIFT`` is above 31 takes
+       pT bin 31
+     - Top-level ``jcal_edges`` and ``jcal_random``
+   * - ``c_jcal_eta_bin_edge``
+     - A seed at \|eta\| 128 e for an e from 1 to 15, the first \|eta\| of
+       eta bin e
+     - Top-level ``jcal_edges`` (128, -128 and 1920)
+   * - ``c_jcal_eta_bin_last``
+     - A seed in eta bin 15. The clamp of the eta bin acts only at -2048,
+       which no candidate carries
+     - Top-level ``jcal_edges`` (1920, 2047 and -2047)
+   * - ``c_jcal_zero_pt_jet``
+     - A jet of calibrated pT 0
+     - Top-level ``jcal_edges``
+   * - ``c_jcal_zero_pt_tie``
+     - Two jets of one event at calibrated pT 0, in the order formed (DR-31)
+     - Top-level ``jcal_edges``
+   * - ``c_jcal_sort_reordered``
+     - The factors place a jet ahead of one of higher exact pT, or of equal
+       exact pT formed before it
+     - Top-level ``jcal_random``
+   * - ``c_jcal_ht_past_field``
+     - A merged HT sum past 2^24 - 1 forwarded exactly on ``cascade_o``
+     - Every top-level test at chain position above 0 (upstream HT partials
+       of up to 2^25)
 
 Formal proofs
 =============
