@@ -1205,8 +1205,9 @@ the range of the top-N latency on an idle bus.
        switching one (DR-30). That event keeps the old table and enable, and
        the switching event takes the new ones
    * - ``jcal_apb``
-     - 270 events. The staging table written with each of the 16 byte strobe
-       patterns and with every reserved bit set, then read back whole.
+     - 270 events. ``JET_CAL_CTRL`` read at its reset value before the
+       configuration. The staging table written with each of the 16 byte
+       strobe patterns and with every reserved bit set, then read back whole.
        ``JET_CAL_CTRL`` written with all ones, partial strobes and both
        limits. A commit, with table and ``JET_CAL_CTRL`` accesses while it is
        pending, then the other bank read back, written and read back in the

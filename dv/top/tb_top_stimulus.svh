@@ -252,6 +252,7 @@
     longint done_cycle;
     apb_read(AddrId, rdata);
     if (tau_test()) check_tau_reset();
+    if (test_name == "jcal_apb") check_tau_read(AddrJetCalCtrl, JetCalCtrlReset, "JET_CAL_CTRL");
     apb_write(AddrLatency, LatencyMin - 1, 1);
     apb_write(AddrLatency, LatencyMax + 1, 1);
     apb_write(AddrRelock, 0, 1);
