@@ -8,9 +8,9 @@ slot of 64 cycles, and sends exactly one 57-beat record per slot at a fixed
 latency L after the slot starts. Each record holds up to 96 weighted
 candidates, the local and chained transverse-momentum sums, the missing
 transverse energy (MET), the per-link status of the event, up to eight
-seeded-cone jets, the chained jet HT and missing HT (MHT), the chained
-track-only MET, and the isolation sums of up to eight electron, photon and
-tau seeds. A second, 64-bit stream sends the 16 candidates of each event
+calibrated seeded-cone jets, the chained jet HT and missing HT (MHT), the
+chained track-only MET, and the isolation sums of up to eight electron, photon
+and tau seeds. A second, 64-bit stream sends the 16 candidates of each event
 with the highest weighted pT to the global trigger, 74 cycles ahead of the
 record. A cascade port pair chains the partial sums of the instances of one
 chip.
@@ -67,11 +67,11 @@ All ports are synchronous to ``clk``. The link ports are arrays ``[5:0]``.
      - Marks the header word of a frame
    * - ``cascade_i``
      - in
-     - 244
+     - 249
      - Partial sums from the upstream instance, push only (``ym_cascade_t``)
    * - ``cascade_o``
      - out
-     - 244
+     - 249
      - Partial sums to the downstream instance (``ym_cascade_t``); fields other than ``valid`` are undefined while ``valid`` is low
    * - ``paddr_i``
      - in
@@ -142,7 +142,7 @@ All ports are synchronous to ``clk``. The link ports are arrays ``[5:0]``.
      - 1
      - Level interrupt: any bit set in both ``IRQ_STATUS`` and ``IRQ_MASK``
 
-The cascade struct ``ym_cascade_t`` is 244 bits wide. One transfer carries
+The cascade struct ``ym_cascade_t`` is 249 bits wide. One transfer carries
 every partial of an event: the candidate sums, the HT sums and the track
 sums, with the flags that cover them.
 
@@ -152,50 +152,47 @@ sums, with the flags that cover them.
    * - Bits
      - Field
      - Description
-   * - 243
+   * - 248
      - ``valid``
      - One cycle per transfer
-   * - 242:227
+   * - 247:232
      - ``event_num``
      - Event number of the partial
-   * - 226:202
+   * - 231:207
      - ``px``
      - Candidate px sum, signed, 0.25 GeV per count
-   * - 201:177
+   * - 206:182
      - ``py``
      - Candidate py sum, signed, 0.25 GeV per count
-   * - 176:153
+   * - 181:158
      - ``sum``
      - Candidate scalar sum, unsigned, 0.25 GeV per count
-   * - 152:128
+   * - 157:131
      - ``ht.px``
      - px sum of the HT jets, signed, 0.25 GeV per count
-   * - 127:103
+   * - 130:104
      - ``ht.py``
      - py sum of the HT jets, signed, 0.25 GeV per count
-   * - 102:79
+   * - 103:78
      - ``ht.sum``
      - HT, unsigned, 0.25 GeV per count
-   * - 78:54
+   * - 77:53
      - ``trk.px``
      - px sum of the vertex candidates, signed, 0.25 GeV per count
-   * - 53:29
+   * - 52:28
      - ``trk.py``
      - py sum of the vertex candidates, signed, 0.25 GeV per count
-   * - 28:5
+   * - 27:4
      - ``trk.sum``
      - pT sum of the vertex candidates, unsigned, 0.25 GeV per count
-   * - 4
+   * - 3
      - ``incomplete``
      - The sender, or an instance whose partial was merged on the way, left
        out its upstream partial or lost its jets
-   * - 3
+   * - 2
      - ``saturated``
      - A candidate sum saturated in the sender or in a partial merged on the
        way
-   * - 2
-     - ``ht_saturated``
-     - An HT sum saturated in the sender or in a partial merged on the way
    * - 1
      - ``trk_saturated``
      - A track sum saturated in the sender or in a partial merged on the way
@@ -203,6 +200,9 @@ sums, with the flags that cover them.
      - ``vtx_missing``
      - The sender, or an instance whose partial was merged on the way, used
        ``DEFAULT_Z0`` for the event
+
+The HT sums carry no saturation flag, because they never saturate along the
+chain (see Local sums).
 
 Clock and reset
 ===============
@@ -221,7 +221,10 @@ completes normally. Every other transfer has no wait state.
 After reset every register holds its reset value, the block is disabled, the
 aligner is unlocked, every counter is zero and no record is pending. The
 weight tables are RAM and are not reset; you must write both banks before you
-rely on neutral weights.
+rely on neutral weights. The jet calibration tables are RAM as well and are
+not reset. Calibration is off in both banks after reset, and a table is never
+read while its bank has calibration off, so you must write the calibration
+table of both banks before you set ``JET_CAL_ENABLE`` in either.
 
 Slot timing
 ===========
@@ -697,11 +700,42 @@ Every slot starts unclaimed. The jets are formed one at a time, at most eight:
 
 A jet's exact pT, px and py are the sums of the ``pt``, ``px`` and ``py`` of its
 members, its member count is their number, and its ``sat`` flag is set when
-any member has ``sat`` set. Its eta and phi are the seed's. The record carries
-the jets in descending exact pT, ties to the jet formed first, followed by
-all-zero entries up to eight. An unlocked event, an empty record and an
-event lost to a watchdog clear have no jets. A candidate whose ``pt`` is 0
+any member has ``sat`` set. Its eta and phi are the seed's. The exact pT has
+21 bits, and px and py 23 bits signed. An unlocked event, an empty record and
+an event lost to a watchdog clear have no jets. A candidate whose ``pt`` is 0
 never joins a jet.
+
+Calibration
+-----------
+
+Every jet is scaled by a factor f from the calibration table of the event's
+bank before the jets are ordered, reported and summed into HT and MHT. The
+factor is a 12-bit unsigned number in which 1024 is 1.0, so it runs from 0 to
+4095/1024. ``JET_CAL_ENABLE`` and ``JET_CAL_SHIFT`` come from the event's bank.
+For a jet with exact pT, px and py and seed eta:
+
+#. The eta bin is e = min(\|eta\| >> 7, 15). An eta of -2048 has the
+   magnitude 2048 and falls in bin 15.
+#. The pT bin is b = min(pT >> ``JET_CAL_SHIFT``, 31).
+#. When ``JET_CAL_ENABLE`` is set, f is the factor of eta bin e and pT bin b
+   in the ``JET_CAL`` table of the event's bank (see Registers). When it is
+   clear, f = 1024 and the table is not read.
+#. The calibrated pT is (pT x f + 512) >> 10. The calibrated px and py are
+   (px x f + 512) >> 10 and (py x f + 512) >> 10 with an arithmetic shift, so
+   a value half way between two counts rounds toward plus infinity for either
+   sign.
+
+The calibrated values are exact at full width, with 23 bits for the pT and
+24 bits signed for px and py, and nothing wraps or saturates before the
+record. A jet whose calibrated pT is 0, from a factor of 0 or a small pT and
+factor, is still a jet and keeps its seed, eta, phi, member count and
+``sat``. The isolation sums, the taus, the top-N records and the candidate
+sums are not calibrated.
+
+The record carries the jets in descending calibrated pT, ties to the jet
+formed first, followed by all-zero entries up to eight. The tie rule also
+orders the jets of calibrated pT 0, which come after every other jet in the
+order they were formed and ahead of the missing entries.
 
 .. list-table:: Jet (64 bits)
    :header-rows: 1
@@ -711,7 +745,7 @@ never joins a jet.
      - Description
    * - 15:0
      - ``pt``
-     - Exact pT, 0.25 GeV, saturated at 65535
+     - Calibrated pT, 0.25 GeV, saturated at 65535
    * - 27:16
      - ``eta``
      - Seed eta, signed, pi/2048
@@ -726,16 +760,30 @@ never joins a jet.
      - A member has ``sat`` set
    * - 48
      - ``pt_ovf``
-     - The exact pT exceeded 65535
+     - The calibrated pT exceeded 65535
+   * - 60:49
+     - ``factor``
+     - The factor f applied to the jet
+
+A missing jet is all zero, its factor field included, whatever
+``JET_CAL_ENABLE`` is. The factor of a formed jet lets you recover its exact
+pT from ``pt`` to the precision of the factor, unless the factor is 0.
+
+With ``JET_CAL_ENABLE`` clear, every calibrated value equals the exact one.
+The jet values, the order of the jets and the HT and MHT sums are then those
+of the uncalibrated jets, and each jet word differs from the uncalibrated one
+only in its factor field, which holds 1024 in every formed jet.
 
 HT and MHT
 ----------
 
-The HT jets of an event are its jets whose exact pT is at least
+The HT jets of an event are its jets whose calibrated pT is at least
 ``HT_JET_PT`` and whose seed \|eta\| is at most ``HT_JET_ETA``, both settings
-from the event's bank. A seed eta of -2048 has the magnitude 2048. The event's
-HT sums are three exact integers over the HT jets: ``ht.sum``, the sum of their
-exact pT (HT), and ``ht.px`` and ``ht.py``, the sums of their exact px and py.
+from the event's bank. The pT is compared at its full 23 bits. A seed eta of
+-2048 has the magnitude 2048. The event's HT sums are three exact integers
+over the HT jets: ``ht.sum``, the sum of their calibrated pT (HT), and
+``ht.px`` and ``ht.py``, the sums of their calibrated px and py. With
+``HT_JET_PT`` at 1 or more, a jet of calibrated pT 0 is never an HT jet.
 An event with no HT jet, an unlocked event, an empty record and an event lost
 to a watchdog clear have HT sums of zero. The sum tree takes an event's local
 HT sums only from the jets of that event's own slot, in their scheduled cycle
@@ -913,13 +961,20 @@ slots, exact. The local HT sums are those of the HT and MHT section. The local
 track sums are the same three sums taken only over the candidate slots whose
 ``vertex`` bit is set (see Candidate), so over the charged candidates with
 weight 128 and the claimed muons whose track passes the vertex window, whose
-weighted pT is their pT. They are complete with the candidate sums. The three
-sets have the same widths (25 bits signed, 25 bits signed, 24 bits unsigned), which
-hold eight chained instances of 96 full-scale candidates (8 x 96 x 16383 <
-2^24). A jet's members are candidates of the event and no candidate is in two
-jets, so each HT sum is at most the sum of the magnitudes of the candidates'
-values, which is at most 96 x 16383 per instance. The track sums are a part of
-the candidate sums and are bounded in the same way.
+weighted pT is their pT. They are complete with the candidate sums.
+
+The candidate and track sums have 25 bits signed for px and py and 24 bits
+unsigned for the scalar sum, which hold eight chained instances of 96
+full-scale candidates (8 x 96 x 16383 < 2^24). The track sums are a part of
+the candidate sums and are bounded in the same way. The HT sums have 27 bits
+signed for ``ht.px`` and ``ht.py`` and 26 bits unsigned for ``ht.sum``. A
+jet's members are candidates of the event and no candidate is in two jets, so
+the exact pT, \|px\| and \|py\| of the HT jets each add up to at most
+96 x 16383 per instance. A factor scales them by at most 4095/1024 and the
+rounding adds at most one count per jet, so each local HT sum has a magnitude
+of at most 96 x 16383 x 4095/1024 + 8, which is 6,289,544 (under 2^23). Eight
+chained instances reach at most 50,316,352, under 2^26 = 67,108,864, so no HT
+sum can overflow along the chain.
 
 Cascade merge
 -------------
@@ -952,15 +1007,16 @@ together: they are merged, held, discarded and forwarded as one.
   which then finds the hold register free. If two open windows carry the
   partial's number, it merges into the older event. A held partial stays held
   across unlocked events and while the timer is stopped.
-* The merged ``incomplete``, ``saturated``, ``ht_saturated``,
-  ``trk_saturated`` and ``vtx_missing`` flags are the OR of the instance's own
-  and the merged partial's flags. The instance's own ``vtx_missing`` is that of
+* The merged ``incomplete``, ``saturated``, ``trk_saturated`` and
+  ``vtx_missing`` flags are the OR of the instance's own and the merged
+  partial's flags. The instance's own ``vtx_missing`` is that of
   its record header. When no partial merges, the merged ``vtx_missing`` is the
   instance's own, and ``incomplete`` tells you that the upstream part is
   unknown.
-* Each merged sum that does not fit its width saturates at the largest value
-  of its sign on its own. A candidate sum that saturates sets ``saturated``,
-  an HT sum ``ht_saturated`` and a track sum ``trk_saturated``.
+* Each merged candidate or track sum that does not fit its width saturates at
+  the largest value of its sign on its own. A candidate sum that saturates
+  sets ``saturated`` and a track sum ``trk_saturated``. The merged HT sums are
+  always local plus partial at their full width.
 * An unlocked event has no window: it neither merges nor forwards, and its
   merged sums equal its local sums (zero).
 
@@ -975,16 +1031,18 @@ Missing transverse energy
 
 The MET vector is (-px, -py) of the merged candidate sums, the MHT vector is
 (-px, -py) of the merged HT sums, and the track MET vector is (-px, -py) of
-the merged track sums. The magnitude and angle of each are formed by the same
-algorithm, given here for the MET. With
+the merged track sums. Each vector is taken at the full width of its merged
+sums, which is 27 bits for the MHT components. The magnitude and angle of
+each are formed by the same algorithm, given here for the MET. With
 a = max(\|px\|, \|py\|) and
 b = min(\|px\|, \|py\|):
 
 * M = max(127 a + 24 b, 106 a + 74 b), computed with shifts and adds;
 * mag = (M + 64) >> 7, saturated at 65535 with ``mag_ovf`` set.
 
-Against the hypot H of the same integer sums, \|mag - H\| <= 0.0127 H + 1, which
-is within the aim of 2% plus 1 LSB.
+Against the hypot H of the same integer sums, \|mag - H\| <= 0.0127 H + 1
+wherever ``mag_ovf`` is clear, for every width of the sums. This is within the
+aim of 2% plus 1 LSB.
 
 The angle is a 12-bit binary angle of atan2(-py, -px), exact to this
 algorithm:
@@ -1046,7 +1104,7 @@ the trailer. Reserved bits are zero.
    * - 63:56
      - ``version``
      - Release version of the record format, major in [7:4] and minor in
-       [3:0], ``0x16`` for 1.6
+       [3:0], ``0x17`` for 1.7
    * - 73:64
      - ``vtx_z0``
      - Vertex z0 used by the event
@@ -1236,13 +1294,13 @@ section. Both jet beats are zero in an empty record.
      - Description
    * - 23:0
      - merged ``ht.sum``
-     - HT, unsigned
+     - HT, unsigned, saturated at 2^24 - 1
    * - 48:24
      - merged ``ht.py``
-     - Signed
+     - Signed, saturated at -2^24 and 2^24 - 1
    * - 73:49
      - merged ``ht.px``
-     - Signed
+     - Signed, saturated at -2^24 and 2^24 - 1
    * - 89:74
      - ``mht_mag``
      - MHT magnitude, 0.25 GeV
@@ -1254,7 +1312,7 @@ section. Both jet beats are zero in an empty record.
      - MHT magnitude saturated
    * - 103
      - ``ht_saturated``
-     - A merged HT sum saturated
+     - One of the three merged HT fields of this record saturated
    * - 127:104
      - local ``ht.sum``
      - This instance's own HT, unsigned
@@ -1283,10 +1341,13 @@ section. Both jet beats are zero in an empty record.
      - local ``trk.sum``
      - This instance's own track pT sum, unsigned
 
-The event-sums beat is zero in an empty record and in a record whose sums beat
-has ``sums_lost`` set. The ``incomplete`` and ``merged_partial`` flags of the
-sums beat cover the HT and track sums too, because the three sets travel in
-one transfer.
+The merged HT fields are the merged HT sums, each saturated to its field on
+its own, and ``mht_mag`` and ``mht_angle`` come from the merged HT sums before
+this saturation. The local HT field never saturates, because a local HT sum is
+at most 6,289,544 (see Local sums). The event-sums beat is zero in an empty
+record and in a record whose sums beat has ``sums_lost`` set. The
+``incomplete`` and ``merged_partial`` flags of the sums beat cover the HT and
+track sums too, because the three sets travel in one transfer.
 
 The isolation beat (beat 54) carries the eight isolation entries of the
 Isolation section, entry i in bits 32i + 31 to 32i: electrons in entries 0 to
@@ -1406,7 +1467,7 @@ on the trailer.
      - Top-N records dropped whole since the previous one sent, saturating
    * - 63:56
      - ``version``
-     - As in the main record, ``0x16``
+     - As in the main record, ``0x17``
 
 .. list-table:: Top-N entry (beats 1 to 16)
    :header-rows: 1
@@ -1514,19 +1575,23 @@ setup phase fell in reset. A write with ``pstrb_i`` not all ones writes only
 the enabled bytes, and a range check applies to the field's value after the
 bytes are merged. Reserved bits of the written word are ignored by the range
 check too, so a write with reserved bits set around an in-range field is
-accepted and reads back as the field alone. A read returns the register as it stood in the setup phase of the
-transfer, and a write is checked and takes effect in its access phase. So a
-read of ``STATUS`` with its setup phase in the cycle before a static write's
-access phase can still show ``busy`` set although the write is accepted.
-``paddr_i[1:0]`` is ignored. An access to an unmapped address reads
-zero and returns ``pslverr_o`` for a write. A write to a read-only register
-returns ``pslverr_o`` and changes nothing. A read of a write-only register
-returns zero without an error. Reserved bits read as zero and are ignored on
-write. *Static* registers can be written only while
+accepted and reads back as the field alone. A read returns the value that the
+register, counter or table word held in the cycle of the transfer's setup
+phase. A change made by the clock edge that ends that cycle is not seen, so a
+read of ``SLOT_COUNT`` whose setup phase falls in phase 63 of slot n returns
+n. For a transfer whose setup phase fell in reset, the first cycle of its
+access phase takes the place of the setup phase. A write is checked and takes
+effect in its access phase. So a read of ``STATUS`` with its setup phase in
+the cycle before a static write's access phase can still show ``busy`` set
+although the write is accepted. ``paddr_i[1:0]`` is ignored. An access to an
+unmapped address reads zero and returns ``pslverr_o`` for a write. A write to
+a read-only register returns ``pslverr_o`` and changes nothing. A read of a
+write-only register returns zero without an error. Reserved bits read as zero
+and are ignored on write. *Static* registers can be written only while
 ``CTRL.enable`` is clear and ``STATUS.busy`` is clear; otherwise the write
 returns ``pslverr_o`` and changes nothing. A write whose value is outside the
-stated range returns ``pslverr_o`` and changes nothing. *Banked* registers
-are written to and read from the staging bank.
+stated range returns ``pslverr_o`` and changes nothing. *Banked* registers are
+written to and read from the staging bank.
 
 .. list-table:: Register map
    :header-rows: 1
@@ -1540,9 +1605,9 @@ are written to and read from the staging bank.
    * - 0x000
      - ``ID``
      - RO
-     - 0x594D0106
+     - 0x594D0107
      - [31:16] block identifier 0x594D, [15:8] major and [7:0] minor release
-       version (1.6)
+       version (1.7)
    * - 0x004
      - ``CTRL``
      - RW
@@ -1732,7 +1797,7 @@ are written to and read from the staging bank.
      - ``HT_JET_PT``
      - banked
      - 120
-     - [20:0] minimum exact jet pT for HT and MHT
+     - [20:0] minimum calibrated jet pT for HT and MHT
    * - 0x140
      - ``COMMIT``
      - WO
@@ -1796,6 +1861,12 @@ are written to and read from the staging bank.
      - banked
      - 32
      - [7:0] relative isolation bound of hadronic taus, 0 to 255, 128 is 1.0
+   * - 0x170
+     - ``JET_CAL_CTRL``
+     - banked
+     - 0x500
+     - [0] ``JET_CAL_ENABLE``, [11:8] ``JET_CAL_SHIFT`` (every value is
+       accepted)
    * - 0x400 + 64l + 4r
      - ``DROPS[l][r]``
      - RO
@@ -1806,6 +1877,12 @@ are written to and read from the staging bank.
      - banked RAM
      - none
      - [8z+7:8z] weight of zone z at index i, i = 0 to 255
+   * - 0xC00 + 4i
+     - ``JET_CAL[i]``
+     - banked RAM
+     - none
+     - Calibration factors of eta bin i / 16, i = 0 to 255: [11:0] pT bin
+       2 (i mod 16), [27:16] pT bin 2 (i mod 16) + 1
 
 After reset both banks hold the listed values, so no object fails a cut.
 
@@ -1820,10 +1897,10 @@ in every cycle in which a bit is set in both ``IRQ_STATUS`` and ``IRQ_MASK``.
 Settings banks
 --------------
 
-The banked registers and the weight table exist twice. One bank is active and
-the other is staging. Each event carries the bank it uses, and every part of
-the block reads that event's settings from that bank, so an event never sees a
-mix of the two.
+The banked registers, the weight table and the jet calibration table exist
+twice. One bank is active and the other is staging. Each event carries the
+bank it uses, and every part of the block reads that event's settings from
+that bank, so an event never sees a mix of the two.
 
 You write the staging bank and then write ``COMMIT`` with an event number E.
 The switch is then pending. The first event whose read-out starts while the
@@ -1839,10 +1916,20 @@ The switch stays pending up to and including the release time R of the
 switching event's record, whether that record is then sent at once, delayed,
 cut or dropped, and ``STATUS.switch_pending`` reads clear from cycle R + 1. A
 write is refused when a switch is pending in either the setup or the access
-phase of the transfer, so a write whose setup phase is in cycle R is refused. While it is pending, a write to a banked
-register, to the weight table or to ``COMMIT`` returns ``pslverr_o`` and
-changes nothing, and a read of the weight table returns zero with
-``pslverr_o``.
+phase of the transfer, so a write whose setup phase is in cycle R is refused.
+While it is pending, a write to a banked register, to either table or to
+``COMMIT`` returns ``pslverr_o`` and changes nothing. A read of a word of
+either table is refused in the same way as a write and returns zero with
+``pslverr_o``. Reads of the banked registers are never refused.
+
+A table access never meets a calibration lookup. The jets of an event read
+the calibration table of the event's own bank, which is the active bank from
+that event's read-out on. The APB port reaches only the staging bank, and only
+while no switch is pending. The event's bank becomes staging again only when a
+later event takes a switch, and that switch stays pending until the later
+event's record is released, which is after the last lookup of every earlier
+event. The table of a bank is therefore never written while an event that uses
+it is in flight, and a table access gets no wait state.
 
 A ``COMMIT`` whose access phase falls in a cycle c in which ``STATUS.busy``
 is clear completes without waiting for an event. The switch is pending in
@@ -2004,11 +2091,11 @@ timer is stopped. That cycle is the clear, T. In cycle T:
 Every other piece of the pipeline's control state (valid flags, token and
 stream pipelines, buffer selects, sequencers) returns to its idle value. The
 slot timer, the aligner's lock and expected number, the frames waiting in the
-link buffers, both settings banks, a pending switch, the static registers, the
-counters and ``IRQ_STATUS`` are kept. Link words and cascade partials that
-arrive in cycle T are taken as in any other cycle. A cascade partial held by
-the sum tree stays held and is settled by the hold rule, and a partial already merged
-into a lost event is lost with it.
+link buffers, both settings banks with their tables, a pending switch, the
+static registers, the counters and ``IRQ_STATUS`` are kept. Link words and
+cascade partials that arrive in cycle T are taken as in any other cycle. A
+cascade partial held by the sum tree stays held and is settled by the hold
+rule, and a partial already merged into a lost event is lost with it.
 
 The slot of a lost event still gets exactly one record, at its release time,
 and that record is empty. A lost event sends no cascade partial after T, and a
@@ -2079,6 +2166,12 @@ Requests that meet
      - No conflict: the write goes to the staging bank
    * - APB write to a bank while a switch is pending
      - Refused with ``pslverr_o``
+   * - APB read of a weight or calibration table word while a switch is pending
+     - Refused with ``pslverr_o``, and the read data is zero
+   * - APB access to a calibration table word while the jets of an event look up the table
+     - Cannot happen, because the lookups read the event's own bank, which the
+       APB port reaches only after a later switch has completed (see Settings
+       banks)
    * - ``COMMIT`` for event E landing in E's slot
      - Applies to E if written before E's read-out starts, else to the next event with ``late_commit``
    * - ``COMMIT`` for an event that never arrives (relock, wrap)
@@ -2151,6 +2244,12 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - 197 + t for t = 0 and 1
    * - Tau request t through the jets' distance units, photon members (photon pT)
      - 200 + t for t = 0 and 1
+   * - Sum of jet j out of the member trees
+     - 212 + j for j = 0 to 3, 218 + 6(j - 4) for j = 4 to 7
+   * - Calibration of jet j, with the table read in its first cycle
+     - the six cycles after the sum of jet j
+   * - Jet sort, HT jet selection and HT sums
+     - 243 to 246
    * - Jets, isolation sums, taus and local HT sums complete
      - 248
    * - Every local partial complete (C)
@@ -2236,8 +2335,14 @@ one, or within its own reuse interval:
    * - Tau settings (loop copy)
      - 184 to 247
      - 64
+   * - Calibration bank, ``JET_CAL_ENABLE`` and ``JET_CAL_SHIFT`` (loop copy)
+     - 184 to 242
+     - 64
    * - Jet member sums, sort and HT sums
      - 208 to 248
+     - 64
+   * - Calibration pipeline
+     - 213 to 242
      - 64
    * - Cascade window and merged sums
      - 250 to 310
@@ -2256,4 +2361,6 @@ The isolation seed set is read by the last tau request in R + 200, the cycle
 at whose end the next event's first seed is written, so that read still sees
 event s. The tau settings are copied when the jet loop starts and held until
 the taus are final, because the next event's settings reach the jet unit with
-its weight token at R + 200.
+its weight token at R + 200. The calibration settings are copied at the same
+time and held until the calibration of jet 7 ends at R + 242, for the same
+reason.
