@@ -7,11 +7,11 @@ into one 57-beat record. Six link receivers parse frames into a buffer that
 holds four slots per link. At a programmable delay after each slot starts, the
 aligner reads the slot's frames out as one event and sends it down a static
 pipeline: object decode, collection sort, particle-flow linking, pile-up
-weighting, momentum rotation, jets and their HT, local sums, cascade merge,
-and the MET and MHT. The record
-packer releases the event's record L cycles after its slot started. Every unit
-works on a fixed offset from the read-out, so no unit waits on another and
-there are no handshakes inside the pipeline. An event travels as an *event
+weighting, momentum rotation, calibrated jets and their HT, local sums,
+cascade merge, and the MET and MHT. The record packer releases the event's
+record L cycles after its slot started. Every unit works on a fixed offset
+from the read-out, so no unit waits on another and there are no handshakes
+inside the pipeline. An event travels as an *event
 token* (``ym_token_t``) that carries its number, slot, settings bank, vertex
 and per-link status beside the data streams. The control unit owns the slot
 timer, the registers, the two settings banks and the counters. The ports,
@@ -105,6 +105,14 @@ The buses between the units are packed structs of ``rtl/ym_pkg.sv``.
    * - Candidate beat
      - ``ym_cand_beat_t``
      - Two ``ym_cand_t`` candidates in the layout of the record
+   * - Jets
+     - ``ym_jets_t``
+     - The eight record jets of one event with their calibrated pT, px and
+       py, the HT sums, the isolation entries and the taus
+   * - Calibration table port
+     - ``ym_jtab_word_t``
+     - One APB access to a calibration table word, from the control unit to
+       the jet unit, with the read data in the next cycle
    * - Merge report
      - ``ym_merge_t``
      - Local and merged sums of one event and its cascade flags
@@ -129,9 +137,11 @@ state so that its access phase still starts from a decoded setup.
 Every control register (valids, counters, state, pointers) has an asynchronous
 reset. Data registers are not reset, and most load only with a valid, so
 nothing downstream may depend on a data register that has not been written.
-The weight tables and the record storage are RAMs and are not reset. The
-four-state simulator runs of the unit tests start all registers at X to catch
-a read of such a value.
+The weight tables, the jet calibration tables and the record storage are RAMs
+and are not reset. The four-state simulator runs of the unit tests start all
+registers at X to catch a read of such a value. A calibration lookup enables
+its table only when its event has ``JET_CAL_ENABLE`` set, so with calibration
+off the jet unit never reads an unwritten table (DR-33).
 
 Static schedule
 ===============
@@ -203,7 +213,7 @@ as the hold table in the interface specification, section Schedule, requires.
      - 2
      - ``ym_sum_tree``
    * - Record storage, sums, jets and event fields
-     - 3 (by storage label)
+     - 4 (by storage label)
      - ``ym_out_pack``
 
 Units
@@ -689,10 +699,10 @@ ym_jet_cluster
 The jet unit clusters the candidate slots of an event into up to eight
 seeded-cone jets and hands them, with the event's local HT sums, eight
 isolation sums and two hadronic taus, to the record packer and the sum tree as
-one ``ym_jets_t`` at R + 248. It takes the candidate beats twice: from the
-weight unit, for pT, eta, phi and sat, and from the rotation, 24 cycles later,
-for px and py. The
-unit is built from seven modules.
+one ``ym_jets_t`` at R + 248. Every jet is scaled by its calibration factor
+before the jets are sorted and summed into HT. The unit takes the candidate
+beats twice: from the weight unit, for pT, eta, phi and sat, and from the
+rotation, 24 cycles later, for px and py. It is built from eight modules.
 
 .. list-table::
    :header-rows: 1
@@ -712,14 +722,18 @@ unit is built from seven modules.
    * - ``ym_jet_add_tree``
      - A masked adder tree of four stages, used for pT, px, py and the member
        count
+   * - ``ym_jet_calib``
+     - The two calibration table RAMs, their APB port, the lookup and the
+       six-stage calibration pipeline
    * - ``ym_jet_ht``
-     - The HT jet selection and a three-level adder tree of the HT sums
+     - The HT jet selection and a three-level adder tree of the HT sums, on
+       the calibrated jets
    * - ``ym_jet_iso``
      - The isolation seed counters, the seed set, the request sequencers of
        the isolation seeds and the taus, and the isolation and tau results
    * - ``ym_jet_cluster``
-     - The loop, the claim mask, the held masks, the sort, the HT and tau
-       settings and the output
+     - The loop, the claim mask, the held masks, the sort, the HT, tau and
+       calibration settings and the output
 
 The store holds one entry for each slot that the configuration fills
 (``jet_slots``, 96 in the full and 18 in the reduced configuration), in slot
@@ -796,11 +810,15 @@ token, and the rotation's token is taken only 24 cycles after it.
      - Sum the held masks of jets 0 to 3
    * - R + 190 + 6j, j = 4 to 7
      - Sum the mask of jet j in the cycle after it is held
-   * - R + 237 to R + 239
-     - Sort the eight jets
-   * - R + 237
+   * - R + 213 to R + 242
+     - Calibrate each jet in the six cycles after its sum leaves the trees,
+       which is at R + 212 + j for j = 0 to 3 and at R + 218 + 6(j - 4) for
+       j = 4 to 7 (see Calibration)
+   * - R + 243 to R + 245
+     - Sort the eight jets on their calibrated pT
+   * - R + 243
      - Select the HT jets (``HT_JET_PT``, ``HT_JET_ETA``)
-   * - R + 238 to R + 240
+   * - R + 244 to R + 246
      - Add the HT sums in pairs, one level per cycle
    * - R + 247
      - Saturate the record pT, zero the jets never formed, load the output
@@ -811,8 +829,10 @@ token, and the rotation's token is taken only 24 cycles after it.
 
 The HT settings are taken from the event's bank at its weight token and
 carried with the loop. Only the selection is registered, and the adders read
-the jet sums again at R + 238, because they stay in place until the next
-event's loop. An assertion checks that they do.
+the calibrated jets again at R + 244, because they stay in place until the
+next event's calibration. An assertion checks that they do. The HT sums are
+``ym_ht_sums_t``, 26 bits for HT and 27 bits signed for px and py, which hold
+eight chained instances, so no adder level can overflow.
 
 The loop runs all eight iterations for every event. When no unclaimed entry
 has its seed flag set, the tree returns pT 0, the iteration forms no jet and
@@ -838,12 +858,91 @@ comes out four cycles after its mask. The member count uses the same tree on
 one-bit inputs, and sat is an OR carried beside it. The exact pT is 21 bits,
 px and py are 23 bits signed.
 
-The jets are sorted by ``ym_bitonic_sorter`` on a key of the exact pT and the
-inverted jet index, so equal pT puts the jet formed first ahead. The sorted
-index then selects the seed and the sums of each jet. A jet that was never
-formed has its seed flag clear and is driven as zero in both ``jet`` and
-``exact``. The record pT saturates at 65535 and sets ``pt_ovf``. The output
-registers hold their value until the next event.
+The jets are sorted by ``ym_bitonic_sorter`` on a key of the 23-bit
+calibrated pT and the inverted jet index, so equal pT puts the jet formed
+first ahead. That holds for jets of calibrated pT 0 too, which stay jets and
+sort after the others in the order they were formed (DR-31). The sorted index
+then selects the seed, the member count and sat, and the calibrated values
+and factor of each jet. A jet that was never formed has its seed flag clear
+and is driven as zero in both ``jet`` and ``exact``, its factor field
+included, whatever ``JET_CAL_ENABLE`` is. The record pT saturates at 65535
+from the calibrated pT and sets ``pt_ovf``, and ``exact`` carries the
+calibrated pT, px and py at full width. The output registers hold their value
+until the next event.
+
+Calibration
+~~~~~~~~~~~
+
+``ym_jet_calib`` takes the jet sums in the order they leave the trees, at
+most one per cycle, together with the seed eta of each jet, and returns the
+calibrated pT, px and py of each jet with the factor it applied, exactly six
+cycles after its sum. With S the cycle in which jet j's sum leaves the trees,
+the stages are these.
+
+.. list-table:: Calibration stages of jet j
+   :header-rows: 1
+   :widths: 12 24 64
+
+   * - Cycle
+     - Stage
+     - Step
+   * - S + 1
+     - index and read
+     - Form the eta bin and the pT bin, and enable the table RAM of the
+       event's bank at word 16e + (b >> 1) if ``JET_CAL_ENABLE`` is set
+   * - S + 2
+     - factor
+     - Take bits [11:0] of the RAM word for an even pT bin and [23:12] for an
+       odd one, or 1024 with calibration off
+   * - S + 3
+     - products, first half
+     - Multiply pT, px and py by each half of the factor
+   * - S + 4
+     - products, second half
+     - Add the two partial products of each value
+   * - S + 5
+     - round
+     - Add 512 and shift right by 10, arithmetic for px and py
+   * - S + 6
+     - result
+     - Store the calibrated pT, px and py and the factor of jet j
+
+The last lookup, of jet 7, reads its table at R + 237, and its result is in
+place at R + 242. The sort and the HT selection start at R + 243, so the
+output still loads at R + 247. Each product (21 bits for pT and 23 bits signed
+for px and py, by 12 bits) is split over two stages like the tau product.
+The calibrated values keep every bit, 23 for the pT and 24 signed for px and
+py, so nothing wraps or saturates before the record.
+
+Each bank has its own table, a ``ym_ram_1p`` of 256 words of
+``ym_jtab_word_t`` (24 bits, the even pT bin in bits [11:0] and the odd bin
+in [23:12]). At 6,144 bits it is too large for flops, and the wrapper maps it
+to the 256 x 32 RAM macro with the top 8 bits written as zero and ignored on
+read. The control unit translates the APB word, whose factors sit in bits
+[11:0] and [27:16], to and from this layout.
+
+A lookup reads the RAM of its own event's bank, the loop copy of the token's
+bank bit, and never the staging bank. The APB port (``jtab_req_i``,
+``jtab_write_i``, ``jtab_bank_i``, ``jtab_addr_i``, ``jtab_wdata_i``) reaches
+only the staging bank's RAM, and the control unit raises ``jtab_req_i`` only
+in the setup phase of a read or the access phase of a write that is not
+refused, so never while a switch is pending. ``jtab_rdata_o`` carries the word
+in the cycle after the request, as the weight table's port does. At a switch
+to event E the active bank flips at E's read-out, while event E - 1 still
+looks up the old active bank until R_E + 173. The switch stays pending until
+E's record is released at R_E + 284, so the APB port cannot enable that RAM
+before E - 1's lookups are over. No RAM is ever enabled by both sides in one
+cycle, and the RAM needs no arbitration and the APB port no wait state
+(DR-30). The lookup's RAM enable is gated by the event's ``JET_CAL_ENABLE``,
+so an event with calibration off reads no table, and a table left unwritten
+after reset is never read unless you enable calibration (DR-33).
+
+The loop copies the event's bank bit, ``JET_CAL_ENABLE`` and
+``JET_CAL_SHIFT`` from the settings taken at the weight token when it starts
+at R + 184, as it does the tau settings, and holds them until the next loop
+starts. The settings taken at the weight token are reloaded by the next
+event's token at R + 200, before event s's first lookup at R + 213, so the
+lookups read only the loop copy.
 
 Isolation sums
 ~~~~~~~~~~~~~~
@@ -1001,7 +1100,8 @@ gate levels in front of the first stage of the pT tree and one in front of the
 member-count tree. The tau product takes two stages of its own and the
 isolation compare follows in a third. The adders that synthesis builds
 ripple, and a product formed in one stage missed the period by 124 ps before
-buffering in ``make synth``.
+buffering in ``make synth``. The calibration products are split over two
+stages in the same way, and the rounding has a stage of its own.
 
 .. list-table:: Resources and their hold
    :header-rows: 1
@@ -1022,6 +1122,9 @@ buffering in ``make synth``.
    * - Tau settings (loop copy)
      - 184 to 247
      - 64
+   * - Calibration bank, enable and shift (loop copy)
+     - 184 to 242
+     - 64
    * - Tau results
      - 196 to 247
      - 64
@@ -1040,28 +1143,37 @@ buffering in ``make synth``.
    * - px and py trees
      - 208 to 235
      - 64
+   * - Calibration pipeline
+     - 213 to 242
+     - 64
+   * - Calibrated jets
+     - 218 to 247
+     - 64
    * - Sorter and output registers
-     - 237 to 248
+     - 243 to 248
      - 64
 
-The unit holds about 28,000 flops (27,905 in ``make synth``). Over half of them are the store
-(2 x 96 x 74 bits), and the distance units take about 5,200. The isolation
-logic adds about 1,100, most of them in the seed set, the results and their
-output register. The taus add about 1,400: the prong and photon flags of the
-store, the kind filters and masks of the distance units, the results and the
-output register. There is no RAM.
+Before the calibration the unit held about 28,000 flops (27,905 in ``make
+synth``). Over half of them are the store (2 x 96 x 74 bits), and the
+distance units take about 5,200. The isolation logic adds about 1,100, most
+of them in the seed set, the results and their output register. The taus add
+about 1,400: the prong and photon flags of the store, the kind filters and
+masks of the distance units, the results and the output register. The
+calibration adds its pipeline, the eight calibrated jets and the wider
+output, and the two table RAMs are the only RAMs of the unit.
 
-A watchdog clear (``pipe_clear_i``) discards the weight token of its cycle
-and returns the stream sequencers, the half select, the loop counters, the
-claim mask, the held flags, the sum and output sequencers, the isolation
-seed counters, the seed set's valid flags, the request sequencers of the
-isolation seeds and the taus and the valid stages of the tree, the distance
-units, the isolation and tau masks, the adder trees, the tau product and the
-sorter to their reset values. The rotation's token is then ignored until 24 cycles
-after the next weight token, so the rest of a lost event never reaches the
-store. The valid output is gated by the clear, so jets due in the cycle of
-the clear are lost with their event. The store, the held masks and the jet
-records are data and are rewritten by every event before they are read.
+A watchdog clear (``pipe_clear_i``) discards the weight token of its cycle and
+returns the stream sequencers, the half select, the loop counters, the claim
+mask, the held flags, the sum and output sequencers, the isolation seed
+counters, the seed set's valid flags, the request sequencers of the isolation
+seeds and the taus and the valid stages of the tree, the distance units, the
+isolation and tau masks, the adder trees, the tau product, the calibration
+pipeline and the sorter to their reset values. The rotation's token is then
+ignored until 24 cycles after the next weight token, so the rest of a lost
+event never reaches the store. The valid output is gated by the clear, so jets
+due in the cycle of the clear are lost with their event. The store, the held
+masks, the jet records and the calibrated jets are data and are rewritten by
+every event before they are read. The calibration tables are kept.
 
 The assertions check the following:
 
@@ -1095,15 +1207,25 @@ The assertions check the following:
   stay in place from the loop start to the output;
 * a missing seed gives a zero sum and an all-zero tau, a tau with a seed
   counts at least one prong, and it carries the slot and sum of its
-  isolation entry.
+  isolation entry;
+* no calibration table RAM is enabled by a lookup and by the APB port in the
+  same cycle (DR-30);
+* no lookup enables a table while its event's ``JET_CAL_ENABLE`` is clear,
+  and a word that a lookup reads has no unknown bits (DR-33);
+* the loop copy of the calibration bank, enable and shift stays in place
+  from the loop start to the last calibration, and each calibration stage
+  is valid only in its cycle of the schedule;
+* a formed jet carries the factor it was scaled by, 1024 with calibration
+  off, and a missing jet is all zero.
 
 Elaboration fails if the loop start is not the cycle after the last pT, if
-seed select and cone test do not fill six cycles, or if the sort cannot end
-before R + 248. It also fails if an isolation or tau request meets a jet seed
-in the distance stage, if the seed set is read after R + 200, if an isolation
-or tau mask meets a jet mask in the trees, if the isolation sums are not ready
-for the output at R + 247 or if the taus are not final by then. Every request has
-its own load cycle and the same latency, so no two requests meet in a tree.
+seed select and cone test do not fill six cycles, or if the calibration, the
+sort and the HT sums cannot end before R + 248. It also fails if an isolation
+or tau request meets a jet seed in the distance stage, if the seed set is read
+after R + 200, if an isolation or tau mask meets a jet mask in the trees, if
+the isolation sums are not ready for the output at R + 247 or if the taus are
+not final by then. Every request has its own load cycle and the same latency,
+so no two requests meet in a tree.
 
 ym_sum_tree
 -----------
@@ -1133,8 +1255,9 @@ event waiting for its jets, one event context and one held partial.
      - Load the three sets into the context, then count its age
    * - C to close
      - Merge a partial whose number matches and that arrives inside the
-       window, saturating each sum. Forward the merged sums and report the
-       event to ``ym_met_mag`` two cycles after the partial
+       window, saturating each candidate and track sum. Forward the merged
+       sums and report the event to ``ym_met_mag`` two cycles after the
+       partial
    * - close + 2
      - Forward the local sums with ``incomplete`` and report the event if
        nothing merged
@@ -1153,10 +1276,14 @@ partial is merged as if it arrived then when its number matches, and discarded
 otherwise. Its match against the opening context is registered a cycle ahead,
 from the next state of the hold register and the context, so the choice
 between the held and the incoming partial leaves a flop and not a compare.
-The three sets merge as one transfer, and each of the nine sums saturates on
-its own, setting ``saturated``, ``ht_saturated`` or ``trk_saturated``. The discard pulse for ``CASCADE_DISCARDS`` is a held partial that the opening
-context does not take, or an unmatched partial that finds the hold register
-full.
+The three sets merge as one transfer. Each of the six candidate and track
+sums saturates on its own, setting ``saturated`` or ``trk_saturated``. The HT
+sums are added at their full width, 26 bits for HT and 27 bits signed for px
+and py, and have no saturation and no flag, because eight instances of
+calibrated jets at the largest factor fit these widths (DR-29). The record's
+narrower HT fields saturate in the record packer. The discard pulse for
+``CASCADE_DISCARDS`` is a held partial that the opening context does not
+take, or an unmatched partial that finds the hold register full.
 
 The transfer and the report also carry ``vtx_missing``, which tells you that
 this instance or one before it in the chain had no vertex and used
@@ -1189,8 +1316,9 @@ the hold rule settles it at the next C.
 Storage is flops only. The assertions check that the context is free when
 loaded, that the jets come in their cycle with the waiting event's slot, that each locked event forwards
 once and is reported once by its close, that the held match registered a
-cycle ahead agrees with the current state, that a merge equals local plus
-partial when nothing overflows and sets ``saturated`` when something does,
+cycle ahead agrees with the current state, that a candidate or track merge
+equals local plus partial when nothing overflows and sets its flag when
+something does, that a merged HT sum always equals local plus partial,
 that the head instance takes no partial, that a forward carries the
 ``vtx_missing`` of its report and keeps the event's own flag, and that nothing
 leaves in the cycle after a clear.
@@ -1202,18 +1330,19 @@ The MET unit takes the merge report and computes the magnitude and angle of
 the MET, MHT and track MET vectors through one 22-cycle pipeline. The MET
 vector enters in the report's cycle, the MHT vector one cycle later and the
 track MET vector two cycles later, so the three results leave together 24
-cycles after the report. The magnitude path takes the
-magnitudes of px and py, orders them, forms the shifted terms of
-127a + 24b and 106a + 74b and adds them over three stages, takes the larger,
-rounds and saturates at 65535. The angle path is ``ym_cordic_vec``, which shifts the
-major component so that its leading one sits at bit 27, runs 16 vectoring
-stages, rounds and unfolds the octant. Each stage adds x and y both ways and
-the sign of y picks the results, which keeps the sign out of the adder
-operands. The two paths run side by side and the magnitude is padded to the
-angle's length. The MET and MHT results wait for the track MET behind them.
-The other fields of the report, ``vtx_missing`` among them, are held beside
-the pipeline and leave unchanged with the results of their event. The
-reports of two events are at least eight cycles apart. A
+cycles after the report. The pipeline is sized for the widest input, the
+27-bit MHT components, and the candidate and track sums enter it
+sign-extended. The magnitude path takes the magnitudes of px and py, orders
+them, forms the shifted terms of 127a + 24b and 106a + 74b and adds them over
+three stages, takes the larger, rounds and saturates at 65535. The angle path
+is ``ym_cordic_vec``, which shifts the major component so that its leading one
+sits at bit 27, runs 16 vectoring stages, rounds and unfolds the octant. Each
+stage adds x and y both ways and the sign of y picks the results, which keeps
+the sign out of the adder operands. The two paths run side by side and the
+magnitude is padded to the angle's length. The MET and MHT results wait for
+the track MET behind them. The other fields of the report, ``vtx_missing``
+among them, are held beside the pipeline and leave unchanged with the results
+of their event. The reports of two events are at least eight cycles apart. A
 watchdog clear drops every result in flight. There is no storage.
 
 The assertions check that reports are at least three cycles apart, that both
@@ -1277,7 +1406,8 @@ the packer.
      - Read candidate beat 0 ahead again
    * - Sum tree report + 24
      - Store the MET, MHT and track MET fields as the sums and event-sums
-       beats and mark the sums arrived
+       beats, saturating the merged HT sums to their record fields, and mark
+       the sums arrived
    * - R + 284 (release)
      - Offer the header, built from the event registers, on an idle bus, or
        queue the record behind the one being sent
@@ -1295,7 +1425,13 @@ plus one. Words 48, 49 and 52 (the places of the sums, status and event-sums
 beats) are not used. If the sums beat is needed in the cycle its MET arrives,
 the MET bypasses the sums register. The record CRC is a 256-bit ``ym_crc32``
 over each accepted beat, and the header's version field is ``RecordVersion``
-(0x16).
+(0x17).
+
+The merged HT sums arrive at 26 and 27 bits. The store clamps each of them to
+its record field (24 bits unsigned for HT, 25 bits signed for px and py) and
+sets ``ht_saturated`` when any of the three was clamped. The local HT is at
+most 6,289,544 and is written to its 24-bit field unchanged. An assertion
+checks that it fits.
 
 The jets, the isolation entries and the taus are kept in the free words of
 the candidate RAM rather than in flops, which would cost 3104 flops for
@@ -1474,7 +1610,7 @@ trailer holds the CRC-32 of the beats sent (``ym_crc32`` at 64 bits, so you
 can check it with zlib's ``crc32`` over the beats taken as 8 bytes each, least
 significant byte first) and ``beats_sent``, which is 17 for a whole record.
 ``tlast`` marks the trailer, and the version field is ``RecordVersion``
-(0x16).
+(0x17).
 
 The buffer of slot s is written again by the copy of slot s + 2, 126 cycles
 after slot s's release. A record that finishes within those 126 cycles is
@@ -1592,16 +1728,39 @@ writes of the access phase start from flops. The range check covers
 registers with a range: ``JET_SEED_PT``, ``JET_CONE_DR2``, the seven
 isolation settings from ``ISO_E_PT`` to ``ISO_TAU_INNER_DR2``,
 ``TAU_SIGNAL_DR2`` and ``TAU_PI0_PT``. ``TAU_ISO_REL`` takes every value of
-its eight bits. The check compares
-only the field bits of the merged word, so reserved bits written as ones never
-cause a refusal. Every ranged setting is checked in parallel, each on the write
-data merged with its current value, and the decoded address only selects one
-result in front of the flop. This keeps the address decode and the read mux
-off the path into the comparators, because ``paddr_i`` arrives late in the
-setup cycle. A weight table word is read in the setup phase, which returns
-read data in the access phase and gives a partial-strobe write the old word to
-merge with. A write to the banks is refused if a switch was pending in either phase, because the
+its eight bits, and ``JET_CAL_CTRL`` every value of its enable and shift. The
+check compares only the field bits of the merged word, so reserved bits
+written as ones never cause a refusal. Every ranged setting is checked in
+parallel, each on the write data merged with its current value, and the
+decoded address only selects one result in front of the flop. This keeps the
+address decode and the read mux off the path into the comparators, because
+``paddr_i`` arrives late in the setup cycle.
+
+The read data is built in the same way (DR-32). Every word that a read can
+return, from the registers, the counters, the status and both banks, is
+formed in parallel from the current state, and the decoded address only
+selects one of them in front of the read flop at the end of the setup phase.
+A read therefore still returns the value of its setup cycle, and the late
+``paddr_i`` drives only the select. A select registered in the setup phase
+with the data chosen in the access phase would also shorten the path, but it
+would return each register one cycle late, for example ``SLOT_COUNT`` n + 1
+for a read whose setup phase falls at phase 63 of slot n. Only the table
+words join in the access phase. The weight table and the calibration table
+are read from their RAMs in the setup phase, and their read data, valid in
+the access phase, is selected in front of ``prdata_o``. The same read gives a
+partial-strobe write the old word to merge with. A write to the banks or a
+table read is refused if a switch was pending in either phase, because the
 staging bank can flip between them.
+
+The calibration table is reached through the ``jtab`` port of the jet unit
+in the same way as the weight table through the weight unit's port. The
+control unit raises ``jtab_req_o`` in the setup phase of a read or the access
+phase of a write of a ``JET_CAL`` word, only while no switch is pending, with
+``jtab_bank_o`` naming the staging bank and ``jtab_addr_o`` the word
+(``paddr_i[9:2]``). ``jtab_wdata_o`` carries the merged APB word with its
+factors moved from bits [11:0] and [27:16] to the RAM's bits [11:0] and
+[23:12], and ``jtab_rdata_i`` is moved back on a read, with the other bits
+read as zero.
 
 The bank switch has three flags. ``COMMIT`` sets the switch pending. The
 aligner takes it at the read-out of the first locked event at or after the
@@ -1727,9 +1886,14 @@ The simulation models of the macros are in ``rtl/macros``.
      - 2 x 256 x 32
      - ``ym_ram_1p``
      - ``fakeram7_256x32``
+   * - Jet calibration tables
+     - ``ym_jet_calib``
+     - 2 x 256 x 24
+     - ``ym_ram_1p``
+     - ``fakeram7_256x32``
    * - Record candidate and jet beats
      - ``ym_out_pack``
-     - 3 x 64 x 256
+     - 4 x 64 x 256
      - ``ym_ram_1p``
      - ``fakeram7_64x256``
    * - Record event fields and sums
@@ -1748,7 +1912,7 @@ The simulation models of the macros are in ``rtl/macros``.
      - none
      - flops
 
-The full configuration therefore uses nine macros and the reduced one five
+The full configuration therefore uses twelve macros and the reduced one eight
 (the link buffers of the reduced configuration fit in flops).
 
 Build configurations
