@@ -17,8 +17,10 @@ reviewed and added DR-21 to DR-24, and the specification of the isolation sums
 was reviewed, with the requirements, the plan and the specification only,
 before its tests were run, and added R6-1 to R6-4. The specification of the
 top-N output was reviewed in the same way and added R7-1 to R7-3. The plan of
-the hadronic tau candidates was reviewed and added DR-25 to DR-28. The
-table gives each case, its severity,
+the hadronic tau candidates was reviewed and added DR-25 to DR-28, and the
+plan of the jet energy calibration was reviewed with the specification's
+bank, register, jet, HT, cascade, record and schedule sections and added
+DR-29 to DR-33. The table gives each case, its severity,
 the fix that the specification now carries, and the test or run that covers
 it. A test is named by its folder under ``dv/units/`` or by its top-level test
 name (``make test`` runs both), and a proof by its folder under ``formal/``
@@ -404,6 +406,64 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
      - minor
      - Long random runs stall at most 8% of cycles. Short runs may keep 10%.
      - ``throughput``, ``backpressure_budget``
+   * - DR-29
+     - Eight chained instances, each with every candidate at pT 16383 in one
+       cone and every factor at 4095, have a local HT of 6,289,536 each. In
+       24 bits the merged HT saturates from the third instance on, and the
+       last one reports 16,777,215 for 50,316,288. With the candidates at a
+       phi of 30 degrees the merged px saturates at chain position 3 and py at
+       position 5, and the MHT angle moves from 30 toward 45 degrees off the
+       x axis.
+     - serious
+     - HT is 26 bits unsigned and the MHT components 27 bits signed in the
+       cascade partial, the merge and the magnitude pipeline, and none of them
+       saturates. Only the record's merged HT fields saturate, and
+       ``ht_saturated`` now means that one of them did.
+     - ``chain_saturated`` (every factor at 4095), ``ym_sum_tree`` (HT
+       partials past 24 and 25 bits)
+   * - DR-30
+     - A commit for event E flips the active bank at E's read-out, while
+       event E - 1 still looks up the old bank until R_E + 173. A lookup that
+       followed the staging pointer, or a refused APB read that still enabled
+       the one-port RAM in that window, would give event E - 1 a wrong factor
+       without a flag.
+     - serious
+     - A lookup reads the RAM of its own event's bank. The APB port enables a
+       table RAM only for an access that is not refused, never while a switch
+       is pending, and the switch stays pending past E - 1's last lookup. An
+       assertion checks that no table RAM is enabled by both in a cycle.
+     - ``jcal_switch``, the assertion in ``ym_jet_calib``
+   * - DR-31
+     - With calibration off and three jets, the rule that the factor field
+       holds 1024 with calibration off and the rule that a missing jet is all
+       zero disagree for jets 3 to 7. The jet words
+       are not those of release 1.6, because the factor field holds 1024. A
+       jet with factor 0 ties at pT 0 with a jet whose small pT rounds to 0,
+       so it does not simply sort last.
+     - minor
+     - A missing jet is all zero whatever the enable. With calibration off
+       the jet values, the order and the HT and MHT sums equal the
+       uncalibrated ones, and the jet words differ only in the factor field.
+       A jet of calibrated pT 0 follows the sort's tie rule.
+     - ``jcal_edges``, ``jcal_off``
+   * - DR-32
+     - A read path that registers the select in the setup phase and the data
+       in the access phase returns each register one cycle late. A read of
+       ``SLOT_COUNT`` with its setup phase at phase 63 of slot n returns
+       n + 1.
+     - minor
+     - Every candidate read word is formed in parallel and the decoded
+       address selects one in front of the read flop. Only the table words
+       join in the access phase.
+     - ``jcal_apb``, ``ym_ctrl`` (reads across phase 63)
+   * - DR-33
+     - The fixed schedule reads the table for all eight jets of every event
+       even with ``JET_CAL_ENABLE`` clear, so the four-state runs read
+       unwritten RAM after reset.
+     - minor
+     - The lookup's RAM enable is gated by the event's ``JET_CAL_ENABLE``.
+     - ``ym_jet_cluster`` in the four-state simulator, and the assertion that
+       no lookup reads a table while the enable is clear
    * - R6-1
      - "Released" meant the first offer of a record in one section and its
        release time in others. With a dropped switching record, the first
