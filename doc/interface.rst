@@ -222,9 +222,9 @@ After reset every register holds its reset value, the block is disabled, the
 aligner is unlocked, every counter is zero and no record is pending. The
 weight tables are RAM and are not reset; you must write both banks before you
 rely on neutral weights. The jet calibration tables are RAM as well and are
-not reset. Calibration is off in both banks after reset, and a table is never
-read while its bank has calibration off, so you must write the calibration
-table of both banks before you set ``JET_CAL_ENABLE`` in either.
+not reset. Calibration is off in both banks after reset, and you must write
+the calibration table of both banks before you set ``JET_CAL_ENABLE`` in
+either.
 
 Slot timing
 ===========
@@ -2362,5 +2362,4 @@ at whose end the next event's first seed is written, so that read still sees
 event s. The tau settings are copied when the jet loop starts and held until
 the taus are final, because the next event's settings reach the jet unit with
 its weight token at R + 200. The calibration settings are copied at the same
-time and held until the calibration of jet 7 ends at R + 242, for the same
-reason.
+time and held until the calibration of jet 7 ends, for the same reason.
