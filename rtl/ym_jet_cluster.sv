@@ -182,7 +182,7 @@ module ym_jet_cluster
   logic [NumJets-1:0][AngleW-1:0] ht_eta;
   ym_jet_exact_t [NumJets-1:0] ht_exact;
   logic ht_valid;
-  ym_sums_t ht_sums;
+  ym_ht_sums_t ht_sums;
 
   // Take a weight token unless a clear discards it
   assign event_take = weight_token_valid_i && !pipe_clear_i;
@@ -566,10 +566,16 @@ module ym_jet_cluster
     jets_o.valid = out_valid_q && !pipe_clear_i;
     jets_o.slot  = out_slot_q;
     jets_o.jet   = out_jet_q;
-    jets_o.exact = out_exact_q;
-    jets_o.ht    = ht_sums;
-    jets_o.iso   = out_iso_q;
-    jets_o.tau   = out_tau_q;
+    for (int unsigned j = 0; j < NumJets; j++) begin
+      jets_o.exact[j] = '{
+          pt: JetCalPtW'(out_exact_q[j].pt),
+          px: JetCalXyW'(out_exact_q[j].px),
+          py: JetCalXyW'(out_exact_q[j].py)
+      };
+    end
+    jets_o.ht  = ht_sums;
+    jets_o.iso = out_iso_q;
+    jets_o.tau = out_tau_q;
   end
 
   // Fields the jets do not use
@@ -720,7 +726,7 @@ module ym_jet_cluster
   endfunction
 
   function automatic logic zero_after_missing(input ym_jet_t [NumJets-1:0] jet,
-                                              input ym_jet_exact_t [NumJets-1:0] exact);
+                                              input ym_jet_cal_t [NumJets-1:0] exact);
     logic missing;
     missing = 1'b0;
     for (int unsigned i = 0; i < NumJets; i++) begin
