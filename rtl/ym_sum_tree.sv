@@ -38,6 +38,11 @@ module ym_sum_tree
   localparam int unsigned MaxClose = CascadeWindowMax + PosStep * MaxChainPos;
   localparam int unsigned AgeW = $clog2(MaxClose + 2);
 
+  // One instance's calibrated HT and MHT stay below 2^23: 96 candidates of
+  // pT 16383 at the largest factor 4095/1024, and half an LSB of rounding for
+  // each of the eight jets
+  localparam int unsigned LocalHtW = 23;
+
   typedef logic [AgeW-1:0] age_t;
   typedef logic signed [SumXyW-1:0] sum_xy_t;
   typedef logic [SumPtW-1:0] sum_pt_t;
@@ -65,14 +70,13 @@ module ym_sum_tree
   localparam int unsigned NumSets = 2;
 
   typedef struct packed {
-    ym_sums_t sums;
-    ym_sums_t ht;
-    ym_sums_t trk;
-    logic     incomplete;
-    logic     saturated;
-    logic     ht_saturated;
-    logic     trk_saturated;
-    logic     vtx_missing;
+    ym_sums_t    sums;
+    ym_ht_sums_t ht;
+    ym_sums_t    trk;
+    logic        incomplete;
+    logic        saturated;
+    logic        trk_saturated;
+    logic        vtx_missing;
   } payload_t;
 
   typedef struct packed {
@@ -133,6 +137,15 @@ module ym_sum_tree
     return result;
   endfunction
 
+  // Add two HT sums, which never leave their width
+  function automatic ym_ht_sums_t add_ht(input ym_ht_sums_t a, input ym_ht_sums_t b);
+    ym_ht_sums_t result;
+    result.px  = a.px + b.px;
+    result.py  = a.py + b.py;
+    result.sum = a.sum + b.sum;
+    return result;
+  endfunction
+
   // Add a pair to the running sums, or restart with it
   function automatic ym_sums_t accumulate(input ym_sums_t acc, input ym_sums_t pair,
                                           input logic start);
@@ -140,83 +153,83 @@ module ym_sum_tree
   endfunction
 
   // Settings
-  logic                       head_q;
-  age_t                       close_q;
+  logic                         head_q;
+  age_t                         close_q;
 
   // Accumulation
-  logic                       token_take;
-  logic                       beat_take;
-  lane_t     [   NumSets-1:0] upper_lane;
-  lane_t     [   NumSets-1:0] lower_lane;
-  logic                       pair_valid_q;
-  logic                       pair_start_q;
-  pair_t     [   NumSets-1:0] pair_q;
-  ym_sums_t  [   NumSets-1:0] pair_sums;
-  ym_sums_t  [   NumSets-1:0] acc_next;
-  ym_sums_t  [   NumSets-1:0] acc_q;
-  logic                       pending_q;
-  logic      [KeepCountW-1:0] count_q;
-  event_t                     pending_event_q;
-  logic                       keep;
+  logic                         token_take;
+  logic                         beat_take;
+  lane_t       [   NumSets-1:0] upper_lane;
+  lane_t       [   NumSets-1:0] lower_lane;
+  logic                         pair_valid_q;
+  logic                         pair_start_q;
+  pair_t       [   NumSets-1:0] pair_q;
+  ym_sums_t    [   NumSets-1:0] pair_sums;
+  ym_sums_t    [   NumSets-1:0] acc_next;
+  ym_sums_t    [   NumSets-1:0] acc_q;
+  logic                         pending_q;
+  logic        [KeepCountW-1:0] count_q;
+  event_t                       pending_event_q;
+  logic                         keep;
 
   // Candidate sums waiting for the jets
-  logic                       cand_valid_q;
-  logic      [     WaitW-1:0] cand_wait_q;
-  event_t                     cand_event_q;
-  ym_sums_t                   cand_sums_q;
-  ym_sums_t                   cand_trk_q;
-  logic                       jets_due;
-  logic                       jets_take;
-  logic                       load_q;
-  ym_sums_t                   ht_q;
-  logic                       ht_missing_q;
-  logic                       ctx_ht_missing_q;
-  logic                       load;
+  logic                         cand_valid_q;
+  logic        [     WaitW-1:0] cand_wait_q;
+  event_t                       cand_event_q;
+  ym_sums_t                     cand_sums_q;
+  ym_sums_t                     cand_trk_q;
+  logic                         jets_due;
+  logic                         jets_take;
+  logic                         load_q;
+  ym_ht_sums_t                  ht_q;
+  logic                         ht_missing_q;
+  logic                         ctx_ht_missing_q;
+  logic                         load;
 
   // Context
-  logic                       ctx_valid_q;
-  age_t                       ctx_age_q;
-  event_t                     ctx_event_q;
-  ym_sums_t                   ctx_local_q;
-  ym_sums_t                   ctx_ht_q;
-  ym_sums_t                   ctx_trk_q;
-  logic                       ctx_merged_q;
+  logic                         ctx_valid_q;
+  age_t                         ctx_age_q;
+  event_t                       ctx_event_q;
+  ym_sums_t                     ctx_local_q;
+  ym_ht_sums_t                  ctx_ht_q;
+  ym_sums_t                     ctx_trk_q;
+  logic                         ctx_merged_q;
 
   // Partial input
-  logic                       arrive;
-  logic                       in_valid_q;
-  partial_t                   in_q;
-  logic                       in_window_q;
+  logic                         arrive;
+  logic                         in_valid_q;
+  partial_t                     in_q;
+  logic                         in_window_q;
 
   // Hold register
-  logic                       held_valid_q;
-  partial_t                   held_q;
-  logic                       opening;
-  logic                       resolve;
-  logic                       held_valid_next;
-  logic      [    EventW-1:0] held_event_next;
-  logic                       opening_next;
-  logic                       held_hit_q;
-  logic                       held_discard;
-  logic                       hold_free;
-  logic                       stray;
-  logic                       hold_load;
-  logic                       stray_discard;
+  logic                         held_valid_q;
+  partial_t                     held_q;
+  logic                         opening;
+  logic                         resolve;
+  logic                         held_valid_next;
+  logic        [    EventW-1:0] held_event_next;
+  logic                         opening_next;
+  logic                         held_hit_q;
+  logic                         held_discard;
+  logic                         hold_free;
+  logic                         stray;
+  logic                         hold_load;
+  logic                         stray_discard;
 
   // Merge
-  logic                       take_in;
-  logic                       take;
-  payload_t                   source;
-  sat_sums_t                  merged;
-  sat_sums_t                  merged_ht;
-  sat_sums_t                  merged_trk;
-  age_t                       close_age;
-  logic                       closing;
-  logic                       close_forward;
+  logic                         take_in;
+  logic                         take;
+  payload_t                     source;
+  sat_sums_t                    merged;
+  ym_ht_sums_t                  merged_ht;
+  sat_sums_t                    merged_trk;
+  age_t                         close_age;
+  logic                         closing;
+  logic                         close_forward;
 
   // Outputs
-  cascade_t                   forward;
-  merge_t                     report;
+  cascade_t                     forward;
+  merge_t                       report;
 
   // Register the chain position and window close
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -396,7 +409,6 @@ module ym_sum_tree
               trk: cascade_i.trk,
               incomplete: cascade_i.incomplete,
               saturated: cascade_i.saturated,
-              ht_saturated: cascade_i.ht_saturated,
               trk_saturated: cascade_i.trk_saturated,
               vtx_missing: cascade_i.vtx_missing
           }
@@ -453,10 +465,11 @@ module ym_sum_tree
     end
   end
 
-  // Add the partial to the three local sets
+  // Add the partial to the three local sets. The HT sums are wide enough for
+  // the whole chain and are added without saturation.
   assign source = held_hit_q ? held_q.payload : in_q.payload;
   assign merged = add_saturating(ctx_local_q, source.sums);
-  assign merged_ht = add_saturating(ctx_ht_q, source.ht);
+  assign merged_ht = add_ht(ctx_ht_q, source.ht);
   assign merged_trk = add_saturating(ctx_trk_q, source.trk);
 
   // Close the window in the cycle after it. An unlocked event has no window
@@ -512,11 +525,10 @@ module ym_sum_tree
     if (take) begin
       forward.valid         = 1'b1;
       forward.sums          = merged.sums;
-      forward.ht            = merged_ht.sums;
+      forward.ht            = merged_ht;
       forward.trk           = merged_trk.sums;
       forward.incomplete    = source.incomplete || ctx_ht_missing_q;
       forward.saturated     = source.saturated || merged.overflow;
-      forward.ht_saturated  = source.ht_saturated || merged_ht.overflow;
       forward.trk_saturated = source.trk_saturated || merged_trk.overflow;
       forward.vtx_missing   = source.vtx_missing || ctx_event_q.vtx_missing;
     end else if (close_forward) begin
@@ -555,12 +567,11 @@ module ym_sum_tree
     report.head        = head_q;
     if (take) begin
       report.merged         = merged.sums;
-      report.merged_ht      = merged_ht.sums;
+      report.merged_ht      = merged_ht;
       report.merged_trk     = merged_trk.sums;
       report.merged_partial = 1'b1;
       report.incomplete     = source.incomplete || ctx_ht_missing_q;
       report.saturated      = source.saturated || merged.overflow;
-      report.ht_saturated   = source.ht_saturated || merged_ht.overflow;
       report.trk_saturated  = source.trk_saturated || merged_trk.overflow;
       report.vtx_missing    = source.vtx_missing || ctx_event_q.vtx_missing;
     end
@@ -587,19 +598,49 @@ module ym_sum_tree
   // Checks
 
 `ifndef SYNTHESIS
+  typedef struct packed {
+    logic signed [HtSumXyW:0] px;
+    logic signed [HtSumXyW:0] py;
+    logic [HtSumPtW:0]        sum;
+  } wide_ht_t;
+
+  // Widen HT sums by one bit, so that a sum past the width shows
+  function automatic wide_ht_t widen_ht(input ym_ht_sums_t value);
+    wide_ht_t result;
+    result.px  = {value.px[HtSumXyW-1], value.px};
+    result.py  = {value.py[HtSumXyW-1], value.py};
+    result.sum = {1'b0, value.sum};
+    return result;
+  endfunction
+
+  function automatic logic local_ht_fits(input ym_ht_sums_t value);
+    wide_ht_t wide;
+    wide = widen_ht(value);
+    return wide.sum < 2 ** LocalHtW && wide.px < 2 ** LocalHtW && wide.px > -(2 ** LocalHtW) &&
+        wide.py < 2 ** LocalHtW && wide.py > -(2 ** LocalHtW);
+  endfunction
+
   logic     forwarded_q;
   logic     reported_q;
   logic     forward_now;
   ym_sums_t expect_sums;
-  ym_sums_t expect_ht;
+  wide_ht_t expect_ht;
+  wide_ht_t reported_ht;
   ym_sums_t expect_trk;
 
   // Note the expected merges and whether the context has sent its partial and report
   always_comb begin
-    forward_now = close_forward || take;
-    expect_sums = add_sums(ctx_local_q, source.sums);
-    expect_ht   = add_sums(ctx_ht_q, source.ht);
-    expect_trk  = add_sums(ctx_trk_q, source.trk);
+    wide_ht_t local_ht;
+    wide_ht_t partial_ht;
+    forward_now   = close_forward || take;
+    expect_sums   = add_sums(ctx_local_q, source.sums);
+    local_ht      = widen_ht(ctx_ht_q);
+    partial_ht    = widen_ht(source.ht);
+    expect_ht.px  = local_ht.px + partial_ht.px;
+    expect_ht.py  = local_ht.py + partial_ht.py;
+    expect_ht.sum = local_ht.sum + partial_ht.sum;
+    reported_ht   = widen_ht(report.merged_ht);
+    expect_trk    = add_sums(ctx_trk_q, source.trk);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -662,9 +703,8 @@ module ym_sum_tree
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       jets_take && !cand_event_q.locked |-> jets_i.ht == '0);
 
-  a_ht_within_candidates :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      jets_take |-> jets_i.ht.sum <= cand_sums_q.sum);
+  a_local_ht_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jets_take |-> local_ht_fits(jets_i.ht));
 
   a_windows_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !ctx_valid_q);
@@ -723,15 +763,11 @@ module ym_sum_tree
 
   a_merged_ht_is_local_plus_partial :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take && !merged_ht.overflow |-> report.merged_ht == expect_ht);
+      take |-> reported_ht == expect_ht && forward.ht == report.merged_ht);
 
   a_overflow_saturates :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       take && merged.overflow |-> report.saturated);
-
-  a_ht_overflow_saturates :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      take && merged_ht.overflow |-> report.ht_saturated);
 
   a_merged_trk_is_local_plus_partial :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -11,7 +11,7 @@ module sum_tree_fv
     input logic          token_valid_i,
     input ym_token_t     token_i,
     input logic          jets_valid_i,
-    input ym_sums_t      jets_ht_i,
+    input ym_ht_sums_t   jets_ht_i,
     input ym_cascade_t   cascade_i,
     input logic          watch_i
 );
@@ -35,7 +35,7 @@ module sum_tree_fv
   typedef struct packed {
     logic             valid;
     logic [SlotW-1:0] slot;
-    ym_sums_t         ht;
+    ym_ht_sums_t      ht;
   } fv_jets_t;
   typedef logic [SumPtW-1:0] sum_pt_t;
 
@@ -65,7 +65,7 @@ module sum_tree_fv
   ym_sums_t                beat_sums;
   ym_sums_t                beat_trk_sums;
   ym_sums_t                expect_q;
-  ym_sums_t                expect_ht_q;
+  ym_ht_sums_t             expect_ht_q;
   ym_sums_t                expect_trk_q;
   logic        [ AgeW-1:0] close_age;
   logic                    watch_start;
