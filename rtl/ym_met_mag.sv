@@ -29,22 +29,22 @@ module ym_met_mag
   localparam int unsigned MagStage = 6;
   localparam int unsigned AngleLatency = VectorLatency - OctantStage - 1;
 
-  // 180 x 2^24 stays below 2^32
-  localparam int unsigned AbsW = SumXyW;
-  localparam int unsigned WeightedW = 32;
+  // The MHT components are the widest vector, and 180 x 2^26 stays below 2^34
+  localparam int unsigned AbsW = HtSumXyW;
+  localparam int unsigned WeightedW = 34;
   localparam int unsigned MagShift = 7;
   localparam int unsigned RoundedW = WeightedW + 1;
 
   typedef logic [AbsW-1:0] abs_t;
   typedef logic [WeightedW-1:0] weighted_t;
   typedef logic [RoundedW-1:0] rounded_t;
-  typedef logic signed [SumXyW-1:0] sum_xy_t;
+  typedef logic signed [AbsW-1:0] vector_t;
 
   localparam rounded_t MagHalf = rounded_t'(2 ** (MagShift - 1));
   localparam rounded_t MagLimit = rounded_t'(2 ** (MetW + MagShift));
 
-  function automatic abs_t magnitude(input sum_xy_t value);
-    return value[SumXyW-1] ? abs_t'(-value) : abs_t'(value);
+  function automatic abs_t magnitude(input vector_t value);
+    return value[AbsW-1] ? abs_t'(-value) : abs_t'(value);
   endfunction
 
   logic      [      Latency-1:0] valid_q;
@@ -55,8 +55,8 @@ module ym_met_mag
   merge_t                        fields;
 
   logic                          vector_valid;
-  sum_xy_t                       vector_px;
-  sum_xy_t                       vector_py;
+  vector_t                       vector_px;
+  vector_t                       vector_py;
   abs_t                          abs_x_q;
   abs_t                          abs_y_q;
   logic                          x_negative_q;
@@ -126,14 +126,15 @@ module ym_met_mag
   assign fields = held_q[read_sel_q];
 
   // Send the MET vector in the report's cycle, then the MHT and track MET
-  // vectors from the held report
+  // vectors from the held report. The MET and track MET are sign-extended to
+  // the width of the MHT.
   always_comb begin
     vector_valid = merge_i.valid || valid_q[0] || valid_q[1];
-    vector_px = held_q[!write_sel_q].merged_trk.px;
-    vector_py = held_q[!write_sel_q].merged_trk.py;
+    vector_px = vector_t'(held_q[!write_sel_q].merged_trk.px);
+    vector_py = vector_t'(held_q[!write_sel_q].merged_trk.py);
     if (merge_i.valid) begin
-      vector_px = merge_i.merged.px;
-      vector_py = merge_i.merged.py;
+      vector_px = vector_t'(merge_i.merged.px);
+      vector_py = vector_t'(merge_i.merged.py);
     end else if (valid_q[0]) begin
       vector_px = held_q[!write_sel_q].merged_ht.px;
       vector_py = held_q[!write_sel_q].merged_ht.py;
@@ -278,7 +279,6 @@ module ym_met_mag
     met_o.merged_partial = fields.merged_partial;
     met_o.incomplete     = fields.incomplete;
     met_o.saturated      = fields.saturated;
-    met_o.ht_saturated   = fields.ht_saturated;
     met_o.trk_saturated  = fields.trk_saturated;
     met_o.vtx_missing    = fields.vtx_missing;
     met_o.head           = fields.head;
