@@ -52,6 +52,40 @@ module ym_out_store
   typedef logic [RecordW-1:0] beat_t;
   typedef logic [LabelW-1:0] label_t;
 
+  typedef logic signed [HtSumXyW-1:0] ht_xy_t;
+  typedef logic [HtSumPtW-1:0] ht_pt_t;
+
+  // Largest values of the merged HT fields of the event-sums beat
+  localparam ht_xy_t FieldXyMax = ht_xy_t'(2 ** (SumXyW - 1) - 1);
+  localparam ht_xy_t FieldXyMin = -ht_xy_t'(2 ** (SumXyW - 1));
+  localparam ht_pt_t FieldPtMax = ht_pt_t'(2 ** SumPtW - 1);
+
+  typedef struct packed {
+    ym_sums_t sums;
+    logic     saturated;
+  } field_sums_t;
+
+  function automatic logic signed [SumXyW-1:0] clamp_xy(input ht_xy_t value);
+    if (value > FieldXyMax) begin
+      return SumXyW'(FieldXyMax);
+    end
+    if (value < FieldXyMin) begin
+      return SumXyW'(FieldXyMin);
+    end
+    return SumXyW'(value);
+  endfunction
+
+  // Clamp the exact merged HT sums to the fields of the event-sums beat
+  function automatic field_sums_t clamp_ht(input ym_ht_sums_t value);
+    field_sums_t result;
+    result.sums.px = clamp_xy(value.px);
+    result.sums.py = clamp_xy(value.py);
+    result.sums.sum = (value.sum > FieldPtMax) ? '1 : SumPtW'(value.sum);
+    result.saturated = value.px > FieldXyMax || value.px < FieldXyMin || value.py > FieldXyMax ||
+        value.py < FieldXyMin || value.sum > FieldPtMax;
+    return result;
+  endfunction
+
   // Jet beat with its reserved bits cleared
   function automatic beat_t jet_beat(input ym_jet_t [JetsPerBeat-1:0] jets);
     ym_jet_t [JetsPerBeat-1:0] fields;
@@ -92,6 +126,7 @@ module ym_out_store
   ym_sums_beat_t                        sums_in;
   ym_event_sums_beat_t [NumEntries-1:0] event_sums_q;
   ym_event_sums_beat_t                  event_sums_in;
+  field_sums_t                          merged_ht;
   label_t                               write_label_q;
   logic                                 writing_q;
   logic                [NumEntries-1:0] clear_free;
@@ -171,14 +206,18 @@ module ym_out_store
     sums_in.chain_vtx_missing = met_i.vtx_missing;
   end
 
+  // The merged HT fields saturate here, and ht_saturated tells that one of them
+  // did. The local HT always fits its field.
+  assign merged_ht = clamp_ht(met_i.merged_ht);
+
   always_comb begin
     event_sums_in               = '0;
-    event_sums_in.merged_ht     = met_i.merged_ht;
+    event_sums_in.merged_ht     = merged_ht.sums;
     event_sums_in.mht_mag       = met_i.mht.mag;
     event_sums_in.mht_angle     = met_i.mht.angle;
     event_sums_in.mht_ovf       = met_i.mht.mag_ovf;
-    event_sums_in.ht_saturated  = met_i.ht_saturated;
-    event_sums_in.local_ht      = met_i.local_ht.sum;
+    event_sums_in.ht_saturated  = merged_ht.saturated;
+    event_sums_in.local_ht      = SumPtW'(met_i.local_ht.sum);
 
     event_sums_in.merged_trk    = met_i.merged_trk;
     event_sums_in.trkmet_mag    = met_i.trkmet.mag;
@@ -513,6 +552,10 @@ module ym_out_store
 
   a_ram_single_access :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (ram_write & ram_read) == '0);
+
+  a_local_ht_fits :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      met_valid |-> met_i.local_ht.sum <= FieldPtMax);
 
   a_clear_frees_unreleased :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
