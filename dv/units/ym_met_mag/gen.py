@@ -8,14 +8,15 @@ import numpy as np
 
 SEED = 7
 SUM_W = 25
+HT_W = 27
 MET_W = 16
 ANGLE_W = 12
 ATAN = np.array([524288, 309505, 163534, 83012, 41667, 20854, 10430, 5215,
                  2608, 1304, 652, 326, 163, 81, 41, 20], dtype=np.int64)
 MAG_SLOPE = 0.0127
 ANGLE_BOUND = 2.0
-SUM_MIN = -(1 << (SUM_W - 1))
-SUM_MAX = (1 << (SUM_W - 1)) - 1
+# Largest merged MHT component of a chain of eight at the largest factor
+HT_REACH = 8 * 6289544
 
 
 def bit_length(values):
@@ -65,9 +66,13 @@ def angle(px, py):
     return np.where(a == 0, 0, turn) % (1 << ANGLE_W)
 
 
-def cases(rng):
+def cases(rng, width):
+    """Vectors of one component width, every edge of that width included."""
+    sum_min = -(1 << (width - 1))
+    sum_max = (1 << (width - 1)) - 1
+
     def full(n):
-        return rng.integers(SUM_MIN, SUM_MAX + 1, n)
+        return rng.integers(sum_min, sum_max + 1, n)
 
     def within(limit, n):
         return rng.integers(-limit, limit + 1, n)
@@ -85,12 +90,16 @@ def cases(rng):
     add(within(100, 1000), within(100, 1000))
 
     # Axes and diagonals, at the edges too
-    steps = np.concatenate([1 << np.arange(SUM_W - 1), rng.integers(1, SUM_MAX, 40),
-                            [SUM_MAX, 65535, 65536, 66000]])
+    steps = np.concatenate([1 << np.arange(width - 1), rng.integers(1, sum_max, 40),
+                            [sum_max, 65535, 65536, 66000]])
     zero = np.zeros_like(steps)
     for sx, sy in ((1, 0), (-1, 0), (0, 1), (0, -1)):
         add(sx * steps + zero, sy * steps + zero)
-    add([SUM_MIN, 0, SUM_MIN, SUM_MIN, SUM_MAX], [0, SUM_MIN, SUM_MIN, SUM_MAX, SUM_MIN])
+    add([sum_min, 0, sum_min, sum_min, sum_max], [0, sum_min, sum_min, sum_max, sum_min])
+    if width == HT_W:
+        reach = np.array([HT_REACH, -HT_REACH, HT_REACH, -HT_REACH, 0, 0, HT_REACH - 1])
+        add(reach, np.roll(reach, 1))
+        add(within(HT_REACH, 2000), within(HT_REACH, 2000))
     for sx in (1, -1):
         for sy in (1, -1):
             add(sx * steps, sy * steps)
@@ -118,26 +127,31 @@ def cases(rng):
          -1754, -2215, -1351],
         [-12424883, 1965812, -11224111, 6542539, 8210624, -7194, 37856, 60088, 877, 2832, 1274,
          1405, 2389])
-    return np.concatenate(px), np.concatenate(py)
+    px, py = np.concatenate(px), np.concatenate(py)
+    return np.clip(px, sum_min, sum_max), np.clip(py, sum_min, sum_max)
 
 
-def check(px, py, mag, overflow, turn):
+def check(name, px, py, mag, overflow, turn):
     hypot = np.hypot(px, py)
     fine = ~overflow
     mag_error = np.abs(mag - hypot)[fine] - (MAG_SLOPE * hypot[fine] + 1)
     if mag_error.max() > 0:
-        sys.exit(f"gen: magnitude outside |mag - H| <= {MAG_SLOPE} H + 1 by {mag_error.max():.3f}")
+        sys.exit(f"gen: {name} magnitude outside |mag - H| <= {MAG_SLOPE} H + 1 "
+                 f"by {mag_error.max():.3f}")
     if np.any(hypot[overflow] < ((1 << MET_W) - 1) / (1 + MAG_SLOPE)):
-        sys.exit("gen: magnitude saturated well below full scale")
+        sys.exit(f"gen: {name} magnitude saturated well below full scale")
     nonzero = (px != 0) | (py != 0)
     reference = np.arctan2(-py, -px) / (2 * np.pi) * (1 << ANGLE_W)
     wrapped = (turn - reference + 2048) % 4096 - 2048
     worst = np.abs(wrapped[nonzero]).max()
     if worst > ANGLE_BOUND:
-        sys.exit(f"gen: angle error {worst:.3f} LSB exceeds {ANGLE_BOUND}")
+        sys.exit(f"gen: {name} angle error {worst:.3f} LSB exceeds {ANGLE_BOUND}")
     if np.any(turn[~nonzero] != 0):
-        sys.exit("gen: zero vector has a nonzero angle")
-    print(f"gen: worst angle error {worst:.3f} LSB, {int(overflow.sum())} saturated magnitudes")
+        sys.exit(f"gen: {name} zero vector has a nonzero angle")
+    ratio = (np.abs(mag - hypot)[fine] / (MAG_SLOPE * hypot[fine] + 1)).max()
+    print(f"gen: {name}: {px.size} vectors up to |{int(np.abs(np.concatenate([px, py])).max())}|, "
+          f"worst angle error {worst:.3f} LSB, worst magnitude error {ratio:.3f} of the bound, "
+          f"{int(overflow.sum())} saturated magnitudes")
 
 
 def main():
@@ -147,25 +161,30 @@ def main():
     run_seed = int(sys.argv[2]) if len(sys.argv) > 2 else 1
     seed = SEED + 1000 * (run_seed - 1)
     rng = np.random.default_rng(seed)
-    px, py = cases(rng)
-    px = np.clip(px, SUM_MIN, SUM_MAX)
-    py = np.clip(py, SUM_MIN, SUM_MAX)
-    mag, overflow = magnitude(px, py)
-    turn = angle(px, py)
-    check(px, py, mag, overflow, turn)
-    # Send every vector as a MET, with two others as the MHT and track MET of the same report
-    mht_partner = rng.permutation(px.size)
-    trk_partner = rng.permutation(px.size)
-    mask = (1 << SUM_W) - 1
+    sets = {}
+    for name, width in (("MET", SUM_W), ("MHT", HT_W)):
+        px, py = cases(rng, width)
+        mag, overflow = magnitude(px, py)
+        turn = angle(px, py)
+        check(name, px, py, mag, overflow, turn)
+        sets[name] = (width, px, py, mag, overflow, turn)
 
-    def fields(i):
+    def fields(name, i):
+        width, px, py, mag, overflow, turn = sets[name]
+        mask = (1 << width) - 1
         return (f"{int(px[i]) & mask:07x} {int(py[i]) & mask:07x} {int(mag[i]):04x} "
                 f"{int(turn[i]):03x} {int(overflow[i])}")
 
+    # Send every vector of the wider set as an MHT, with two vectors of the
+    # narrower set as the MET and track MET of the same report
+    count = sets["MHT"][1].size
+    met_pick = rng.permutation(count) % sets["MET"][1].size
+    trk_pick = rng.permutation(count) % sets["MET"][1].size
     with open(outdir / "met.txt", "w") as out:
-        for i in range(px.size):
-            out.write(f"{fields(i)} {fields(mht_partner[i])} {fields(trk_partner[i])}\n")
-    print(f"gen: {px.size} MET, MHT and track MET vectors in {outdir / 'met.txt'}")
+        for i in range(count):
+            out.write(f"{fields('MET', met_pick[i])} {fields('MHT', i)} "
+                      f"{fields('MET', trk_pick[i])}\n")
+    print(f"gen: {count} reports of MET, MHT and track MET vectors in {outdir / 'met.txt'}")
 
 if __name__ == "__main__":
     main()

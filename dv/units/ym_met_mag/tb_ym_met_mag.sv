@@ -10,10 +10,11 @@ module tb_ym_met_mag;
   localparam int unsigned MergeW = $bits(ym_merge_t);
   localparam int unsigned MinGap = MetVectors;
 
+  // Components at the MHT width, the widest of the three vectors
   typedef struct {
-    logic [SumXyW-1:0] px;
-    logic [SumXyW-1:0] py;
-    ym_polar_t         polar;
+    logic [HtSumXyW-1:0] px;
+    logic [HtSumXyW-1:0] py;
+    ym_polar_t           polar;
   } vector_t;
 
   typedef enum int unsigned {
@@ -42,6 +43,7 @@ module tb_ym_met_mag;
   int unsigned            checked = 0;
   int unsigned            saturated = 0;
   int unsigned            flagged = 0;
+  int unsigned            wide_mht = 0;
   logic            [31:0] rand_state = 32'h0bad_cafe;
 
   ym_met_mag dut (
@@ -68,6 +70,11 @@ module tb_ym_met_mag;
       bits = {bits[MergeW-33:0], next_random()};
     end
     return ym_merge_t'(bits);
+  endfunction
+
+  // Note an MHT component that the candidate sums could not hold
+  function automatic bit fits_sum_width(input logic [HtSumXyW-1:0] value);
+    return value[HtSumXyW-1:SumXyW-1] == '0 || value[HtSumXyW-1:SumXyW-1] == '1;
   endfunction
 
   // Check every output against the queue
@@ -124,12 +131,12 @@ module tb_ym_met_mag;
     merge = random_merge();
     merge.valid = 1'b1;
     if (flag != FlagRandom) merge.vtx_missing = flag == FlagSet;
-    merge.merged.px = vectors.met.px;
-    merge.merged.py = vectors.met.py;
+    merge.merged.px = SumXyW'(vectors.met.px);
+    merge.merged.py = SumXyW'(vectors.met.py);
     merge.merged_ht.px = vectors.mht.px;
     merge.merged_ht.py = vectors.mht.py;
-    merge.merged_trk.px = vectors.trk.px;
-    merge.merged_trk.py = vectors.trk.py;
+    merge.merged_trk.px = SumXyW'(vectors.trk.px);
+    merge.merged_trk.py = SumXyW'(vectors.trk.py);
     want = '{
         valid: 1'b1,
         slot: merge.slot,
@@ -142,7 +149,6 @@ module tb_ym_met_mag;
         merged_partial: merge.merged_partial,
         incomplete: merge.incomplete,
         saturated: merge.saturated,
-        ht_saturated: merge.ht_saturated,
         trk_saturated: merge.trk_saturated,
         vtx_missing: merge.vtx_missing,
         head: merge.head,
@@ -155,6 +161,7 @@ module tb_ym_met_mag;
       due.push_back(cycle + Latency);
       saturated += vectors.met.polar.mag_ovf + vectors.mht.polar.mag_ovf +
           vectors.trk.polar.mag_ovf;
+      wide_mht += !fits_sum_width(vectors.mht.px) || !fits_sum_width(vectors.mht.py);
     end
     tick();
     merge = random_merge();
@@ -193,8 +200,8 @@ module tb_ym_met_mag;
     report_vectors_t vectors;
     logic [SumXyW-1:0] met_px;
     logic [SumXyW-1:0] met_py;
-    logic [SumXyW-1:0] mht_px;
-    logic [SumXyW-1:0] mht_py;
+    logic [HtSumXyW-1:0] mht_px;
+    logic [HtSumXyW-1:0] mht_py;
     logic [MetW-1:0] met_mag;
     logic [AngleW-1:0] met_angle;
     logic met_ovf;
@@ -235,9 +242,17 @@ module tb_ym_met_mag;
         trk_angle,
         trk_ovf
     ) == 15) begin
-      vectors.met = '{met_px, met_py, '{met_mag, met_angle, met_ovf}};
+      vectors.met = '{
+          HtSumXyW'($signed(met_px)),
+          HtSumXyW'($signed(met_py)),
+          '{met_mag, met_angle, met_ovf}
+      };
       vectors.mht = '{mht_px, mht_py, '{mht_mag, mht_angle, mht_ovf}};
-      vectors.trk = '{trk_px, trk_py, '{trk_mag, trk_angle, trk_ovf}};
+      vectors.trk = '{
+          HtSumXyW'($signed(trk_px)),
+          HtSumXyW'($signed(trk_py)),
+          '{trk_mag, trk_angle, trk_ovf}
+      };
       reports.push_back(vectors);
       send(vectors);
       sent++;
@@ -292,6 +307,11 @@ module tb_ym_met_mag;
     end
     $display("tb_ym_met_mag: %0d reports checked, %0d saturated magnitudes, %0d with vtx_missing",
              checked, saturated, flagged);
+    $display("tb_ym_met_mag: %0d MHT vectors wider than %0d bits", wide_mht, SumXyW);
+    if (wide_mht == 0) begin
+      errors++;
+      $error("no MHT vector past %0d bits", SumXyW);
+    end
     if (flagged == 0 || flagged == checked) begin
       errors++;
       $error("%0d of %0d results with vtx_missing, expected some but not all", flagged, checked);
