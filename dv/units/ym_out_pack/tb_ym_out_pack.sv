@@ -22,9 +22,23 @@ module tb_ym_out_pack;
   localparam int unsigned FormatTaus = 2;
   localparam int unsigned TauEntryW = 128;
   localparam int unsigned TauFieldsW = 88;
-  localparam logic [7:0] FormatVersion = 8'h16;
+  localparam logic [7:0] FormatVersion = 8'h17;
   localparam int unsigned StorageSlots = 4;
   localparam int unsigned StallPhase = 20;
+  localparam int unsigned HtSaturatedBit = 103;
+  localparam longint FieldXyMax = (longint'(1) << (SumXyW - 1)) - 1;
+  localparam longint FieldXyMin = -(longint'(1) << (SumXyW - 1));
+  localparam longint FieldPtMax = (longint'(1) << SumPtW) - 1;
+  localparam longint HtReach = 8 * 6289544;
+
+  // Merged HT sums of a record: drawn from each field's cases, exactly at the
+  // field's edges, one past them, or at the largest sums of a chain of eight
+  typedef enum int unsigned {
+    HtRandom,
+    HtAtEdge,
+    HtPastEdge,
+    HtReachable
+  } ht_case_e;
 
   typedef logic [RecordW-1:0] beat_t;
 
@@ -115,81 +129,84 @@ module tb_ym_out_pack;
   always #5 clk = !clk;
 
   // Phase settings
-  string        phase_name;
-  int           latency;
-  int           num_active;
-  int           missing               [$];
-  int           stall_permille;
-  int           sync_permille;
-  int           stall_start;
-  int           stall_length;
-  int           start_cycle;
-  int           slot_base = 0;
-  int           beats_only            [$];
-  int           no_met                [$];
-  int           no_jets               [$];
-  int           spurious_permille = 0;
-  int           stall_per_slot = 0;
-  int           met_at                [int];
-  int           clear_slot = -1;
-  int           clear_offset;
-  bit           flush_lost = 1'b1;
-  int           clear_cycle = -1;
-  int           chain_flagged         [$];
-  int           tau_full              [$];
+  string           phase_name;
+  int              latency;
+  int              num_active;
+  int              missing               [$];
+  int              stall_permille;
+  int              sync_permille;
+  int              stall_start;
+  int              stall_length;
+  int              start_cycle;
+  int              slot_base = 0;
+  int              beats_only            [$];
+  int              no_met                [$];
+  int              no_jets               [$];
+  int              spurious_permille = 0;
+  int              stall_per_slot = 0;
+  int              met_at                [int];
+  int              clear_slot = -1;
+  int              clear_offset;
+  bit              flush_lost = 1'b1;
+  int              clear_cycle = -1;
+  int              chain_flagged         [$];
+  int              tau_full              [$];
+  ht_case_e        ht_case               [int];
 
   // Reference model state
-  Record        recs                  [int];
-  int           waiting               [$];
-  int           release_cycle         [int];
-  int           cur;
-  int           cur_beat;
-  bit           cur_cut;
-  bit           cur_empty;
-  bit           cur_prev_cut;
-  beat_t        cur_header;
-  beat_t        cur_trailer;
-  logic  [31:0] crc;
-  bit           sync_flag;
-  int           dropped;
-  bit           prev_cut;
-  bit           start_now;
-  bit           start_present;
+  Record           recs                  [int];
+  int              waiting               [$];
+  int              release_cycle         [int];
+  int              cur;
+  int              cur_beat;
+  bit              cur_cut;
+  bit              cur_empty;
+  bit              cur_prev_cut;
+  beat_t           cur_header;
+  beat_t           cur_trailer;
+  logic     [31:0] crc;
+  bit              sync_flag;
+  int              dropped;
+  bit              prev_cut;
+  bit              start_now;
+  bit              start_present;
 
   // Results
-  int           cycle = 0;
-  int           errors = 0;
-  int           whole;
-  int           cut_records;
-  int           drop_records;
-  int           empties;
-  int           starts_at_emit;
-  int           dropped_reported;
-  int           prev_cut_reported;
-  int           late_sums;
-  int           sums_lost_sent;
-  int           full_releases;
-  int           jet_records;
-  int           jets_missing_sent;
-  int           cuts_on_jets;
-  int           cuts_on_event_sums;
-  int           event_sums_sent;
-  int           track_saturated_sent;
-  int           spurious_jets;
-  int           iso_filled_sent;
-  int           iso_zero_sent;
-  int           iso_unlocked_sent;
-  int           iso_without_jets;
-  int           cuts_on_iso;
-  int           tau_filled_sent;
-  int           tau_both_sent;
-  int           tau_zero_sent;
-  int           tau_unlocked_sent;
-  int           tau_without_jets;
-  int           tau_stale_hidden;
-  int           cuts_on_tau;
-  int           chain_flags_sent;
-  int           chain_flags_lost;
+  int              cycle = 0;
+  int              errors = 0;
+  int              whole;
+  int              cut_records;
+  int              drop_records;
+  int              empties;
+  int              starts_at_emit;
+  int              dropped_reported;
+  int              prev_cut_reported;
+  int              late_sums;
+  int              sums_lost_sent;
+  int              full_releases;
+  int              jet_records;
+  int              jets_missing_sent;
+  int              cuts_on_jets;
+  int              cuts_on_event_sums;
+  int              event_sums_sent;
+  int              track_saturated_sent;
+  int              spurious_jets;
+  int              iso_filled_sent;
+  int              iso_zero_sent;
+  int              iso_unlocked_sent;
+  int              iso_without_jets;
+  int              cuts_on_iso;
+  int              tau_filled_sent;
+  int              tau_both_sent;
+  int              tau_zero_sent;
+  int              tau_unlocked_sent;
+  int              tau_without_jets;
+  int              tau_stale_hidden;
+  int              cuts_on_tau;
+  int              chain_flags_sent;
+  int              chain_flags_lost;
+  int              ht_saturated_sent;
+  int              ht_edge_sent;
 
   localparam string BenchName = "tb_ym_out_pack";
 
@@ -229,6 +246,23 @@ module tb_ym_out_pack;
     tau_state ^= tau_state >> 17;
     tau_state ^= tau_state << 5;
     return tau_state;
+  endfunction
+
+  logic [31:0] ht_state = 32'h5A0F_C3E7;
+  logic [31:0] jet_state = 32'h7E31_05B9;
+
+  function automatic logic [31:0] ht_random32();
+    ht_state ^= ht_state << 13;
+    ht_state ^= ht_state >> 17;
+    ht_state ^= ht_state << 5;
+    return ht_state;
+  endfunction
+
+  function automatic logic [31:0] jet_random32();
+    jet_state ^= jet_state << 13;
+    jet_state ^= jet_state >> 17;
+    jet_state ^= jet_state << 5;
+    return jet_state;
   endfunction
 
   function automatic logic [31:0] chain_random32();
@@ -294,18 +328,59 @@ module tb_ym_out_pack;
     value.valid = 1'b1;
     value.slot  = 16'(slot_base + slot);
     for (int j = 0; j < NumJets; j++) begin
-      value.exact[j].pt = 21'(random32());
-      value.exact[j].px = 23'(random32());
-      value.exact[j].py = 23'(random32());
+      value.exact[j].pt = JetCalPtW'(random32());
+      value.exact[j].px = JetCalXyW'(random32());
+      value.exact[j].py = JetCalXyW'(random32());
       if (j < count) begin
-        value.jet[j].pt      = 16'(random32());
-        value.jet[j].eta     = 12'(random32());
-        value.jet[j].phi     = 12'(random32());
-        value.jet[j].members = 7'($urandom_range(NumCandSlots, 1));
-        value.jet[j].sat     = 1'($urandom_range(1));
-        value.jet[j].pt_ovf  = 1'($urandom_range(1));
+        value.jet[j].pt       = 16'(random32());
+        value.jet[j].eta      = 12'(random32());
+        value.jet[j].phi      = 12'(random32());
+        value.jet[j].members  = 7'($urandom_range(NumCandSlots, 1));
+        value.jet[j].sat      = 1'($urandom_range(1));
+        value.jet[j].pt_ovf   = 1'($urandom_range(1));
+        value.jet[j].factor   = JetCalFactorW'(jet_random32());
+        value.jet[j].reserved = 3'(jet_random32());
       end
     end
+    return value;
+  endfunction
+
+  function automatic longint clamp(input longint value, input longint low, input longint high);
+    return (value < low) ? low : (value > high) ? high : value;
+  endfunction
+
+  // One merged HT component of a field whose range is low to high, at the
+  // component's full width. A random component lies in the field's range
+  // half of the time.
+  function automatic longint ht_component(input ht_case_e kind, input longint low,
+                                          input longint high, input longint full_low,
+                                          input longint full_high);
+    logic [31:0] draw = ht_random32();
+    logic [63:0] bits = {ht_random32(), ht_random32()};
+    bit upper = draw[8];
+    ht_case_e pick = kind;
+    if (kind == HtRandom) begin
+      unique case (draw[2:0])
+        3'd4: pick = HtAtEdge;
+        3'd5: pick = HtPastEdge;
+        3'd6: return full_low + longint'(bits % 64'(full_high - full_low + 1));
+        3'd7: pick = HtReachable;
+        default: return low + longint'(bits % 64'(high - low + 1));
+      endcase
+    end
+    unique case (pick)
+      HtAtEdge: return upper ? high : low;
+      HtPastEdge: return upper ? high + 1 : low - 1;
+      default: return (upper || low == 0) ? HtReach : -HtReach;
+    endcase
+  endfunction
+
+  function automatic ym_ht_sums_t make_merged_ht(input ht_case_e kind);
+    ym_ht_sums_t value;
+    longint xy_full_max = (longint'(1) << (HtSumXyW - 1)) - 1;
+    value.px = HtSumXyW'(ht_component(kind, FieldXyMin, FieldXyMax, -xy_full_max - 1, xy_full_max));
+    value.py = HtSumXyW'(ht_component(kind, FieldXyMin, FieldXyMax, -xy_full_max - 1, xy_full_max));
+    value.sum = HtSumPtW'(ht_component(kind, 0, FieldPtMax, 0, (longint'(1) << HtSumPtW) - 1));
     return value;
   endfunction
 
@@ -353,13 +428,10 @@ module tb_ym_out_pack;
     r.met.met.mag = 16'(random32());
     r.met.met.angle = 12'(random32());
     r.met.met.mag_ovf = 1'($urandom_range(1));
-    r.met.local_ht.px = 25'(random32());
-    r.met.local_ht.py = 25'(random32());
-    r.met.local_ht.sum = 24'(random32());
-    r.met.merged_ht.px = 25'(random32());
-    r.met.merged_ht.py = 25'(random32());
-    r.met.merged_ht.sum = 24'(random32());
-    r.met.ht_saturated = 1'($urandom_range(1));
+    r.met.local_ht.px = HtSumXyW'($signed(ht_random32()) >>> 9);
+    r.met.local_ht.py = HtSumXyW'($signed(ht_random32()) >>> 9);
+    r.met.local_ht.sum = HtSumPtW'(ht_random32() >> 9);
+    r.met.merged_ht = make_merged_ht(ht_case.exists(slot) ? ht_case[slot] : HtRandom);
     r.met.mht.mag = 16'(random32());
     r.met.mht.angle = 12'(random32());
     r.met.mht.mag_ovf = 1'($urandom_range(1));
@@ -392,36 +464,38 @@ module tb_ym_out_pack;
 
     for (int k = 0; k < CandBeats; k++) r.cand[k] = random_beat();
 
-    r.sums[23:0]          = r.met.local_sums.sum;
-    r.sums[48:24]         = r.met.local_sums.py;
-    r.sums[73:49]         = r.met.local_sums.px;
-    r.sums[97:74]         = r.met.merged.sum;
-    r.sums[122:98]        = r.met.merged.py;
-    r.sums[147:123]       = r.met.merged.px;
-    r.sums[163:148]       = r.met.met.mag;
-    r.sums[175:164]       = r.met.met.angle;
-    r.sums[176]           = r.met.met.mag_ovf;
-    r.sums[177]           = r.met.saturated;
-    r.sums[178]           = r.met.merged_partial;
-    r.sums[179]           = r.met.incomplete;
-    r.sums[180]           = r.met.head;
-    r.sums[ChainVtxBit]   = r.met.vtx_missing;
+    r.sums[23:0] = r.met.local_sums.sum;
+    r.sums[48:24] = r.met.local_sums.py;
+    r.sums[73:49] = r.met.local_sums.px;
+    r.sums[97:74] = r.met.merged.sum;
+    r.sums[122:98] = r.met.merged.py;
+    r.sums[147:123] = r.met.merged.px;
+    r.sums[163:148] = r.met.met.mag;
+    r.sums[175:164] = r.met.met.angle;
+    r.sums[176] = r.met.met.mag_ovf;
+    r.sums[177] = r.met.saturated;
+    r.sums[178] = r.met.merged_partial;
+    r.sums[179] = r.met.incomplete;
+    r.sums[180] = r.met.head;
+    r.sums[ChainVtxBit] = r.met.vtx_missing;
 
-    r.event_sums[23:0]    = r.met.merged_ht.sum;
-    r.event_sums[48:24]   = r.met.merged_ht.py;
-    r.event_sums[73:49]   = r.met.merged_ht.px;
-    r.event_sums[89:74]   = r.met.mht.mag;
-    r.event_sums[101:90]  = r.met.mht.angle;
-    r.event_sums[102]     = r.met.mht.mag_ovf;
-    r.event_sums[103]     = r.met.ht_saturated;
-    r.event_sums[127:104] = r.met.local_ht.sum;
+    r.event_sums[23:0] = SumPtW'(clamp(r.met.merged_ht.sum, 0, FieldPtMax));
+    r.event_sums[48:24] = SumXyW'(clamp(r.met.merged_ht.py, FieldXyMin, FieldXyMax));
+    r.event_sums[73:49] = SumXyW'(clamp(r.met.merged_ht.px, FieldXyMin, FieldXyMax));
+    r.event_sums[89:74] = r.met.mht.mag;
+    r.event_sums[101:90] = r.met.mht.angle;
+    r.event_sums[102] = r.met.mht.mag_ovf;
+    r.event_sums[103] = r.met.merged_ht.sum > FieldPtMax ||
+        r.met.merged_ht.px != clamp(r.met.merged_ht.px, FieldXyMin, FieldXyMax) ||
+        r.met.merged_ht.py != clamp(r.met.merged_ht.py, FieldXyMin, FieldXyMax);
+    r.event_sums[127:104] = SumPtW'(r.met.local_ht.sum);
     r.event_sums[151:128] = r.met.merged_trk.sum;
     r.event_sums[176:152] = r.met.merged_trk.py;
     r.event_sums[201:177] = r.met.merged_trk.px;
     r.event_sums[217:202] = r.met.trkmet.mag;
     r.event_sums[229:218] = r.met.trkmet.angle;
-    r.event_sums[230]     = r.met.trkmet.mag_ovf;
-    r.event_sums[231]     = r.met.trk_saturated;
+    r.event_sums[230] = r.met.trkmet.mag_ovf;
+    r.event_sums[231] = r.met.trk_saturated;
     r.event_sums[255:232] = r.met.local_trk.sum;
 
     for (int l = 0; l < NumLinks; l++) begin
@@ -433,7 +507,9 @@ module tb_ym_out_pack;
 
     r.jets = make_jets(slot);
     for (int j = 0; j < NumJets; j++) begin
-      r.jet_beat[j/JetsPerBeat][JetW*(j%JetsPerBeat)+:JetW] = r.jets.jet[j];
+      ym_jet_t word = r.jets.jet[j];
+      word.reserved = '0;
+      r.jet_beat[j/JetsPerBeat][JetW*(j%JetsPerBeat)+:JetW] = word;
     end
 
     // The jet unit sends no isolation entries and no taus for an unlocked event
@@ -563,6 +639,12 @@ module tb_ym_out_pack;
     start_present = !cur_empty;
   endtask
 
+  // A merged HT component exactly at the edge of its field
+  function automatic bit ht_at_edge(input ym_ht_sums_t value);
+    return value.sum == FieldPtMax || value.px == FieldXyMax || value.px == FieldXyMin ||
+        value.py == FieldXyMax || value.py == FieldXyMin;
+  endfunction
+
   // One cycle of the reference model, checked against the block
   task automatic model_step(input int now);
     bit    cut_event = 1'b0;
@@ -627,6 +709,8 @@ module tb_ym_out_pack;
         if (cur_beat == FormatEventSumsBeat && !cur_empty && !recs[cur].sums_lost) begin
           event_sums_sent++;
           track_saturated_sent += recs[cur].met.trk_saturated;
+          if (exp_data[HtSaturatedBit]) ht_saturated_sent++;
+          else if (ht_at_edge(recs[cur].met.merged_ht)) ht_edge_sent++;
         end
         if (cur_beat == BeatJets && !cur_empty) begin
           if (recs[cur].jets_taken) jet_records++;
@@ -834,6 +918,8 @@ module tb_ym_out_pack;
     cuts_on_tau          = 0;
     chain_flags_sent     = 0;
     chain_flags_lost     = 0;
+    ht_saturated_sent    = 0;
+    ht_edge_sent         = 0;
     last_emit            = start_cycle + SlotCycles * (num_active - 1) + latency;
 
     while (cycle <= last_emit || cur >= 0 || waiting.size() != 0) begin
@@ -867,6 +953,9 @@ module tb_ym_out_pack;
     $display("tb_ym_out_pack: %s: %0d event-sums beats with sums, %0d of them with trk_saturated",
              name, event_sums_sent, track_saturated_sent);
     $display(
+        "tb_ym_out_pack: %s: %0d event-sums beats with a merged HT field saturated, %0d with one at the edge of its field and none saturated",
+        name, ht_saturated_sent, ht_edge_sent);
+    $display(
         "tb_ym_out_pack: %s: %0d isolation beats with entries, %0d zero (%0d unlocked), %0d cut on the isolation beat, %0d chain vertex flags sent, %0d lost with the sums",
         name, iso_filled_sent, iso_zero_sent, iso_unlocked_sent, cuts_on_iso, chain_flags_sent,
         chain_flags_lost);
@@ -888,6 +977,8 @@ module tb_ym_out_pack;
     string cases;
     if (!$value$plusargs("cases=%s", cases)) $fatal(1, "tb_ym_out_pack: +cases=DIR is missing");
     void'($urandom(mix_seed(6)));
+    ht_state  = mix_seed(ht_state);
+    jet_state = mix_seed(jet_state);
     check_crc_vectors({cases, "/record_crc.txt"});
     if (RecordBeats != FormatBeats || BeatJets != FormatJetBeat || JetBeats != 2 ||
         BeatEventSums != FormatEventSumsBeat || BeatIso != FormatIsoBeat ||
@@ -897,7 +988,7 @@ module tb_ym_out_pack;
             ym_tau_t
         ) != TauEntryW || RecordVersion != FormatVersion || NumRecordSlots != StorageSlots) begin
       errors++;
-      $error("package record layout differs from the 57-beat format of release 1.6");
+      $error("package record layout differs from the 57-beat format of release 1.7");
     end
 
     static_cfg           = '0;
@@ -907,8 +998,13 @@ module tb_ym_out_pack;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
 
-    // Random stalls within the budget, one slot without a token
+    // Random stalls within the budget, one slot without a token. Records 3 to
+    // 5 carry merged HT sums at the edges of their fields, one past them and
+    // at the largest sums of a chain of eight.
     missing = '{7};
+    ht_case[3] = HtAtEdge;
+    ht_case[4] = HtPastEdge;
+    ht_case[5] = HtReachable;
     run_phase("random stalls", LatencyDefault, 40, 100, 0, 0, 0);
     expect_count("whole records", whole, 40, 40);
     expect_count("cuts and drops", cut_records + drop_records, 0, 0);
@@ -923,6 +1019,9 @@ module tb_ym_out_pack;
     expect_count("tau beats with both taus", tau_both_sent, 1, 39);
     expect_count("tau beats of unlocked events", tau_unlocked_sent, 1, 39);
     expect_count("chain vertex flags sent", chain_flags_sent, 1, 39);
+    expect_count("event-sums beats with HT saturated", ht_saturated_sent, 2, 38);
+    expect_count("event-sums beats with HT at the edge", ht_edge_sent, 1, 38);
+    ht_case.delete();
 
     missing.delete();
     run_phase("shortest latency", LatencyMin, 12, 100, 0, 0, 0);
