@@ -18,6 +18,14 @@ module tb_ym_sum_tree;
   localparam longint SumXyMax = (longint'(1) << (SumXyW - 1)) - 1;
   localparam longint SumXyMin = -(longint'(1) << (SumXyW - 1));
   localparam longint SumPtMax = (longint'(1) << SumPtW) - 1;
+  localparam longint HtXyMax = (longint'(1) << (HtSumXyW - 1)) - 1;
+  localparam longint HtXyMin = -(longint'(1) << (HtSumXyW - 1));
+  localparam longint HtPtMax = (longint'(1) << HtSumPtW) - 1;
+  // Largest HT of one instance: 96 candidates of pT 16383 at the factor
+  // 4095/1024, with one LSB of rounding for each of the eight jets
+  localparam longint HtLocalMax = 6289544;
+  localparam int unsigned FactorW = 12;
+  localparam longint FactorOne = 1024;
   localparam int unsigned PxMax = 16383;
   localparam logic [PxW-1:0] PxLargest = {1'b0, {(PxW - 1) {1'b1}}};
   localparam logic [PxW-1:0] PxSmallest = {1'b1, {(PxW - 1) {1'b0}}};
@@ -34,7 +42,6 @@ module tb_ym_sum_tree;
   typedef enum int unsigned {
     FlagIncomplete,
     FlagSaturated,
-    FlagHtSaturated,
     FlagTrkSaturated,
     FlagVtxMissing
   } flag_e;
@@ -65,65 +72,68 @@ module tb_ym_sum_tree;
     ym_cascade_t partial;
   } injection_t;
 
-  logic                        clk = 1'b0;
-  logic                        rst_ni = 1'b0;
-  logic                        pipe_clear                 [  NumInst];
-  ym_static_t                  static_cfg;
-  ym_static_t                  static_in                  [  NumInst];
-  ym_cand_beat_t               beat                       [  NumInst];
-  logic                        token_valid                [  NumInst];
-  ym_token_t                   token                      [  NumInst];
-  ym_jets_t                    jets                       [  NumInst];
-  ym_cascade_t                 cascade_in                 [  NumInst];
-  ym_cascade_t                 cascade_out                [  NumInst];
-  ym_merge_t                   merge                      [  NumInst];
-  logic                        discard                    [  NumInst];
+  logic                         clk = 1'b0;
+  logic                         rst_ni = 1'b0;
+  logic                         pipe_clear                 [  NumInst];
+  ym_static_t                   static_cfg;
+  ym_static_t                   static_in                  [  NumInst];
+  ym_cand_beat_t                beat                       [  NumInst];
+  logic                         token_valid                [  NumInst];
+  ym_token_t                    token                      [  NumInst];
+  ym_jets_t                     jets                       [  NumInst];
+  ym_cascade_t                  cascade_in                 [  NumInst];
+  ym_cascade_t                  cascade_out                [  NumInst];
+  ym_merge_t                    merge                      [  NumInst];
+  logic                         discard                    [  NumInst];
 
   // Phase setup
-  string                       phase_name;
-  int unsigned                 window;
-  int unsigned                 num_events;
-  int unsigned                 first_beat                 [MaxEvents];
-  logic           [EventW-1:0] event_num                  [MaxEvents];
-  logic           [ SlotW-1:0] slot                       [MaxEvents];
-  bit                          locked                     [  NumInst] [MaxEvents];
-  bit                          suppress                   [  NumInst] [MaxEvents];
-  bit                          corrupt                    [  NumInst] [MaxEvents];
-  logic signed    [   PxW-1:0] cand_px                    [  NumInst] [MaxEvents] [NumCands];
-  logic signed    [   PxW-1:0] cand_py                    [  NumInst] [MaxEvents] [NumCands];
-  logic           [   PtW-1:0] cand_pt                    [  NumInst] [MaxEvents] [NumCands];
-  bit                          in_ht                      [  NumInst] [MaxEvents] [NumCands];
-  bit                          vertex                     [  NumInst] [MaxEvents] [NumCands];
-  bit                          vtx_missing                [  NumInst] [MaxEvents];
-  ym_sums_t                    local_sums                 [  NumInst] [MaxEvents];
-  ym_sums_t                    local_ht                   [  NumInst] [MaxEvents];
-  ym_sums_t                    sent_ht                    [  NumInst] [MaxEvents];
-  ym_sums_t                    local_trk                  [  NumInst] [MaxEvents];
-  jets_fault_e                 jets_fault                 [  NumInst] [MaxEvents];
-  bit                          jets_checks_off = 1'b0;
-  injection_t                  injections                 [        $];
-  int                          clear_at                   [  NumInst];
-  bit                          flush;
-  int unsigned                 phase_first;
-  int unsigned                 phase_last;
+  string                        phase_name;
+  int unsigned                  window;
+  int unsigned                  num_events;
+  fill_e                        phase_fill;
+  int unsigned                  first_beat                 [MaxEvents];
+  logic           [ EventW-1:0] event_num                  [MaxEvents];
+  logic           [  SlotW-1:0] slot                       [MaxEvents];
+  bit                           locked                     [  NumInst] [MaxEvents];
+  bit                           suppress                   [  NumInst] [MaxEvents];
+  bit                           corrupt                    [  NumInst] [MaxEvents];
+  logic signed    [    PxW-1:0] cand_px                    [  NumInst] [MaxEvents] [NumCands];
+  logic signed    [    PxW-1:0] cand_py                    [  NumInst] [MaxEvents] [NumCands];
+  logic           [    PtW-1:0] cand_pt                    [  NumInst] [MaxEvents] [NumCands];
+  bit                           in_ht                      [  NumInst] [MaxEvents] [NumCands];
+  bit                           vertex                     [  NumInst] [MaxEvents] [NumCands];
+  bit                           vtx_missing                [  NumInst] [MaxEvents];
+  ym_sums_t                     local_sums                 [  NumInst] [MaxEvents];
+  logic           [FactorW-1:0] ht_factor                  [  NumInst] [MaxEvents];
+  ym_ht_sums_t                  local_ht                   [  NumInst] [MaxEvents];
+  ym_ht_sums_t                  sent_ht                    [  NumInst] [MaxEvents];
+  ym_sums_t                     local_trk                  [  NumInst] [MaxEvents];
+  jets_fault_e                  jets_fault                 [  NumInst] [MaxEvents];
+  bit                           jets_checks_off = 1'b0;
+  injection_t                   injections                 [        $];
+  int                           clear_at                   [  NumInst];
+  bit                           flush;
+  int unsigned                  phase_first;
+  int unsigned                  phase_last;
 
   // Expected and seen outputs
-  timed_partial_t              want_forward               [  NumInst] [        $];
-  timed_partial_t              seen_forward               [  NumInst] [        $];
-  timed_merge_t                want_merge                 [  NumInst] [        $];
-  timed_merge_t                seen_merge                 [  NumInst] [        $];
-  int unsigned                 want_discard               [  NumInst] [        $];
-  int unsigned                 seen_discard               [  NumInst] [        $];
+  timed_partial_t               want_forward               [  NumInst] [        $];
+  timed_partial_t               seen_forward               [  NumInst] [        $];
+  timed_merge_t                 want_merge                 [  NumInst] [        $];
+  timed_merge_t                 seen_merge                 [  NumInst] [        $];
+  int unsigned                  want_discard               [  NumInst] [        $];
+  int unsigned                  seen_discard               [  NumInst] [        $];
 
-  int unsigned                 cycle = 0;
-  int unsigned                 errors = 0;
-  int unsigned                 merges_checked = 0;
-  int unsigned                 forwards_checked = 0;
-  int unsigned                 discards_checked = 0;
-  bit                          held                       [  NumInst];
-  ym_cascade_t                 held_partial               [  NumInst];
-  logic           [      31:0] rand_state = 32'h5eed_0042;
-  logic           [      31:0] flag_state = 32'h0f1a_9017;
+  int unsigned                  cycle = 0;
+  int unsigned                  errors = 0;
+  int unsigned                  merges_checked = 0;
+  int unsigned                  forwards_checked = 0;
+  int unsigned                  discards_checked = 0;
+  bit                           held                       [  NumInst];
+  ym_cascade_t                  held_partial               [  NumInst];
+  logic           [       31:0] rand_state = 32'h5eed_0042;
+  logic           [       31:0] flag_state = 32'h0f1a_9017;
+  logic           [       31:0] ht_state = 32'h3a7c_51e9;
 
   for (genvar k = 0; k < NumInst; k++) begin : g_inst
     ym_sum_tree u_tree (
@@ -180,6 +190,30 @@ module tb_ym_sum_tree;
     return flag_state % VtxMissingOneIn == 0;
   endfunction
 
+  // Draw the HT factors and the HT partials from their own sequence too
+  function automatic logic [31:0] next_ht_random();
+    ht_state = xorshift(ht_state);
+    return ht_state;
+  endfunction
+
+  function automatic longint random_ht_value(input longint limit);
+    logic [63:0] bits;
+    bits = {next_ht_random(), next_ht_random()};
+    return longint'(bits % 64'(2 * limit + 1)) - limit;
+  endfunction
+
+  // HT sums of a partial that may reach instance k, which at most k instances
+  // up the chain have added
+  function automatic ym_ht_sums_t random_ht(input int unsigned k);
+    ym_ht_sums_t ht;
+    longint limit;
+    limit  = HtLocalMax * longint'((k == 0) ? 1 : k);
+    ht.px  = HtSumXyW'(random_ht_value(limit));
+    ht.py  = HtSumXyW'(random_ht_value(limit));
+    ht.sum = HtSumPtW'((random_ht_value(limit) + limit) / 2);
+    return ht;
+  endfunction
+
   function automatic int signed random_signed(input int unsigned limit);
     return int'(next_random() % (2 * limit + 1)) - int'(limit);
   endfunction
@@ -203,6 +237,35 @@ module tb_ym_sum_tree;
     result.py = SumXyW'(clamp(py, SumXyMin, SumXyMax));
     result.sum = SumPtW'(clamp(sum, 0, SumPtMax));
     return result;
+  endfunction
+
+  // Add HT sums exactly. A sum past the width can only come from stimulus
+  // outside the specification's bounds, so it fails the test.
+  function automatic ym_ht_sums_t add_ht(input ym_ht_sums_t a, input ym_ht_sums_t b);
+    longint      px;
+    longint      py;
+    longint      sum;
+    ym_ht_sums_t result;
+    px  = longint'(a.px) + longint'(b.px);
+    py  = longint'(a.py) + longint'(b.py);
+    sum = longint'(a.sum) + longint'(b.sum);
+    if (px != clamp(
+            px, HtXyMin, HtXyMax
+        ) || py != clamp(
+            py, HtXyMin, HtXyMax
+        ) || sum > HtPtMax) begin
+      errors++;
+      $error("HT stimulus past the width: px %0d py %0d sum %0d", px, py, sum);
+    end
+    result.px  = HtSumXyW'(px);
+    result.py  = HtSumXyW'(py);
+    result.sum = HtSumPtW'(sum);
+    return result;
+  endfunction
+
+  // Calibrate one sum with the rounding of the jet unit, half up for both signs
+  function automatic longint calibrate(input longint value, input longint factor);
+    return (value * factor + FactorOne / 2) >>> 10;
   endfunction
 
   function automatic int unsigned close_of(input int unsigned k, input int unsigned s);
@@ -245,6 +308,7 @@ module tb_ym_sum_tree;
                            input fill_e fill);
     phase_name = name;
     num_events = events;
+    phase_fill = fill;
     window = w;
     phase_first = cycle + Lead;
     phase_last = phase_first + events * SlotCycles + BeatToClose + Tail;
@@ -261,6 +325,7 @@ module tb_ym_sum_tree;
         corrupt[k][s] = 1'b0;
         jets_fault[k][s] = JetsOnTime;
         vtx_missing[k][s] = random_vtx_missing();
+        ht_factor[k][s] = FactorW'(next_ht_random() % ((1 << FactorW) - 1) + 1);
         for (int unsigned i = 0; i < NumCands; i++) begin
           in_ht[k][s][i]  = (fill == FillRandom) ? next_random() % 3 != 0 : 1'b1;
           vertex[k][s][i] = (fill == FillRandom) ? next_random() % 2 != 0 : 1'b1;
@@ -303,11 +368,10 @@ module tb_ym_sum_tree;
     end
   endtask
 
-  task automatic inject_sets(input int unsigned k, input int unsigned t,
-                             input logic [EventW-1:0] number, input ym_sums_t sums,
-                             input ym_sums_t ht, input ym_sums_t trk, input bit incomplete,
-                             input bit saturated, input bit ht_saturated, input bit trk_saturated,
-                             input bit flagged = 1'b0);
+  task automatic inject_sets(
+      input int unsigned k, input int unsigned t, input logic [EventW-1:0] number,
+      input ym_sums_t sums, input ym_ht_sums_t ht, input ym_sums_t trk, input bit incomplete,
+      input bit saturated, input bit trk_saturated, input bit flagged = 1'b0);
     injection_t entry;
     entry.k = k;
     entry.t = t;
@@ -319,7 +383,6 @@ module tb_ym_sum_tree;
         trk: trk,
         incomplete: incomplete,
         saturated: saturated,
-        ht_saturated: ht_saturated,
         trk_saturated: trk_saturated,
         vtx_missing: flagged
     };
@@ -328,14 +391,13 @@ module tb_ym_sum_tree;
 
   task automatic inject_ht(input int unsigned k, input int unsigned t,
                            input logic [EventW-1:0] number, input ym_sums_t sums,
-                           input ym_sums_t ht, input bit incomplete, input bit saturated,
-                           input bit ht_saturated);
-    inject_sets(k, t, number, sums, ht, random_sums(), incomplete, saturated, ht_saturated, 1'b0);
+                           input ym_ht_sums_t ht, input bit incomplete, input bit saturated);
+    inject_sets(k, t, number, sums, ht, random_sums(), incomplete, saturated, 1'b0);
   endtask
 
   task automatic inject(input int unsigned k, input int unsigned t, input logic [EventW-1:0] number,
                         input ym_sums_t sums, input bit incomplete, input bit saturated);
-    inject_ht(k, t, number, sums, random_sums(), incomplete, saturated, 1'b0);
+    inject_ht(k, t, number, sums, random_ht(k), incomplete, saturated);
   endtask
 
   function automatic ym_sums_t random_sums();
@@ -352,8 +414,10 @@ module tb_ym_sum_tree;
   endfunction
 
   // Exact local sums, HT sums over the candidates of the event's HT jets and
-  // track sums over its vertex candidates. The instance keeps zero HT sums
-  // for an event whose jets it lost.
+  // track sums over its vertex candidates. The HT sums are calibrated with the
+  // event's factor, as if one jet held every HT candidate, or are the largest
+  // of one instance in the full-scale phases, of alternating sign. The
+  // instance keeps zero HT sums for an event whose jets it lost.
   task automatic compute_local_sums();
     for (int unsigned k = 0; k < NumInst; k++) begin
       for (int unsigned s = 0; s < num_events; s++) begin
@@ -384,13 +448,19 @@ module tb_ym_sum_tree;
         local_sums[k][s].px  = SumXyW'(px);
         local_sums[k][s].py  = SumXyW'(py);
         local_sums[k][s].sum = SumPtW'(sum);
-        sent_ht[k][s].px     = SumXyW'(ht_px);
-        sent_ht[k][s].py     = SumXyW'(ht_py);
-        sent_ht[k][s].sum    = SumPtW'(ht_sum);
-        local_ht[k][s]       = jets_lost(k, s) ? '0 : sent_ht[k][s];
-        local_trk[k][s].px   = SumXyW'(trk_px);
-        local_trk[k][s].py   = SumXyW'(trk_py);
-        local_trk[k][s].sum  = SumPtW'(trk_sum);
+        if (phase_fill == FillRandom || !locked[k][s]) begin
+          sent_ht[k][s].px  = HtSumXyW'(calibrate(ht_px, longint'(ht_factor[k][s])));
+          sent_ht[k][s].py  = HtSumXyW'(calibrate(ht_py, longint'(ht_factor[k][s])));
+          sent_ht[k][s].sum = HtSumPtW'(calibrate(ht_sum, longint'(ht_factor[k][s])));
+        end else begin
+          sent_ht[k][s].px  = HtSumXyW'((s % 2 == 0) ? HtLocalMax : -HtLocalMax);
+          sent_ht[k][s].py  = HtSumXyW'((s % 2 == 0) ? -HtLocalMax : HtLocalMax);
+          sent_ht[k][s].sum = HtSumPtW'(HtLocalMax);
+        end
+        local_ht[k][s]      = jets_lost(k, s) ? '0 : sent_ht[k][s];
+        local_trk[k][s].px  = SumXyW'(trk_px);
+        local_trk[k][s].py  = SumXyW'(trk_py);
+        local_trk[k][s].sum = SumPtW'(trk_sum);
       end
     end
   endtask
@@ -439,7 +509,6 @@ module tb_ym_sum_tree;
       report.merged_trk = partial.trk;
       report.incomplete = partial.incomplete;
       report.saturated = partial.saturated;
-      report.ht_saturated = partial.ht_saturated;
       report.trk_saturated = partial.trk_saturated;
       report.vtx_missing = partial.vtx_missing;
     end else begin
@@ -558,12 +627,12 @@ module tb_ym_sum_tree;
     want_merge[k] = reports;
   endtask
 
-  // Merge each set on its own, saturating per sum
+  // Merge each set on its own, saturating per candidate and track sum, and
+  // the HT sums exactly
   task automatic merge_partial(input int unsigned k, input int unsigned s, input int unsigned t,
                                input ym_cascade_t partial, ref bit merged[MaxEvents],
                                ref timed_partial_t forwards[$], ref timed_merge_t reports[$]);
     bit overflow;
-    bit ht_overflow;
     bit trk_overflow;
     ym_cascade_t sent;
     merged[s] = 1;
@@ -571,11 +640,10 @@ module tb_ym_sum_tree;
     sent.valid = 1'b1;
     sent.event_num = event_num[s];
     sent.sums = add_sums(local_sums[k][s], partial.sums, overflow);
-    sent.ht = add_sums(local_ht[k][s], partial.ht, ht_overflow);
+    sent.ht = add_ht(local_ht[k][s], partial.ht);
     sent.trk = add_sums(local_trk[k][s], partial.trk, trk_overflow);
     sent.incomplete = partial.incomplete || jets_lost(k, s);
     sent.saturated = partial.saturated || overflow;
-    sent.ht_saturated = partial.ht_saturated || ht_overflow;
     sent.trk_saturated = partial.trk_saturated || trk_overflow;
     sent.vtx_missing = partial.vtx_missing || vtx_missing[k][s];
     forwards.push_back('{t + HopLatency, sent, s});
@@ -685,7 +753,7 @@ module tb_ym_sum_tree;
     return $sformatf(
         {
           "event %h px %0d py %0d sum %0d ht px %0d py %0d sum %0d trk px %0d py %0d sum %0d ",
-          "incomplete %b saturated %b %b %b vtx missing %b"
+          "incomplete %b saturated %b %b vtx missing %b"
         },
         partial.event_num,
         int'(partial.sums.px),
@@ -699,7 +767,6 @@ module tb_ym_sum_tree;
         int'(partial.trk.sum),
         partial.incomplete,
         partial.saturated,
-        partial.ht_saturated,
         partial.trk_saturated,
         partial.vtx_missing
     );
@@ -710,7 +777,7 @@ module tb_ym_sum_tree;
         {
           "slot %h local px %0d merged px %0d py %0d sum %0d local ht %0d merged ht px %0d ",
           "py %0d sum %0d local trk %0d merged trk px %0d py %0d sum %0d partial %b ",
-          "incomplete %b saturated %b %b %b vtx missing %b"
+          "incomplete %b saturated %b %b vtx missing %b"
         },
         merge.slot,
         int'(merge.local_sums.px),
@@ -728,7 +795,6 @@ module tb_ym_sum_tree;
         merge.merged_partial,
         merge.incomplete,
         merge.saturated,
-        merge.ht_saturated,
         merge.trk_saturated,
         merge.vtx_missing
     );
@@ -788,7 +854,7 @@ module tb_ym_sum_tree;
     int unsigned merged_reports = 0;
     int unsigned incomplete_reports = 0;
     int unsigned saturated_reports = 0;
-    int unsigned ht_saturated_reports = 0;
+    int unsigned wide_ht_reports = 0;
     int unsigned trk_saturated_reports = 0;
     int unsigned vtx_missing_reports = 0;
     int unsigned discards = 0;
@@ -817,15 +883,16 @@ module tb_ym_sum_tree;
         merged_reports += seen_merge[k][i].merge.merged_partial;
         incomplete_reports += seen_merge[k][i].merge.incomplete;
         saturated_reports += seen_merge[k][i].merge.saturated;
-        ht_saturated_reports += seen_merge[k][i].merge.ht_saturated;
+        wide_ht_reports += !ht_fits_fields(seen_merge[k][i].merge.merged_ht);
         trk_saturated_reports += seen_merge[k][i].merge.trk_saturated;
         vtx_missing_reports += seen_merge[k][i].merge.vtx_missing;
       end
     end
     $display("tb_ym_sum_tree: %s: W %0d, %0d events, %0d merged, %0d incomplete", phase_name,
              window, num_events, merged_reports, incomplete_reports);
-    $display("tb_ym_sum_tree: %s: %0d saturated, %0d HT saturated, %0d track saturated",
-             phase_name, saturated_reports, ht_saturated_reports, trk_saturated_reports);
+    $display(
+        "tb_ym_sum_tree: %s: %0d saturated, %0d track saturated, %0d merged HT past the record fields",
+        phase_name, saturated_reports, trk_saturated_reports, wide_ht_reports);
     $display("tb_ym_sum_tree: %s: %0d with the vertex flag", phase_name, vtx_missing_reports);
     $display("tb_ym_sum_tree: %s: %0d discards, %0d errors so far", phase_name, discards, errors);
   endtask
@@ -850,12 +917,36 @@ module tb_ym_sum_tree;
       unique case (flag)
         FlagIncomplete: n += seen_merge[k][i].merge.incomplete;
         FlagSaturated: n += seen_merge[k][i].merge.saturated;
-        FlagHtSaturated: n += seen_merge[k][i].merge.ht_saturated;
         FlagTrkSaturated: n += seen_merge[k][i].merge.trk_saturated;
         default: n += seen_merge[k][i].merge.vtx_missing;
       endcase
     end
     return n;
+  endfunction
+
+  // A merged HT that the record's 24-bit HT and 25-bit MHT fields hold
+  function automatic bit ht_fits_fields(input ym_ht_sums_t ht);
+    return longint'(ht.sum) <= SumPtMax && longint'(ht.px) <= SumXyMax &&
+        longint'(ht.px) >= SumXyMin && longint'(ht.py) <= SumXyMax && longint'(ht.py) >= SumXyMin;
+  endfunction
+
+  // Count the merged HT sums that the record's fields cannot hold
+  function automatic int unsigned count_wide_ht(input int unsigned k);
+    int unsigned n = 0;
+    for (int i = 0; i < seen_merge[k].size(); i++) begin
+      n += !ht_fits_fields(seen_merge[k][i].merge.merged_ht);
+    end
+    return n;
+  endfunction
+
+  // Whether the report of one event carries a merged HT past the record fields
+  function automatic int unsigned wide_ht_of(input int unsigned k, input int unsigned s);
+    for (int i = 0; i < seen_merge[k].size(); i++) begin
+      if (seen_merge[k][i].merge.slot == slot[s]) begin
+        return !ht_fits_fields(seen_merge[k][i].merge.merged_ht);
+      end
+    end
+    return 0;
   endfunction
 
   function automatic int unsigned count_forwards(input int unsigned k,
@@ -870,7 +961,7 @@ module tb_ym_sum_tree;
   // Require one forward or discard at a given cycle, to pin a scenario down
   task automatic expect_forward(input int unsigned k, input int unsigned t,
                                 input logic [EventW-1:0] number, input ym_sums_t sums,
-                                input ym_sums_t ht, input ym_sums_t trk);
+                                input ym_ht_sums_t ht, input ym_sums_t trk);
     bit found = 0;
     for (int i = 0; i < seen_forward[k].size(); i++) begin
       if (seen_forward[k][i].t == t && seen_forward[k][i].partial.event_num == number &&
@@ -979,12 +1070,33 @@ module tb_ym_sum_tree;
     return add_sums(a, b, overflow);
   endfunction
 
+  // Require the merged HT of every report of an event at each position to be
+  // the exact sum of the local HT up to that position
+  task automatic expect_chain_ht(input int unsigned s);
+    ym_ht_sums_t chain;
+    chain = '0;
+    for (int unsigned k = 0; k < NumInst; k++) begin
+      bit found = 0;
+      chain = add_ht(chain, local_ht[k][s]);
+      for (int i = 0; i < seen_merge[k].size(); i++) begin
+        found |= seen_merge[k][i].merge.slot == slot[s] && seen_merge[k][i].merge.merged_ht == chain;
+      end
+      if (!found) begin
+        errors++;
+        $error("%s instance %0d: no report of event %h with the merged HT px %0d py %0d sum %0d",
+               phase_name, k, event_num[s], longint'(chain.px), longint'(chain.py),
+               longint'(chain.sum));
+      end
+    end
+  endtask
+
   initial begin
     ym_sums_t sums;
     ym_sums_t early_sums;
     ym_sums_t late_sums;
-    ym_sums_t early_ht;
-    ym_sums_t late_ht;
+    ym_ht_sums_t early_ht;
+    ym_ht_sums_t late_ht;
+    ym_ht_sums_t wide_ht;
     ym_sums_t early_trk;
     int unsigned c;
     int unsigned want_incomplete[NumInst];
@@ -993,6 +1105,7 @@ module tb_ym_sum_tree;
     // Seed both streams
     rand_state = mix_seed(rand_state);
     flag_state = mix_seed(flag_state);
+    ht_state = mix_seed(ht_state);
 
     static_cfg = '0;
     window = CascadeWindowDefault;
@@ -1009,6 +1122,7 @@ module tb_ym_sum_tree;
     new_phase("full scale", 4, CascadeWindowDefault, FillFullScale);
     run_phase();
     for (int unsigned k = 1; k < NumInst; k++) expect_count("merged events", count_merged(k), 4);
+    for (int unsigned s = 0; s < num_events; s++) expect_chain_ht(s);
 
     // A partial with a wrong event number at position 1
     new_phase("faulty partial", 5, CascadeWindowDefault, FillRandom);
@@ -1063,14 +1177,14 @@ module tb_ym_sum_tree;
     suppress[3][2] = 1'b1;
     early_sums = random_sums();
     late_sums = random_sums();
-    early_ht = random_sums();
-    late_ht = random_sums();
+    early_ht = random_ht(3);
+    late_ht = random_ht(3);
     early_trk = random_sums();
-    inject_sets(3, c - 52, event_num[2], early_sums, early_ht, early_trk, 1'b0, 1'b0, 1'b0, 1'b0);
-    inject_ht(3, c - 14, event_num[2], late_sums, late_ht, 1'b0, 1'b0, 1'b0);
+    inject_sets(3, c - 52, event_num[2], early_sums, early_ht, early_trk, 1'b0, 1'b0, 1'b0);
+    inject_ht(3, c - 14, event_num[2], late_sums, late_ht, 1'b0, 1'b0);
     run_phase();
     expect_count("merged events at position 3", count_merged(3), 4);
-    expect_forward(3, c + HopLatency, event_num[2], plus(local_sums[3][2], early_sums), plus(
+    expect_forward(3, c + HopLatency, event_num[2], plus(local_sums[3][2], early_sums), add_ht(
                    local_ht[3][2], early_ht), plus(local_trk[3][2], early_trk));
     expect_discard(3, c - 14 + HopLatency);
     expect_count("discards at position 3", seen_discard[3].size(), 1);
@@ -1132,35 +1246,44 @@ module tb_ym_sum_tree;
     run_phase();
     expect_count("merged events at position 7", count_merged(7), 3);
 
-    // Merged sums beyond their width, the three sets at once
+    // Candidate and track sums beyond their width, with the largest HT sums
+    // of eight instances, which merge exactly
     new_phase("saturation", 3, CascadeWindowDefault, FillExtreme);
     run_phase();
     expect_count("saturated events at position 4", count_flag(4, FlagSaturated), 0);
     expect_count("saturated events at position 5", count_flag(5, FlagSaturated), 3);
     expect_count("saturated events at position 7", count_flag(7, FlagSaturated), 3);
-    expect_count("HT saturated events at position 4", count_flag(4, FlagHtSaturated), 0);
-    expect_count("HT saturated events at position 5", count_flag(5, FlagHtSaturated), 3);
-    expect_count("HT saturated events at position 7", count_flag(7, FlagHtSaturated), 3);
     expect_count("track saturated events at position 4", count_flag(4, FlagTrkSaturated), 0);
     expect_count("track saturated events at position 5", count_flag(5, FlagTrkSaturated), 3);
     expect_count("track saturated events at position 7", count_flag(7, FlagTrkSaturated), 3);
+    expect_count("merged HT past the record fields at position 1", count_wide_ht(1), 0);
+    expect_count("merged HT past the record fields at position 2", count_wide_ht(2), 3);
+    expect_count("merged HT past the record fields at position 7", count_wide_ht(7), 3);
+    for (int unsigned s = 0; s < num_events; s++) expect_chain_ht(s);
 
-    // HT sums that saturate alone at position 4, and an HT saturation flag
-    // from upstream at position 2
-    new_phase("HT saturation", 4, CascadeWindowDefault, FillRandom);
+    // HT partials past the record fields: the largest that reaches position
+    // 4, of both signs, and one from position 2 on. Only HT sums differ from a
+    // random phase, so no saturation flag may come.
+    new_phase("HT past the record fields", 4, CascadeWindowDefault, FillRandom);
     suppress[4][1] = 1'b1;
-    sums = '{
-        px: SumXyW'(SumXyMax - 100),
-        py: SumXyW'(SumXyMin + 100),
-        sum: SumPtW'(SumPtMax - 10)
+    wide_ht = '{
+        px: HtSumXyW'(4 * HtLocalMax),
+        py: HtSumXyW'(-4 * HtLocalMax),
+        sum: HtSumPtW'(4 * HtLocalMax)
     };
-    inject_ht(4, complete_of(1) + 5, event_num[1], random_sums(), sums, 1'b0, 1'b0, 1'b0);
+    inject_ht(4, complete_of(1) + 5, event_num[1], random_sums(), wide_ht, 1'b0, 1'b0);
     suppress[2][2] = 1'b1;
-    inject_ht(2, complete_of(2) + 3, event_num[2], random_sums(), random_sums(), 1'b0, 1'b0, 1'b1);
+    wide_ht = '{
+        px: HtSumXyW'(-2 * HtLocalMax),
+        py: HtSumXyW'(2 * HtLocalMax),
+        sum: HtSumPtW'(2 * HtLocalMax)
+    };
+    inject_ht(2, complete_of(2) + 3, event_num[2], random_sums(), wide_ht, 1'b0, 1'b0);
     run_phase();
-    expect_count("HT saturated events at position 2", count_flag(2, FlagHtSaturated), 1);
-    expect_count("HT saturated events at position 4", count_flag(4, FlagHtSaturated), 2);
-    expect_count("HT saturated events at position 7", count_flag(7, FlagHtSaturated), 2);
+    for (int unsigned k = 4; k < NumInst; k++) begin
+      expect_count("merged HT past the record fields of event 1", wide_ht_of(k, 1), 1);
+    end
+    expect_count("merged events at position 4", count_merged(4), 4);
     expect_count("saturated events at position 7", count_flag(7, FlagSaturated), 0);
     expect_count("track saturated events at position 7", count_flag(7, FlagTrkSaturated), 0);
 
@@ -1173,17 +1296,16 @@ module tb_ym_sum_tree;
         py: SumXyW'(SumXyMax - 100),
         sum: SumPtW'(SumPtMax - 10)
     };
-    inject_sets(4, complete_of(1) + 5, event_num[1], random_sums(), random_sums(), sums, 1'b0, 1'b0,
-                1'b0, 1'b0);
+    inject_sets(4, complete_of(1) + 5, event_num[1], random_sums(), random_ht(4), sums, 1'b0, 1'b0,
+                1'b0);
     suppress[2][2] = 1'b1;
-    inject_sets(2, complete_of(2) + 3, event_num[2], random_sums(), random_sums(), random_sums(),
-                1'b0, 1'b0, 1'b0, 1'b1);
+    inject_sets(2, complete_of(2) + 3, event_num[2], random_sums(), random_ht(2), random_sums(),
+                1'b0, 1'b0, 1'b1);
     run_phase();
     expect_count("track saturated events at position 2", count_flag(2, FlagTrkSaturated), 1);
     expect_count("track saturated events at position 4", count_flag(4, FlagTrkSaturated), 2);
     expect_count("track saturated events at position 7", count_flag(7, FlagTrkSaturated), 2);
     expect_count("saturated events at position 7", count_flag(7, FlagSaturated), 0);
-    expect_count("HT saturated events at position 7", count_flag(7, FlagHtSaturated), 0);
 
     // Unlocked events neither merge nor forward
     new_phase("unlocked", 5, CascadeWindowDefault, FillRandom);
@@ -1208,11 +1330,11 @@ module tb_ym_sum_tree;
     corrupt[2][3] = 1'b1;
     vtx_missing[4][4] = 1'b1;
     suppress[5][4] = 1'b1;
-    inject_sets(5, close_of(5, 4) + 1, event_num[4], random_sums(), random_sums(), random_sums(),
-                1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+    inject_sets(5, close_of(5, 4) + 1, event_num[4], random_sums(), random_ht(5), random_sums(),
+                1'b0, 1'b0, 1'b0, 1'b1);
     suppress[6][5] = 1'b1;
-    inject_sets(6, complete_of(4) + 20, event_num[5], random_sums(), random_sums(), random_sums(),
-                1'b0, 1'b0, 1'b0, 1'b0, 1'b1);
+    inject_sets(6, complete_of(4) + 20, event_num[5], random_sums(), random_ht(6), random_sums(),
+                1'b0, 1'b0, 1'b0, 1'b1);
     vtx_missing[1][6] = 1'b1;
     unlock(2, 6);
     unlock(4, 7);
@@ -1347,17 +1469,17 @@ module tb_ym_sum_tree;
     new_phase("clear with a partial held", 4, CascadeWindowDefault, FillRandom);
     suppress[5][3] = 1'b1;
     early_sums = random_sums();
-    early_ht = random_sums();
+    early_ht = random_ht(5);
     early_trk = random_sums();
     inject_sets(5, complete_of(1) + 20, event_num[3], early_sums, early_ht, early_trk, 1'b0, 1'b0,
-                1'b0, 1'b0);
+                1'b0);
     clear_at[5] = int'(first_beat[3]) - 5;
     suppress[6][2] = 1'b1;
     inject(6, complete_of(1) + 22, event_num[2], random_sums(), 1'b0, 1'b0);
     clear_at[6] = int'(first_beat[3]) - 5;
     run_phase();
     expect_forward(5, complete_of(3) + HopLatency, event_num[3], plus(local_sums[5][3], early_sums),
-                   plus(local_ht[5][3], early_ht), plus(local_trk[5][3], early_trk));
+                   add_ht(local_ht[5][3], early_ht), plus(local_trk[5][3], early_trk));
     expect_count("merge reports at position 5", seen_merge[5].size(), 3);
     expect_count("merged events at position 5", count_merged(5), 3);
     expect_discard(5, complete_of(2) + 6 * HopLatency);
