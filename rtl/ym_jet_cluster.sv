@@ -173,9 +173,9 @@ module ym_jet_cluster
   logic out_valid_q;
   logic [SlotW-1:0] out_slot_q;
   ym_jet_t [NumJets-1:0] out_jet_d;
-  ym_jet_exact_t [NumJets-1:0] out_exact_d;
+  ym_jet_cal_t [NumJets-1:0] out_exact_d;
   ym_jet_t [NumJets-1:0] out_jet_q;
-  ym_jet_exact_t [NumJets-1:0] out_exact_q;
+  ym_jet_cal_t [NumJets-1:0] out_exact_q;
 
   // HT
   logic [NumJets-1:0] ht_found;
@@ -540,9 +540,9 @@ module ym_jet_cluster
         out_jet_d[i].members = jet_sum_q[jet].members;
         out_jet_d[i].sat = jet_sum_q[jet].sat;
         out_jet_d[i].pt_ovf = jet_sum_q[jet].pt > JetPtMax;
-        out_exact_d[i].pt = jet_sum_q[jet].pt;
-        out_exact_d[i].px = jet_sum_q[jet].px;
-        out_exact_d[i].py = jet_sum_q[jet].py;
+        out_exact_d[i].pt = JetCalPtW'(jet_sum_q[jet].pt);
+        out_exact_d[i].px = JetCalXyW'(jet_sum_q[jet].px);
+        out_exact_d[i].py = JetCalXyW'(jet_sum_q[jet].py);
       end
     end
   end
@@ -566,16 +566,10 @@ module ym_jet_cluster
     jets_o.valid = out_valid_q && !pipe_clear_i;
     jets_o.slot  = out_slot_q;
     jets_o.jet   = out_jet_q;
-    for (int unsigned j = 0; j < NumJets; j++) begin
-      jets_o.exact[j] = '{
-          pt: JetCalPtW'(out_exact_q[j].pt),
-          px: JetCalXyW'(out_exact_q[j].px),
-          py: JetCalXyW'(out_exact_q[j].py)
-      };
-    end
-    jets_o.ht  = ht_sums;
-    jets_o.iso = out_iso_q;
-    jets_o.tau = out_tau_q;
+    jets_o.exact = out_exact_q;
+    jets_o.ht    = ht_sums;
+    jets_o.iso   = out_iso_q;
+    jets_o.tau   = out_tau_q;
   end
 
   // Fields the jets do not use
