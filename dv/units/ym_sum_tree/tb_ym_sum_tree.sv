@@ -54,6 +54,8 @@ module tb_ym_sum_tree;
     JetsLate
   } jets_fault_e;
 
+  typedef logic [FactorW-1:0] factor_t;
+
   typedef struct {
     int unsigned t;
     ym_cascade_t partial;
@@ -72,68 +74,68 @@ module tb_ym_sum_tree;
     ym_cascade_t partial;
   } injection_t;
 
-  logic                         clk = 1'b0;
-  logic                         rst_ni = 1'b0;
-  logic                         pipe_clear                 [  NumInst];
-  ym_static_t                   static_cfg;
-  ym_static_t                   static_in                  [  NumInst];
-  ym_cand_beat_t                beat                       [  NumInst];
-  logic                         token_valid                [  NumInst];
-  ym_token_t                    token                      [  NumInst];
-  ym_jets_t                     jets                       [  NumInst];
-  ym_cascade_t                  cascade_in                 [  NumInst];
-  ym_cascade_t                  cascade_out                [  NumInst];
-  ym_merge_t                    merge                      [  NumInst];
-  logic                         discard                    [  NumInst];
+  logic                        clk = 1'b0;
+  logic                        rst_ni = 1'b0;
+  logic                        pipe_clear                 [  NumInst];
+  ym_static_t                  static_cfg;
+  ym_static_t                  static_in                  [  NumInst];
+  ym_cand_beat_t               beat                       [  NumInst];
+  logic                        token_valid                [  NumInst];
+  ym_token_t                   token                      [  NumInst];
+  ym_jets_t                    jets                       [  NumInst];
+  ym_cascade_t                 cascade_in                 [  NumInst];
+  ym_cascade_t                 cascade_out                [  NumInst];
+  ym_merge_t                   merge                      [  NumInst];
+  logic                        discard                    [  NumInst];
 
   // Phase setup
-  string                        phase_name;
-  int unsigned                  window;
-  int unsigned                  num_events;
-  fill_e                        phase_fill;
-  int unsigned                  first_beat                 [MaxEvents];
-  logic           [ EventW-1:0] event_num                  [MaxEvents];
-  logic           [  SlotW-1:0] slot                       [MaxEvents];
-  bit                           locked                     [  NumInst] [MaxEvents];
-  bit                           suppress                   [  NumInst] [MaxEvents];
-  bit                           corrupt                    [  NumInst] [MaxEvents];
-  logic signed    [    PxW-1:0] cand_px                    [  NumInst] [MaxEvents] [NumCands];
-  logic signed    [    PxW-1:0] cand_py                    [  NumInst] [MaxEvents] [NumCands];
-  logic           [    PtW-1:0] cand_pt                    [  NumInst] [MaxEvents] [NumCands];
-  bit                           in_ht                      [  NumInst] [MaxEvents] [NumCands];
-  bit                           vertex                     [  NumInst] [MaxEvents] [NumCands];
-  bit                           vtx_missing                [  NumInst] [MaxEvents];
-  ym_sums_t                     local_sums                 [  NumInst] [MaxEvents];
-  logic           [FactorW-1:0] ht_factor                  [  NumInst] [MaxEvents];
-  ym_ht_sums_t                  local_ht                   [  NumInst] [MaxEvents];
-  ym_ht_sums_t                  sent_ht                    [  NumInst] [MaxEvents];
-  ym_sums_t                     local_trk                  [  NumInst] [MaxEvents];
-  jets_fault_e                  jets_fault                 [  NumInst] [MaxEvents];
-  bit                           jets_checks_off = 1'b0;
-  injection_t                   injections                 [        $];
-  int                           clear_at                   [  NumInst];
-  bit                           flush;
-  int unsigned                  phase_first;
-  int unsigned                  phase_last;
+  string                       phase_name;
+  int unsigned                 window;
+  int unsigned                 num_events;
+  fill_e                       phase_fill;
+  int unsigned                 first_beat                 [MaxEvents];
+  logic           [EventW-1:0] event_num                  [MaxEvents];
+  logic           [ SlotW-1:0] slot                       [MaxEvents];
+  bit                          locked                     [  NumInst] [MaxEvents];
+  bit                          suppress                   [  NumInst] [MaxEvents];
+  bit                          corrupt                    [  NumInst] [MaxEvents];
+  logic signed    [   PxW-1:0] cand_px                    [  NumInst] [MaxEvents] [NumCands];
+  logic signed    [   PxW-1:0] cand_py                    [  NumInst] [MaxEvents] [NumCands];
+  logic           [   PtW-1:0] cand_pt                    [  NumInst] [MaxEvents] [NumCands];
+  bit                          in_ht                      [  NumInst] [MaxEvents] [NumCands];
+  bit                          vertex                     [  NumInst] [MaxEvents] [NumCands];
+  bit                          vtx_missing                [  NumInst] [MaxEvents];
+  ym_sums_t                    local_sums                 [  NumInst] [MaxEvents];
+  factor_t                     ht_factor                  [  NumInst] [MaxEvents];
+  ym_ht_sums_t                 local_ht                   [  NumInst] [MaxEvents];
+  ym_ht_sums_t                 sent_ht                    [  NumInst] [MaxEvents];
+  ym_sums_t                    local_trk                  [  NumInst] [MaxEvents];
+  jets_fault_e                 jets_fault                 [  NumInst] [MaxEvents];
+  bit                          jets_checks_off = 1'b0;
+  injection_t                  injections                 [        $];
+  int                          clear_at                   [  NumInst];
+  bit                          flush;
+  int unsigned                 phase_first;
+  int unsigned                 phase_last;
 
   // Expected and seen outputs
-  timed_partial_t               want_forward               [  NumInst] [        $];
-  timed_partial_t               seen_forward               [  NumInst] [        $];
-  timed_merge_t                 want_merge                 [  NumInst] [        $];
-  timed_merge_t                 seen_merge                 [  NumInst] [        $];
-  int unsigned                  want_discard               [  NumInst] [        $];
-  int unsigned                  seen_discard               [  NumInst] [        $];
+  timed_partial_t              want_forward               [  NumInst] [        $];
+  timed_partial_t              seen_forward               [  NumInst] [        $];
+  timed_merge_t                want_merge                 [  NumInst] [        $];
+  timed_merge_t                seen_merge                 [  NumInst] [        $];
+  int unsigned                 want_discard               [  NumInst] [        $];
+  int unsigned                 seen_discard               [  NumInst] [        $];
 
-  int unsigned                  cycle = 0;
-  int unsigned                  errors = 0;
-  int unsigned                  merges_checked = 0;
-  int unsigned                  forwards_checked = 0;
-  int unsigned                  discards_checked = 0;
-  bit                           held                       [  NumInst];
-  ym_cascade_t                  held_partial               [  NumInst];
-  logic           [       31:0] rand_state = 32'h5eed_0042;
-  logic           [       31:0] flag_state = 32'h0f1a_9017;
-  logic           [       31:0] ht_state = 32'h3a7c_51e9;
+  int unsigned                 cycle = 0;
+  int unsigned                 errors = 0;
+  int unsigned                 merges_checked = 0;
+  int unsigned                 forwards_checked = 0;
+  int unsigned                 discards_checked = 0;
+  bit                          held                       [  NumInst];
+  ym_cascade_t                 held_partial               [  NumInst];
+  logic           [      31:0] rand_state = 32'h5eed_0042;
+  logic           [      31:0] flag_state = 32'h0f1a_9017;
+  logic           [      31:0] ht_state = 32'h3a7c_51e9;
 
   for (genvar k = 0; k < NumInst; k++) begin : g_inst
     ym_sum_tree u_tree (
