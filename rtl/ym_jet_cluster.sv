@@ -173,16 +173,16 @@ module ym_jet_cluster
   logic out_valid_q;
   logic [SlotW-1:0] out_slot_q;
   ym_jet_t [NumJets-1:0] out_jet_d;
-  ym_jet_exact_t [NumJets-1:0] out_exact_d;
+  ym_jet_cal_t [NumJets-1:0] out_exact_d;
   ym_jet_t [NumJets-1:0] out_jet_q;
-  ym_jet_exact_t [NumJets-1:0] out_exact_q;
+  ym_jet_cal_t [NumJets-1:0] out_exact_q;
 
   // HT
   logic [NumJets-1:0] ht_found;
   logic [NumJets-1:0][AngleW-1:0] ht_eta;
   ym_jet_exact_t [NumJets-1:0] ht_exact;
   logic ht_valid;
-  ym_sums_t ht_sums;
+  ym_ht_sums_t ht_sums;
 
   // Take a weight token unless a clear discards it
   assign event_take = weight_token_valid_i && !pipe_clear_i;
@@ -540,9 +540,9 @@ module ym_jet_cluster
         out_jet_d[i].members = jet_sum_q[jet].members;
         out_jet_d[i].sat = jet_sum_q[jet].sat;
         out_jet_d[i].pt_ovf = jet_sum_q[jet].pt > JetPtMax;
-        out_exact_d[i].pt = jet_sum_q[jet].pt;
-        out_exact_d[i].px = jet_sum_q[jet].px;
-        out_exact_d[i].py = jet_sum_q[jet].py;
+        out_exact_d[i].pt = JetCalPtW'(jet_sum_q[jet].pt);
+        out_exact_d[i].px = JetCalXyW'(jet_sum_q[jet].px);
+        out_exact_d[i].py = JetCalXyW'(jet_sum_q[jet].py);
       end
     end
   end
@@ -720,7 +720,7 @@ module ym_jet_cluster
   endfunction
 
   function automatic logic zero_after_missing(input ym_jet_t [NumJets-1:0] jet,
-                                              input ym_jet_exact_t [NumJets-1:0] exact);
+                                              input ym_jet_cal_t [NumJets-1:0] exact);
     logic missing;
     missing = 1'b0;
     for (int unsigned i = 0; i < NumJets; i++) begin
