@@ -33,6 +33,12 @@ module ym_ctrl
     output logic          [             7:0] wtab_addr_o,
     output ym_wtab_word_t                    wtab_wdata_o,
     input  ym_wtab_word_t                    wtab_rdata_i,
+    output logic                             jtab_req_o,
+    output logic                             jtab_write_o,
+    output logic                             jtab_bank_o,
+    output logic          [ JetCalAddrW-1:0] jtab_addr_o,
+    output ym_jtab_word_t                    jtab_wdata_o,
+    input  ym_jtab_word_t                    jtab_rdata_i,
     input  ym_drop_t      [NumDropPorts-1:0] drop_i,
     input  logic                             locked_i,
     input  logic                             out_busy_i,
@@ -56,7 +62,7 @@ module ym_ctrl
   localparam int unsigned DataW = 32;
   localparam int unsigned CounterW = 16;
   localparam int unsigned IrqW = 8;
-  localparam logic [DataW-1:0] BlockId = 32'h594D_0106;
+  localparam logic [DataW-1:0] BlockId = 32'h594D_0107;
 
   // Interrupt bits
   localparam int unsigned IrqSyncError = 0;
@@ -89,40 +95,106 @@ module ym_ctrl
     RegTopnDrops,
     RegCommit,
     RegDrops,
-    RegWtable
+    RegWtable,
+    RegJtable
   } ym_reg_e;
 
-  // Map a byte address to a register
-  function automatic ym_reg_e decode(input logic [11:2] addr);
-    ym_reg_e decoded;
-    if (addr[11:10] == 2'b10) begin
-      decoded = RegWtable;
-    end else if (addr[11:10] == 2'b01) begin
-      decoded = (addr[9:6] < 4'(NumLinks)) ? RegDrops : RegNone;
-    end else begin
-      case ({
-        addr, 2'b00
-      })
-        12'h000: decoded = RegId;
-        12'h004: decoded = RegCtrl;
-        12'h008: decoded = RegStatus;
-        12'h00C: decoded = RegIrqStatus;
-        12'h010: decoded = RegIrqMask;
-        12'h014: decoded = RegCounterClear;
-        12'h050: decoded = RegSlotCount;
-        12'h054: decoded = RegSyncErrors;
-        12'h058: decoded = RegRecordDrops;
-        12'h05C: decoded = RegRecordCuts;
-        12'h060: decoded = RegCascadeDiscards;
-        12'h064: decoded = RegWatchdogCount;
-        12'h068: decoded = RegTopnCuts;
-        12'h06C: decoded = RegTopnDrops;
-        12'h140: decoded = RegCommit;
-        default: decoded = RegNone;
-      endcase
-    end
-    return decoded;
+  localparam int unsigned RegW = $bits(ym_reg_e);
+  localparam int unsigned RegCodeW = $clog2(RegW);
+
+  // Registers of this module, with their byte addresses
+  localparam int unsigned NumOwn = 15;
+  localparam ym_reg_e OwnReg[NumOwn] = '{
+      RegId,
+      RegCtrl,
+      RegStatus,
+      RegIrqStatus,
+      RegIrqMask,
+      RegCounterClear,
+      RegSlotCount,
+      RegSyncErrors,
+      RegRecordDrops,
+      RegRecordCuts,
+      RegCascadeDiscards,
+      RegWatchdogCount,
+      RegTopnCuts,
+      RegTopnDrops,
+      RegCommit
+  };
+  localparam logic [11:0] OwnAddr[NumOwn] = '{
+      12'h000,
+      12'h004,
+      12'h008,
+      12'h00C,
+      12'h010,
+      12'h014,
+      12'h050,
+      12'h054,
+      12'h058,
+      12'h05C,
+      12'h060,
+      12'h064,
+      12'h068,
+      12'h06C,
+      12'h140
+  };
+
+  // Drop counters and tables
+  localparam int unsigned NumDropWords = NumLinks * NumReasons;
+  localparam logic [11:0] DropsBase = 12'h400;
+  localparam logic [11:10] WtableBase = 2'b10;
+  localparam logic [11:10] JtableBase = 2'b11;
+  localparam int unsigned NumWords = NumOwn + NumDropWords;
+
+  // Every decode that the setup phase registers: the own registers, then the
+  // drop counters, the settings and the two tables
+  localparam int unsigned NumKinds = NumOwn + 5;
+  localparam int unsigned KindDrops = NumOwn;
+  localparam int unsigned KindStatic = NumOwn + 1;
+  localparam int unsigned KindBanked = NumOwn + 2;
+  localparam int unsigned KindWtable = NumOwn + 3;
+  localparam int unsigned KindJtable = NumOwn + 4;
+
+  function automatic ym_reg_e kind_register(input int unsigned index);
+    ym_reg_e register;
+    case (index)
+      KindDrops: register = RegDrops;
+      KindStatic: register = RegStatic;
+      KindBanked: register = RegBanked;
+      KindWtable: register = RegWtable;
+      KindJtable: register = RegJtable;
+      default: register = OwnReg[index];
+    endcase
+    return register;
   endfunction
+
+  // Kinds whose register code has the given bit set
+  function automatic logic [NumKinds-1:0] kinds_with_bit(input logic [RegCodeW-1:0] position);
+    logic [NumKinds-1:0] kinds;
+    ym_reg_e register;
+    for (int unsigned k = 0; k < NumKinds; k++) begin
+      register = kind_register(k);
+      kinds[k] = register[position];
+    end
+    return kinds;
+  endfunction
+
+  // Calibration table word as the bus sees it: even bin low, odd bin high
+  localparam int unsigned JtabOddLsb = 16;
+
+  function automatic logic [DataW-1:0] jtab_view(input ym_jtab_word_t word);
+    logic [DataW-1:0] view;
+    view = '0;
+    view[JetCalFactorW-1:0] = word[JetCalFactorW-1:0];
+    view[JtabOddLsb+:JetCalFactorW] = word[JetCalFactorW+:JetCalFactorW];
+    return view;
+  endfunction
+
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic ym_jtab_word_t jtab_pack(input logic [DataW-1:0] view);
+    return {view[JtabOddLsb+:JetCalFactorW], view[JetCalFactorW-1:0]};
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
 
   function automatic logic is_read_only(input ym_reg_e register);
     return register inside {RegId, RegStatus, RegSlotCount, RegSyncErrors, RegRecordDrops,
@@ -141,6 +213,7 @@ module ym_ctrl
   logic       [   SlotW-1:0]                               last_readout_slot_q;
   logic       [   DataW-1:0]                               prdata_q;
   logic                                                    wtab_read_q;
+  logic                                                    jtab_read_q;
 
   ym_sched_t                                               sched;
   logic       [   SlotW-1:0]                               slot_count;
@@ -186,6 +259,19 @@ module ym_ctrl
   logic       [   DataW-1:0]                               setting_read;
   logic                                                    static_write;
   logic                                                    bank_write;
+
+  // Read select
+  logic       [  NumOwn-1:0]                               own_hit;
+  logic       [NumWords-1:0]                               word_hit;
+  logic       [NumWords-1:0][     DataW-1:0]               word;
+  logic       [  NumOwn-1:0][     DataW-1:0]               old_word;
+  logic       [   DataW-1:0]                               setup_word;
+  logic       [NumKinds-1:0]                               kind_hit;
+  logic       [    RegW-1:0]                               register_code;
+  logic                                                    wtab_hit;
+  logic                                                    jtab_hit;
+  logic                                                    table_read;
+  logic                                                    table_write;
 
   // Static and banked settings
   ym_ctrl_regs u_regs (
@@ -271,47 +357,79 @@ module ym_ctrl
       .carry_o        (clear_carry_o)
   );
 
-  // Select a drop counter without reading past the last link
-  function automatic logic [CounterW-1:0] drop_count(
-      input logic [NumLinks-1:0][NumReasons-1:0][CounterW-1:0] counters, input logic [3:0] link,
-      input logic [3:0] reason);
-    logic [CounterW-1:0] value = '0;
-    for (int unsigned l = 0; l < NumLinks; l++) begin
-      if (link == 4'(l)) value = counters[l][reason];
-    end
-    return value;
-  endfunction
-
   // Decode the transfer
-  assign setup    = psel_i && !penable_i;
-  assign access   = psel_i && penable_i && setup_seen_q;
-  assign write    = access && pwrite_i;
-  assign register = static_hit ? RegStatic : bank_hit ? RegBanked : decode(paddr_i[11:2]);
-  assign staging  = !active_q;
+  assign setup   = psel_i && !penable_i;
+  assign access  = psel_i && penable_i && setup_seen_q;
+  assign write   = access && pwrite_i;
+  assign staging = !active_q;
 
-  // Read the addressed register
+  // Form every readable word and decode every address in parallel
   always_comb begin
-    register_read = '0;
-    case (register)
-      RegId: register_read = BlockId;
-      RegCtrl: register_read = DataW'(enable_q);
-      RegStatus: register_read = DataW'({pending_q, active_q, busy, locked_i, sched.running});
-      RegIrqStatus: register_read = DataW'(irq_status_q);
-      RegIrqMask: register_read = DataW'(irq_mask_q);
-      RegSlotCount: register_read = DataW'(slot_count);
-      RegSyncErrors: register_read = DataW'(sync_errors);
-      RegRecordDrops: register_read = DataW'(record_drops);
-      RegRecordCuts: register_read = DataW'(record_cuts);
-      RegCascadeDiscards: register_read = DataW'(cascade_discards);
-      RegWatchdogCount: register_read = DataW'(watchdog_count);
-      RegTopnCuts: register_read = DataW'(topn_cuts);
-      RegTopnDrops: register_read = DataW'(topn_drops);
-      RegDrops: register_read = DataW'(drop_count(drops, paddr_i[9:6], paddr_i[5:2]));
-      RegCommit: register_read = DataW'(switch_event_q);
-      RegStatic, RegBanked: register_read = setting_read;
-      default: ;
-    endcase
+    for (int unsigned k = 0; k < NumOwn; k++) begin
+      own_hit[k] = paddr_i[11:2] == OwnAddr[k][11:2];
+      case (OwnReg[k])
+        RegId: word[k] = BlockId;
+        RegCtrl: word[k] = DataW'(enable_q);
+        RegStatus: word[k] = DataW'({pending_q, active_q, busy, locked_i, sched.running});
+        RegIrqStatus: word[k] = DataW'(irq_status_q);
+        RegIrqMask: word[k] = DataW'(irq_mask_q);
+        RegSlotCount: word[k] = DataW'(slot_count);
+        RegSyncErrors: word[k] = DataW'(sync_errors);
+        RegRecordDrops: word[k] = DataW'(record_drops);
+        RegRecordCuts: word[k] = DataW'(record_cuts);
+        RegCascadeDiscards: word[k] = DataW'(cascade_discards);
+        RegWatchdogCount: word[k] = DataW'(watchdog_count);
+        RegTopnCuts: word[k] = DataW'(topn_cuts);
+        RegTopnDrops: word[k] = DataW'(topn_drops);
+        default: word[k] = '0;
+      endcase
+      case (OwnReg[k])
+        RegCtrl: old_word[k] = DataW'(enable_q);
+        RegIrqMask: old_word[k] = DataW'(irq_mask_q);
+        RegCommit: old_word[k] = DataW'(switch_event_q);
+        default: old_word[k] = '0;
+      endcase
+    end
+    for (int unsigned i = 0; i < NumDropWords; i++) begin
+      word_hit[NumOwn+i] = paddr_i[11:2] == DropsBase[11:2] + 10'(i);
+      word[NumOwn+i] = DataW'(drops[i/NumReasons][i%NumReasons]);
+    end
+    word_hit[NumOwn-1:0] = own_hit;
   end
+
+  // Select the addressed word through a balanced OR of one-hot terms. A chain
+  // of priority muxes behind the decode missed timing from paddr_i.
+  for (genvar b = 0; b < DataW; b++) begin : g_read_bit
+    logic [NumWords-1:0] column;
+    logic [  NumOwn-1:0] old_column;
+
+    for (genvar k = 0; k < NumWords; k++) begin : g_column
+      assign column[k] = word[k][b];
+    end
+
+    for (genvar k = 0; k < NumOwn; k++) begin : g_old_column
+      assign old_column[k] = old_word[k][b];
+    end
+
+    assign register_read[b] = |(column & word_hit) || setting_read[b];
+    assign setup_word[b] = |(old_column & own_hit) || setting_read[b];
+  end
+
+  // Encode the decoded register for the access phase
+  assign kind_hit = {
+    paddr_i[11:10] == JtableBase,
+    paddr_i[11:10] == WtableBase,
+    bank_hit,
+    static_hit,
+    |word_hit[NumWords-1:NumOwn],
+    own_hit
+  };
+
+  for (genvar b = 0; b < RegW; b++) begin : g_register_bit
+    assign register_code[b] = |(kind_hit & kinds_with_bit(RegCodeW'(b)));
+  end
+
+  assign register = ym_reg_e'(register_code);
 
   assign write_word = merge_bytes(setup_word_q, pwdata_i, pstrb_i);
 
@@ -331,9 +449,9 @@ module ym_ctrl
   // Decode and read in the setup phase, so that pslverr_o and the register
   // writes start from flops. The settings module range-checks the merged word
   // in the same phase. Settings change only through the bus, so the setup
-  // values still hold in the access phase. A bank write is refused if a switch
-  // was pending in either phase, because the staging bank can flip between
-  // them.
+  // values still hold in the access phase. A bank or table write is refused if
+  // a switch was pending in either phase, because the staging bank can flip
+  // between them.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       setup_register_q <= RegNone;
@@ -341,7 +459,7 @@ module ym_ctrl
       setup_pending_q  <= 1'b0;
     end else if (capture) begin
       setup_register_q <= register;
-      setup_word_q     <= register_read;
+      setup_word_q     <= setup_word;
       setup_pending_q  <= pending_q;
     end
   end
@@ -349,8 +467,8 @@ module ym_ctrl
   // Refuse the write or read as the access rules say
   always_comb begin
     error = 1'b0;
-    if (setup_register_q == RegWtable) begin
-      error = pending_q;
+    if (setup_register_q == RegWtable || setup_register_q == RegJtable) begin
+      error = pending_q || setup_pending_q;
     end else if (setup_register_q == RegNone || is_read_only(setup_register_q)) begin
       error = pwrite_i;
     end else if (setup_register_q == RegStatic) begin
@@ -366,27 +484,51 @@ module ym_ctrl
   assign counter_clear = write_ok && (setup_register_q == RegCounterClear) && pstrb_i[0] &&
       pwdata_i[0];
 
-  // Capture read data in the setup phase
+  // Capture read data in the setup phase. The tables and COMMIT have no word
+  // in the select, so they read zero here.
+  assign wtab_hit = paddr_i[11:10] == WtableBase;
+  assign jtab_hit = paddr_i[11:10] == JtableBase;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prdata_q    <= '0;
       wtab_read_q <= 1'b0;
+      jtab_read_q <= 1'b0;
     end else if (capture) begin
-      prdata_q <= (pwrite_i || register == RegWtable || register == RegCommit) ? '0 : register_read;
-      wtab_read_q <= !pwrite_i && (register == RegWtable) && !pending_q;
+      prdata_q    <= pwrite_i ? '0 : register_read;
+      wtab_read_q <= !pwrite_i && wtab_hit && !pending_q;
+      jtab_read_q <= !pwrite_i && jtab_hit && !pending_q;
     end
   end
 
-  assign prdata_o = wtab_read_q ? DataW'(wtab_rdata_i) : prdata_q;
+  // Add a table word, read in the setup phase, to the flop that reads zero then
+  always_comb begin
+    prdata_o = prdata_q;
+    if (wtab_read_q) prdata_o = prdata_o | DataW'(wtab_rdata_i);
+    if (jtab_read_q) prdata_o = prdata_o | jtab_view(jtab_rdata_i);
+  end
+
+
   assign pready_o = rst_ni && !late_setup;
   assign pslverr_o = access && error;
 
-  // Weight table, read in the setup phase so that a partial write can merge
-  assign wtab_req_o = (capture || write) && (register == RegWtable) && !pending_q;
+  // Read a table in the setup phase, so that a partial write can merge
+  assign table_read = capture && !pending_q;
+  assign table_write = write && !pending_q && !setup_pending_q;
+
+  // Weight table
+  assign wtab_req_o = (table_read && wtab_hit) || (table_write && setup_register_q == RegWtable);
   assign wtab_write_o = write;
   assign wtab_bank_o = staging;
   assign wtab_addr_o = paddr_i[9:2];
   assign wtab_wdata_o = merge_bytes(wtab_rdata_i, pwdata_i, pstrb_i);
+
+  // Calibration table, whose bus word leaves gaps above each factor
+  assign jtab_req_o = (table_read && jtab_hit) || (table_write && setup_register_q == RegJtable);
+  assign jtab_write_o = write;
+  assign jtab_bank_o = staging;
+  assign jtab_addr_o = paddr_i[JetCalAddrW+1:2];
+  assign jtab_wdata_o = jtab_pack(merge_bytes(jtab_view(jtab_rdata_i), pwdata_i, pstrb_i));
 
   // Control and masks
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -500,11 +642,29 @@ module ym_ctrl
   assert property (@(posedge clk_i) disable iff (!rst_ni) switch_take_i |-> pending_q && !taken_q);
 
   logic bank_register;
-  assign bank_register = register == RegBanked || register == RegWtable || register == RegCommit;
+  assign bank_register = register inside {RegBanked, RegWtable, RegJtable, RegCommit};
 
   a_pending_refuses_bank_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       pending_q && write && bank_register |-> pslverr_o);
+
+  a_one_word :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(word_hit) && $onehot0(kind_hit));
+
+  a_no_switch_inside_transfer :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) access |-> !pending_q || setup_pending_q);
+
+  a_table_request_phases :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      wtab_req_o || jtab_req_o |-> !pending_q && (capture || (write && !setup_pending_q)));
+
+  a_one_table :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(wtab_req_o && jtab_req_o));
+
+  a_table_refused_while_pending :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      access && setup_register_q inside {RegWtable, RegJtable} && setup_pending_q |->
+      pslverr_o && prdata_o == '0);
 
   a_clear_sets_watchdog_irq :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pipe_clear |=> irq_status_q[IrqWatchdog]);

@@ -26,6 +26,8 @@ module ym_ctrl_regs
   localparam logic [LatencyW-1:0] LatencyHigh = LatencyW'(LatencyMax);
   localparam logic [5:0] CascadeWindowHigh = 6'(CascadeWindowMax);
   localparam logic [JetDr2W-1:0] ConeHigh = JetDr2W'(JetConeMax);
+  localparam int unsigned JetCalEnableBit = 0;
+  localparam int unsigned JetCalShiftLsb = 8;
 
   typedef enum logic [5:0] {
     RegNone,
@@ -64,11 +66,13 @@ module ym_ctrl_regs
     RegIsoTauInnerDr2,
     RegTauSignalDr2,
     RegTauPi0Pt,
-    RegTauIsoRel
+    RegTauIsoRel,
+    RegJetCalCtrl
   } ym_setting_e;
 
-  // Check every code of the enum, so that the select never runs off the end
-  localparam int unsigned NumCodes = 2 ** $bits(ym_setting_e);
+  // Give every code of the enum a slot, so that the select never runs off the end
+  localparam int unsigned SettingW = $bits(ym_setting_e);
+  localparam int unsigned NumCodes = 2 ** SettingW;
 
   localparam ym_static_t StaticReset = '{
       latency: LatencyW'(LatencyDefault),
@@ -111,54 +115,55 @@ module ym_ctrl_regs
       iso_tau_inner_dr2: JetDr2W'(IsoTauInnerDefault),
       tau_signal_dr2: JetDr2W'(TauSignalDefault),
       tau_pi0_pt: PtW'(TauPi0PtDefault),
-      tau_iso_rel: TauIsoRelW'(TauIsoRelDefault)
+      tau_iso_rel: TauIsoRelW'(TauIsoRelDefault),
+      jet_cal_enable: 1'b0,
+      jet_cal_shift: JetCalShiftW'(JetCalShiftDefault)
   };
 
-  // Map a byte address to a setting
-  function automatic ym_setting_e decode(input logic [11:2] addr);
-    ym_setting_e decoded;
-    case ({
-      addr, 2'b00
-    })
-      12'h020: decoded = RegLatency;
-      12'h024: decoded = RegLinkEnable;
-      12'h028: decoded = RegLinkId;
-      12'h02C: decoded = RegChainPos;
-      12'h030: decoded = RegRelock;
-      12'h034: decoded = RegTimeout;
-      12'h038: decoded = RegSatPolicy;
-      12'h03C: decoded = RegCascadeWindow;
-      12'h040: decoded = RegDefaultZ0;
-      12'h100: decoded = RegTrkCut;
-      12'h104: decoded = RegCluCut;
-      12'h108: decoded = RegMuCut;
-      12'h10C: decoded = RegZ0Range;
-      12'h110: decoded = RegLinkDr2;
-      12'h114: decoded = RegEnergyMargin;
-      12'h118: decoded = RegMuonDr2;
-      12'h11C: decoded = RegPvDz;
-      12'h120: decoded = RegConeDr2;
-      12'h124: decoded = RegMinDr2;
-      12'h128: decoded = RegZoneEta01;
-      12'h12C: decoded = RegZoneEta2;
-      12'h130: decoded = RegLogOffset;
-      12'h134: decoded = RegJetSeedPt;
-      12'h138: decoded = RegJetConeDr2;
-      12'h13C: decoded = RegHtJetPt;
-      12'h144: decoded = RegHtJetEta;
-      12'h148: decoded = RegIsoEPt;
-      12'h14C: decoded = RegIsoGPt;
-      12'h150: decoded = RegIsoTauPt;
-      12'h154: decoded = RegIsoEgConeDr2;
-      12'h158: decoded = RegIsoEgInnerDr2;
-      12'h15C: decoded = RegIsoTauConeDr2;
-      12'h160: decoded = RegIsoTauInnerDr2;
-      12'h164: decoded = RegTauSignalDr2;
-      12'h168: decoded = RegTauPi0Pt;
-      12'h16C: decoded = RegTauIsoRel;
-      default: decoded = RegNone;
+  // Byte address of each setting
+  function automatic logic [11:0] setting_address(input ym_setting_e setting);
+    logic [11:0] address;
+    case (setting)
+      RegLatency: address = 12'h020;
+      RegLinkEnable: address = 12'h024;
+      RegLinkId: address = 12'h028;
+      RegChainPos: address = 12'h02C;
+      RegRelock: address = 12'h030;
+      RegTimeout: address = 12'h034;
+      RegSatPolicy: address = 12'h038;
+      RegCascadeWindow: address = 12'h03C;
+      RegDefaultZ0: address = 12'h040;
+      RegTrkCut: address = 12'h100;
+      RegCluCut: address = 12'h104;
+      RegMuCut: address = 12'h108;
+      RegZ0Range: address = 12'h10C;
+      RegLinkDr2: address = 12'h110;
+      RegEnergyMargin: address = 12'h114;
+      RegMuonDr2: address = 12'h118;
+      RegPvDz: address = 12'h11C;
+      RegConeDr2: address = 12'h120;
+      RegMinDr2: address = 12'h124;
+      RegZoneEta01: address = 12'h128;
+      RegZoneEta2: address = 12'h12C;
+      RegLogOffset: address = 12'h130;
+      RegJetSeedPt: address = 12'h134;
+      RegJetConeDr2: address = 12'h138;
+      RegHtJetPt: address = 12'h13C;
+      RegHtJetEta: address = 12'h144;
+      RegIsoEPt: address = 12'h148;
+      RegIsoGPt: address = 12'h14C;
+      RegIsoTauPt: address = 12'h150;
+      RegIsoEgConeDr2: address = 12'h154;
+      RegIsoEgInnerDr2: address = 12'h158;
+      RegIsoTauConeDr2: address = 12'h15C;
+      RegIsoTauInnerDr2: address = 12'h160;
+      RegTauSignalDr2: address = 12'h164;
+      RegTauPi0Pt: address = 12'h168;
+      RegTauIsoRel: address = 12'h16C;
+      RegJetCalCtrl: address = 12'h170;
+      default: address = '0;
     endcase
-    return decoded;
+    return address;
   endfunction
 
   function automatic logic is_static(input ym_setting_e setting);
@@ -170,8 +175,26 @@ module ym_ctrl_regs
     return setting != RegNone && !is_static(setting);
   endfunction
 
+  // Codes whose binary value has the given bit set
+  function automatic logic [NumCodes-1:0] codes_with_bit(input int unsigned position);
+    logic [NumCodes-1:0] codes;
+    for (int unsigned s = 0; s < NumCodes; s++) begin
+      codes[s] = 1'(s >> position);
+    end
+    return codes;
+  endfunction
+
   function automatic logic [DataW-1:0] cut_word(input ym_cut_t cut);
     return {1'b0, cut.eta_max, 1'b0, cut.qual_min, 2'b00, cut.pt_min};
+  endfunction
+
+  function automatic logic [DataW-1:0] jet_cal_word(input logic enable,
+                                                    input logic [JetCalShiftW-1:0] shift);
+    logic [DataW-1:0] word;
+    word = '0;
+    word[JetCalEnableBit] = enable;
+    word[JetCalShiftLsb+:JetCalShiftW] = shift;
+    return word;
   endfunction
 
   // Register words hold reserved bits that no field takes
@@ -230,6 +253,7 @@ module ym_ctrl_regs
       RegTauSignalDr2: word = DataW'(bank.tau_signal_dr2);
       RegTauPi0Pt: word = DataW'(bank.tau_pi0_pt);
       RegTauIsoRel: word = DataW'(bank.tau_iso_rel);
+      RegJetCalCtrl: word = jet_cal_word(bank.jet_cal_enable, bank.jet_cal_shift);
       default: word = '0;
     endcase
     return word;
@@ -298,6 +322,10 @@ module ym_ctrl_regs
       RegTauSignalDr2: updated.tau_signal_dr2 = word[JetDr2W-1:0];
       RegTauPi0Pt: updated.tau_pi0_pt = word[PtW-1:0];
       RegTauIsoRel: updated.tau_iso_rel = word[TauIsoRelW-1:0];
+      RegJetCalCtrl: begin
+        updated.jet_cal_enable = word[JetCalEnableBit];
+        updated.jet_cal_shift  = word[JetCalShiftLsb+:JetCalShiftW];
+      end
       default: ;
     endcase
     return updated;
@@ -320,49 +348,70 @@ module ym_ctrl_regs
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
-  ym_setting_e                setting;
-  ym_setting_e                setup_setting_q;
-  logic                       setup_in_range_q;
-  ym_static_t                 static_q;
-  ym_bank_t    [         1:0] bank_q;
-  ym_bank_t                   staging_bank;
-  logic        [NumCodes-1:0] setting_in_range;
+  ym_setting_e                           setting;
+  ym_setting_e                           setup_setting_q;
+  logic                                  setup_in_range_q;
+  ym_static_t                            static_q;
+  ym_bank_t    [         1:0]            bank_q;
+  ym_bank_t                              staging_bank;
+  logic        [NumCodes-1:0]            hit;
+  logic        [NumCodes-1:0]            static_hit;
+  logic        [NumCodes-1:0]            bank_hit;
+  logic        [NumCodes-1:0][DataW-1:0] word;
+  logic        [NumCodes-1:0]            setting_in_range;
+  logic        [SettingW-1:0]            setting_code;
 
-  // Decode and read the addressed setting
-  assign setting      = decode(addr_i);
-  assign static_hit_o = is_static(setting);
-  assign bank_hit_o   = is_banked(setting);
-
-  always_comb begin
-    read_o = '0;
-    if (is_static(setting)) begin
-      read_o = static_word(setting, static_q);
-    end else if (is_banked(setting)) begin
-      read_o = bank_word(setting, bank_q[staging_i]);
-    end
-  end
-
-  // Check every setting on its own merged word and let the decoded address
-  // pick one result at the end. With the decode and the read mux in front of
-  // the comparators, the check misses timing behind the input delay of paddr_i.
   assign staging_bank = bank_q[staging_i];
 
-  for (genvar s = 0; s < NumCodes; s++) begin : g_range
+  // Decode, read and range-check every setting in parallel. The address only
+  // picks among the finished results at the end, because paddr_i and pwdata_i
+  // arrive late in the cycle and the decode would otherwise sit in front of
+  // the read mux and the comparators.
+  for (genvar s = 0; s < NumCodes; s++) begin : g_setting
     localparam ym_setting_e Setting = ym_setting_e'(s);
-    logic [DataW-1:0] old_word;
+    localparam logic [11:0] Address = setting_address(Setting);
 
-    assign old_word = setting_word(Setting, static_q, staging_bank);
-    assign setting_in_range[s] = in_range(Setting, merge_bytes(old_word, wdata_i, strobe_i));
+    if (Address != '0) begin : g_mapped
+      assign hit[s] = addr_i == Address[11:2];
+    end else begin : g_unmapped
+      assign hit[s] = 1'b0;
+    end
+
+    assign static_hit[s] = hit[s] && is_static(Setting);
+    assign bank_hit[s] = hit[s] && is_banked(Setting);
+    assign word[s] = setting_word(Setting, static_q, staging_bank);
+    assign setting_in_range[s] = in_range(Setting, merge_bytes(word[s], wdata_i, strobe_i));
   end
 
-  // Register the decode and the check for the access phase
+  // Select the addressed word
+  for (genvar b = 0; b < DataW; b++) begin : g_read
+    logic [NumCodes-1:0] column;
+
+    for (genvar s = 0; s < NumCodes; s++) begin : g_column
+      assign column[s] = word[s][b];
+    end
+
+    assign read_o[b] = |(column & hit);
+  end
+
+  // Encode the hit for the write in the access phase
+  for (genvar b = 0; b < SettingW; b++) begin : g_code
+    assign setting_code[b] = |(hit & codes_with_bit(b));
+  end
+
+  assign setting      = ym_setting_e'(setting_code);
+  assign static_hit_o = |static_hit;
+  assign bank_hit_o   = |bank_hit;
+
+  // Register the decode and the check for the access phase. An address that
+  // is no setting passes the check.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       setup_setting_q  <= RegNone;
       setup_in_range_q <= 1'b0;
     end else if (capture_i) begin
       setup_setting_q  <= setting;
-      setup_in_range_q <= 1'(setting_in_range >> setting);
+      setup_in_range_q <= &(~hit | setting_in_range);
     end
   end
 
@@ -424,6 +473,10 @@ module ym_ctrl_regs
     $error("ym_ctrl_regs: the tau reset values are outside their ranges");
   end
 
+  if (JetCalShiftDefault >= 2 ** JetCalShiftW) begin : g_bad_jet_cal_reset
+    $error("ym_ctrl_regs: JET_CAL_SHIFT reset %0d does not fit its field", JetCalShiftDefault);
+  end
+
 `ifndef SYNTHESIS
   a_static_write_decoded :
   assert property (@(posedge clk_i) disable iff (!rst_ni) static_write_i |-> is_static(
@@ -439,6 +492,14 @@ module ym_ctrl_regs
   assert property (@(posedge clk_i) disable iff (!rst_ni) setting_in_range[setting] == in_range(
       setting, merge_bytes(read_o, wdata_i, strobe_i)
   ));
+
+  a_one_setting :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(hit));
+
+  a_hit_matches_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) setting != RegNone |-> setting_address(
+      setting
+  ) == {addr_i, 2'b00});
 
   a_written_in_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
