@@ -102,6 +102,13 @@ module ym_top
   ym_wtab_word_t wtab_wdata;
   ym_wtab_word_t wtab_rdata;
 
+  logic jtab_req;
+  logic jtab_write;
+  logic jtab_bank;
+  logic [JetCalAddrW-1:0] jtab_addr;
+  ym_jtab_word_t jtab_wdata;
+  ym_jtab_word_t jtab_rdata;
+
   ym_cand_beat_t weight_beat;
   logic weight_token_valid;
   ym_token_t weight_token;
@@ -344,6 +351,12 @@ module ym_top
       .cand_beat_i         (cand_beat),
       .cand_token_valid_i  (cand_token_valid),
       .cand_token_i        (cand_token),
+      .jtab_req_i          (jtab_req),
+      .jtab_write_i        (jtab_write),
+      .jtab_bank_i         (jtab_bank),
+      .jtab_addr_i         (jtab_addr),
+      .jtab_wdata_i        (jtab_wdata),
+      .jtab_rdata_o        (jtab_rdata),
       .jets_o              (jets)
   );
 
@@ -443,6 +456,12 @@ module ym_top
       .wtab_addr_o      (wtab_addr),
       .wtab_wdata_o     (wtab_wdata),
       .wtab_rdata_i     (wtab_rdata),
+      .jtab_req_o       (jtab_req),
+      .jtab_write_o     (jtab_write),
+      .jtab_bank_o      (jtab_bank),
+      .jtab_addr_o      (jtab_addr),
+      .jtab_wdata_o     (jtab_wdata),
+      .jtab_rdata_i     (jtab_rdata),
       .drop_i           (drop),
       .locked_i         (locked),
       .out_busy_i       (out_busy),
