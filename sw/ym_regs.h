@@ -7,7 +7,7 @@
 
 /* Block identification: [31:16] 0x594D, [15:8] major, [7:0] minor release */
 #define YM_ID                      0x000u
-#define YM_ID_VALUE                0x594D0106u
+#define YM_ID_VALUE                0x594D0107u
 
 /* Control and status */
 #define YM_CTRL                    0x004u
@@ -201,6 +201,16 @@
 #define YM_TAU_ISO_REL_ONE         128u
 #define YM_TAU_ISO_REL_RESET       32u
 
+/* Jet energy calibration: every value is legal, and both table banks must be written before the
+   enable is set */
+#define YM_JET_CAL_CTRL            0x170u
+#define YM_JET_CAL_ENABLE          (1u << 0)
+#define YM_JET_CAL_SHIFT_SHIFT     8u
+#define YM_JET_CAL_SHIFT_MASK      0xFu
+#define YM_JET_CAL_ENABLE_RESET    0u
+#define YM_JET_CAL_SHIFT_RESET     5u
+#define YM_JET_CAL_CTRL_RESET      0x00000500u
+
 /* Drop counters per link and reason, read-only, 16 bits, saturating */
 #define YM_DROPS(link, reason)     (0x400u + 64u * (link) + 4u * (reason))
 
@@ -230,5 +240,15 @@ enum ym_drop_reason {
 #define YM_WTABLE(index)           (0x800u + 4u * (index))
 #define YM_WTABLE_WORDS            256u
 #define YM_WTABLE_ZONE_SHIFT(zone) (8u * (zone))
+
+/* Calibration table of the staging bank: word 16e + b / 2 holds the factors of eta bin e and the
+   pT bins b, even in [11:0] and odd in [27:16], 1024 for 1.0 */
+#define YM_JET_CAL(index)          (0xC00u + 4u * (index))
+#define YM_JET_CAL_WORDS           256u
+#define YM_JET_CAL_INDEX(eta_bin, pt_bin) (16u * (eta_bin) + (pt_bin) / 2u)
+#define YM_JET_CAL_EVEN_SHIFT      0u
+#define YM_JET_CAL_ODD_SHIFT       16u
+#define YM_JET_CAL_FACTOR_MASK     0xFFFu
+#define YM_JET_CAL_FACTOR_ONE      1024u
 
 #endif /* YM_REGS_H */
