@@ -49,8 +49,10 @@ module tb_ym_ctrl;
   localparam logic [11:0] AddrIsoEgInnerDr2 = 12'h158;
   localparam logic [11:0] AddrIsoTauConeDr2 = 12'h15C;
   localparam logic [11:0] AddrIsoTauInnerDr2 = 12'h160;
+  localparam logic [11:0] AddrJetCalCtrl = 12'h170;
   localparam logic [11:0] AddrDrops = 12'h400;
   localparam logic [11:0] AddrWtable = 12'h800;
+  localparam logic [11:0] AddrJetCal = 12'hC00;
 
   // STATUS and IRQ_STATUS bits
   localparam int StatusRunning = 0;
@@ -66,13 +68,19 @@ module tb_ym_ctrl;
   localparam int IrqTopnCut = 6;
   localparam int IrqTopnDrop = 7;
 
-  localparam logic [31:0] IdValue = 32'h594D_0106;
+  localparam logic [31:0] IdValue = 32'h594D_0107;
   localparam int JetSeedMax = 16383;
   localparam int JetConeMax = 261121;
   localparam int HtJetPtReset = 120;
   localparam int HtJetEtaReset = 2047;
   localparam logic [31:0] HtJetPtMask = 32'h1F_FFFF;
   localparam logic [31:0] HtJetEtaMask = 32'h7FF;
+
+  // Jet calibration: JET_CAL_CTRL fields and the bus view of a table word
+  localparam logic [31:0] JetCalCtrlReset = 32'h0000_0500;
+  localparam logic [31:0] JetCalCtrlMask = 32'h0000_0F01;
+  localparam logic [31:0] JetCalWordMask = 32'h0FFF_0FFF;
+  localparam int JetCalWords = 256;
 
   // Isolation settings: thresholds, then cone and inner bounds
   localparam int NumIso = 7;
@@ -162,6 +170,12 @@ module tb_ym_ctrl;
   logic          [             7:0] wtab_addr;
   ym_wtab_word_t                    wtab_wdata;
   ym_wtab_word_t                    wtab_rdata;
+  logic                             jtab_req;
+  logic                             jtab_write;
+  logic                             jtab_bank;
+  logic          [ JetCalAddrW-1:0] jtab_addr;
+  ym_jtab_word_t                    jtab_wdata;
+  ym_jtab_word_t                    jtab_rdata;
   ym_drop_t      [NumDropPorts-1:0] drop = '0;
   logic                             locked = 1'b0;
   logic                             out_busy;
@@ -218,6 +232,12 @@ module tb_ym_ctrl;
       .wtab_addr_o      (wtab_addr),
       .wtab_wdata_o     (wtab_wdata),
       .wtab_rdata_i     (wtab_rdata),
+      .jtab_req_o       (jtab_req),
+      .jtab_write_o     (jtab_write),
+      .jtab_bank_o      (jtab_bank),
+      .jtab_addr_o      (jtab_addr),
+      .jtab_wdata_o     (jtab_wdata),
+      .jtab_rdata_i     (jtab_rdata),
       .drop_i           (drop_in),
       .locked_i         (locked),
       .out_busy_i       (out_busy),
@@ -251,6 +271,53 @@ module tb_ym_ctrl;
     if (wtab_req) begin
       if (wtab_write) wtable[wtab_bank][wtab_addr] <= wtab_wdata;
       else wtab_rdata <= wtable[wtab_bank][wtab_addr];
+    end
+  end
+
+  // Calibration table banks, 24 bits a word, with one cycle of read latency
+  ym_jtab_word_t jtable[2][JetCalWords];
+  int jtab_reads = 0;
+  int jtab_writes = 0;
+
+  always @(posedge clk) begin
+    if (jtab_req) begin
+      if (jtab_write) begin
+        jtable[jtab_bank][jtab_addr] <= jtab_wdata;
+        jtab_writes++;
+      end else begin
+        jtab_rdata <= jtable[jtab_bank][jtab_addr];
+        jtab_reads++;
+      end
+    end
+  end
+
+  // A table RAM is enabled only in a setup phase with no switch pending, or
+  // in the access phase of a write with no switch pending in either phase,
+  // and only the staging bank at the transfer's address
+  bit setup_pending_seen = 1'b0;
+
+  always @(negedge clk) begin
+    if (rst_n && psel && !penable) setup_pending_seen = switch_pending;
+    if (rst_n && (wtab_req === 1'b1 || jtab_req === 1'b1)) begin
+      bit setup_read;
+      bit access_write;
+      setup_read   = psel && (!penable || !pready) && !switch_pending;
+      access_write = psel && penable && pready && pwrite && !switch_pending && !setup_pending_seen;
+      if (!(setup_read || access_write) || (wtab_req && jtab_req)) begin
+        errors++;
+        $error("cycle %0d: table RAM enabled outside its phases (wtab %b, jtab %b)", cycle,
+               wtab_req, jtab_req);
+      end
+      if (jtab_req && (paddr[11:10] != 2'b11 || jtab_addr !== paddr[9:2] ||
+                       jtab_bank !== !bank_active || jtab_write !== (psel && penable && pwrite))) begin
+        errors++;
+        $error("cycle %0d: calibration table request at %03h, bank %b, write %b", cycle, paddr,
+               jtab_bank, jtab_write);
+      end
+      if (wtab_req && paddr[11:10] != 2'b10) begin
+        errors++;
+        $error("cycle %0d: weight table request at %03h", cycle, paddr);
+      end
     end
   end
 
@@ -704,7 +771,7 @@ module tb_ym_ctrl;
   endfunction
 
   // Control outputs that are never unknown out of reset
-  logic [14:0] control_out;
+  logic [15:0] control_out;
   assign control_out = {
     sched.running,
     sched.slot_start,
@@ -720,6 +787,7 @@ module tb_ym_ctrl;
     bank_active,
     switch_pending,
     wtab_req,
+    jtab_req,
     pready
   };
 
@@ -1056,6 +1124,10 @@ module tb_ym_ctrl;
       12'h164: word = 32'(b.tau_signal_dr2);
       12'h168: word = 32'(b.tau_pi0_pt);
       12'h16C: word = 32'(b.tau_iso_rel);
+      12'h170: begin
+        word[0]    = b.jet_cal_enable;
+        word[11:8] = b.jet_cal_shift;
+      end
       default: word = 'x;
     endcase
     return word;
@@ -1125,6 +1197,7 @@ module tb_ym_ctrl;
     add_reg(12'h164, "TAU_SIGNAL_DR2", KindBanked, 4096, 32'h3FFFF, 0, 1, JetConeMax);
     add_reg(12'h168, "TAU_PI0_PT", KindBanked, 10, 32'h3FFF, 0, 1, 16383);
     add_reg(12'h16C, "TAU_ISO_REL", KindBanked, 32, 32'hFF);
+    add_reg(12'h170, "JET_CAL_CTRL", KindBanked, JetCalCtrlReset, JetCalCtrlMask);
   endfunction
 
   // Reset values of every register, then each access type
@@ -1137,13 +1210,12 @@ module tb_ym_ctrl;
         12'h044,
         12'h070,
         12'h0FC,
-        12'h170,
         12'h174,
+        12'h178,
+        12'h1FC,
         12'h3FC,
         12'h580,
-        12'h7FC,
-        12'hC00,
-        12'hFFC
+        12'h7FC
     };
     foreach (regs[i]) expect_reg(regs[i].addr, regs[i].reset, {regs[i].name, " reset"});
     for (int l = 0; l < NumLinks; l++) begin
@@ -1271,6 +1343,327 @@ module tb_ym_ctrl;
       $error("WTABLE[5] not in the staging bank");
     end
     $display("tb_ym_ctrl: byte strobes checked");
+  endtask
+
+  // Bus view of a calibration table word: factor of the even bin in [11:0],
+  // of the odd bin in [27:16]
+  function automatic logic [31:0] jtab_view(input ym_jtab_word_t word);
+    logic [31:0] view = '0;
+    view[11:0]  = word[11:0];
+    view[27:16] = word[23:12];
+    return view;
+  endfunction
+
+  function automatic logic [31:0] merge_strobes(input logic [31:0] old_word,
+                                                input logic [31:0] data, input logic [3:0] strobe);
+    logic [31:0] merged = old_word;
+    for (int b = 0; b < 4; b++) begin
+      if (strobe[b]) merged[8*b+:8] = data[8*b+:8];
+    end
+    return merged;
+  endfunction
+
+  function automatic logic [11:0] jtab_addr_of(input int index);
+    return AddrJetCal + 12'(4 * index);
+  endfunction
+
+  // Complete a switch with the block idle, so that the staging bank flips
+  task automatic switch_idle();
+    int old_active = bank_active;
+    write_reg(AddrCommit, 0);
+    wait_cycles(2);
+    if (switch_pending || bank_active == old_active) begin
+      errors++;
+      $error("COMMIT while idle: pending %b, active bank %0d", switch_pending, bank_active);
+    end
+  endtask
+
+  // A table word, its RAM word in the staging bank and the other bank's copy
+  task automatic expect_jtab(input int index, input logic [31:0] view, input ym_jtab_word_t other,
+                             input string what);
+    expect_reg(jtab_addr_of(index), view, what);
+    if (jtab_view(
+            jtable[!bank_active][index]
+        ) !== view || jtable[bank_active][index] !== other) begin
+      errors++;
+      $error("%s: JET_CAL[%0d] RAM words %06h (staging) and %06h (active), expected %08h and %06h",
+             what, index, jtable[!bank_active][index], jtable[bank_active][index], view, other);
+    end
+  endtask
+
+  // JET_CAL_CTRL takes every value, in the staging bank alone, in both banks
+  task automatic check_jet_cal_ctrl();
+    logic [31:0] held[2];
+    int staging;
+    for (int b = 0; b < 2; b++) begin
+      if (bank[b].jet_cal_enable !== 1'b0 || bank[b].jet_cal_shift !== 4'd5) begin
+        errors++;
+        $error("bank %0d: JET_CAL_CTRL out of reset %b %0d", b, bank[b].jet_cal_enable,
+               bank[b].jet_cal_shift);
+      end
+      held[b] = JetCalCtrlReset;
+    end
+
+    // Every field value, reserved bits random, in each bank in turn
+    for (int pass = 0; pass < 2; pass++) begin
+      staging = !bank_active;
+      for (int value = 0; value < 32; value++) begin
+        logic [31:0] word;
+        word = ($urandom() & ~JetCalCtrlMask) | 32'(value % 2) | (32'(value / 2) << 8);
+        write_reg(AddrJetCalCtrl, word);
+        held[staging] = word & JetCalCtrlMask;
+        expect_reg(AddrJetCalCtrl, held[staging], $sformatf("JET_CAL_CTRL after %08h", word));
+        if (bank[staging].jet_cal_enable !== 1'(value % 2) ||
+            bank[staging].jet_cal_shift !== 4'(value / 2) ||
+            bank_word(
+                AddrJetCalCtrl, bank[!staging]
+            ) !== held[!staging]) begin
+          errors++;
+          $error("JET_CAL_CTRL %08h: staging bank %0d holds %b %0d, other bank %08h", word,
+                 staging, bank[staging].jet_cal_enable, bank[staging].jet_cal_shift, bank_word(
+                 AddrJetCalCtrl, bank[!staging]));
+        end
+      end
+      write_reg(AddrJetCalCtrl, '1);
+      expect_reg(AddrJetCalCtrl, JetCalCtrlMask, "JET_CAL_CTRL after all ones");
+      write_reg(AddrJetCalCtrl, 32'h0000_0000, 1'b0, 4'b0010);
+      expect_reg(AddrJetCalCtrl, 32'h0000_0001, "JET_CAL_CTRL after byte 1");
+      write_reg(AddrJetCalCtrl, 32'hFFFF_0000, 1'b0, 4'b1100);
+      expect_reg(AddrJetCalCtrl, 32'h0000_0001, "JET_CAL_CTRL after bytes 2 and 3");
+      write_reg(AddrJetCalCtrl, 32'h0000_0C00, 1'b0, 4'b0011);
+      expect_reg(AddrJetCalCtrl, 32'h0000_0C00, "JET_CAL_CTRL after bytes 0 and 1");
+      held[staging] = 32'h0000_0C00 | 32'(pass);
+      write_reg(AddrJetCalCtrl, held[staging]);
+      switch_idle();
+    end
+
+    // Each bank kept its own value through both switches
+    for (int b = 0; b < 2; b++) begin
+      if (bank_word(AddrJetCalCtrl, bank[b]) !== held[b]) begin
+        errors++;
+        $error("bank %0d: JET_CAL_CTRL %08h, expected %08h", b, bank_word(AddrJetCalCtrl, bank[b]),
+               held[b]);
+      end
+    end
+    expect_reg(AddrJetCalCtrl, held[!bank_active], "JET_CAL_CTRL of the staging bank");
+    for (int pass = 0; pass < 2; pass++) begin
+      write_reg(AddrJetCalCtrl, JetCalCtrlReset);
+      switch_idle();
+    end
+    $display("tb_ym_ctrl: JET_CAL_CTRL takes every value in the staging bank of both banks");
+  endtask
+
+  // The calibration table through the RAM model: every word of both banks,
+  // reserved bits dropped, then byte strobes merged with the setup-phase read
+  task automatic check_jet_cal_table();
+    ym_jtab_word_t written[2][JetCalWords];
+    int staging;
+    int reads_before;
+    int writes_before;
+
+    // Fill each bank in turn
+    for (int pass = 0; pass < 2; pass++) begin
+      staging = !bank_active;
+      for (int i = 0; i < JetCalWords; i++) begin
+        logic [31:0] word;
+        word = $urandom();
+        write_reg(jtab_addr_of(i), word);
+        written[staging][i] = {word[27:16], word[11:0]};
+      end
+      switch_idle();
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      staging = !bank_active;
+      for (int i = 0; i < JetCalWords; i++) begin
+        expect_jtab(i, jtab_view(written[staging][i]), written[!staging][i], $sformatf(
+                    "JET_CAL[%0d] of bank %0d", i, staging));
+      end
+      switch_idle();
+    end
+
+    // Byte strobes: read in the setup phase, merge, write
+    staging = !bank_active;
+    for (int strobe = 0; strobe < 16; strobe++) begin
+      for (int k = 0; k < 3; k++) begin
+        int i;
+        logic [31:0] data;
+        logic [31:0] expected;
+        i = (strobe * 37 + k * 101) % JetCalWords;
+        data = $urandom();
+        expected = merge_strobes(jtab_view(written[staging][i]), data, 4'(strobe)) & JetCalWordMask;
+        reads_before = jtab_reads;
+        writes_before = jtab_writes;
+        write_reg(jtab_addr_of(i), data, 1'b0, 4'(strobe));
+        if (jtab_reads != reads_before + 1 || jtab_writes != writes_before + 1) begin
+          errors++;
+          $error("JET_CAL[%0d] strobes %b: %0d reads and %0d writes of the RAM, expected 1 and 1",
+                 i, 4'(strobe), jtab_reads - reads_before, jtab_writes - writes_before);
+        end
+        written[staging][i] = {expected[27:16], expected[11:0]};
+        expect_jtab(i, expected, written[!staging][i], $sformatf(
+                    "JET_CAL[%0d] after %08h with strobes %b", i, data, 4'(strobe)));
+      end
+    end
+
+    // A read enables the RAM once, in its setup phase
+    reads_before = jtab_reads;
+    expect_reg(jtab_addr_of(255), jtab_view(written[staging][255]), "JET_CAL[255]");
+    if (jtab_reads != reads_before + 1) begin
+      errors++;
+      $error("JET_CAL read: %0d reads of the RAM, expected 1", jtab_reads - reads_before);
+    end
+    $display("tb_ym_ctrl: JET_CAL in both banks, reserved bits and byte strobes checked");
+  endtask
+
+  // Two transfers back to back: a COMMIT, then a transfer whose setup phase
+  // is the cycle after the commit's access phase
+  task automatic commit_then(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                             input logic [3:0] strobe, output logic [31:0] rdata,
+                             output logic error);
+    @(posedge clk);
+    #1;
+    psel    = 1'b1;
+    penable = 1'b0;
+    pwrite  = 1'b1;
+    paddr   = AddrCommit;
+    pwdata  = 32'h0;
+    pstrb   = 4'hF;
+    @(posedge clk);
+    #1 penable = 1'b1;
+    @(negedge clk);
+    if (pready !== 1'b1 || pslverr !== 1'b0) begin
+      errors++;
+      $error("COMMIT before a back-to-back transfer: ready %b error %b", pready, pslverr);
+    end
+    @(posedge clk);
+    #1;
+    penable = 1'b0;
+    pwrite  = write;
+    paddr   = addr;
+    pwdata  = data;
+    pstrb   = write ? strobe : 4'b0000;
+    @(negedge clk);
+    if (switch_pending !== 1'b1) begin
+      errors++;
+      $error("switch not pending in the cycle after an idle COMMIT");
+    end
+    @(posedge clk);
+    #1 penable = 1'b1;
+    @(negedge clk);
+    if (pready !== 1'b1) begin
+      errors++;
+      $error("pready low in the access phase at %03h", addr);
+    end
+    rdata = prdata;
+    error = pslverr;
+    @(posedge clk);
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // A transfer whose setup phase falls in the one pending cycle of an idle
+  // COMMIT is refused, although the switch has ended by its access phase
+  task automatic check_commit_edge();
+    logic [31:0] data;
+    logic error;
+    logic [31:0] old_wtable[2];
+    ym_jtab_word_t old_jtable[2];
+    int old_active;
+    write_reg(AddrJetCal + 12'h010, 32'h0123_0456);
+    write_reg(AddrWtable + 12'h010, 32'h1122_3344);
+    switch_idle();
+    write_reg(AddrJetCal + 12'h010, 32'h0789_0ABC);
+    write_reg(AddrWtable + 12'h010, 32'h5566_7788);
+
+    // Writes of both tables and of JET_CAL_CTRL, full and partial
+    for (int k = 0; k < 6; k++) begin
+      logic [11:0] addr;
+      logic [ 3:0] strobe;
+      strobe = (k % 2 == 0) ? 4'hF : 4'b0101;
+      addr = (k < 2) ? AddrJetCal + 12'h010 : (k < 4) ? AddrWtable + 12'h010 : AddrJetCalCtrl;
+      old_active = bank_active;
+      for (int b = 0; b < 2; b++) begin
+        old_wtable[b] = wtable[b][4];
+        old_jtable[b] = jtable[b][4];
+      end
+      commit_then(1'b1, addr, 32'hFFFF_FFFF, strobe, data, error);
+      if (error !== 1'b1) begin
+        errors++;
+        $error("write to %03h with strobes %b and its setup phase in the pending cycle: pslverr %b",
+               addr, strobe, error);
+      end
+      if (bank_active == old_active) begin
+        errors++;
+        $error("idle COMMIT before the write to %03h did not switch", addr);
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (wtable[b][4] !== old_wtable[b] || jtable[b][4] !== old_jtable[b]) begin
+          errors++;
+          $error("refused write to %03h changed a table word of bank %0d", addr, b);
+        end
+      end
+      if (bank_word(
+              AddrJetCalCtrl, bank[0]
+          ) !== JetCalCtrlReset || bank_word(
+              AddrJetCalCtrl, bank[1]
+          ) !== JetCalCtrlReset) begin
+        errors++;
+        $error("refused write to %03h changed JET_CAL_CTRL", addr);
+      end
+    end
+
+    // Reads of both tables return zero with an error
+    for (int k = 0; k < 2; k++) begin
+      logic [11:0] addr;
+      addr = (k == 0) ? AddrJetCal + 12'h010 : AddrWtable + 12'h010;
+      commit_then(1'b0, addr, '0, '0, data, error);
+      if (error !== 1'b1 || data !== 32'h0) begin
+        errors++;
+        $error("read of %03h with its setup phase in the pending cycle: %08h pslverr %b", addr,
+               data, error);
+      end
+    end
+
+    // One cycle later the new staging bank, the active one before the commit,
+    // takes the write
+    old_active = bank_active;
+    for (int b = 0; b < 2; b++) old_jtable[b] = jtable[b][4];
+    write_reg(AddrCommit, 0);
+    write_reg(AddrJetCal + 12'h010, 32'h0FED_0CBA, 1'b0, 4'b0011);
+    data = merge_strobes(jtab_view(old_jtable[old_active]), 32'h0FED_0CBA, 4'b0011);
+    expect_jtab(4, data, old_jtable[!old_active],
+                "JET_CAL[4] written with its setup phase two cycles after an idle COMMIT");
+    $display("tb_ym_ctrl: transfers with their setup phase in the pending cycle refused");
+  endtask
+
+  // A register reads as it stood in the setup phase: SLOT_COUNT with its
+  // setup phase at phase 63 of slot n reads n, at phase 0 of slot n + 1 reads n + 1
+  task automatic check_read_phases();
+    int first_sync;
+    int setup_phases[4] = '{62, 63, 0, 1};
+    sync_on = 1'b1;
+    wait_cycles(2 * SlotCycles);
+    do @(negedge clk); while (!slot_sync);
+    write_reg(AddrCtrl, 1);
+    do @(negedge clk); while (!slot_sync);
+    first_sync = cycle;
+    for (int round = 0; round < 4; round++) begin
+      foreach (setup_phases[p]) begin
+        int setup_cycle;
+        int expected;
+        do @(negedge clk); while (((cycle + 1 - first_sync) % SlotCycles) != setup_phases[p]);
+        setup_cycle = cycle + 1;
+        expected = (setup_cycle - first_sync) / SlotCycles;
+        expect_reg(
+            AddrSlotCount, 32'(expected), $sformatf(
+            "SLOT_COUNT with its setup phase at phase %0d of slot %0d", setup_phases[p], expected));
+      end
+    end
+    write_reg(AddrCtrl, 0);
+    wait_idle();
+    sync_on = 1'b0;
+    $display("tb_ym_ctrl: SLOT_COUNT read as it stood in the setup phase, across phase 63");
   endtask
 
   // Static ranges
@@ -1700,11 +2093,20 @@ module tb_ym_ctrl;
     int old_active;
     int event_slot;
     logic [31:0] iso_staged[NumIso] = '{123, JetSeedMax, 1, JetConeMax, 0, 1, JetConeMax};
+    ym_jtab_word_t jtab_staged;
+    int reads_before;
+    int writes_before;
     logic [31:0] iso_reset[NumIso];
     foreach (iso_reset[i]) iso_reset[i] = IsoReset[i];
     aligner_on = 1'b1;
     sync_on    = 1'b1;
     write_reg(AddrCtrl, 1);
+
+    // Stage the calibration before slot 1, because slot 1 is full
+    write_reg(AddrJetCalCtrl, 32'h0000_0A01);
+    write_reg(AddrJetCal + 12'h020, 32'hFABC_FDEF);
+    expect_reg(AddrJetCal + 12'h020, 32'h0ABC_0DEF, "JET_CAL[8] staged");
+    jtab_staged = jtable[!bank_active][8];
     wait_slot_start(1);
 
     // Commit in slot 2 for the event of slot 3, before its read-out
@@ -1735,6 +2137,7 @@ module tb_ym_ctrl;
     write_reg(AddrCommit, EventBase + 9, 1'b1);
     write_reg(AddrWtable, 32'h1, 1'b1);
     expect_reg(AddrWtable + 12'h020, 0, "WTABLE read while pending", 1'b1);
+
     for (int i = 0; i < NumIso; i++) begin
       write_reg(IsoAddr[i], IsoReset[i], 1'b1);
       write_reg(IsoAddr[i], 32'h0000_0000, 1'b1, 4'b0001);
@@ -1757,6 +2160,26 @@ module tb_ym_ctrl;
       $error("switch taken by slot %0d, expected 3", event_slot);
     end
     write_reg(AddrTrkCut, 32'h1, 1'b1);
+
+    // The calibration table and its control are refused while the switch is
+    // still pending after the take, and no table RAM is enabled by the
+    // refused transfers
+    reads_before  = jtab_reads;
+    writes_before = jtab_writes;
+    write_reg(AddrJetCalCtrl, 32'h0000_0300, 1'b1);
+    write_reg(AddrJetCalCtrl, 32'h0000_0000, 1'b1, 4'b0001);
+    expect_reg(AddrJetCalCtrl, JetCalCtrlReset, "JET_CAL_CTRL after refused writes while pending");
+    for (int i = 0; i < 8; i++) begin
+      write_reg(jtab_addr_of((i * 37) % JetCalWords), $urandom(), 1'b1, 4'(1 << (i % 4)));
+      write_reg(AddrJetCal + 12'h020, $urandom(), 1'b1);
+      expect_reg(jtab_addr_of((i * 31) % JetCalWords), 0, "JET_CAL read while pending", 1'b1);
+    end
+    if (jtab_reads != reads_before || jtab_writes != writes_before ||
+        jtable[bank_active][8] !== jtab_staged) begin
+      errors++;
+      $error("calibration table RAM used while pending: %0d reads, %0d writes, word %06h",
+             jtab_reads - reads_before, jtab_writes - writes_before, jtable[bank_active][8]);
+    end
     do @(negedge clk); while (!(sched.emit && int'(sched.emit_slot) == event_slot));
     if (!switch_pending) begin
       errors++;
@@ -1809,6 +2232,22 @@ module tb_ym_ctrl;
              bank[!bank_active].ht_jet_eta);
     end
     expect_reg(AddrIrqStatus, 0, "IRQ_STATUS after a commit in time");
+
+    // The calibration settings and table moved with the bank
+    expect_reg(AddrJetCalCtrl, JetCalCtrlReset, "JET_CAL_CTRL of the new staging bank");
+    if (bank[bank_active].jet_cal_enable !== 1'b1 || bank[bank_active].jet_cal_shift !== 4'd10 ||
+        jtable[bank_active][8] !== jtab_staged) begin
+      errors++;
+      $error("calibration of the new active bank: %b %0d, JET_CAL[8] %06h",
+             bank[bank_active].jet_cal_enable, bank[bank_active].jet_cal_shift,
+             jtable[bank_active][8]);
+    end
+    write_reg(AddrJetCal + 12'h020, 32'h0111_0222);
+    expect_reg(AddrJetCal + 12'h020, 32'h0111_0222, "JET_CAL[8] of the new staging bank");
+    if (jtable[bank_active][8] !== jtab_staged) begin
+      errors++;
+      $error("JET_CAL write to the staging bank reached the active bank");
+    end
 
     // Commit after the read-out of the named event: the next one takes it, late
     old_active = bank_active;
@@ -2706,6 +3145,9 @@ module tb_ym_ctrl;
 
     check_map();
     check_strobes();
+    check_jet_cal_ctrl();
+    check_jet_cal_table();
+    check_commit_edge();
     check_ranges();
     check_ht_settings();
     check_all_ranges();
@@ -2719,6 +3161,7 @@ module tb_ym_ctrl;
     run_mixed(LatencyMin, 10);
     run_mixed(LatencyMax, 10);
     write_reg(AddrIrqStatus, 32'hFF);
+    check_read_phases();
 
     check_commits();
     check_counters();
