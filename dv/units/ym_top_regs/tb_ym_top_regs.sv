@@ -42,12 +42,16 @@ module tb_ym_top_regs;
   localparam logic [11:0] AddrTauSignalDr2 = 12'h164;
   localparam logic [11:0] AddrTauPi0Pt = 12'h168;
   localparam logic [11:0] AddrTauIsoRel = 12'h16C;
+  localparam logic [11:0] AddrJetCalCtrl = 12'h170;
   localparam logic [11:0] AddrDrops = 12'h400;
   localparam logic [11:0] AddrWtable = 12'h800;
   localparam int WtableWords = 256;
+  localparam logic [11:0] AddrJetCal = 12'hC00;
+  localparam int JetCalWords = 256;
+  localparam logic [31:0] JetCalWordMask = 32'h0FFF_0FFF;
 
-  localparam logic [31:0] IdValue = 32'h594D_0106;
-  localparam logic [7:0] RecordVersionValue = 8'h16;
+  localparam logic [31:0] IdValue = 32'h594D_0107;
+  localparam logic [7:0] RecordVersionValue = 8'h17;
   localparam int TopnLead = 74;
   localparam int RecordLength = 57;
   localparam int FirstJetBeat = 51;
@@ -194,7 +198,7 @@ module tb_ym_top_regs;
   };
 
   // Banked registers, field masks and reset values, in address order
-  localparam int NumBanked = 27;
+  localparam int NumBanked = 28;
   localparam int FirstIso = 17;
   localparam int FirstTau = 24;
   localparam logic [31:0] BankedMask[NumBanked] = '{
@@ -224,7 +228,8 @@ module tb_ym_top_regs;
       32'h0003_FFFF,
       32'h0003_FFFF,
       32'h0000_3FFF,
-      32'h0000_00FF
+      32'h0000_00FF,
+      32'h0000_0F01
   };
   localparam logic [31:0] BankedReset[NumBanked] = '{
       32'h7FF0_0000,
@@ -253,7 +258,8 @@ module tb_ym_top_regs;
       32'd4096,
       32'd4096,
       32'd10,
-      32'd32
+      32'd32,
+      32'h0000_0500
   };
 
   // Lower bounds of the ranged banked registers, -1 for none; every upper
@@ -285,6 +291,7 @@ module tb_ym_top_regs;
       0,
       1,
       1,
+      -1,
       -1
   };
 
@@ -298,15 +305,15 @@ module tb_ym_top_regs;
       12'h04C,
       12'h070,
       12'h0FC,
-      12'h170,
+      12'h174,
       12'h200,
       12'h3FC,
       12'h580,
       12'h5C4,
       12'h7FC,
-      12'hC00,
-      12'hE44,
-      12'hFFC
+      12'h178,
+      12'h300,
+      12'h7C0
   };
 
   typedef enum int {
@@ -456,6 +463,16 @@ module tb_ym_top_regs;
 
   function automatic logic [11:0] wtable_addr(input int index);
     return AddrWtable + 12'(4 * index);
+  endfunction
+
+  // Calibration table words carry reserved bits above each factor, which
+  // the pattern sets and the read drops
+  function automatic logic [31:0] jtable_pattern(input int set, input int index);
+    return (32'h9E37_79B1 * (index + 3)) ^ (32'h27D4_EB2F * (set + 5));
+  endfunction
+
+  function automatic logic [11:0] jtable_addr(input int index);
+    return AddrJetCal + 12'(4 * index);
   endfunction
 
   // zlib CRC-32 of one word, least significant byte first
@@ -860,7 +877,8 @@ module tb_ym_top_regs;
       6: return 32'(settings.iso_tau_inner_dr2);
       7: return 32'(settings.tau_signal_dr2);
       8: return 32'(settings.tau_pi0_pt);
-      default: return 32'(settings.tau_iso_rel);
+      9: return 32'(settings.tau_iso_rel);
+      default: return {20'd0, settings.jet_cal_shift, 7'd0, settings.jet_cal_enable};
     endcase
   endfunction
 
@@ -958,6 +976,18 @@ module tb_ym_top_regs;
   task automatic expect_wtable(input int set, input string what);
     for (int index = 0; index < WtableWords; index++) begin
       expect_reg(wtable_addr(index), wtable_pattern(set, index), what);
+    end
+  endtask
+
+  task automatic write_jtable(input int set, input string what);
+    for (int index = 0; index < JetCalWords; index++) begin
+      write_reg(jtable_addr(index), jtable_pattern(set, index), 4'hF, ExpectOk, what);
+    end
+  endtask
+
+  task automatic expect_jtable(input int set, input string what);
+    for (int index = 0; index < JetCalWords; index++) begin
+      expect_reg(jtable_addr(index), jtable_pattern(set, index) & JetCalWordMask, what);
     end
   endtask
 
@@ -1205,6 +1235,7 @@ module tb_ym_top_regs;
     // Probe unmapped addresses
     note("unmapped addresses");
     write_reg(wtable_addr(0), 32'h1234_5678, 4'hF, ExpectOk, "WTABLE[0]");
+    write_reg(jtable_addr(0), 32'hFEDC_BA98, 4'hF, ExpectOk, "JET_CAL[0]");
     for (int index = 0; index < NumUnmapped; index++) begin
       expect_reg(UnmappedAddr[index], 32'h0, "unmapped read");
       write_reg(UnmappedAddr[index], 32'hFFFF_FFFF, 4'hF, ExpectError, "unmapped write");
@@ -1212,6 +1243,7 @@ module tb_ym_top_regs;
     end
     check_reset_map("after unmapped writes");
     expect_reg(wtable_addr(0), 32'h1234_5678, "WTABLE[0] after unmapped writes");
+    expect_reg(jtable_addr(0), 32'h0EDC_0A98, "JET_CAL[0] after unmapped writes");
 
     // Check each access type
     note("access types: RO, RW, W1C, WO");
@@ -1281,6 +1313,16 @@ module tb_ym_top_regs;
     write_reg(wtable_addr(3), 32'hAABB_CCDD, 4'hF, ExpectOk, "WTABLE[3]");
     write_reg(wtable_addr(3), 32'h1122_3344, 4'b0101, ExpectOk, "WTABLE[3], bytes 0 and 2");
     expect_reg(wtable_addr(3), 32'hAA22_CC44, "WTABLE[3] after bytes 0 and 2");
+    write_reg(jtable_addr(3), 32'hAABB_CCDD, 4'hF, ExpectOk, "JET_CAL[3]");
+    expect_reg(jtable_addr(3), 32'h0ABB_0CDD, "JET_CAL[3] with its reserved bits dropped");
+    write_reg(jtable_addr(3), 32'h1122_3344, 4'b0101, ExpectOk, "JET_CAL[3], bytes 0 and 2");
+    expect_reg(jtable_addr(3), 32'h0A22_0C44, "JET_CAL[3] after bytes 0 and 2");
+    write_reg(jtable_addr(3), 32'hFFFF_FFFF, 4'b1010, ExpectOk, "JET_CAL[3], bytes 1 and 3");
+    expect_reg(jtable_addr(3), 32'h0F22_0F44, "JET_CAL[3] after bytes 1 and 3");
+    write_reg(AddrJetCalCtrl, 32'hFFFF_FFFF, 4'b0010, ExpectOk, "JET_CAL_CTRL, byte 1");
+    data = banked_pattern(0, NumBanked - 1);
+    expect_reg(AddrJetCalCtrl, (data & 32'hFF) | 32'h0F00, "JET_CAL_CTRL after byte 1");
+    write_reg(AddrJetCalCtrl, data, 4'hF, ExpectOk, "JET_CAL_CTRL");
 
     // Vary pprot, which is ignored
     note("pprot ignored");
@@ -1398,6 +1440,12 @@ module tb_ym_top_regs;
     expect_reg(AddrHtJetEta, 32'h0000_07FF, "HT_JET_ETA after all ones");
     write_reg(AddrHtJetEta, 32'h0000_0800, 4'hF, ExpectOk, "HT_JET_ETA reserved bit 11");
     expect_reg(AddrHtJetEta, 32'h0, "HT_JET_ETA after reserved bit 11");
+    note("JET_CAL_CTRL takes every value");
+    for (int value = 0; value < 32; value++) begin
+      data = 32'($urandom()) & ~32'h0000_0F01 | 32'(value % 2) | (32'(value / 2) << 8);
+      write_reg(AddrJetCalCtrl, data, 4'hF, ExpectOk, "JET_CAL_CTRL");
+      expect_reg(AddrJetCalCtrl, data & 32'h0000_0F01, "JET_CAL_CTRL read back");
+    end
     for (int index = 0; index < NumBanked; index++) begin
       write_reg(banked_addr(index), BankedReset[index], 4'hF, ExpectOk, "banked restore");
     end
@@ -1425,6 +1473,8 @@ module tb_ym_top_regs;
     expect_banked(1, "banked read-back while running");
     write_wtable(1, "WTABLE write while running");
     expect_wtable(1, "WTABLE read-back while running");
+    write_jtable(1, "JET_CAL write while running");
+    expect_jtable(1, "JET_CAL read-back while running");
 
     note("run A: sync error, IRQ_STATUS, IRQ_MASK and irq_o");
     if (records_seen == 0) fail("no record left in the first slots of run A");
@@ -1477,6 +1527,13 @@ module tb_ym_top_regs;
       fail($sformatf(
            "WTABLE read while pending returned 0x%08h pslverr %b, expected 0 and 1", data, error));
     end
+    write_reg(jtable_addr(5), 32'hDEAD_BEEF, 4'hF, ExpectError, "JET_CAL write while pending");
+    write_reg(jtable_addr(255), 32'h0, 4'b0100, ExpectError, "JET_CAL byte write while pending");
+    read_reg(jtable_addr(5), data, error, sample_cycle);
+    if (error !== 1'b1 || data !== 32'h0) begin
+      fail($sformatf(
+           "JET_CAL read while pending returned 0x%08h pslverr %b, expected 0 and 1", data, error));
+    end
     write_reg(AddrCommit, 32'h1235, 4'hF, ExpectError, "COMMIT while pending");
     expect_reg(AddrStatus, 32'h15, "STATUS after the refused writes");
 
@@ -1517,6 +1574,8 @@ module tb_ym_top_regs;
     expect_banked(2, "banked read-back in run B");
     write_wtable(2, "WTABLE write in run B");
     expect_wtable(2, "WTABLE read-back in run B");
+    write_jtable(2, "JET_CAL write in run B");
+    expect_jtable(2, "JET_CAL read-back in run B");
     write_reg(AddrCommit, 32'h0042, 4'hF, ExpectOk, "COMMIT");
     expect_reg(AddrStatus, 32'h1D, "STATUS after COMMIT in run B");
     note("run B: COUNTER_CLEAR in the cycle of the SILENT reports keeps them");
@@ -1525,6 +1584,7 @@ module tb_ym_top_regs;
     note("run B: first bank back in staging, refused writes left it unchanged");
     expect_banked(1, "staging bank after the second switch");
     expect_wtable(1, "WTABLE staging bank after the second switch");
+    expect_jtable(1, "JET_CAL staging bank after the second switch");
 
     // Run at the latency limits
     note("run C: LATENCY 352");
