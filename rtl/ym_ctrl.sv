@@ -501,13 +501,12 @@ module ym_ctrl
     end
   end
 
-  // Add a table word, read in the setup phase, to the flop that reads zero then
+  // Join the table word, read in the setup phase, where prdata_q holds zero
   always_comb begin
     prdata_o = prdata_q;
     if (wtab_read_q) prdata_o = prdata_o | DataW'(wtab_rdata_i);
     if (jtab_read_q) prdata_o = prdata_o | jtab_view(jtab_rdata_i);
   end
-
 
   assign pready_o = rst_ni && !late_setup;
   assign pslverr_o = access && error;
@@ -523,7 +522,7 @@ module ym_ctrl
   assign wtab_addr_o = paddr_i[9:2];
   assign wtab_wdata_o = merge_bytes(wtab_rdata_i, pwdata_i, pstrb_i);
 
-  // Calibration table, whose bus word leaves gaps above each factor
+  // Calibration table
   assign jtab_req_o = (table_read && jtab_hit) || (table_write && setup_register_q == RegJtable);
   assign jtab_write_o = write;
   assign jtab_bank_o = staging;
