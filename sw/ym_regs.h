@@ -241,8 +241,8 @@ enum ym_drop_reason {
 #define YM_WTABLE_WORDS            256u
 #define YM_WTABLE_ZONE_SHIFT(zone) (8u * (zone))
 
-/* Calibration table of the staging bank: word 16e + b / 2 holds the factors of eta bin e and the
-   pT bins b, even in [11:0] and odd in [27:16], 1024 for 1.0 */
+/* Calibration table of the staging bank: word 16e + b / 2 holds the factor of eta bin e and pT
+   bin b, in [11:0] for an even b and in [27:16] for an odd b, with 1024 for 1.0 */
 #define YM_JET_CAL(index)          (0xC00u + 4u * (index))
 #define YM_JET_CAL_WORDS           256u
 #define YM_JET_CAL_INDEX(eta_bin, pt_bin) (16u * (eta_bin) + (pt_bin) / 2u)
