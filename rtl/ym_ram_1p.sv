@@ -62,6 +62,26 @@ module ym_ram_1p #(
 
     assign rdata_o = rdata;
 
+  end else if (Depth == 256 && DataW == 24) begin : g_macro_256x24
+    localparam int unsigned MacroW = 32;
+
+    logic [MacroW-1:0] rdata;
+
+    // Write the unused top bits as zero and drop them on read
+    fakeram7_256x32 u_macro (
+        .clk    (clk_i),
+        .ce_in  (req_i),
+        .we_in  (we_i),
+        .addr_in(addr_i),
+        .wd_in  (MacroW'(wdata_i)),
+        .rd_out (rdata)
+    );
+
+    assign rdata_o = rdata[DataW-1:0];
+
+    logic unused_rdata;
+    assign unused_rdata = ^rdata[MacroW-1:DataW];
+
   end else begin : g_no_macro
     $error("ym_ram_1p: no one-port macro holds %0d words of %0d bits", Depth, DataW);
   end

@@ -4,9 +4,9 @@ module tb_ym_ram_1p;
 
   localparam int unsigned Cycles = 20000;
   localparam int unsigned ResetCycles = 4;
-  localparam int unsigned NumRams = 4;
-  localparam int unsigned Depths[NumRams] = '{48, 16, 64, 256};
-  localparam int unsigned Widths[NumRams] = '{64, 32, 256, 32};
+  localparam int unsigned NumRams = 5;
+  localparam int unsigned Depths[NumRams] = '{48, 16, 64, 256, 256};
+  localparam int unsigned Widths[NumRams] = '{64, 32, 256, 32, 24};
 
   logic        clk = 1'b0;
   logic        rst_n = 1'b0;
@@ -15,7 +15,7 @@ module tb_ym_ram_1p;
 
   always #1 clk = ~clk;
 
-  // Flops below 4,096 bits, the two macros above
+  // Flops below 4,096 bits, the macros above
   for (genvar r = 0; r < NumRams; r++) begin : g_ram
     localparam int unsigned Depth = Depths[r];
     localparam int unsigned Width = Widths[r];
