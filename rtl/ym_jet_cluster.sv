@@ -8,17 +8,23 @@ module ym_jet_cluster
     parameter type token_t = ym_pkg::ym_token_t,
     parameter type jets_t = ym_pkg::ym_jets_t
 ) (
-    input  logic             clk_i,
-    input  logic             rst_ni,
-    input  logic             pipe_clear_i,
-    input  ym_bank_t   [1:0] bank_i,
-    input  cand_beat_t       weight_beat_i,
-    input  logic             weight_token_valid_i,
-    input  token_t           weight_token_i,
-    input  cand_beat_t       cand_beat_i,
-    input  logic             cand_token_valid_i,
-    input  token_t           cand_token_i,
-    output jets_t            jets_o
+    input  logic                            clk_i,
+    input  logic                            rst_ni,
+    input  logic                            pipe_clear_i,
+    input  ym_bank_t      [            1:0] bank_i,
+    input  logic                            jtab_req_i,
+    input  logic                            jtab_write_i,
+    input  logic                            jtab_bank_i,
+    input  logic          [JetCalAddrW-1:0] jtab_addr_i,
+    input  ym_jtab_word_t                   jtab_wdata_i,
+    output ym_jtab_word_t                   jtab_rdata_o,
+    input  cand_beat_t                      weight_beat_i,
+    input  logic                            weight_token_valid_i,
+    input  token_t                          weight_token_i,
+    input  cand_beat_t                      cand_beat_i,
+    input  logic                            cand_token_valid_i,
+    input  token_t                          cand_token_i,
+    output jets_t                           jets_o
 );
 
   localparam int unsigned Entries = jet_slots(Cfg);
@@ -30,10 +36,11 @@ module ym_jet_cluster
   localparam int unsigned LastStep = JetLoopCycles - 1;
   localparam int unsigned LoopCycles = JetLoopCycles * NumJets;
 
-  // Latencies of the seed tree, the distance stages, the sums, the sort and the HT
+  // Latencies of the seed tree, the distance stages, the sums, the calibration, the sort and the HT
   localparam int unsigned SeedLatency = 3;
   localparam int unsigned ConeLatency = 2;
   localparam int unsigned SumLatency = 4;
+  localparam int unsigned CalLatency = 6;
   localparam int unsigned SortLayersPerStage = 2;
   localparam int unsigned SortLatency = 3;
   localparam int unsigned HtLatency = 4;
@@ -48,7 +55,7 @@ module ym_jet_cluster
   localparam int unsigned OutLatency = OffJets - OffCandIn;
   localparam int unsigned CandDelay = OffCandOut - OffCandIn;
 
-  localparam logic [JetExactPtW-1:0] JetPtMax = JetExactPtW'(2 ** JetPtW - 1);
+  localparam logic [JetCalPtW-1:0] JetPtMax = JetCalPtW'(2 ** JetPtW - 1);
 
   typedef struct packed {
     logic              found;
@@ -64,10 +71,15 @@ module ym_jet_cluster
     logic                          sat;
   } sum_rec_t;
 
-  // Larger pT first, then the jet formed first
   typedef struct packed {
-    logic [JetExactPtW-1:0] pt;
-    logic [JetIndexW-1:0]   order;
+    logic [JetMembersW-1:0] members;
+    logic                   sat;
+  } member_rec_t;
+
+  // Larger calibrated pT first, then the jet formed first
+  typedef struct packed {
+    logic [JetCalPtW-1:0] pt;
+    logic [JetIndexW-1:0] order;
   } sort_key_t;
 
   // Event and settings
@@ -79,6 +91,9 @@ module ym_jet_cluster
   logic [JetDr2W-1:0] fill_tau_signal_q;
   logic [PtW-1:0] fill_tau_pi0_q;
   logic [TauIsoRelW-1:0] fill_tau_iso_rel_q;
+  logic fill_bank_q;
+  logic fill_cal_enable_q;
+  logic [JetCalShiftW-1:0] fill_cal_shift_q;
 
   // Capture
   logic pt_half;
@@ -110,6 +125,9 @@ module ym_jet_cluster
   logic [JetDr2W-1:0] loop_tau_signal_q;
   logic [PtW-1:0] loop_tau_pi0_q;
   logic [TauIsoRelW-1:0] loop_tau_iso_rel_q;
+  logic loop_bank_q;
+  logic loop_cal_enable_q;
+  logic [JetCalShiftW-1:0] loop_cal_shift_q;
   logic [Entries-1:0] claim_q;
   logic seed_start;
   logic seed_valid;
@@ -160,7 +178,13 @@ module ym_jet_cluster
   logic sum_valid;
   logic [JetIndexW-1:0] sum_tag;
   sum_rec_t sum_result;
-  sum_rec_t jet_sum_q[NumJets];
+  member_rec_t jet_member_q[NumJets];
+
+  // Calibration
+  logic cal_load;
+  logic [JetIndexW-1:0] cal_load_tag;
+  ym_jet_cal_t [NumJets-1:0] jet_cal;
+  logic [NumJets-1:0][JetCalFactorW-1:0] jet_factor;
 
   // Sort and output
   logic back_q;
@@ -173,16 +197,15 @@ module ym_jet_cluster
   logic out_valid_q;
   logic [SlotW-1:0] out_slot_q;
   ym_jet_t [NumJets-1:0] out_jet_d;
-  ym_jet_exact_t [NumJets-1:0] out_exact_d;
+  ym_jet_cal_t [NumJets-1:0] out_exact_d;
   ym_jet_t [NumJets-1:0] out_jet_q;
-  ym_jet_exact_t [NumJets-1:0] out_exact_q;
+  ym_jet_cal_t [NumJets-1:0] out_exact_q;
 
   // HT
   logic [NumJets-1:0] ht_found;
   logic [NumJets-1:0][AngleW-1:0] ht_eta;
-  ym_jet_exact_t [NumJets-1:0] ht_exact;
   logic ht_valid;
-  ym_sums_t ht_sums;
+  ym_ht_sums_t ht_sums;
 
   // Take a weight token unless a clear discards it
   assign event_take = weight_token_valid_i && !pipe_clear_i;
@@ -196,6 +219,9 @@ module ym_jet_cluster
       fill_tau_signal_q <= bank_i[weight_token_i.bank].tau_signal_dr2;
       fill_tau_pi0_q <= bank_i[weight_token_i.bank].tau_pi0_pt;
       fill_tau_iso_rel_q <= bank_i[weight_token_i.bank].tau_iso_rel;
+      fill_bank_q <= weight_token_i.bank;
+      fill_cal_enable_q <= bank_i[weight_token_i.bank].jet_cal_enable;
+      fill_cal_shift_q <= bank_i[weight_token_i.bank].jet_cal_shift;
     end
   end
 
@@ -313,6 +339,9 @@ module ym_jet_cluster
       loop_tau_signal_q <= fill_tau_signal_q;
       loop_tau_pi0_q <= fill_tau_pi0_q;
       loop_tau_iso_rel_q <= fill_tau_iso_rel_q;
+      loop_bank_q <= fill_bank_q;
+      loop_cal_enable_q <= fill_cal_enable_q;
+      loop_cal_shift_q <= fill_cal_shift_q;
     end
   end
 
@@ -453,9 +482,34 @@ module ym_jet_cluster
 
   always_ff @(posedge clk_i) begin
     if (sum_valid) begin
-      jet_sum_q[sum_tag] <= sum_result;
+      jet_member_q[sum_tag] <= '{members: sum_result.members, sat: sum_result.sat};
     end
   end
+
+  // Scale each jet by the factor of its bin, from the table of the event's own bank
+  ym_jet_calib u_calib (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (pipe_clear_i),
+      .enable_i    (loop_cal_enable_q),
+      .shift_i     (loop_cal_shift_q),
+      .bank_i      (loop_bank_q),
+      .jtab_req_i  (jtab_req_i),
+      .jtab_write_i(jtab_write_i),
+      .jtab_bank_i (jtab_bank_i),
+      .jtab_addr_i (jtab_addr_i),
+      .jtab_wdata_i(jtab_wdata_i),
+      .jtab_rdata_o(jtab_rdata_o),
+      .sum_valid_i (sum_valid),
+      .sum_tag_i   (sum_tag),
+      .sum_i       ('{pt: sum_result.pt, px: sum_result.px, py: sum_result.py}),
+      .found_i     (jet_seed_q[sum_tag].found),
+      .eta_i       (jet_seed_q[sum_tag].eta),
+      .load_o      (cal_load),
+      .load_tag_o  (cal_load_tag),
+      .cal_o       (jet_cal),
+      .factor_o    (jet_factor)
+  );
 
   // Count the cycles from the first sum to the output
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -477,15 +531,15 @@ module ym_jet_cluster
         back_q     <= !out_load;
         back_age_q <= back_age_q + 1'b1;
       end
-      sort_start_q <= sum_valid && sum_tag == JetIndexW'(LastJet);
+      sort_start_q <= cal_load && cal_load_tag == JetIndexW'(LastJet);
       out_valid_q  <= out_load;
     end
   end
 
-  // Sort the eight jets once the last sum is in
+  // Sort the eight jets once the last one is calibrated
   always_comb begin
     for (int unsigned j = 0; j < NumJets; j++) begin
-      sort_in[j] = '{pt: jet_sum_q[j].pt, order: ~JetIndexW'(j)};
+      sort_in[j] = '{pt: jet_cal[j].pt, order: ~JetIndexW'(j)};
     end
   end
 
@@ -508,7 +562,6 @@ module ym_jet_cluster
     for (int unsigned j = 0; j < NumJets; j++) begin
       ht_found[j] = jet_seed_q[j].found;
       ht_eta[j]   = jet_seed_q[j].eta;
-      ht_exact[j] = '{pt: jet_sum_q[j].pt, px: jet_sum_q[j].px, py: jet_sum_q[j].py};
     end
   end
 
@@ -519,7 +572,7 @@ module ym_jet_cluster
       .valid_i  (sort_start_q),
       .found_i  (ht_found),
       .eta_i    (ht_eta),
-      .exact_i  (ht_exact),
+      .exact_i  (jet_cal),
       .min_pt_i (loop_ht_pt_q),
       .max_eta_i(loop_ht_eta_q),
       .valid_o  (ht_valid),
@@ -534,15 +587,14 @@ module ym_jet_cluster
       out_jet_d[i]   = '0;
       out_exact_d[i] = '0;
       if (jet_seed_q[jet].found) begin
-        out_jet_d[i].pt = (jet_sum_q[jet].pt > JetPtMax) ? '1 : JetPtW'(jet_sum_q[jet].pt);
+        out_jet_d[i].pt = (jet_cal[jet].pt > JetPtMax) ? '1 : JetPtW'(jet_cal[jet].pt);
         out_jet_d[i].eta = jet_seed_q[jet].eta;
         out_jet_d[i].phi = jet_seed_q[jet].phi;
-        out_jet_d[i].members = jet_sum_q[jet].members;
-        out_jet_d[i].sat = jet_sum_q[jet].sat;
-        out_jet_d[i].pt_ovf = jet_sum_q[jet].pt > JetPtMax;
-        out_exact_d[i].pt = jet_sum_q[jet].pt;
-        out_exact_d[i].px = jet_sum_q[jet].px;
-        out_exact_d[i].py = jet_sum_q[jet].py;
+        out_jet_d[i].members = jet_member_q[jet].members;
+        out_jet_d[i].sat = jet_member_q[jet].sat;
+        out_jet_d[i].pt_ovf = jet_cal[jet].pt > JetPtMax;
+        out_jet_d[i].factor = jet_factor[jet];
+        out_exact_d[i] = jet_cal[jet];
       end
     end
   end
@@ -589,11 +641,11 @@ module ym_jet_cluster
     $error("ym_jet_cluster: the sums must start inside the loop");
   end
 
-  if (LastIssueAge + SumLatency + 1 + SortLatency > BackCycles - 1) begin : g_bad_schedule
+  if (LastIssueAge + SumLatency + CalLatency + SortLatency > BackCycles - 1) begin : g_bad_schedule
     $error("ym_jet_cluster: the sort ends after the jets are due at %0d", OffJets);
   end
 
-  if (LastIssueAge + SumLatency + 1 + HtLatency > BackCycles - 1) begin : g_bad_ht_schedule
+  if (LastIssueAge + SumLatency + CalLatency + HtLatency > BackCycles - 1) begin : g_bad_ht_schedule
     $error("ym_jet_cluster: the HT sums end after the jets are due at %0d", OffJets);
   end
 
@@ -719,16 +771,53 @@ module ym_jet_cluster
     return 1'b1;
   endfunction
 
+  // A formed jet has a member even when its calibrated values are zero
   function automatic logic zero_after_missing(input ym_jet_t [NumJets-1:0] jet,
-                                              input ym_jet_exact_t [NumJets-1:0] exact);
+                                              input ym_jet_cal_t [NumJets-1:0] exact);
     logic missing;
+    logic ok;
     missing = 1'b0;
+    ok = 1'b1;
     for (int unsigned i = 0; i < NumJets; i++) begin
-      if ((jet[i] == '0) != (exact[i] == '0)) return 1'b0;
-      if (missing && jet[i] != '0) return 1'b0;
-      if (jet[i] == '0) missing = 1'b1;
+      ok &= jet[i].members != '0 || (jet[i] == '0 && exact[i] == '0);
+      ok &= !missing || jet[i].members == '0;
+      missing |= jet[i].members == '0;
     end
-    return 1'b1;
+    return ok;
+  endfunction
+
+  // Record pT saturated from the calibrated pT, in descending order
+  function automatic logic jets_in_order(input ym_jet_t [NumJets-1:0] jet,
+                                         input ym_jet_cal_t [NumJets-1:0] exact);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned i = 0; i < NumJets; i++) begin
+      ok &= jet[i].pt_ovf == (exact[i].pt > JetPtMax);
+      ok &= jet[i].pt == (jet[i].pt_ovf ? '1 : JetPtW'(exact[i].pt));
+      ok &= jet[i].reserved == '0;
+      ok &= i == 0 || exact[i].pt <= exact[i-1].pt;
+    end
+    return ok;
+  endfunction
+
+  // The HT sums take some of the jets at most
+  function automatic logic ht_within_jets(input logic [HtSumPtW-1:0] ht_sum,
+                                          input ym_jet_cal_t [NumJets-1:0] exact);
+    logic [HtSumPtW-1:0] total;
+    total = '0;
+    for (int unsigned i = 0; i < NumJets; i++) total += HtSumPtW'(exact[i].pt);
+    return ht_sum <= total;
+  endfunction
+
+  // Cycle after the first sum in which each jet's calibrated values load
+  function automatic int unsigned cal_load_age(input int unsigned jet);
+    int unsigned issue;
+    issue = SumStart;
+    for (int unsigned j = 0; j <= jet; j++) begin
+      if (j > 0) issue++;
+      if (issue < JetLoopCycles * (j + 1)) issue = JetLoopCycles * (j + 1);
+    end
+    return issue - SumStart + SumLatency + CalLatency - 1;
   endfunction
 
   a_controls_known :
@@ -811,6 +900,36 @@ module ym_jet_cluster
       jets_o.jet, jets_o.exact
   ));
 
+  a_jets_in_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jets_o.valid |-> jets_in_order(
+      jets_o.jet, jets_o.exact
+  ));
+
+  a_ht_within_jets :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jets_o.valid |-> ht_within_jets(
+      jets_o.ht.sum, jets_o.exact
+  ));
+
+  for (genvar j = 0; j < NumJets; j++) begin : g_cal_load
+    localparam int unsigned LoadAge = cal_load_age(j);
+
+    a_cal_on_time :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      back_q && back_age_q == BackW'(LoadAge) |-> cal_load && cal_load_tag == JetIndexW'(j));
+  end
+
+  a_cal_only_on_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    cal_load |-> back_q && back_age_q == BackW'(cal_load_age(
+      cal_load_tag
+  )));
+
+  a_cal_settings_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (loop_q || back_q) && !pt_last && !pipe_clear_i |=> $stable(
+      {loop_bank_q, loop_cal_enable_q, loop_cal_shift_q}
+  ));
+
   for (genvar i = 0; i < NumIso; i++) begin : g_iso_request
     localparam int unsigned Delay = iso_request_delay(i);
 
@@ -868,7 +987,7 @@ module ym_jet_cluster
     pipe_clear_i |=> !loop_q && loop_step_q == '0 && loop_jet_q == '0 && !read_half_q &&
       claim_q == '0 && held_q == '0 && !sum_q && sum_jet_q == '0 && !back_q &&
       back_age_q == '0 && !sort_start_q && !out_valid_q && !seed_valid && !member_valid &&
-      !sum_valid);
+      !sum_valid && !cal_load);
 `endif
 
 endmodule

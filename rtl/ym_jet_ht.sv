@@ -6,23 +6,23 @@ module ym_jet_ht
     localparam int unsigned Levels  = $clog2(NumJets),
     localparam int unsigned Latency = Levels + 1
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        clear_i,
-    input  logic                                        valid_i,
-    input  logic          [    NumJets-1:0]             found_i,
-    input  logic          [    NumJets-1:0][AngleW-1:0] eta_i,
-    input  ym_jet_exact_t [    NumJets-1:0]             exact_i,
-    input  logic          [JetExactPtW-1:0]             min_pt_i,
-    input  logic          [     AngleW-2:0]             max_eta_i,
-    output logic                                        valid_o,
-    output ym_sums_t                                    sums_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      clear_i,
+    input  logic                                      valid_i,
+    input  logic        [    NumJets-1:0]             found_i,
+    input  logic        [    NumJets-1:0][AngleW-1:0] eta_i,
+    input  ym_jet_cal_t [    NumJets-1:0]             exact_i,
+    input  logic        [JetExactPtW-1:0]             min_pt_i,
+    input  logic        [     AngleW-2:0]             max_eta_i,
+    output logic                                      valid_o,
+    output ym_ht_sums_t                               sums_o
 );
 
   logic [Latency-1:0] valid_q;
   logic [NumJets-1:0] take;
   logic [NumJets-1:0] take_q;
-  ym_sums_t [NumJets-1:0] term;
+  ym_ht_sums_t [NumJets-1:0] term;
 
   // Advance the event through the selection and the adder levels
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -40,7 +40,7 @@ module ym_jet_ht
     for (int unsigned j = 0; j < NumJets; j++) begin
       logic [AngleW-1:0] eta_mag;
       eta_mag = eta_i[j][AngleW-1] ? AngleW'(-eta_i[j]) : eta_i[j];
-      take[j] = found_i[j] && exact_i[j].pt >= min_pt_i && eta_mag <= AngleW'(max_eta_i);
+      take[j] = found_i[j] && exact_i[j].pt >= JetCalPtW'(min_pt_i) && eta_mag <= AngleW'(max_eta_i);
     end
   end
 
@@ -56,9 +56,9 @@ module ym_jet_ht
     for (int unsigned j = 0; j < NumJets; j++) begin
       term[j] = '0;
       if (take_q[j]) begin
-        term[j].sum = SumPtW'(exact_i[j].pt);
-        term[j].px  = SumXyW'($signed(exact_i[j].px));
-        term[j].py  = SumXyW'($signed(exact_i[j].py));
+        term[j].sum = HtSumPtW'(exact_i[j].pt);
+        term[j].px  = HtSumXyW'($signed(exact_i[j].px));
+        term[j].py  = HtSumXyW'($signed(exact_i[j].py));
       end
     end
   end
@@ -67,9 +67,9 @@ module ym_jet_ht
   for (genvar level = 1; level <= Levels; level++) begin : g_level
     localparam int unsigned Count = NumJets >> level;
 
-    ym_sums_t [2*Count-1:0] node_in;
-    ym_sums_t [  Count-1:0] node_d;
-    ym_sums_t [  Count-1:0] node_q;
+    ym_ht_sums_t [2*Count-1:0] node_in;
+    ym_ht_sums_t [  Count-1:0] node_d;
+    ym_ht_sums_t [  Count-1:0] node_q;
 
     if (level == 1) begin : g_first
       assign node_in = term;
@@ -101,13 +101,12 @@ module ym_jet_ht
     $error("ym_jet_ht: %0d jets do not fill a tree of pairs", NumJets);
   end
 
-  // A candidate is in one jet at most, so the candidate bounds cover the HT sums
-  if (NumCandSlots * (2 ** PtW - 1) >= 2 ** SumPtW) begin : g_bad_sum_width
-    $error("ym_jet_ht: %0d bits cannot hold the HT", SumPtW);
+  if (longint'(NumJets) * (2 ** JetCalPtW - 1) >= 2 ** HtSumPtW) begin : g_bad_sum_width
+    $error("ym_jet_ht: %0d bits cannot hold the HT", HtSumPtW);
   end
 
-  if (NumCandSlots * 2 ** (PxW - 1) > 2 ** (SumXyW - 1)) begin : g_bad_xy_width
-    $error("ym_jet_ht: %0d bits cannot hold the px and py sums", SumXyW);
+  if (longint'(NumJets) * 2 ** (JetCalXyW - 1) > 2 ** (HtSumXyW - 1)) begin : g_bad_xy_width
+    $error("ym_jet_ht: %0d bits cannot hold the px and py sums", HtSumXyW);
   end
 
 `ifndef SYNTHESIS

@@ -41,5 +41,6 @@ rtl/ym_jet_seed.sv
 rtl/ym_jet_cone.sv
 rtl/ym_jet_ht.sv
 rtl/ym_jet_iso.sv
+rtl/ym_jet_calib.sv
 rtl/ym_jet_cluster.sv
 rtl/ym_top.sv
