@@ -13,7 +13,7 @@ prove: smtbmc yices
 cover: smtbmc boolector
 
 [script]
-read_slang -D SYNTHESIS -D FORMAL --top jet_cluster_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_jet_cluster.sv jet_streams_fv.sv jet_cluster_fv.sv
+read_slang -D SYNTHESIS -D FORMAL --top jet_cluster_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_ram_1p_stub.sv ym_jet_calib.sv ym_jet_cluster.sv jet_streams_fv.sv jet_cluster_fv.sv
 prep -top jet_cluster_fv
 
 [files]
@@ -25,6 +25,8 @@ rtl/ym_jet_cone.sv
 rtl/ym_bitonic_sorter.sv
 rtl/ym_jet_ht.sv
 rtl/ym_jet_iso.sv
+formal/out_pack/ym_ram_1p_stub.sv
+rtl/ym_jet_calib.sv
 rtl/ym_jet_cluster.sv
 formal/jet_cluster/jet_streams_fv.sv
 formal/jet_cluster/jet_cluster_fv.sv
