@@ -2,6 +2,7 @@
 """Events and expected jets for the seeded-cone jet unit."""
 
 import sys
+from collections import namedtuple
 from pathlib import Path
 
 import numpy as np
@@ -33,6 +34,13 @@ NUM_TAUS = 2
 TAU_PRONGS_MAX = 7
 TAU_ISO_ONE = 128
 TAU_ISO_REL_MAX = 255
+CAL_ONE = 1024
+FACTOR_MAX = (1 << 12) - 1
+CAL_WORDS = 256
+CAL_ETA_BINS = 16
+CAL_PT_BINS = 32
+CAL_SHIFT_MAX = 15
+CAL_SHIFT_DEFAULT = 5
 
 CONFIGS = {
     "full": {"trk_cap": 48, "clu_cap": 40, "mu_cap": 8},
@@ -41,6 +49,8 @@ CONFIGS = {
 
 RANDOM_FULL = 140
 RANDOM_GAPS = 60
+FILL_EVENTS = 14
+FILL_READS = 64
 CLEAR_OFFSETS = range(JETS_DELAY + 1)
 
 # Offsets from the weight token of the first and last isolation request in the distance stage
@@ -88,6 +98,38 @@ class Coverage:
 
 # Reference
 
+Jet = namedtuple("Jet", "pt eta phi members sat ovf factor cal_pt cal_px cal_py")
+NO_JET = Jet(*(0,) * len(Jet._fields))
+
+
+def cal_cell(pt, eta, shift):
+    """Table word and half of the bin of a jet's pT and seed eta."""
+    eta_bin = min(abs(eta) >> 7, CAL_ETA_BINS - 1)
+    pt_bin = min(pt >> shift, CAL_PT_BINS - 1)
+    return CAL_PT_BINS // 2 * eta_bin + pt_bin // 2, pt_bin % 2
+
+
+def factor_of(word, odd):
+    return (word >> 12) & FACTOR_MAX if odd else word & FACTOR_MAX
+
+
+def with_factor(word, odd, factor):
+    word = word or 0
+    return (word & FACTOR_MAX) | (factor << 12) if odd else (word & (FACTOR_MAX << 12)) | factor
+
+
+def calibrate(pt, px, py, eta, cal, table):
+    """Factor and calibrated pT, px and py of one jet."""
+    enable, shift = cal
+    factor = CAL_ONE
+    if enable:
+        addr, odd = cal_cell(pt, eta, shift)
+        if table[addr] is None:
+            sys.exit(f"gen: a calibrated jet reads the unwritten table word {addr}")
+        factor = factor_of(table[addr], odd)
+    return factor, (pt * factor + 512) >> 10, (px * factor + 512) >> 10, (py * factor + 512) >> 10
+
+
 def distances(eta, phi):
     """dR2 between every seed (row) and candidate (column), deltas clamped to 511."""
     deta = eta[None, :] - eta[:, None]
@@ -98,17 +140,17 @@ def distances(eta, phi):
     return a * a + b * b, np.abs(phi[None, :] - phi[:, None]) > 2048
 
 
-def cluster(ev, filled, cov):
-    """Jets of one event in record order, each as a tuple of the jet and exact fields."""
-    zero = (0,) * 9
+def cluster(ev, filled, cov, table):
+    """Jets of one event in record order, calibrated with the table of the event's bank."""
     if not ev["locked"]:
         cov.hit("unlocked event")
-        return [zero] * NUM_JETS
+        return [NO_JET] * NUM_JETS
     pt = np.where(filled, ev["pt"], 0)
     seed_pt, cone = ev["seed"], ev["cone"]
     dr2, seam = distances(ev["eta"], ev["phi"])
     claimed = np.zeros(SLOTS, dtype=bool)
     jets = []
+    raw = []
     while len(jets) < NUM_JETS:
         open_seeds = ~claimed & (pt >= seed_pt)
         if not open_seeds.any():
@@ -132,44 +174,82 @@ def cluster(ev, filled, cov):
         exact_pt = int(pt[members].sum())
         exact_px = int(ev["px"][members].sum())
         exact_py = int(ev["py"][members].sum())
+        eta = int(ev["eta"][s])
+        factor, cal_pt, cal_px, cal_py = calibrate(exact_pt, exact_px, exact_py, eta, ev["cal"], table)
         sat = int(np.any(ev["sat"][members]))
-        ovf = int(exact_pt > JET_PT_MAX)
+        ovf = int(cal_pt > JET_PT_MAX)
         cov.hit("pt_ovf", ovf)
-        cov.hit("exact pT 65535 without pt_ovf", exact_pt == JET_PT_MAX)
+        cov.hit("pT 65535 without pt_ovf", cal_pt == JET_PT_MAX)
         cov.hit("sat member", sat)
         cov.hit("96 members", np.count_nonzero(members) == SLOTS)
-        jets.append((min(exact_pt, JET_PT_MAX), int(ev["eta"][s]), int(ev["phi"][s]),
-                     int(np.count_nonzero(members)), sat, ovf, exact_pt, exact_px, exact_py))
+        calibration_cases(cov, ev["cal"], exact_pt, exact_px, eta, factor, cal_pt)
+        jets.append(Jet(min(cal_pt, JET_PT_MAX), eta, int(ev["phi"][s]), int(np.count_nonzero(members)), sat,
+                        ovf, factor, cal_pt, cal_px, cal_py))
+        raw.append(exact_pt)
     left = np.count_nonzero(~claimed & (pt >= seed_pt))
     cov.hit("seeds left after eight jets", len(jets) == NUM_JETS and left > 0)
     cov.hit("eight jets", len(jets) == NUM_JETS)
     cov.hit("no jet", len(jets) == 0)
-    order = sorted(range(len(jets)), key=lambda j: -jets[j][6])
-    exact = [jets[j][6] for j in order]
+    order = sorted(range(len(jets)), key=lambda j: -jets[j].cal_pt)
+    exact = [jets[j].cal_pt for j in order]
     cov.hit("sort tie", len(set(exact)) < len(exact))
     cov.hit("sort reorders", order != sorted(order))
+    cov.hit("calibration reorders the jets", order != sorted(range(len(jets)), key=lambda j: -raw[j]))
+    cov.hit("two jets tied at calibrated pT 0", exact.count(0) >= 2)
+    cov.hit("calibration on" if ev["cal"][0] else "calibration off", jets)
     cov.hit("JET_SEED_PT 1", seed_pt == 1)
     cov.hit("JET_SEED_PT 16383", seed_pt == PT_MAX)
     cov.hit("JET_CONE_DR2 1", cone == 1)
     cov.hit("JET_CONE_DR2 261121", cone == CONE_MAX)
     cov.hit(f"bank {ev['bank']}")
-    return [jets[j] for j in order] + [zero] * (NUM_JETS - len(jets))
+    return [jets[j] for j in order] + [NO_JET] * (NUM_JETS - len(jets))
+
+
+def calibration_cases(cov, cal, pt, px, eta, factor, cal_pt):
+    """Edges of the lookup and the rounding that one calibrated jet reaches."""
+    enable, shift = cal
+    if not enable:
+        cov.hit("factor 1024 with calibration off", factor == CAL_ONE)
+        return
+    for value in (0, 1, FACTOR_MAX):
+        cov.hit(f"factor {value}", factor == value)
+    cov.hit("factor 1024 from the table", factor == CAL_ONE)
+    for value in (-2048, 2047, 127, 128, -127, -128):
+        cov.hit(f"eta {value}", eta == value)
+    cov.hit("eta bins 14 and 15 at |eta| 1919 and 1920", abs(eta) in (1919, 1920))
+    pt_bin = pt >> shift
+    edge = 1 << shift
+    cov.hit("pT at a bin edge", 0 < pt_bin < CAL_PT_BINS and pt % edge == 0)
+    cov.hit("pT one below a bin edge", shift > 0 and 0 < (pt + 1) >> shift < CAL_PT_BINS and (pt + 1) % edge == 0)
+    cov.hit("pT in bin 31", pt_bin == CAL_PT_BINS - 1)
+    cov.hit("pT past bin 31", pt_bin >= CAL_PT_BINS)
+    cov.hit("odd pT bin", min(pt_bin, CAL_PT_BINS - 1) % 2 == 1)
+    cov.hit("even pT bin", min(pt_bin, CAL_PT_BINS - 1) % 2 == 0)
+    cov.hit("JET_CAL_SHIFT 0", shift == 0)
+    cov.hit(f"JET_CAL_SHIFT {CAL_SHIFT_MAX}", shift == CAL_SHIFT_MAX)
+    cov.hit("calibrated pT 0 from a nonzero pT", pt > 0 and cal_pt == 0)
+    cov.hit("pt_ovf only after calibration", pt <= JET_PT_MAX < cal_pt)
+    cov.hit("pt_ovf cleared by calibration", cal_pt <= JET_PT_MAX < pt)
+    cov.hit("negative px rounds half up", px < 0 and px * factor % 1024 == 512)
+    cov.hit("positive px rounds half up", px > 0 and px * factor % 1024 == 512)
 
 
 def ht_sums(jets, ht_pt, ht_eta, cov):
     """HT, px and py sums of the formed jets inside both HT bounds."""
-    formed = [jet for jet in jets if jet[3] > 0]
-    taken = [jet for jet in formed if jet[6] >= ht_pt and abs(jet[1]) <= ht_eta]
+    formed = [jet for jet in jets if jet.members > 0]
+    taken = [jet for jet in formed if jet.cal_pt >= ht_pt and abs(jet.eta) <= ht_eta]
     for jet in formed:
-        eta_in = abs(jet[1]) <= ht_eta
-        pt_in = jet[6] >= ht_pt
-        cov.hit("HT jet at exactly HT_JET_PT", jet[6] == ht_pt and eta_in)
-        cov.hit("jet at HT_JET_PT - 1 left out", jet[6] == ht_pt - 1 and eta_in)
-        cov.hit("HT jet at |eta| = HT_JET_ETA", abs(jet[1]) == ht_eta and pt_in)
-        cov.hit("|eta| = HT_JET_ETA + 1 left out", abs(jet[1]) == ht_eta + 1 and pt_in)
-        cov.hit("HT jet at eta = -HT_JET_ETA", jet[1] == -ht_eta and pt_in)
-        cov.hit("jet at eta -2048 left out", jet[1] == -2048 and pt_in)
-        cov.hit("HT jet at eta 2047", jet[1] == 2047 and pt_in and eta_in)
+        eta_in = abs(jet.eta) <= ht_eta
+        pt_in = jet.cal_pt >= ht_pt
+        cov.hit("HT jet at exactly HT_JET_PT", jet.cal_pt == ht_pt and eta_in)
+        cov.hit("jet at HT_JET_PT - 1 left out", jet.cal_pt == ht_pt - 1 and eta_in)
+        cov.hit("HT jet at |eta| = HT_JET_ETA", abs(jet.eta) == ht_eta and pt_in)
+        cov.hit("|eta| = HT_JET_ETA + 1 left out", abs(jet.eta) == ht_eta + 1 and pt_in)
+        cov.hit("HT jet at eta = -HT_JET_ETA", jet.eta == -ht_eta and pt_in)
+        cov.hit("jet at eta -2048 left out", jet.eta == -2048 and pt_in)
+        cov.hit("HT jet at eta 2047", jet.eta == 2047 and pt_in and eta_in)
+        cov.hit("HT jet at exactly HT_JET_PT after calibration",
+                jet.cal_pt == ht_pt and eta_in and jet.factor != CAL_ONE)
     cov.hit("HT takes every jet", formed and len(taken) == len(formed))
     cov.hit("HT takes no jet", formed and not taken)
     cov.hit("HT takes some jets", 0 < len(taken) < len(formed))
@@ -178,9 +258,10 @@ def ht_sums(jets, ht_pt, ht_eta, cov):
     cov.hit("HT_JET_PT 2097151", ht_pt == HT_PT_MAX)
     cov.hit("HT_JET_ETA 0", ht_eta == 0)
     cov.hit("HT_JET_ETA 2047", ht_eta == HT_ETA_MAX)
-    sums = (sum(jet[6] for jet in taken), sum(jet[7] for jet in taken), sum(jet[8] for jet in taken))
+    sums = (sum(jet.cal_pt for jet in taken), sum(jet.cal_px for jet in taken), sum(jet.cal_py for jet in taken))
     cov.hit("HT px and py negative", sums[1] < 0 and sums[2] < 0)
     cov.hit("HT px beyond 22 bits", abs(sums[1]) >= 1 << 21)
+    cov.hit("HT beyond 22 bits", sums[0] >= 1 << 22)
     return sums
 
 
@@ -1019,6 +1100,149 @@ def tau_directed(rng):
     return cases
 
 
+# Calibration cases
+
+def random_factor(rng):
+    return int(rng.choice([0, 1, CAL_ONE, FACTOR_MAX, rng.integers(0, FACTOR_MAX + 1), rng.integers(600, 1600),
+                           rng.integers(900, 1200)]))
+
+
+def random_word(rng):
+    return random_factor(rng) | random_factor(rng) << 12
+
+
+def put_jet(ev, rng, free, total, eta, phi):
+    """Candidates on one spot whose pT adds up to total."""
+    while total > 0:
+        pt = min(total, PT_MAX)
+        put(ev, rng, free.pop(), pt, eta, phi)
+        total -= pt
+
+
+def eta_in_bin(rng, eta_bin):
+    eta = eta_bin * 128 + int(rng.integers(0, 128))
+    return -eta if rng.random() < 0.5 else eta
+
+
+def ev_cal_jets(rng, slots, shift, specs):
+    """One jet per spot for a cone of 1, each (pT, factor) in an eta bin of its own."""
+    ev = blank()
+    free = [int(s) for s in rng.permutation(slots)]
+    cells = {}
+    for i, (eta_bin, (pt, factor)) in enumerate(zip(rng.permutation(CAL_ETA_BINS), specs)):
+        eta = eta_in_bin(rng, int(eta_bin))
+        put_jet(ev, rng, free, pt, eta, 300 + 500 * i)
+        cells[cal_cell(pt, eta, shift)] = factor
+    return ev, cells
+
+
+def cal_factors(rng, slots, where):
+    shift = int(rng.integers(0, CAL_SHIFT_MAX + 1))
+    specs = [(int(rng.integers(1, PT_MAX + 1)), factor) for factor in (0, FACTOR_MAX, CAL_ONE, 1, 0, FACTOR_MAX)]
+    specs += [(int(rng.integers(1, 512)), 1), (int(rng.integers(1, PT_MAX + 1)), 2 * CAL_ONE)]
+    ev, cells = ev_cal_jets(rng, slots, shift, specs)
+    return ev, (1, 1), f"calibration factors 0, 1, 1024 and 4095, shift {shift}, {where} slots", cells, shift
+
+
+def cal_zero_ties(rng, slots, where):
+    """Jets that calibrate to pT 0 among others, formed before and after them."""
+    shift = int(rng.integers(0, CAL_SHIFT_MAX + 1))
+    specs = [(5000, 0), (2000, CAL_ONE), (300, 1), (100, 0), (3000, 512), (200, 3)]
+    ev, cells = ev_cal_jets(rng, slots, shift, specs)
+    return ev, (1, 1), f"calibrated pT 0 ties, shift {shift}, {where} slots", cells, shift
+
+
+def cal_eta_edges(rng, slots, where):
+    """Seeds at the eta ends and at the edges of eta bins 0, 1, 14 and 15, all in one pT bin."""
+    ev = blank()
+    shift = int(rng.integers(0, CAL_SHIFT_MAX + 1))
+    free = [int(s) for s in rng.permutation(slots)]
+    pt = int(rng.integers(1, PT_MAX + 1))
+    cells = {}
+    factors = rng.permutation(np.arange(200, 3000, 150))
+    for i, eta in enumerate((-2048, 2047, 127, 128, -127, -128, 1919, -1920)):
+        if free:
+            put_jet(ev, rng, free, pt, eta, 200 + 500 * i)
+            cells.setdefault(cal_cell(pt, eta, shift), int(factors[len(cells)]))
+    return ev, (1, 1), f"calibration eta edges, shift {shift}, {where} slots", cells, shift
+
+
+def cal_pt_edges(rng, slots, where, shift):
+    """Jets at and below pT bin edges, in bin 31 and past it, as far as the slots reach."""
+    ev = blank()
+    free = [int(s) for s in rng.permutation(slots)]
+    edge = 1 << shift
+    targets = [32 * edge + int(rng.integers(0, edge)), 31 * edge]
+    for k in rng.choice(np.arange(1, 31), 3, replace=False):
+        targets += [int(k) * edge, int(k) * edge - 1]
+    targets.append(int(rng.integers(1, 32 * edge)))
+    cells = {}
+    jets = 0
+    factors = rng.permutation(np.arange(100, 4000, 90))
+    eta = eta_in_bin(rng, int(rng.integers(CAL_ETA_BINS)))
+    for target in targets:
+        if target < 1 or jets == NUM_JETS or -(-target // PT_MAX) > len(free):
+            continue
+        put_jet(ev, rng, free, target, eta, 100 + 500 * jets)
+        cells.setdefault(cal_cell(target, eta, shift), int(factors[len(cells)]))
+        jets += 1
+    return ev, (1, 1), f"calibration pT bin edges, shift {shift}, {where} slots", cells, shift
+
+
+def cal_rounding(rng, slots, where):
+    """Odd px and py at factors 512 and 1536, so that half a count rounds up for both signs."""
+    shift = int(rng.integers(0, CAL_SHIFT_MAX + 1))
+    specs = [(int(rng.integers(100, PT_MAX)), int(rng.choice([512, 1536]))) for _ in range(NUM_JETS)]
+    ev, cells = ev_cal_jets(rng, slots, shift, specs)
+    for slot in np.flatnonzero(ev["pt"]):
+        limit = int(ev["pt"][slot]) // 2
+        ev["px"][slot] = int(rng.integers(-limit, limit)) | 1
+        ev["py"][slot] = int(rng.integers(-limit, limit)) | 1
+    return ev, (1, 1), f"calibration rounding of odd px and py, shift {shift}, {where} slots", cells, shift
+
+
+def cal_overflow(rng, slots, where):
+    """Record pT that overflows only after calibration, and one that calibration brings back."""
+    shift = int(rng.integers(0, CAL_SHIFT_MAX + 1))
+    specs = [(20000, FACTOR_MAX), (70000, 512), (JET_PT_MAX, CAL_ONE), (JET_PT_MAX + 1, CAL_ONE - 1)]
+    ev, cells = ev_cal_jets(rng, slots, shift, specs)
+    return ev, (1, 1), f"calibrated pT past 65535, shift {shift}, {where} slots", cells, shift
+
+
+def cal_full_scale(rng, together):
+    """Every slot at full pT and |px| = |py| = pT + 2, every jet at factor 4095."""
+    ev = blank()
+    shift = int(rng.integers(0, CAL_SHIFT_MAX + 1))
+    free = [int(s) for s in rng.permutation(ALL_SLOTS)]
+    cells = {}
+    spots = 1 if together else NUM_JETS
+    for i in range(spots):
+        eta = eta_in_bin(rng, int(rng.integers(CAL_ETA_BINS)))
+        total = PT_MAX * (SLOTS // spots)
+        put_jet(ev, rng, free, total, eta, 500 * i)
+        cells[cal_cell(total, eta, shift)] = FACTOR_MAX
+    ev["px"][:] = -(PT_MAX + 2)
+    ev["py"][:] = PT_MAX + 2
+    ev["ht"] = (0, HT_ETA_MAX)
+    place = "on one spot" if together else "in eight jets"
+    return ev, (1, 1), f"calibrated full scale {place}, shift {shift}", cells, shift
+
+
+def cal_directed(rng):
+    cases = []
+    for slots, where in ((ALL_SLOTS, "full"), (REDUCED_SLOTS, "reduced")):
+        cases.append(cal_factors(rng, slots, where))
+        cases.append(cal_zero_ties(rng, slots, where))
+        cases.append(cal_eta_edges(rng, slots, where))
+        for shift in (0, 3, CAL_SHIFT_DEFAULT, 9, 12, CAL_SHIFT_MAX):
+            cases.append(cal_pt_edges(rng, slots, where, shift))
+        cases.append(cal_rounding(rng, slots, where))
+        cases.append(cal_overflow(rng, slots, where))
+    for together in (True, False):
+        cases.append(cal_full_scale(rng, together))
+    return cases
+
+
 def with_ht(case, ht):
     ev, settings = case
     ev["ht"] = ht
@@ -1087,6 +1311,8 @@ class Plan:
         self.event_num = int(rng.integers(0, 1 << 16))
         self.last_settings = [random_settings(rng), random_settings(rng)]
         self.bank_switches = 0
+        self.tables = [[None] * CAL_WORDS for _ in range(2)]
+        self.ops = []
 
     def random_ht(self, ev):
         """HT settings, often on the pT or |eta| edge of one of the event's own jets."""
@@ -1095,14 +1321,81 @@ class Plan:
                                 rng.integers(1000, 100000), rng.integers(0, HT_PT_MAX + 1), HT_PT_MAX]))
         ht_eta = int(rng.choice([HT_ETA_MAX, 0, rng.integers(0, 2048), rng.integers(0, 200),
                                  rng.integers(1500, 2048)]))
-        jets = [jet for jet in cluster(ev, FILLED["full"], Coverage()) if jet[3] > 0]
+        jets = [jet for jet in cluster(ev, FILLED["full"], Coverage(), self.tables[ev["bank"]]) if jet.members > 0]
         if jets and rng.random() < 0.35:
             jet = jets[int(rng.integers(len(jets)))]
-            ht_pt = jet[6] + int(rng.choice([0, 1]))
+            ht_pt = min(jet.cal_pt + int(rng.choice([0, 1])), HT_PT_MAX)
         if jets and rng.random() < 0.35:
             jet = jets[int(rng.integers(len(jets)))]
-            ht_eta = min(max(abs(jet[1]) - int(rng.choice([0, 1])), 0), HT_ETA_MAX)
+            ht_eta = min(max(abs(jet.eta) - int(rng.choice([0, 1])), 0), HT_ETA_MAX)
         return ht_pt, ht_eta
+
+    def random_cal(self, bank):
+        """Calibration settings, on only once the bank's table is written."""
+        rng = self.rng
+        shift = int(rng.choice([CAL_SHIFT_DEFAULT, 0, CAL_SHIFT_MAX, rng.integers(0, CAL_SHIFT_MAX + 1),
+                                rng.integers(0, 8)]))
+        written = all(word is not None for word in self.tables[bank])
+        return int(written and rng.random() < 0.75), shift
+
+    # Table port
+
+    @property
+    def last_op(self):
+        return self.ops[-1][0] if self.ops else -1
+
+    def in_lookup(self, cycle, bank):
+        """An event with calibration on may read the bank's table in this cycle."""
+        return any(e["bank"] == bank and e["cal"][0] and e["t"] <= cycle <= e["t"] + JETS_DELAY
+                   for e in self.events[-8:])
+
+    def port(self, bank, addr, word=None, not_before=0, deadline=None):
+        """Write a word, or read one back when word is None, in the first cycle the bank is free."""
+        cycle = max(not_before, self.last_op + 1)
+        while self.in_lookup(cycle, bank):
+            cycle += 1
+        if deadline is not None and cycle >= deadline:
+            return None
+        if word is None:
+            if self.tables[bank][addr] is None:
+                sys.exit(f"gen: a read of the unwritten table word {addr} of bank {bank}")
+            self.ops.append((cycle, 0, bank, addr, self.tables[bank][addr]))
+        else:
+            self.tables[bank][addr] = word
+            self.ops.append((cycle, 1, bank, addr, word))
+        return cycle
+
+    def free_cycles(self, bank, start, end):
+        return sum(not self.in_lookup(c, bank) for c in range(max(start, self.last_op + 1), end))
+
+    def rewrite(self, t, count, reads):
+        """Write and read back random table words in the slot after t, on a bank that no lookup uses."""
+        rng = self.rng
+        banks = [b for b in (0, 1) if self.free_cycles(b, t, t + SLOT_CYCLES) >= count + reads]
+        if not banks:
+            return
+        bank = banks[int(rng.integers(len(banks)))]
+        for n in range(count + reads):
+            addr = int(rng.integers(CAL_WORDS))
+            word = random_word(rng) if n < count or self.tables[bank][addr] is None else None
+            self.port(bank, addr, word, not_before=t, deadline=t + SLOT_CYCLES)
+
+    def add_calibrated(self, t, case):
+        """Place a calibrated case at cycle t or a slot later, after writing its factors into its bank."""
+        ev, settings, label, cells, shift = case
+        while True:
+            for bank in ([0, 1] if self.rng.random() < 0.5 else [1, 0]):
+                if any((e["seed"], e["cone"]) != settings for e in self.in_flight(t, bank)):
+                    continue
+                words = {}
+                for (addr, odd), factor in sorted(cells.items()):
+                    words[addr] = with_factor(words.get(addr, self.tables[bank][addr]), odd, factor)
+                if self.free_cycles(bank, 0, t) >= len(words):
+                    for addr, word in words.items():
+                        self.port(bank, addr, word, deadline=t)
+                    return self.add(t, lambda st, e=ev: e, settings=settings, label=label, bank=bank,
+                                    cal=(1, shift))
+            t += SLOT_CYCLES
 
     def in_flight(self, t, bank):
         return [e for e in self.events[-4:] if e["bank"] == bank and e["t"] <= t <= e["t"] + JETS_DELAY]
@@ -1130,7 +1423,7 @@ class Plan:
             pi0_pt = int(np.clip(photon_pt + rng.choice([0, 1]), 1, PT_MAX))
         return signal, pi0_pt, iso_rel
 
-    def add(self, t, build, settings=None, label=None, locked=1, bank=None):
+    def add(self, t, build, settings=None, label=None, locked=1, bank=None, cal=None):
         """Place an event at cycle t on a bank whose settings do not change under another event."""
         rng = self.rng
         banks = [0, 1] if rng.random() < 0.5 else [1, 0]
@@ -1161,6 +1454,14 @@ class Plan:
             ev["kind"] = label
         if not locked:
             ev["locked"] = 0
+        ev["cal"] = cal if cal is not None else self.random_cal(bank)
+        if ev["cal"][0]:
+            if any(op[0] >= t and op[2] == bank for op in self.ops):
+                sys.exit(f"gen: the table of bank {bank} is written under '{ev['kind']}' at cycle {t}")
+            # Keep |px| and |py| within the pT + 2 of a rotation, as the calibrated widths assume
+            bound = ev["pt"] + 2
+            ev["px"] = np.clip(ev["px"], -bound, bound)
+            ev["py"] = np.clip(ev["py"], -bound, bound)
         if "ht" not in ev:
             ev["ht"] = self.random_ht(ev)
         if "iso" not in ev:
@@ -1212,11 +1513,40 @@ def build_plan(rng):
     for empty in (False, True, False):
         plan.add(t, lambda st, e=empty: unlocked(rng, st, e), locked=0)
         t += SLOT_CYCLES
-    print(f"gen: {len(plan.events)} directed events")
+    print(f"gen: {len(plan.events)} directed events with calibration off and the tables unwritten")
 
-    # Random events at full occupancy, on the reduced slots too
+    # Write both tables through the port beside events with calibration off, then read words back
+    cycle = t
+    for _ in range(FILL_EVENTS):
+        plan.add(t, lambda st: fill_random(blank(), rng, ALL_SLOTS, st), cal=(0, int(rng.integers(0, 16))))
+        t += SLOT_CYCLES
+    for n in rng.permutation(2 * CAL_WORDS):
+        cycle = plan.port(int(n) // CAL_WORDS, int(n) % CAL_WORDS, random_word(rng),
+                          not_before=cycle + int(rng.integers(0, 2)))
+    for _ in range(FILL_READS):
+        plan.port(int(rng.integers(2)), int(rng.integers(CAL_WORDS)), not_before=plan.last_op + int(rng.integers(1, 4)))
+    t = max(t, plan.last_op + 1)
+    print(f"gen: {len(plan.ops)} table writes and reads")
+
+    # Calibrated cases, each after its factors are written into its bank
+    for case in cal_directed(rng):
+        t = plan.add_calibrated(t, case)["t"] + SLOT_CYCLES
+
+    # The next event on the same bank changes JET_CAL_SHIFT, then JET_CAL_ENABLE
+    for cal in ((1, CAL_SHIFT_MAX), (0, 0)):
+        first = plan.add_calibrated(t, cal_factors(rng, ALL_SLOTS, "full"))
+        t = first["t"] + SLOT_CYCLES
+        ev, settings, _, _, _ = cal_factors(rng, ALL_SLOTS, "full")
+        plan.add(t, lambda st, e=ev: e, settings=(first["seed"], first["cone"]), bank=first["bank"], cal=cal,
+                 label=f"JET_CAL_ENABLE {cal[0]} and JET_CAL_SHIFT {cal[1]} one slot behind on the same bank")
+        t += SLOT_CYCLES
+    print(f"gen: {len(plan.events)} events after the calibrated cases")
+
+    # Random events at full occupancy, on the reduced slots too, with table words rewritten between
     for i in range(RANDOM_FULL):
         plan.random_event(t, REDUCED_SLOTS if i % 5 == 4 else ALL_SLOTS)
+        if rng.random() < 0.3:
+            plan.rewrite(t, int(rng.integers(1, 16)), int(rng.integers(0, 4)))
         t += SLOT_CYCLES
     # Random events with gaps, some unlocked
     for i in range(RANDOM_GAPS):
@@ -1266,22 +1596,53 @@ def build_plan(rng):
 
 # Files
 
+def check_ports(plan, cov):
+    """Every port access falls outside the lookups of its bank and outside the resets."""
+    cycles = [op[0] for op in plan.ops]
+    if cycles != sorted(set(cycles)):
+        sys.exit("gen: table accesses out of order or two in one cycle")
+    for cycle, write, bank, _, _ in plan.ops:
+        if any(start - 1 <= cycle <= end for start, end in plan.resets):
+            sys.exit(f"gen: a table access at cycle {cycle} meets a reset")
+        flight = [e for e in plan.events if e["t"] <= cycle <= e["t"] + JETS_DELAY]
+        if any(e["bank"] == bank and e["cal"][0] for e in flight):
+            sys.exit(f"gen: a table access at cycle {cycle} meets a lookup of bank {bank}")
+        cov.hit("table read", not write)
+        cov.hit("table write beside a lookup of the other bank",
+                write and any(e["bank"] != bank and e["cal"][0] and e["locked"] for e in flight))
+        cov.hit("table write beside an event with calibration off on its bank",
+                write and any(e["bank"] == bank and not e["cal"][0] and e["locked"] for e in flight))
+
+
 def write(outdir, plan):
     cov = {name: Coverage() for name in CONFIGS}
     clears = Coverage()
+    ports = Coverage()
     rng = plan.rng
-    lines = [f"{len(plan.events)} {len(plan.clears)} {len(plan.resets)}"]
+    check_ports(plan, ports)
+    lines = [f"{len(plan.events)} {len(plan.clears)} {len(plan.resets)} {len(plan.ops)}"]
     lines += [f"C {c}" for c in plan.clears]
     lines += [f"R {s} {e}" for s, e in plan.resets]
+    lines += [f"P {cycle} {write} {bank} {addr} {word}" for cycle, write, bank, addr, word in plan.ops]
+
+    # Replay the table writes up to each event's start
+    tables = [[None] * CAL_WORDS for _ in range(2)]
+    done = 0
     lost = 0
     for n, ev in enumerate(plan.events):
+        while done < len(plan.ops) and plan.ops[done][0] < ev["t"]:
+            _, write_op, bank, addr, word = plan.ops[done]
+            if write_op:
+                tables[bank][addr] = word
+            done += 1
+        table = tables[ev["bank"]]
         previous = plan.events[n - 1] if n > 0 and not plan.events[n - 1]["lost"] else None
         behind = plan.events[n + 1] if n + 1 < len(plan.events) else None
         lost += ev["lost"]
         iso = " ".join(str(v) for v in ev["iso"] + ev["tau"])
         lines.append(f"E {ev['t']} {ev['slot']} {ev['event_num']} {ev['locked']} {ev['bank']} {ev['seed']} "
-                     f"{ev['cone']} {ev['ht'][0]} {ev['ht'][1]} {iso} {ev['lost']} {ev['orphan']} {ev['cut']} "
-                     f"{ev['kind']}")
+                     f"{ev['cone']} {ev['ht'][0]} {ev['ht'][1]} {iso} {ev['cal'][0]} {ev['cal'][1]} {ev['lost']} "
+                     f"{ev['orphan']} {ev['cut']} {ev['kind']}")
         for k in range(BEATS):
             halves = []
             for slot in (2 * k, 2 * k + 1):
@@ -1291,20 +1652,23 @@ def write(outdir, plan):
             lines.append("B " + " ".join(str(v) for v in halves))
         for name, tag in (("full", "J"), ("reduced", "K")):
             seen = Coverage() if ev["lost"] else cov[name]
-            jets = cluster(ev, FILLED[name], seen)
+            jets = cluster(ev, FILLED[name], seen, table)
             for jet in jets:
                 lines.append(f"{tag} " + " ".join(str(v) for v in jet))
             lines.append(f"{tag}H " + " ".join(str(v) for v in ht_sums(jets, *ev["ht"], seen)))
             entries, exact = isolation(ev, FILLED[name], seen)
             lines.append(f"{tag}I " + " ".join(str(v) for entry in entries for v in entry))
-            seen.hit("isolation beside eight jets", all(jet[3] for jet in jets) and any(e[0] for e in entries))
+            seen.hit("isolation beside eight jets", all(jet.members for jet in jets) and any(e[0] for e in entries))
             taus = hadronic_taus(ev, FILLED[name], entries, exact, seen)
             lines.append(f"{tag}T " + " ".join(str(v) for tau in taus for v in tau))
             seen.hit("two taus beside eight jets and eight isolation seeds",
-                     all(jet[3] for jet in jets) and all(e[0] for e in entries))
+                     all(jet.members for jet in jets) and all(e[0] for e in entries))
             seen.hit("tau settings of the next event changed on the same bank",
                      behind is not None and behind["bank"] == ev["bank"] and behind["t"] == ev["t"] + SLOT_CYCLES
                      and behind["tau"] != ev["tau"] and any(tau[8] or tau[0] for tau in taus))
+            seen.hit("calibration settings of the next event changed on the same bank",
+                     behind is not None and behind["bank"] == ev["bank"] and behind["t"] == ev["t"] + SLOT_CYCLES
+                     and behind["cal"] != ev["cal"] and ev["cal"][0] and any(jet.members for jet in jets))
             if previous is not None and ev["t"] == previous["t"] + SLOT_CYCLES and entries[ISO_FIRST[TAU]][1] == 0:
                 seen.hit("tau seed in slot 0 one slot behind two taus",
                          entries[ISO_FIRST[TAU]][0] == TAU and
@@ -1324,7 +1688,7 @@ def write(outdir, plan):
     required = ["seed tie to the lower slot", "seed at exactly JET_SEED_PT", "member at dR2 = cone - 1",
                 "outsider at dR2 = cone", "member across the phi seam", "clamped delta outside",
                 "pt 0 inside the cone", "claimed slot inside a later cone", "member below JET_SEED_PT", "pt_ovf",
-                "exact pT 65535 without pt_ovf", "sat member", "seeds left after eight jets", "eight jets",
+                "pT 65535 without pt_ovf", "sat member", "seeds left after eight jets", "eight jets",
                 "no jet", "sort tie", "sort reorders", "JET_SEED_PT 1", "JET_SEED_PT 16383", "JET_CONE_DR2 1",
                 "JET_CONE_DR2 261121", "bank 0", "bank 1", "unlocked event",
                 "HT jet at exactly HT_JET_PT", "jet at HT_JET_PT - 1 left out", "HT jet at |eta| = HT_JET_ETA",
@@ -1354,12 +1718,23 @@ def write(outdir, plan):
                 "TAU_SIGNAL_DR2 1", "TAU_SIGNAL_DR2 261121", "TAU_PI0_PT 1", "TAU_PI0_PT 16383", "no tau", "one tau",
                 "two taus", "taus sharing a member", "two taus beside eight jets and eight isolation seeds",
                 "tau settings of the next event changed on the same bank",
-                "tau seed in slot 0 one slot behind two taus"]
+                "tau seed in slot 0 one slot behind two taus",
+                "calibration on", "calibration off", "factor 1024 with calibration off", "factor 0", "factor 1",
+                "factor 4095", "factor 1024 from the table", "eta -2048", "eta 2047", "eta 127", "eta 128", "eta -127",
+                "eta -128", "eta bins 14 and 15 at |eta| 1919 and 1920", "pT at a bin edge", "pT one below a bin edge",
+                "pT in bin 31", "pT past bin 31", "odd pT bin", "even pT bin", "JET_CAL_SHIFT 0", "JET_CAL_SHIFT 15",
+                "calibrated pT 0 from a nonzero pT", "two jets tied at calibrated pT 0",
+                "calibration reorders the jets", "pt_ovf only after calibration", "pt_ovf cleared by calibration",
+                "negative px rounds half up", "positive px rounds half up",
+                "HT jet at exactly HT_JET_PT after calibration",
+                "calibration settings of the next event changed on the same bank"]
     for name in CONFIGS:
-        full_only = ["96 members", "HT px beyond 22 bits"] if name == "full" else []
+        full_only = ["96 members", "HT px beyond 22 bits", "HT beyond 22 bits"] if name == "full" else []
         cov[name].require(required + full_only, name)
     clears.require(["clear during the isolation requests", "clear during the isolation sums",
                     "clear during the tau requests", "clear after the tau requests"], "clears")
+    ports.require(["table read", "table write beside a lookup of the other bank",
+                   "table write beside an event with calibration off on its bank"], "ports")
     print(f"gen: {plan.bank_switches} bank switches with new HT settings")
     if plan.bank_switches == 0:
         sys.exit("gen: no bank switch with new HT settings")

@@ -13,6 +13,7 @@ module tb_ym_jet_cluster;
   localparam int unsigned Progress = 100;
   localparam int unsigned RandomW = 256;
   localparam int unsigned CheckDelay = 2;
+  localparam int unsigned TableWordW = $bits(ym_jtab_word_t);
   localparam string ConfigName[NumConfigs] = '{"full", "reduced"};
 
   logic clk = 1'b0;
@@ -29,6 +30,12 @@ module tb_ym_jet_cluster;
   ym_cand_beat_t cand_beat;
   logic cand_token_valid;
   ym_token_t cand_token;
+  logic jtab_req;
+  logic jtab_write;
+  logic jtab_bank;
+  logic [JetCalAddrW-1:0] jtab_addr;
+  ym_jtab_word_t jtab_wdata;
+  ym_jtab_word_t jtab_rdata[NumConfigs];
   ym_jets_t jets[NumConfigs];
 
   ym_jet_cluster #(
@@ -38,6 +45,12 @@ module tb_ym_jet_cluster;
       .rst_ni              (rst_n),
       .pipe_clear_i        (pipe_clear),
       .bank_i              (bank),
+      .jtab_req_i          (jtab_req),
+      .jtab_write_i        (jtab_write),
+      .jtab_bank_i         (jtab_bank),
+      .jtab_addr_i         (jtab_addr),
+      .jtab_wdata_i        (jtab_wdata),
+      .jtab_rdata_o        (jtab_rdata[0]),
       .weight_beat_i       (weight_beat),
       .weight_token_valid_i(weight_token_valid),
       .weight_token_i      (weight_token),
@@ -54,6 +67,12 @@ module tb_ym_jet_cluster;
       .rst_ni              (rst_n),
       .pipe_clear_i        (pipe_clear),
       .bank_i              (bank),
+      .jtab_req_i          (jtab_req),
+      .jtab_write_i        (jtab_write),
+      .jtab_bank_i         (jtab_bank),
+      .jtab_addr_i         (jtab_addr),
+      .jtab_wdata_i        (jtab_wdata),
+      .jtab_rdata_o        (jtab_rdata[1]),
       .weight_beat_i       (weight_beat),
       .weight_token_valid_i(weight_token_valid),
       .weight_token_i      (weight_token),
@@ -107,6 +126,19 @@ module tb_ym_jet_cluster;
     logic [TauIsoRelW-1:0] iso_rel;
   } tau_settings_t;
 
+  typedef struct packed {
+    logic                    enable;
+    logic [JetCalShiftW-1:0] shift;
+  } cal_settings_t;
+
+  // Table port access of one cycle, with the word written or the word a read must return
+  typedef struct packed {
+    logic                   write;
+    logic                   bank;
+    logic [JetCalAddrW-1:0] addr;
+    ym_jtab_word_t          word;
+  } port_op_t;
+
   // Cases
   int unsigned event_start[$];
   string event_kind[$];
@@ -117,6 +149,7 @@ module tb_ym_jet_cluster;
   logic [AngleW-2:0] event_ht_eta[$];
   iso_settings_t event_iso[$];
   tau_settings_t event_tau[$];
+  cal_settings_t event_cal[$];
   bit event_lost[$];
   bit event_orphan[$];
   int unsigned event_cut[$];
@@ -126,6 +159,8 @@ module tb_ym_jet_cluster;
   bit clear_at[int unsigned];
   bit reset_at[int unsigned];
   int unsigned release_at[$];
+  port_op_t port_at[int unsigned];
+  int unsigned first_port_cycle;
 
   // Schedule by cycle
   int unsigned weight_event[int unsigned];
@@ -135,6 +170,9 @@ module tb_ym_jet_cluster;
 
   int unsigned errors = 0;
   int unsigned checked[NumConfigs];
+  int unsigned port_reads = 0;
+  int unsigned lookups[NumConfigs];
+  int unsigned unwritten_checked = 0;
 
   function automatic logic [RandomW-1:0] random_bits();
     logic [RandomW-1:0] bits;
@@ -194,14 +232,15 @@ module tb_ym_jet_cluster;
       want.jet[j].members = JetMembersW'(read_int(fd, "members"));
       want.jet[j].sat     = 1'(read_int(fd, "jet sat"));
       want.jet[j].pt_ovf  = 1'(read_int(fd, "pt_ovf"));
-      want.exact[j].pt    = JetExactPtW'(read_int(fd, "exact pt"));
-      want.exact[j].px    = JetExactXyW'(read_int(fd, "exact px"));
-      want.exact[j].py    = JetExactXyW'(read_int(fd, "exact py"));
+      want.jet[j].factor  = JetCalFactorW'(read_int(fd, "factor"));
+      want.exact[j].pt    = JetCalPtW'(read_int(fd, "exact pt"));
+      want.exact[j].px    = JetCalXyW'(read_int(fd, "exact px"));
+      want.exact[j].py    = JetCalXyW'(read_int(fd, "exact py"));
     end
     read_tag(fd, {tag, "H"});
-    want.ht.sum = SumPtW'(read_int(fd, "ht sum"));
-    want.ht.px  = SumXyW'(read_int(fd, "ht px"));
-    want.ht.py  = SumXyW'(read_int(fd, "ht py"));
+    want.ht.sum = HtSumPtW'(read_int(fd, "ht sum"));
+    want.ht.px  = HtSumXyW'(read_int(fd, "ht px"));
+    want.ht.py  = HtSumXyW'(read_int(fd, "ht py"));
     read_tag(fd, {tag, "I"});
     for (int unsigned i = 0; i < NumIso; i++) begin
       want.iso[i].kind = ym_iso_kind_e'(read_int(fd, "iso kind"));
@@ -232,6 +271,7 @@ module tb_ym_jet_cluster;
     int unsigned events;
     int unsigned clears;
     int unsigned resets;
+    int unsigned ports;
     string tag;
     string kind;
 
@@ -240,6 +280,7 @@ module tb_ym_jet_cluster;
     events = read_int(fd, "event count");
     clears = read_int(fd, "clear count");
     resets = read_int(fd, "reset count");
+    ports  = read_int(fd, "port count");
 
     for (int unsigned n = 0; n < clears; n++) begin
       read_tag(fd, "C");
@@ -254,6 +295,20 @@ module tb_ym_jet_cluster;
       last  = read_int(fd, "reset end");
       for (int unsigned c = first; c < last; c++) reset_at[c] = 1'b1;
       release_at.push_back(last);
+    end
+
+    first_port_cycle = '1;
+    for (int unsigned n = 0; n < ports; n++) begin
+      int unsigned cycle;
+      read_tag(fd, "P");
+      cycle = read_int(fd, "port cycle");
+      port_at[cycle] = '{
+          write: 1'(read_int(fd, "port write")),
+          bank: 1'(read_int(fd, "port bank")),
+          addr: JetCalAddrW'(read_int(fd, "port address")),
+          word: TableWordW'(read_int(fd, "port word"))
+      };
+      if (cycle < first_port_cycle) first_port_cycle = cycle;
     end
 
     for (int unsigned e = 0; e < events; e++) begin
@@ -280,6 +335,8 @@ module tb_ym_jet_cluster;
       event_tau.push_back('{signal_dr2: JetDr2W'(read_int(fd, "tau signal")),
                           pi0_pt: PtW'(read_int(fd, "tau pi0 pt")),
                           iso_rel: TauIsoRelW'(read_int(fd, "tau iso rel"))});
+      event_cal.push_back('{enable: 1'(read_int(fd, "cal enable")),
+                          shift: JetCalShiftW'(read_int(fd, "cal shift"))});
       event_lost.push_back(1'(read_int(fd, "lost")));
       event_orphan.push_back(1'(read_int(fd, "orphan")));
       event_cut.push_back(read_int(fd, "cut"));
@@ -307,7 +364,8 @@ module tb_ym_jet_cluster;
     if ($fscanf(fd, "%s", tag) == 1) $fatal(1, "tb_ym_jet_cluster: events file too long");
     $fclose(fd);
     if (events == 0) $fatal(1, "tb_ym_jet_cluster: no events");
-    $display("tb_ym_jet_cluster: %0d events, %0d clears, %0d resets read", events, clears, resets);
+    $display("tb_ym_jet_cluster: %0d events, %0d clears, %0d resets, %0d table accesses read",
+             events, clears, resets, ports);
   endtask
 
   // A beat is driven before its event's cut, and after it only as an orphan
@@ -351,8 +409,8 @@ module tb_ym_jet_cluster;
              lost, last_cycle);
   endtask
 
-  function automatic string jet_text(input ym_jet_t jet, input ym_jet_exact_t exact);
-    int fields[10];
+  function automatic string jet_text(input ym_jet_t jet, input ym_jet_cal_t exact);
+    int fields[11];
     fields = '{
         int'(jet.pt),
         int'(jet.eta),
@@ -360,13 +418,14 @@ module tb_ym_jet_cluster;
         int'(jet.members),
         int'(jet.sat),
         int'(jet.pt_ovf),
+        int'(jet.factor),
         int'(jet.reserved),
         int'(exact.pt),
         int'(exact.px),
         int'(exact.py)
     };
     return $sformatf(
-        "pt %0d eta %0d phi %0d members %0d sat %0d ovf %0d reserved %0h exact %0d %0d %0d",
+        "pt %0d eta %0d phi %0d members %0d sat %0d ovf %0d factor %0d reserved %0h exact %0d %0d %0d",
         fields[0],
         fields[1],
         fields[2],
@@ -376,7 +435,8 @@ module tb_ym_jet_cluster;
         fields[6],
         fields[7],
         fields[8],
-        fields[9]
+        fields[9],
+        fields[10]
     );
   endfunction
 
@@ -428,7 +488,7 @@ module tb_ym_jet_cluster;
     );
   endfunction
 
-  function automatic string ht_text(input ym_sums_t ht);
+  function automatic string ht_text(input ym_ht_sums_t ht);
     int fields[3];
     fields = '{int'(ht.sum), int'(ht.px), int'(ht.py)};
     return $sformatf("sum %0d px %0d py %0d", fields[0], fields[1], fields[2]);
@@ -443,7 +503,7 @@ module tb_ym_jet_cluster;
     want = expected[unit][e];
     if (got === want) return;
     text = $sformatf(
-        "%s: event %0d (%s, slot %0d, bank %0d, seed %0d, cone %0d, HT %0d %0d, tau %0d %0d %0d) differs at %0d",
+        "%s: event %0d (%s, slot %0d, bank %0d, seed %0d, cone %0d, HT %0d %0d, tau %0d %0d %0d, calibration %0d %0d) differs at %0d",
         ConfigName[unit],
         e,
         event_kind[e],
@@ -456,6 +516,8 @@ module tb_ym_jet_cluster;
         event_tau[e].signal_dr2,
         event_tau[e].pi0_pt,
         event_tau[e].iso_rel,
+        event_cal[e].enable,
+        event_cal[e].shift,
         cycle
     );
     if (got.slot !== want.slot)
@@ -552,11 +614,16 @@ module tb_ym_jet_cluster;
     cand_beat.first    = 1'b0;
     cand_token_valid   = 1'b0;
     cand_token         = ym_token_t'(random_bits());
+    jtab_req           = 1'b0;
+    jtab_write         = 1'($urandom);
+    jtab_bank          = 1'($urandom);
+    jtab_addr          = JetCalAddrW'($urandom);
+    jtab_wdata         = TableWordW'($urandom);
   endfunction
 
   // Hold each event's jet settings on its bank from its token to its jets, noise otherwise.
-  // Drive its HT, isolation and tau settings in the token cycle only, since the unit must take
-  // them there.
+  // Drive its HT, isolation, tau and calibration settings in the token cycle only, since the
+  // unit must take them there.
   function automatic void drive_banks(input int unsigned cycle, inout int unsigned first_open);
     bank[0] = ym_bank_t'(random_bits());
     bank[1] = ym_bank_t'(random_bits());
@@ -579,6 +646,8 @@ module tb_ym_jet_cluster;
         bank[event_token[e].bank].tau_signal_dr2    = event_tau[e].signal_dr2;
         bank[event_token[e].bank].tau_pi0_pt        = event_tau[e].pi0_pt;
         bank[event_token[e].bank].tau_iso_rel       = event_tau[e].iso_rel;
+        bank[event_token[e].bank].jet_cal_enable    = event_cal[e].enable;
+        bank[event_token[e].bank].jet_cal_shift     = event_cal[e].shift;
       end
     end
   endfunction
@@ -612,6 +681,39 @@ module tb_ym_jet_cluster;
     end
   endfunction
 
+  // Drive the table access of the cycle, the data of a write only
+  function automatic void drive_port(input int unsigned cycle);
+    if (port_at.exists(cycle)) begin
+      jtab_req   = 1'b1;
+      jtab_write = port_at[cycle].write;
+      jtab_bank  = port_at[cycle].bank;
+      jtab_addr  = port_at[cycle].addr;
+      if (port_at[cycle].write) jtab_wdata = port_at[cycle].word;
+    end
+  endfunction
+
+  // Check the word of a read in the cycle after it, and count the table reads of the lookups
+  function automatic void check_port(input int unsigned cycle);
+    if (cycle > 0 && port_at.exists(cycle - 1) && !port_at[cycle-1].write) begin
+      port_reads++;
+      for (int unsigned unit = 0; unit < NumConfigs; unit++) begin
+        if (jtab_rdata[unit] !== port_at[cycle-1].word) begin
+          fail($sformatf(
+               "%s: table read of bank %0d word %0d at cycle %0d returned %h, expected %h",
+               ConfigName[unit],
+               port_at[cycle-1].bank,
+               port_at[cycle-1].addr,
+               cycle - 1,
+               jtab_rdata[unit],
+               port_at[cycle-1].word
+               ));
+        end
+      end
+    end
+    lookups[0] += $countones(u_full.u_calib.lookup_hit);
+    lookups[1] += $countones(u_reduced.u_calib.lookup_hit);
+  endfunction
+
   task automatic run(input int unsigned last_cycle);
     int unsigned first_open = 0;
     int unsigned released = 0;
@@ -632,8 +734,21 @@ module tb_ym_jet_cluster;
       drive_idle();
       drive_banks(cycle, first_open);
       drive_streams(cycle);
+      drive_port(cycle);
       #(CheckDelay);
       check_outputs(cycle);
+      check_port(cycle);
+
+      // Before the first table write, calibration is off and no lookup reads a table
+      if (cycle == first_port_cycle) begin
+        unwritten_checked = checked[0];
+        $display(
+            "tb_ym_jet_cluster: %0d events checked with the tables unwritten, %0d and %0d lookups",
+            unwritten_checked, lookups[0], lookups[1]);
+        if (unwritten_checked == 0 || lookups[0] != 0 || lookups[1] != 0) begin
+          fail("calibration off with the tables unwritten is not shown");
+        end
+      end
     end
     if (tokens_at_release != release_at.size()) begin
       fail($sformatf("%0d of %0d resets end with a token", tokens_at_release, release_at.size()));
@@ -648,6 +763,7 @@ module tb_ym_jet_cluster;
     bank       = '0;
     drive_idle();
     foreach (checked[c]) checked[c] = 0;
+    foreach (lookups[c]) lookups[c] = 0;
 
     if (!$value$plusargs("cases=%s", dir)) $fatal(1, "tb_ym_jet_cluster: +cases=DIR is missing");
     load_cases(dir);
@@ -658,12 +774,15 @@ module tb_ym_jet_cluster;
     run(last_cycle);
 
     for (int unsigned unit = 0; unit < NumConfigs; unit++) begin
-      $display("tb_ym_jet_cluster: %s: %0d events checked", ConfigName[unit], checked[unit]);
+      $display("tb_ym_jet_cluster: %s: %0d events checked, %0d table lookups", ConfigName[unit],
+               checked[unit], lookups[unit]);
       if (checked[unit] != due_event.size()) begin
         fail($sformatf(
              "%s: %0d of %0d events checked", ConfigName[unit], checked[unit], due_event.size()));
       end
     end
+    $display("tb_ym_jet_cluster: %0d table reads checked", port_reads);
+    if (port_reads == 0 || lookups[0] == 0 || lookups[1] == 0) fail("no table read or lookup");
     if (errors != 0) $fatal(1, "tb_ym_jet_cluster: %0d errors", errors);
     $display("PASS tb_ym_jet_cluster");
     $finish;
