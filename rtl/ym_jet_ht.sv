@@ -6,17 +6,17 @@ module ym_jet_ht
     localparam int unsigned Levels  = $clog2(NumJets),
     localparam int unsigned Latency = Levels + 1
 ) (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        clear_i,
-    input  logic                                        valid_i,
-    input  logic          [    NumJets-1:0]             found_i,
-    input  logic          [    NumJets-1:0][AngleW-1:0] eta_i,
-    input  ym_jet_exact_t [    NumJets-1:0]             exact_i,
-    input  logic          [JetExactPtW-1:0]             min_pt_i,
-    input  logic          [     AngleW-2:0]             max_eta_i,
-    output logic                                        valid_o,
-    output ym_ht_sums_t                                 sums_o
+    input  logic                                      clk_i,
+    input  logic                                      rst_ni,
+    input  logic                                      clear_i,
+    input  logic                                      valid_i,
+    input  logic        [    NumJets-1:0]             found_i,
+    input  logic        [    NumJets-1:0][AngleW-1:0] eta_i,
+    input  ym_jet_cal_t [    NumJets-1:0]             exact_i,
+    input  logic        [JetExactPtW-1:0]             min_pt_i,
+    input  logic        [     AngleW-2:0]             max_eta_i,
+    output logic                                      valid_o,
+    output ym_ht_sums_t                               sums_o
 );
 
   logic [Latency-1:0] valid_q;
@@ -40,7 +40,7 @@ module ym_jet_ht
     for (int unsigned j = 0; j < NumJets; j++) begin
       logic [AngleW-1:0] eta_mag;
       eta_mag = eta_i[j][AngleW-1] ? AngleW'(-eta_i[j]) : eta_i[j];
-      take[j] = found_i[j] && exact_i[j].pt >= min_pt_i && eta_mag <= AngleW'(max_eta_i);
+      take[j] = found_i[j] && exact_i[j].pt >= JetCalPtW'(min_pt_i) && eta_mag <= AngleW'(max_eta_i);
     end
   end
 
@@ -101,12 +101,11 @@ module ym_jet_ht
     $error("ym_jet_ht: %0d jets do not fill a tree of pairs", NumJets);
   end
 
-  // A candidate is in one jet at most, so the candidate bounds cover the HT sums
-  if (NumCandSlots * (2 ** PtW - 1) >= 2 ** HtSumPtW) begin : g_bad_sum_width
+  if (longint'(NumJets) * (2 ** JetCalPtW - 1) >= 2 ** HtSumPtW) begin : g_bad_sum_width
     $error("ym_jet_ht: %0d bits cannot hold the HT", HtSumPtW);
   end
 
-  if (NumCandSlots * 2 ** (PxW - 1) > 2 ** (HtSumXyW - 1)) begin : g_bad_xy_width
+  if (longint'(NumJets) * 2 ** (JetCalXyW - 1) > 2 ** (HtSumXyW - 1)) begin : g_bad_xy_width
     $error("ym_jet_ht: %0d bits cannot hold the px and py sums", HtSumXyW);
   end
 
