@@ -29,7 +29,7 @@ module ym_jet_calib
     input logic                          found_i,
     input logic signed   [   AngleW-1:0] eta_i,
 
-    // Calibrated jets, loaded one at a time and held until the next event's
+    // Calibrated jets, each held until the same jet of the next event loads
     output logic                                           load_o,
     output logic        [JetIndexW-1:0]                    load_tag_o,
     output ym_jet_cal_t [  NumJets-1:0]                    cal_o,
@@ -147,6 +147,8 @@ module ym_jet_calib
   assign sum_value[ValuePx] = sum_i.px;
   assign sum_value[ValuePy] = sum_i.py;
 
+  // Register the bin's word and half. Only a formed jet of an event with calibration on reads the
+  // table, so that a disabled event never reads a table that software has not written.
   always_ff @(posedge clk_i) begin
     if (sum_valid_i) begin
       index_tag_q   <= sum_tag_i;
