@@ -58,9 +58,9 @@ a load average of 20 to 28, each proof with its own make target
 above the times of an idle machine.
 On that machine ``make build/results/formal.out_pack`` took 292 s and
 ``make build/results/formal.topn`` 461 s. The two jet unit proofs were last
-run with the hadronic taus in place, with ``make -j2`` and a load average of
-7 to 16. Then ``make -j2 build/results/formal.jet_cluster`` took 191 s and
-``make -j2 build/results/formal.jet_iso`` 1075 s, and each task time in the
+run with the jet calibration in place, one after the other and with a load
+average of 10 to 16. Then ``make build/results/formal.jet_cluster`` took 156 s
+and ``make build/results/formal.jet_iso`` 792 s, and each task time in the
 table is the elapsed time that SymbiYosys gives for it in that run.
 
 .. list-table::
@@ -96,16 +96,15 @@ table is the elapsed time that SymbiYosys gives for it in that run.
      - 115 s (depth 95)
    * - ``jet_cluster``
      - ``ym_jet_cluster`` and its parts
-     - smtbmc with yices, k-induction, depth 3
-     - 32 s
-     - 190 s (depth 70, boolector)
+     - smtbmc with bitwuzla, k-induction, depth 3
+     - 9 s
+     - 155 s (depth 70, boolector)
    * - ``jet_iso``
      - ``ym_jet_iso`` in ``ym_jet_cluster``
      - smtbmc with bitwuzla, k-induction, depth 3
-     - 229 s
-     - 579 s (depth 62, boolector), ``cover_tau`` 1074 s (depth 68 from
-       step 63, boolector), of which about 3 minutes went by waiting for a
-       job slot
+     - 298 s
+     - 622 s (depth 62, boolector), ``cover_tau`` 792 s (depth 68 from
+       step 63, boolector)
    * - ``topn``
      - ``ym_topn`` and its parts
      - abc pdr
@@ -334,6 +333,14 @@ pipeline clear are free. Each weight token comes at least 64 cycles after the
 one before, with its 48 beats in order. The rotation's token comes 24 cycles
 after its weight token, with its own 48 beats, unless a clear has lost the
 event. After a clear, beats and tokens of the lost event may still come.
+
+The calibration tables are replaced by the record packer's RAM stand-in, so
+every lookup reads a free word, and the table port is tied off. No check of the
+proof depends on the calibrated values.
+
+The induction runs on bitwuzla, which closes it in seconds. With yices it took
+23 minutes once the calibration unit was added, although the logic that the
+checks depend on did not change.
 
 The cover task reaches a slot of the first jet that lies inside the cone of
 the second, where the claim keeps it out, and a clear in the middle of the
