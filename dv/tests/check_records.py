@@ -1124,9 +1124,9 @@ def main():
           f"{counts['sums lost']} with sums lost, {counts['jets lost']} with jets lost), "
           f"{candidates} candidates, {counts['vertex']} vertex candidates, {counts['jets']} "
           f"jets, {counts['ht jets']} HT jets, {len(failures)} failures")
-    print(f"check_records: {counts['calibrated']} jets calibrated from {len(tables)} tables, "
-          f"{counts['factors']} of them with a factor other than 1024, {counts['zero pt']} "
-          f"calibrated to pT 0")
+    print(f"check_records: {counts['calibrated']} jets calibrated, {counts['factors']} of them "
+          f"with a factor other than 1024 and {counts['zero pt']} to pT 0, with "
+          f"{len(tables)} calibration table{'' if len(tables) == 1 else 's'} in the dump")
     print(f"check_records: {counts['iso entries']} isolation entries checked ({kinds['electron']} "
           f"electron, {kinds['photon']} photon, {kinds['tau']} tau, {counts['iso ovf']} with ovf), "
           f"em on {counts['charged em']} charged and {counts['neutral em']} neutral candidates")
