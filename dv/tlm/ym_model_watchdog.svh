@@ -22,6 +22,8 @@
       foreach (upsets[index]) begin
         if (upsets[index].cycle != cycle) continue;
         if (!upsets[index].spurious) remove_token(upsets[index].stage);
+        if (upsets[index].spurious && upsets[index].stage == StageTopn)
+          cover_now[CovTopnTokenSpurious] = 1;
         if (upsets[index].spurious && !cleared && extra_cycle < 0) begin
           extra_cycle = cycle;
           extra_stage = upsets[index].stage;
@@ -58,6 +60,7 @@
         record = readouts[index];
         if (record.token_cycle[stage] != cycle) continue;
         record.token_cycle[stage] = -1;
+        if (stage == StageTopn) cover_now[CovTopnTokenLost] = 1;
 
         // The top-N sorter starts on the rotation's token, so the list is never written
         if (stage <= StageCand) begin

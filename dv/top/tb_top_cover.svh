@@ -191,6 +191,12 @@
   cover property (@(posedge clk) cover_hit[CovTopnStallCheckLate]);
   c_topn_both_stalled :
   cover property (@(posedge clk) cover_hit[CovTopnBothStalled]);
+  c_topn_check_past_budget :
+  cover property (@(posedge clk) cover_hit[CovTopnCheckPastBudget]);
+  c_topn_token_lost :
+  cover property (@(posedge clk) cover_hit[CovTopnTokenLost]);
+  c_topn_token_spurious :
+  cover property (@(posedge clk) cover_hit[CovTopnTokenSpurious]);
 
   // Jets
   c_jet_eight :

@@ -83,6 +83,12 @@
       return model.stall_check_owner(record.slot, NumTopnBuffers) > record.slot + NumTopnBuffers;
     endfunction
 
+    // Stall check that applies only after the budget, because no later slot of the same parity
+    // had started by then
+    function bit past_budget(ym_topn_record record, longint check);
+      return check > record.release_cycle + TopnStallBudget;
+    endfunction
+
     // Top-N port, sampled every cycle out of reset
     function void port(bit valid, bit ready, bit [63:0] data, bit last);
       longint cycle = model.cycle;
@@ -151,6 +157,8 @@
                       "top-N record of slot %0d dropped although the bus was free at %0d",
                       dropped.slot, drop_cycle));
         if (drop_cycle >= 0 && late_check(dropped)) model.cover_now[CovTopnStallCheckLate] = 1;
+        if (drop_cycle >= 0 && past_budget(dropped, drop_cycle))
+          model.cover_now[CovTopnCheckPastBudget] = 1;
         drop_cycles.push_back(drop_cycle);
         outcome[int'(16'(dropped.slot))] = 2;
         model.irq_set(IrqTopnDrop, drop_cycle, drop_cycle + 2);
@@ -195,6 +203,9 @@
         model.cover_now[CovTopnTrailerAtCheck] = 1;
       if (deadline >= 0 && (truncated || trailer_offer == deadline) && late_check(expected))
         model.cover_now[CovTopnStallCheckLate] = 1;
+      if (deadline >= 0 && (truncated || trailer_offer == deadline) &&
+          past_budget(expected, deadline))
+        model.cover_now[CovTopnCheckPastBudget] = 1;
       if (truncated) begin
         records_cut++;
         cuts_since_reset++;
