@@ -1016,6 +1016,8 @@ module tb_top #(
     if (test_name == "topn_backpressure") check_topn_outcomes();
     if (test_name == "stall_check_late") check_late_outcomes();
     if (test_name == "topn_watchdog" || test_name == "topn_watchdog_late") check_topn_clears();
+    if (test_name == "topn_check_late") check_topn_late_outcomes();
+    if (test_name == "watchdog_topn_token") check_topn_token_clears();
     if (test_name == "latency_min" || test_name == "latency_max" || test_name == "topn_random")
       check_topn_latency();
     if (topn_test()) check_topn_cases();

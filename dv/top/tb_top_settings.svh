@@ -120,6 +120,12 @@
         num_events = 60;
         latency = TopnLateClearLatency;
       end
+      "topn_check_late": begin
+        num_events = 80;
+        latency = LatencyMin;
+        stall_permille = 0;
+      end
+      "watchdog_topn_token": num_events = 64;
       default: begin
         $display("FAIL tb_top %s: unknown test", test_name);
         $fatal(1, "tb_top: unknown test %s", test_name);

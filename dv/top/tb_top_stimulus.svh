@@ -662,10 +662,11 @@
         if (slot == num_events - 1) topn_busy_probe();
       end
       "topn_watchdog", "topn_watchdog_late": if (slot == 2) topn_watchdog_sequence();
+      "topn_check_late": if (slot == 2) topn_check_late_sequence();
       "fault_silent": if (slot == 20) extra_sync = slot_start(20) + 20;
       "watchdog_lost_token", "watchdog_extra_token", "watchdog_repeat", "watchdog_switch":
       if (slot == 2) watchdog_sequence();
-      "watchdog_extra_every": if (slot == 2) watchdog_sequence();
+      "watchdog_extra_every", "watchdog_topn_token": if (slot == 2) watchdog_sequence();
       "backpressure_cut", "watchdog_backpressure": begin
         if (slot == 2 && test_name == "watchdog_backpressure") watchdog_sequence();
         if (slot == 20) begin

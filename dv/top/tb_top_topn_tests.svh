@@ -221,3 +221,166 @@
     if (cover_count[points[index]] == 0)
       board.error($sformatf("cover %s not reached", CoverNames[points[index]]));
   endfunction
+
+  // Runs of topn_check_late. Slots s + 1 to s + 6 are not active, so the top-N check of slot s
+  // applies from the cycle after the start of slot s + 8, and that of slot s - 1 from the cycle
+  // after the start of slot s + 7. At L = 352 both come 235 cycles after the release instead of
+  // 126. Each run takes 16 slots, so the interrupt service every 16 slots misses the decisions.
+  localparam int TopnLateRuns = 4;
+  localparam int TopnLateFirst = 12;
+  localparam int TopnLateStep = 16;
+  localparam int TopnLateGap = 6;
+
+  // Flags expected in the header of the first top-N record sent after each run
+  int topn_late_dropped[int];
+  bit topn_late_cut[int];
+
+  task automatic topn_check_late_sequence();
+    int cuts = 0;
+    int drops = 0;
+    for (int run = 0; run < TopnLateRuns; run++) begin
+      int slot = TopnLateFirst + TopnLateStep * run;
+      int resume = slot + TopnLateGap + 1;
+      longint release_cycle = slot_start(slot) + latency - TopnLead;
+      longint check = slot_start(slot + TopnLateGap + 2) + 1;
+      longint prev_check = slot_start(resume) + 1;
+      longint model_check;
+      longint model_prev_check;
+      int burst = int'(check - release_cycle) - TopnBeats;
+
+      // Plan the bursts: the trailer accepted in the last cycle before the check, the trailer
+      // on the bus at the check, one cycle more, and the record before held past both checks
+      topn_late_dropped[resume] = 0;
+      topn_late_cut[resume] = 0;
+      case (run)
+        0, 1: begin
+          topn_stall_plan[slot] = burst + run;
+          topn_budget_expect[slot] = 0;
+        end
+        2: begin
+          topn_stall_plan[slot] = burst + 2;
+          topn_budget_expect[slot] = 1;
+          topn_late_cut[resume] = 1;
+          cuts++;
+        end
+        default: begin
+          topn_stall_plan[slot-1] = int'(check - release_cycle) + SlotCycles + 8;
+          topn_budget_expect[slot-1] = 1;
+          topn_budget_expect[slot] = 2;
+          topn_late_dropped[resume] = 1;
+          topn_late_cut[resume] = 1;
+          cuts++;
+          drops++;
+        end
+      endcase
+      $display("tb_top: slots %0d to %0d inactive, top-N check of slot %0d at release + %0d",
+               slot + 1, slot + TopnLateGap, slot, check - release_cycle);
+      topn_gap(slot);
+
+      // Interrupt bits around the decisions
+      case (run)
+        0, 1: probe_irq_quiet(slot, check);
+        2: probe_irq(slot, IrqTopnCut, check);
+        default: begin
+          probe_irq(slot - 1, IrqTopnCut, prev_check);
+          probe_irq(slot, IrqTopnDrop, check);
+        end
+      endcase
+
+      // Check cycles, counters and active slots once the run is over
+      wait_cycle(slot_start(slot + TopnLateGap + 4));
+      model_check = model.stall_check_cycle(slot, release_cycle + TopnStallBudget, NumTopnBuffers);
+      model_prev_check = model.stall_check_cycle(slot - 1, release_cycle - SlotCycles +
+                                                 TopnStallBudget, NumTopnBuffers);
+      if (model_check != check || model_prev_check != prev_check)
+        board.error($sformatf("model checks slots %0d and %0d at %0d and %0d, expected %0d and %0d",
+                              slot - 1, slot, model_prev_check, model_check, prev_check, check));
+      for (int later = slot; later <= resume; later++)
+      if (model.slot_active[later] != (later == slot || later == resume))
+        board.error($sformatf("slot %0d %s", later, model.slot_active[later] ? "active" :
+                              "not active"));
+      check_counter(AddrRecordCuts, 0, "RECORD_CUTS");
+      check_counter(AddrRecordDrops, 0, "RECORD_DROPS");
+      check_counter(AddrTopnCuts, cuts, "TOPN_CUTS");
+      check_counter(AddrTopnDrops, drops, "TOPN_DROPS");
+      service_irq();
+    end
+  endtask
+
+  // Disable the block from slot s + 1 to s + 6 while the top-N records of slots s - 1 and s
+  // are owed, so the timer runs on, locked and busy
+  task automatic topn_gap(int slot);
+    bit [31:0] rdata;
+    bit [31:0] expected;
+    bit err;
+    longint done_cycle;
+    longint setup;
+    wait_cycle(slot_start(slot) + 2);
+    apb_access(1, AddrCtrl, 0, 4'hF, slot_start(slot) + 10, rdata, err, done_cycle);
+    if (err || done_cycle <= slot_start(slot) || done_cycle >= slot_start(slot + 1))
+      board.error($sformatf("CTRL cleared at %0d, outside slot %0d", done_cycle, slot));
+
+    wait_cycle(slot_start(slot + 1) + 4);
+    apb_read_model(AddrStatus, rdata, expected, setup);
+    if (rdata[4:0] != expected[4:0] || rdata[2:0] != 3'b111)
+      board.error($sformatf("STATUS 0x%0h in inactive slot %0d, expected 0x%0h", rdata, slot + 1,
+                            expected));
+
+    apb_access(1, AddrCtrl, 1, 4'hF, slot_start(slot + TopnLateGap) + 10, rdata, err, done_cycle);
+    if (err || done_cycle <= slot_start(slot + TopnLateGap) ||
+        done_cycle >= slot_start(slot + TopnLateGap + 1))
+      board.error($sformatf("CTRL set at %0d, outside slot %0d", done_cycle, slot + TopnLateGap));
+  endtask
+
+  // IRQ_STATUS cleared before a check that keeps the record whole, and read after it, where
+  // neither top-N bit may be set
+  task automatic probe_irq_quiet(int slot, longint decision);
+    bit [31:0] rdata;
+    bit [31:0] model_word;
+    bit err;
+    longint done_cycle;
+    longint setup;
+    int clear_ticket;
+    int read_ticket;
+    wait_cycle(decision - 16);
+    clear_ticket = apb_post(1, AddrIrqStatus, 32'hFF, 4'hF, decision - 8);
+    read_ticket = apb_post(0, AddrIrqStatus, 0, 4'h0, decision + 3);
+    apb_collect(clear_ticket, rdata, err, done_cycle, model_word, setup);
+    apb_collect(read_ticket, rdata, err, done_cycle, model_word, setup);
+    if (rdata[IrqTopnDrop:IrqTopnCut] != 2'b00)
+      board.error($sformatf("slot %0d: IRQ_STATUS 0x%02h %0d cycles after a check that keeps it",
+                            slot, rdata, setup - decision));
+    else
+      $display("tb_top: slot %0d IRQ_STATUS 0x%02h at check + %0d", slot, rdata, setup - decision);
+  endtask
+
+  // Outcome of every burst, and the flags of the first top-N header after each run
+  function automatic void check_topn_late_outcomes();
+    ym_cover_e points[6] = '{
+        CovTopnCheckPastBudget,
+        CovTopnStallCheckLate,
+        CovTopnCut,
+        CovTopnDrop,
+        CovTopnStallAtBudget,
+        CovTopnTrailerAtCheck
+    };
+    check_topn_plan();
+    foreach (topn_late_dropped[slot]) begin
+      if (!topn_board.headers.exists(slot)) begin
+        board.error($sformatf("no top-N record of slot %0d after the gap", slot));
+        continue;
+      end
+      if (topn_board.headers[slot][55:48] != 8'(topn_late_dropped[slot]) ||
+          topn_board.headers[slot][35] != topn_late_cut[slot])
+        board.error($sformatf("top-N header of slot %0d shows %0d dropped, prev_truncated %b, %s",
+                              slot, topn_board.headers[slot][55:48], topn_board.headers[slot][35],
+                              $sformatf("expected %0d and %b", topn_late_dropped[slot],
+                                        topn_late_cut[slot])));
+      else
+        $display("tb_top: top-N header of slot %0d shows %0d dropped and prev_truncated %b", slot,
+                 topn_late_dropped[slot], topn_late_cut[slot]);
+    end
+    foreach (points[index])
+    if (cover_count[points[index]] == 0)
+      board.error($sformatf("cover %s not reached", CoverNames[points[index]]));
+  endfunction

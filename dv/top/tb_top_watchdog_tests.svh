@@ -16,8 +16,9 @@
       return;
     end
 
-    // The units' own checks assume every token arrives, so they rest until the pipeline is new
-    if (stage != StageRelease) begin
+    // The units' own checks assume every token arrives, so they rest until the pipeline is new.
+    // The release tokens come after the last unit, so their upsets leave the checks on.
+    if (stage != StageRelease && stage != StageTopn) begin
       $assertoff(0, u_dut);
       if (at + 2 * PipeDepth > asserts_resume) asserts_resume = at + 2 * PipeDepth;
     end
@@ -44,6 +45,7 @@
       StageJet:    release u_dut.jets;
       StageMerge:  release u_dut.merge;
       StageMet:    release u_dut.met;
+      StageTopn:   release u_dut.release_topn;
       default:     release u_dut.release_full;
     endcase
 `endif
@@ -86,6 +88,9 @@
         met_forced.valid = value;
         force u_dut.met = met_forced;
       end
+      StageTopn:
+      if (value) force u_dut.release_topn = 1'b1;
+      else force u_dut.release_topn = 1'b0;
       default:
       if (value) force u_dut.release_full = 1'b1;
       else force u_dut.release_full = 1'b0;
@@ -93,15 +98,21 @@
 `endif
   endtask
 
-  // Remove one stage's token of the event of a slot
-  task automatic remove_token(int slot, ym_stage_e stage);
-    longint at = -1;
+  // Predicted cycle of one stage's token of the event of a slot, once its read-out has started
+  task automatic find_token(int slot, ym_stage_e stage, output longint at);
     longint limit = slot_start(slot) + latency + 2 * SlotCycles;
+    at = -1;
     wait_cycle(slot_start(slot) + latency - PipeDepth);
     while (at < 0 && model.cycle < limit) begin
       at = model.token_of_slot(slot, stage);
       if (at < 0) @(negedge clk);
     end
+  endtask
+
+  // Remove one stage's token of the event of a slot
+  task automatic remove_token(int slot, ym_stage_e stage);
+    longint at;
+    find_token(slot, stage, at);
     $display("tb_top: slot %0d loses its %s token", slot, StageNames[stage]);
     upset(stage, at, 0);
   endtask
@@ -157,7 +168,6 @@
   // Misses of the watchdog tests
   task automatic watchdog_sequence();
     case (test_name)
-      // The top-N release token is watched in every test but never upset
       "watchdog_lost_token": begin
         for (int stage = 0; stage <= StageRelease; stage++) begin
           remove_token(6 + 8 * stage, ym_stage_e'(stage));
@@ -212,6 +222,7 @@
         after_clear();
       end
       "watchdog_switch": switch_sequence();
+      "watchdog_topn_token": topn_token_sequence();
       "watchdog_backpressure": begin
         remove_token(23, StageAlign);
         after_clear();
@@ -221,6 +232,119 @@
       default: ;
     endcase
   endtask
+
+  // Rounds of watchdog_topn_token, each moving the top-N release token of one slot by a shift
+  // in cycles, where 0 removes it. At L = 384 the token comes 10 cycles before a phase 0, so a
+  // shift of 10 puts the spurious token in the cycle of the clear and one of 30 after it.
+  localparam int TopnTokenRounds = 6;
+  localparam int TopnTokenFirst = 6;
+  localparam int TopnTokenStep = 8;
+  localparam int TopnTokenShift[TopnTokenRounds] = '{0, -1, 1, -40, 10, 30};
+
+  longint topn_token_clears[$];
+
+  // Remove or move the top-N release token of one slot's event
+  task automatic move_topn_token(int slot, int shift);
+    longint at;
+    longint miss;
+    longint clear;
+    find_token(slot, StageTopn, at);
+    if (at < 0) begin
+      board.error($sformatf("slot %0d has no top-N release token to upset", slot));
+      return;
+    end
+    miss  = shift < 0 ? at + shift : at;
+    clear = next_phase0(miss);
+    topn_token_clears.push_back(clear);
+    if (at + shift > clear) topn_token_clears.push_back(next_phase0(at + shift));
+
+    // Hold a top-N record on the bus across the clear: the slot's own record in the first round,
+    // and in the second the record before it, so that the slot's record waits across the clear
+    if (slot == TopnTokenFirst) topn_stall_plan[slot] = int'(clear - at) + 10;
+    if (slot == TopnTokenFirst + TopnTokenStep)
+      topn_stall_plan[slot-1] = int'(clear - at) + SlotCycles - 4;
+    $display("tb_top: slot %0d top-N release token at %0d %s, clear due at %0d", slot, at,
+             shift == 0 ? "removed" : $sformatf("moved by %0d", shift), clear);
+
+    if (shift < 0) upset(StageTopn, at + shift, 1);
+    upset(StageTopn, at, 0);
+    if (shift > 0) upset(StageTopn, at + shift, 1);
+  endtask
+
+  task automatic topn_token_sequence();
+    for (int round = 0; round < TopnTokenRounds; round++) begin
+      move_topn_token(TopnTokenFirst + TopnTokenStep * round, TopnTokenShift[round]);
+      after_clear();
+      check_stale();
+    end
+  endtask
+
+  // Each event lost to a clear sends an empty record, beside a top-N record that stands when it
+  // was released by the clear and is empty otherwise. The first event read out at T - 1 or later
+  // is whole in both streams, unless the next clear takes it.
+  function automatic void check_topn_token_clears();
+    ym_cover_e points[6] = '{
+        CovTopnTokenLost,
+        CovTopnTokenSpurious,
+        CovTopnStandsMainEmpty,
+        CovTopnEmpty,
+        CovTopnClearOnBus,
+        CovR22WatchdogRecovery
+    };
+    bit lost[int];
+    if (model.clear_cycles.size() != topn_token_clears.size())
+      board.error($sformatf("%0d clears, planned %0d", model.clear_cycles.size(),
+                            topn_token_clears.size()));
+    foreach (model.clear_cycles[index]) begin
+      longint clear = model.clear_cycles[index];
+      longint next_clear = -1;
+      int standing = 0;
+      int emptied = 0;
+      int normal = -1;
+      if (index + 1 < model.clear_cycles.size()) next_clear = model.clear_cycles[index+1];
+      if (index < topn_token_clears.size() && clear != topn_token_clears[index])
+        board.error($sformatf("clear at %0d, planned at %0d", clear, topn_token_clears[index]));
+
+      // Lost events in both streams
+      for (int slot = 0; slot < num_events; slot++) begin
+        longint readout = slot_start(slot) + latency - PipeDepth;
+        bit topn_released = slot_start(slot) + latency - TopnLead <= clear;
+        if (normal < 0 && readout >= clear - 1) normal = slot;
+        if (readout > clear - 2 || slot_start(slot) + latency <= clear || lost.exists(slot))
+          continue;
+        lost[slot] = 1;
+        if (!checked_header.exists(slot) || !checked_header[slot][33])
+          board.error($sformatf("slot %0d lost at %0d without an empty record", slot, clear));
+        if (!topn_board.headers.exists(slot))
+          board.error($sformatf("slot %0d lost at %0d without a top-N record", slot, clear));
+        else if (topn_board.headers[slot][33] == topn_released)
+          board.error($sformatf("slot %0d lost at %0d: top-N record %s, released %s the clear",
+                                slot, clear, topn_board.headers[slot][33] ? "empty" : "not empty",
+                                topn_released ? "by" : "after"));
+        if (topn_released) standing++;
+        else emptied++;
+      end
+
+      // Recovery, unless the next clear takes that event too
+      if (normal >= 0 && next_clear >= 0 &&
+          slot_start(normal) + latency - PipeDepth <= next_clear - 2 &&
+          slot_start(normal) + latency > next_clear)
+        normal = -1;
+      if (normal >= 0 && (!checked_header.exists(normal) || checked_header[normal][33] ||
+                          !topn_board.headers.exists(normal) || topn_board.headers[normal][33] ||
+                          !topn_board.outcome.exists(normal) || topn_board.outcome[normal] != 0))
+        board.error($sformatf("slot %0d after the clear at %0d not whole in both streams", normal,
+                              clear));
+      $display("tb_top: clear at %0d: %0d lost top-N records stand, %0d empty, %s", clear,
+               standing, emptied, normal < 0 ? "the next event lost to the next clear" :
+               $sformatf("slot %0d whole in both streams", normal));
+      if (standing + emptied == 0)
+        board.error($sformatf("clear at %0d lost no event", clear));
+    end
+    foreach (points[index])
+    if (cover_count[points[index]] == 0)
+      board.error($sformatf("cover %s not reached", CoverNames[points[index]]));
+  endfunction
 
   // Switching events lost to a clear, named in time and late
   task automatic switch_sequence();

@@ -19,7 +19,7 @@ TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mi
   ht_mht_switch backpressure_budget bank_switch_drop trkmet_random trkmet_pileup \
   trkmet_pv_switch trkmet_no_vertex iso_random iso_edges iso_seam iso_switch iso_watchdog \
   topn_random topn_ties topn_few topn_saturated topn_backpressure topn_watchdog topn_watchdog_late \
-  stall_check_late tau_random tau_edges tau_seam tau_switch tau_watchdog tau_pileup
+  stall_check_late topn_check_late watchdog_topn_token tau_random tau_edges tau_seam tau_switch tau_watchdog tau_pileup
 
 # Fixed seed per test
 TOP_SEED_clean_full := 101
@@ -78,6 +78,8 @@ TOP_SEED_topn_saturated := 194
 TOP_SEED_topn_backpressure := 195
 TOP_SEED_topn_watchdog := 196
 TOP_SEED_topn_watchdog_late := 197
+TOP_SEED_topn_check_late := 198
+TOP_SEED_watchdog_topn_token := 199
 TOP_SEED_tau_random := 201
 TOP_SEED_tau_edges := 202
 TOP_SEED_tau_seam := 203
