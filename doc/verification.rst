@@ -1181,6 +1181,40 @@ the range of the top-N latency on an idle bus.
        write of a list at T - 1 and its release at T + 1
      - The record of the lost event is empty in both streams, although its
        list was written before the clear
+   * - ``topn_check_late``
+     - 80 events at L = 352, no random stalls. ``CTRL.enable`` is cleared in
+       slot s and set again in slot s + 6 for s = 12, 28, 44 and 60, so
+       slots s + 1 to s + 6 are not active while the top-N records of slots
+       s - 1 and s are owed. The top-N port stalls 217, 218 and 219 cycles on
+       slot s in the first three runs and 307 cycles on slot s - 1 in the
+       last
+     - A top-N check is made due late only when no active slot of the same
+       parity starts before release + 126, which at L = 352 needs slots
+       s + 2, s + 4 and s + 6 inactive. The record of slot s is then checked
+       from the cycle after the start of slot s + 8, 235 cycles after its
+       release. It stays whole with its trailer accepted in the last cycle
+       before that check and with its trailer on the bus at it, and one
+       cycle more cuts it after 17 beats. In the last run the record of slot
+       s - 1 is cut at its own late check, in the cycle after the start of
+       slot s + 7, and the record of slot s behind it is dropped at its
+       check. ``IRQ_STATUS`` is cleared before each check and read around
+       it, ``TOPN_CUTS`` and ``TOPN_DROPS`` are read after each run, and the
+       first top-N header after each gap must show the cut and the drop
+       before it
+   * - ``watchdog_topn_token``
+     - 64 events. The top-N release token of slots 6, 14, 22, 30, 38 and 46
+       is removed, moved 1 cycle early, 1 cycle late, 40 cycles early, 10
+       cycles late onto the clear and 30 cycles late past it. The top-N
+       record of slot 6 stalls across its clear, and that of slot 13 until
+       after the clear of slot 14
+     - Each upset clears at the next phase 0, and the token moved past the
+       clear clears again one slot later. The event of the upset keeps its
+       top-N record, released before the clear, beside an empty record, the
+       next three events are empty in both streams, and the first event read
+       out at T - 1 or later is whole in both, unless the second clear of the
+       last upset takes it. A spurious token in the cycle of the clear is not
+       a miss. A top-N record on the bus or waiting at
+       the clear is sent unchanged with ``topn_tvalid_o`` high throughout
 
 Reduced configuration
 =====================
@@ -1356,8 +1390,8 @@ In every top-level test, ``tb_top`` also checks each watchdog token net
 against the model's schedule in every cycle. This includes the top-N release
 token (``release_token_o`` of ``ym_topn``), which the model predicts at
 R + 210 for every event whose top-N record is not empty at its release, and
-each test prints how many of these it compared. The watchdog tests upset
-every other token but not this one. The testbench also reads and clears
+each test prints how many of these it compared. ``watchdog_topn_token``
+removes and moves it. The testbench also reads and clears
 ``IRQ_STATUS`` every 16 slots and at the end, samples ``irq_o``, and compares
 ``WATCHDOG_COUNT``, ``DROPS[l][STALE]`` and the balance of counters and
 records with the model.
@@ -1367,7 +1401,7 @@ none.
 An upset is a ``force`` of one token net inside ``ym_top`` for one cycle, in
 the testbench only. Because a lost token breaks what the units assume of their
 inputs, the testbench turns the units' own assertions off from the upset for
-two pipeline depths, except for an upset of the release token. Every other
+two pipeline depths, except for an upset of either release token. Every other
 test checks that ``WATCHDOG_COUNT`` stays 0, and each chain member checks the
 same at the end of its run.
 
@@ -1854,7 +1888,18 @@ that event's settings, and when it gives a candidate its em bit.
      - The stall check of a top-N record is made due by a slot after s + 2,
        because slot s + 2 is not active, and the record is cut, dropped or
        has its trailer on the bus at the check
-     - Top-level ``stall_check_late`` (166)
+     - Top-level ``stall_check_late`` (166) and ``topn_check_late`` (198)
+   * - ``c_topn_check_past_budget``
+     - The stall check of a top-N record applies after release + 126, because
+       no active slot of its parity started before then, and the record is
+       cut, dropped or has its trailer on the bus at the check
+     - Top-level ``topn_check_late`` (198)
+   * - ``c_topn_token_lost``
+     - The top-N release token of an event is removed
+     - Top-level ``watchdog_topn_token`` (199)
+   * - ``c_topn_token_spurious``
+     - A top-N release token where none is predicted
+     - Top-level ``watchdog_topn_token`` (199)
    * - ``c_topn_both_stalled``
      - Both ports stalled in one cycle
      - Top-level ``topn_backpressure`` (195), every test with random stalls
