@@ -1194,7 +1194,8 @@ the range of the top-N latency on an idle bus.
        from the cycle after the start of slot s + 8, 235 cycles after its
        release. It stays whole with its trailer accepted in the last cycle
        before that check and with its trailer on the bus at it, and one
-       cycle more cuts it after 17 beats. In the last run the record of slot
+       cycle more cuts it, with its last entry sent before the truncated
+       trailer. In the last run the record of slot
        s - 1 is cut at its own late check, in the cycle after the start of
        slot s + 7, and the record of slot s behind it is dropped at its
        check. ``IRQ_STATUS`` is cleared before each check and read around
@@ -1213,8 +1214,8 @@ the range of the top-N latency on an idle bus.
        next three events are empty in both streams, and the first event read
        out at T - 1 or later is whole in both, unless the second clear of the
        last upset takes it. A spurious token in the cycle of the clear is not
-       a miss. A top-N record on the bus or waiting at
-       the clear is sent unchanged with ``topn_tvalid_o`` high throughout
+       a miss. A top-N record on the bus or waiting at the clear is sent
+       unchanged, with ``topn_tvalid_o`` high throughout
 
 Reduced configuration
 =====================
