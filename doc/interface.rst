@@ -969,12 +969,15 @@ full-scale candidates (8 x 96 x 16383 < 2^24). The track sums are a part of
 the candidate sums and are bounded in the same way. The HT sums have 27 bits
 signed for ``ht.px`` and ``ht.py`` and 26 bits unsigned for ``ht.sum``. A
 jet's members are candidates of the event and no candidate is in two jets, so
-the exact pT, \|px\| and \|py\| of the HT jets each add up to at most
-96 x 16383 per instance. A factor scales them by at most 4095/1024 and the
-rounding adds at most one count per jet, so each local HT sum has a magnitude
-of at most 96 x 16383 x 4095/1024 + 8, which is 6,289,544 (under 2^23). Eight
-chained instances reach at most 50,316,352, under 2^26 = 67,108,864, so no HT
-sum can overflow along the chain.
+the exact pT of the HT jets adds up to at most 96 x 16383 per instance. Their
+\|px\| and \|py\| add up to at most 96 x 16385, because the rotation puts
+every candidate's \|px\| and \|py\| within 2 counts of its pT (see
+Candidate momentum). A factor scales them by at most 4095/1024 and the
+rounding adds at most one count per jet. A local ``ht.sum`` is therefore at
+most 96 x 16383 x 4095/1024 + 8, which is 6,289,544, and the magnitude of a
+local ``ht.px`` or ``ht.py`` at most 96 x 16385 x 4095/1024 + 8, which is
+6,290,311. Both are under 2^23, and eight chained instances stay under
+2^26 = 67,108,864, so no HT sum can overflow along the chain.
 
 Cascade merge
 -------------
@@ -1343,9 +1346,9 @@ section. Both jet beats are zero in an empty record.
 
 The merged HT fields are the merged HT sums, each saturated to its field on
 its own, and ``mht_mag`` and ``mht_angle`` come from the merged HT sums before
-this saturation. The local HT field never saturates, because a local HT sum is
-at most 6,289,544 (see Local sums). The event-sums beat is zero in an empty
-record and in a record whose sums beat has ``sums_lost`` set. The
+this saturation. The local HT field never saturates, because a local
+``ht.sum`` is under 2^23 (see Local sums). The event-sums beat is zero in an
+empty record and in a record whose sums beat has ``sums_lost`` set. The
 ``incomplete`` and ``merged_partial`` flags of the sums beat cover the HT and
 track sums too, because the three sets travel in one transfer.
 
@@ -2246,10 +2249,14 @@ Offsets are cycles after the read-out start R = slot start + D of event s.
      - 200 + t for t = 0 and 1
    * - Sum of jet j out of the member trees
      - 212 + j for j = 0 to 3, 218 + 6(j - 4) for j = 4 to 7
-   * - Calibration of jet j, with the table read in its first cycle
-     - the six cycles after the sum of jet j
-   * - Jet sort, HT jet selection and HT sums
-     - 243 to 246
+   * - Calibration table read for jet j
+     - one cycle after the sum of jet j
+   * - Calibrated jet j complete
+     - six cycles after the sum of jet j
+   * - Jet sort
+     - 242 to 244
+   * - HT jet selection and HT sums
+     - 242 to 245
    * - Jets, isolation sums, taus and local HT sums complete
      - 248
    * - Every local partial complete (C)
@@ -2336,13 +2343,16 @@ one, or within its own reuse interval:
      - 184 to 247
      - 64
    * - Calibration bank, ``JET_CAL_ENABLE`` and ``JET_CAL_SHIFT`` (loop copy)
-     - 184 to 242
+     - 184 to 247
      - 64
    * - Jet member sums, sort and HT sums
      - 208 to 248
      - 64
    * - Calibration pipeline
-     - 213 to 242
+     - 212 to 241
+     - 64
+   * - Calibrated jets
+     - 218 to 247
      - 64
    * - Cascade window and merged sums
      - 250 to 310
@@ -2361,5 +2371,6 @@ The isolation seed set is read by the last tau request in R + 200, the cycle
 at whose end the next event's first seed is written, so that read still sees
 event s. The tau settings are copied when the jet loop starts and held until
 the taus are final, because the next event's settings reach the jet unit with
-its weight token at R + 200. The calibration settings are copied at the same
-time and held until the calibration of jet 7 ends, for the same reason.
+its weight token at R + 200. The calibration settings are copied and held in
+the same way, for the same reason, and jet 7 reads them last at R + 238, when
+it picks its factor.
