@@ -140,8 +140,8 @@ nothing downstream may depend on a data register that has not been written.
 The weight tables, the jet calibration tables and the record storage are RAMs
 and are not reset. The four-state simulator runs of the unit tests start all
 registers at X to catch a read of such a value. A calibration lookup enables
-its table only when its event has ``JET_CAL_ENABLE`` set, so with calibration
-off the jet unit never reads an unwritten table (DR-33).
+its table only for a formed jet of an event with ``JET_CAL_ENABLE`` set, so
+with calibration off the jet unit never reads an unwritten table (DR-33).
 
 Static schedule
 ===============
@@ -173,10 +173,9 @@ the candidate sums and the HT sums in one transfer, and the HT sums need the
 jets, which are complete at R + 248. Every local partial is therefore loaded
 at C = R + 250. In the worst case (chain position 7 with a window of 35), the
 window closes at C + 56 = R + 306, the report reaches the MET unit at R + 308,
-and the MET and MHT leave it together 23 cycles later, at R + 331. The sums
-beat is record beat 49, so P + 49 must be later than that, which needs P of
-at least 283. P = 284 leaves one cycle for the track-only MET, which will take
-a third turn through the same pipeline. It is also the largest depth for which
+and the MET, MHT and track MET leave it together 24 cycles later, at
+R + 332. The sums beat is record beat 49, so P + 49 must be later than that,
+which needs P of at least 284. It is also the largest depth for which
 the legal latency range (P + 68 to P + 224) still contains 352, so
 ``LATENCY`` keeps nine bits (DR-18).
 
@@ -810,16 +809,17 @@ token, and the rotation's token is taken only 24 cycles after it.
      - Sum the held masks of jets 0 to 3
    * - R + 190 + 6j, j = 4 to 7
      - Sum the mask of jet j in the cycle after it is held
-   * - R + 213 to R + 242
-     - Calibrate each jet in the six cycles after its sum leaves the trees,
-       which is at R + 212 + j for j = 0 to 3 and at R + 218 + 6(j - 4) for
-       j = 4 to 7 (see Calibration)
-   * - R + 243 to R + 245
-     - Sort the eight jets on their calibrated pT
-   * - R + 243
+   * - R + 212 to R + 241
+     - Calibrate each jet in the cycle its sum leaves the trees and the five
+       cycles after it. The sums leave at R + 212 + j for j = 0 to 3 and at
+       R + 218 + 6(j - 4) for j = 4 to 7 (see Calibration)
+   * - R + 242 to R + 244
+     - Sort the eight jets on their calibrated pT, with the result at R + 245
+   * - R + 242
      - Select the HT jets (``HT_JET_PT``, ``HT_JET_ETA``)
-   * - R + 244 to R + 246
-     - Add the HT sums in pairs, one level per cycle
+   * - R + 243 to R + 245
+     - Add the HT sums in pairs, one level per cycle, with the result at
+       R + 246
    * - R + 247
      - Saturate the record pT, zero the jets never formed, load the output
        with the isolation entries and the saturated taus
@@ -829,7 +829,7 @@ token, and the rotation's token is taken only 24 cycles after it.
 
 The HT settings are taken from the event's bank at its weight token and
 carried with the loop. Only the selection is registered, and the adders read
-the calibrated jets again at R + 244, because they stay in place until the
+the calibrated jets again at R + 243, because they stay in place until the
 next event's calibration. An assertion checks that they do. The HT sums are
 ``ym_ht_sums_t``, 26 bits for HT and 27 bits signed for px and py, which hold
 eight chained instances, so no adder level can overflow.
@@ -874,45 +874,68 @@ Calibration
 ~~~~~~~~~~~
 
 ``ym_jet_calib`` takes the jet sums in the order they leave the trees, at
-most one per cycle, together with the seed eta of each jet, and returns the
-calibrated pT, px and py of each jet with the factor it applied, exactly six
-cycles after its sum. With S the cycle in which jet j's sum leaves the trees,
-the stages are these.
+most one per cycle, together with the seed eta and seed flag of each jet. It
+loads the calibrated pT, px and py of each jet and the factor it applied into
+that jet's own registers at the end of the fifth cycle after its sum, so they
+are in place six cycles after it. With S the cycle in which jet j's sum
+leaves the trees, each stage registers its result at the end of the cycle
+listed.
 
 .. list-table:: Calibration stages of jet j
    :header-rows: 1
-   :widths: 12 24 64
+   :widths: 12 20 68
 
    * - Cycle
      - Stage
      - Step
+   * - S
+     - index
+     - Form the eta bin from the seed \|eta\| and the pT bin with the loop
+       copy of ``JET_CAL_SHIFT``. Register the word address 16e + (b >> 1),
+       the half, pT, px and py, and a read flag that is set for a formed jet
+       of an event with ``JET_CAL_ENABLE`` set
    * - S + 1
-     - index and read
-     - Form the eta bin and the pT bin, and enable the table RAM of the
-       event's bank at word 16e + (b >> 1) if ``JET_CAL_ENABLE`` is set
+     - read
+     - Enable the table RAM of the event's bank at that word if the read flag
+       is set
    * - S + 2
      - factor
      - Take bits [11:0] of the RAM word for an even pT bin and [23:12] for an
-       odd one, or 1024 with calibration off
+       odd one, or 1024 when the table was not read, and form v, 3v, 5v and
+       7v of each value v (pT, px and py)
    * - S + 3
-     - products, first half
-     - Multiply pT, px and py by each half of the factor
+     - half products
+     - Multiply each value by each 6-bit half of the factor
    * - S + 4
-     - products, second half
-     - Add the two partial products of each value
+     - product
+     - Add the two half products of each value
    * - S + 5
-     - round
-     - Add 512 and shift right by 10, arithmetic for px and py
-   * - S + 6
-     - result
-     - Store the calibrated pT, px and py and the factor of jet j
+     - round and load
+     - Add 512 and shift right by 10, arithmetic for px and py, and load the
+       results and the factor into the registers of jet j
 
-The last lookup, of jet 7, reads its table at R + 237, and its result is in
-place at R + 242. The sort and the HT selection start at R + 243, so the
-output still loads at R + 247. Each product (21 bits for pT and 23 bits signed
-for px and py, by 12 bits) is split over two stages like the tau product.
+The last lookup, of jet 7, reads its table at R + 237 and takes its factor at
+R + 238, and its result is in place at R + 242. The sort and the HT selection
+start in that cycle, so the output still loads at R + 247. Each calibrated jet
+keeps its registers until the same jet of the next event loads them.
+
+The product is not written as a multiply, because synthesis builds a product
+operator as an array whose carries ripple through it, and even a 23 x 6
+product missed the period. Each 3-bit digit of the factor selects 0, one of
+the odd multiples v, 3v, 5v and 7v, or for an even digit a shift of v or 3v.
+A half product is the sum of its two digit products, the upper one shifted by
+3, and the product is the upper half product shifted by 6 plus the lower one.
+Every stage from S + 2 on then holds one add level.
+
 The calibrated values keep every bit, 23 for the pT and 24 signed for px and
-py, so nothing wraps or saturates before the record.
+py, so nothing wraps or saturates before the record. The 24 bits of px and py
+are enough only because a candidate is in one jet at most and its \|px\| and
+\|py\| stay within its pT + 2, as the rotation gives. The 23-bit exact px and
+py of a jet could otherwise reach 2^22, which would need 25 bits at the
+largest factor. Elaboration fails if 96 candidates of \|px\| 16385 at the
+factor 4095 would not fit 24 bits, or if the largest exact pT at that factor
+would not fit 23, and the assertion ``a_fits`` checks every calibrated value
+against its width in simulation.
 
 Each bank has its own table, a ``ym_ram_1p`` of 256 words of
 ``ym_jtab_word_t`` (24 bits, the even pT bin in bits [11:0] and the odd bin
@@ -924,25 +947,29 @@ read. The control unit translates the APB word, whose factors sit in bits
 A lookup reads the RAM of its own event's bank, the loop copy of the token's
 bank bit, and never the staging bank. The APB port (``jtab_req_i``,
 ``jtab_write_i``, ``jtab_bank_i``, ``jtab_addr_i``, ``jtab_wdata_i``) reaches
-only the staging bank's RAM, and the control unit raises ``jtab_req_i`` only
-in the setup phase of a read or the access phase of a write that is not
-refused, so never while a switch is pending. ``jtab_rdata_o`` carries the word
-in the cycle after the request, as the weight table's port does. At a switch
-to event E the active bank flips at E's read-out, while event E - 1 still
-looks up the old active bank until R_E + 173. The switch stays pending until
-E's record is released at R_E + 284, so the APB port cannot enable that RAM
-before E - 1's lookups are over. No RAM is ever enabled by both sides in one
-cycle, and the RAM needs no arbitration and the APB port no wait state
-(DR-30). The lookup's RAM enable is gated by the event's ``JET_CAL_ENABLE``,
-so an event with calibration off reads no table, and a table left unwritten
-after reset is never read unless you enable calibration (DR-33).
+only the staging bank's RAM. The control unit raises ``jtab_req_i`` in the
+setup phase of a ``JET_CAL`` access and in the access phase of a ``JET_CAL``
+write, and never while a switch is pending (see ym_ctrl).
+``jtab_rdata_o`` carries the word in the cycle after the request, as the
+weight table's port does. At a switch to event E the active bank flips at E's
+read-out, while event E - 1 still looks up the old active bank until
+R_E + 173. The switch stays pending until E's record is released at
+R_E + 284, so the APB port cannot enable that RAM before E - 1's lookups are
+over. No RAM is ever enabled by both sides in one cycle, and the APB port
+needs no wait state (DR-30). The RAM's address and write enable still give
+the lookup priority, so that a broken rule costs an APB write and not a
+factor. The lookup's RAM enable is gated by the read flag, so an event with
+calibration off and a jet that was never formed read no table, and a table
+left unwritten after reset is never read unless you enable calibration
+(DR-33).
 
 The loop copies the event's bank bit, ``JET_CAL_ENABLE`` and
 ``JET_CAL_SHIFT`` from the settings taken at the weight token when it starts
 at R + 184, as it does the tau settings, and holds them until the next loop
-starts. The settings taken at the weight token are reloaded by the next
-event's token at R + 200, before event s's first lookup at R + 213, so the
-lookups read only the loop copy.
+starts. The calibration reads them from the first index stage at R + 212 to
+the factor of jet 7. The settings taken at the weight token are reloaded by
+the next event's token at R + 200, before that first index stage, so the
+calibration reads only the loop copy.
 
 Isolation sums
 ~~~~~~~~~~~~~~
@@ -1100,8 +1127,8 @@ gate levels in front of the first stage of the pT tree and one in front of the
 member-count tree. The tau product takes two stages of its own and the
 isolation compare follows in a third. The adders that synthesis builds
 ripple, and a product formed in one stage missed the period by 124 ps before
-buffering in ``make synth``. The calibration products are split over two
-stages in the same way, and the rounding has a stage of its own.
+buffering in ``make synth``. The calibration product is taken apart into
+digit products for the same reason (see Calibration).
 
 .. list-table:: Resources and their hold
    :header-rows: 1
@@ -1123,7 +1150,7 @@ stages in the same way, and the rounding has a stage of its own.
      - 184 to 247
      - 64
    * - Calibration bank, enable and shift (loop copy)
-     - 184 to 242
+     - 184 to 247
      - 64
    * - Tau results
      - 196 to 247
@@ -1144,13 +1171,13 @@ stages in the same way, and the rounding has a stage of its own.
      - 208 to 235
      - 64
    * - Calibration pipeline
-     - 213 to 242
+     - 212 to 241
      - 64
    * - Calibrated jets
      - 218 to 247
      - 64
-   * - Sorter and output registers
-     - 243 to 248
+   * - Sorter, HT adders and output registers
+     - 242 to 248
      - 64
 
 Before the calibration the unit held about 28,000 flops (27,905 in ``make
@@ -1188,7 +1215,12 @@ The assertions check the following:
 * the seed tree returns the highest unclaimed seed, and the sums count the
   members of their mask;
 * ``jets_o.valid`` comes exactly 112 cycles after every weight token that no
-  clear discarded, and never otherwise, with the missing jets last and zero;
+  clear discarded, and never otherwise, with the missing jets last and zero.
+  A missing jet is told by its member count of 0, because a formed jet has at
+  least one member even when its calibrated values are 0;
+* the jets leave in descending calibrated pT, with the record pT and
+  ``pt_ovf`` taken from it, and the HT is at most the calibrated pT of all
+  jets together;
 * the unit is idle in the cycle after a clear;
 * no stage of the cone datapath takes two of a jet seed, an isolation request
   and a tau request in one cycle, the seed register never loads two, and
@@ -1211,12 +1243,14 @@ The assertions check the following:
 * no calibration table RAM is enabled by a lookup and by the APB port in the
   same cycle (DR-30);
 * no lookup enables a table while its event's ``JET_CAL_ENABLE`` is clear,
-  and a word that a lookup reads has no unknown bits (DR-33);
+  and the factor taken from a word has no unknown bits and is 1024 when the
+  table was not read (DR-33);
 * the loop copy of the calibration bank, enable and shift stays in place
-  from the loop start to the last calibration, and each calibration stage
-  is valid only in its cycle of the schedule;
-* a formed jet carries the factor it was scaled by, 1024 with calibration
-  off, and a missing jet is all zero.
+  from the loop start to the output, and each jet's calibrated values load in
+  their cycle of the schedule and in no other;
+* no calibrated pT, px or py loses a bit to its width (``a_fits``);
+* the calibrated jets stay unchanged while the HT adders read them, and the
+  HT sums take one event at a time.
 
 Elaboration fails if the loop start is not the cycle after the last pT, if
 seed select and cone test do not fill six cycles, or if the calibration, the
@@ -1225,7 +1259,10 @@ or tau request meets a jet seed in the distance stage, if the seed set is read
 after R + 200, if an isolation or tau mask meets a jet mask in the trees, if
 the isolation sums are not ready for the output at R + 247 or if the taus are
 not final by then. Every request has its own load cycle and the same latency,
-so no two requests meet in a tree.
+so no two requests meet in a tree. ``ym_jet_calib`` also stops elaboration if
+its table does not hold a factor for every bin or if the calibrated values
+could outgrow the widths given under Calibration, and ``ym_jet_ht`` if eight
+calibrated jets could overflow the HT sums.
 
 ym_sum_tree
 -----------
@@ -1318,7 +1355,8 @@ loaded, that the jets come in their cycle with the waiting event's slot, that ea
 once and is reported once by its close, that the held match registered a
 cycle ahead agrees with the current state, that a candidate or track merge
 equals local plus partial when nothing overflows and sets its flag when
-something does, that a merged HT sum always equals local plus partial,
+something does, that a local HT sum and the magnitudes of its px and py
+stay below 2^23, that a merged HT sum always equals local plus partial,
 that the head instance takes no partial, that a forward carries the
 ``vtx_missing`` of its report and keeps the event's own flag, and that nothing
 leaves in the cycle after a clear.
@@ -1333,12 +1371,13 @@ track MET vector two cycles later, so the three results leave together 24
 cycles after the report. The pipeline is sized for the widest input, the
 27-bit MHT components, and the candidate and track sums enter it
 sign-extended. The magnitude path takes the magnitudes of px and py, orders
-them, forms the shifted terms of 127a + 24b and 106a + 74b and adds them over
-three stages, takes the larger, rounds and saturates at 65535. The angle path
-is ``ym_cordic_vec``, which shifts the major component so that its leading one
-sits at bit 27, runs 16 vectoring stages, rounds and unfolds the octant. Each
-stage adds x and y both ways and the sign of y picks the results, which keeps
-the sign out of the adder operands. The two paths run side by side and the
+them, forms the shifted terms of 127a + 24b and 106a + 74b in 34 bits
+(180 x 2^26 < 2^34), adds them over three stages, takes the larger, rounds
+and saturates at 65535. The angle path is ``ym_cordic_vec``, which shifts the
+major component so that its leading one sits at bit 27, runs 16 vectoring
+stages, rounds and unfolds the octant. Each stage adds x and y both ways and
+the sign of y picks the results, which keeps the sign out of the adder
+operands. The two paths run side by side and the
 magnitude is padded to the angle's length. The MET and MHT results wait for
 the track MET behind them. The other fields of the report, ``vtx_missing``
 among them, are held beside the pipeline and leave unchanged with the results
@@ -1429,18 +1468,18 @@ over each accepted beat, and the header's version field is ``RecordVersion``
 
 The merged HT sums arrive at 26 and 27 bits. The store clamps each of them to
 its record field (24 bits unsigned for HT, 25 bits signed for px and py) and
-sets ``ht_saturated`` when any of the three was clamped. The local HT is at
-most 6,289,544 and is written to its 24-bit field unchanged. An assertion
-checks that it fits.
+sets ``ht_saturated`` when any of the three was clamped. The local HT stays
+under 2^23 and is written to its 24-bit field unchanged. An assertion checks
+that it fits.
 
 The jets, the isolation entries and the taus are kept in the free words of
-the candidate RAM rather than in flops, which would cost 3104 flops for
+the candidate RAM rather than in flops, which would cost 3488 flops for
 the four storage slots. The isolation entries and the taus ride with the jets
 (``jets_i.iso``, ``jets_i.tau``) and need no token of their own. The RAM has
-one port, so jet beat 1 waits one cycle in a 196-bit register, the isolation
-beat two cycles in a 208-bit register and the tau beat three cycles in a
-register of 176 field bits. The read-ahead of candidate beat 0 is repeated
-after the fourth write, because these writes come after the first
+one port, so jet beat 1 waits one cycle in a register of 244 field bits,
+the isolation beat two cycles in a 208-bit register and the tau beat three
+cycles in a register of 176 field bits. The read-ahead of candidate beat 0 is
+repeated after the fourth write, because these writes come after the first
 read-ahead. The jet fields, the isolation entries and the taus are copied
 with their reserved bits cleared. Isolation entry i is placed in bits 32i + 31
 to 32i of beat 54, and tau t in bits 128t + 127 to 128t of beat 55.
@@ -1738,25 +1777,33 @@ address decode and the read mux off the path into the comparators, because
 
 The read data is built in the same way (DR-32). Every word that a read can
 return, from the registers, the counters, the status and both banks, is
-formed in parallel from the current state, and the decoded address only
-selects one of them in front of the read flop at the end of the setup phase.
-A read therefore still returns the value of its setup cycle, and the late
-``paddr_i`` drives only the select. A select registered in the setup phase
-with the data chosen in the access phase would also shorten the path, but it
-would return each register one cycle late, for example ``SLOT_COUNT`` n + 1
-for a read whose setup phase falls at phase 63 of slot n. Only the table
-words join in the access phase. The weight table and the calibration table
-are read from their RAMs in the setup phase, and their read data, valid in
-the access phase, is selected in front of ``prdata_o``. The same read gives a
-partial-strobe write the old word to merge with. A write to the banks or a
-table read is refused if a switch was pending in either phase, because the
-staging bank can flip between them.
+formed in parallel from the current state. A one-hot decode of ``paddr_i``
+selects one of them through a balanced OR tree in front of the read flop at
+the end of the setup phase. A chain of priority muxes behind the decode
+missed timing from ``paddr_i``. A read therefore still returns the value of
+its setup cycle, and the late ``paddr_i`` drives only the select. A select
+registered in the setup phase with the data chosen in the access phase would
+also shorten the path, but it would return each register one cycle late, for
+example ``SLOT_COUNT`` n + 1 for a read whose setup phase falls at phase 63 of
+slot n.
+
+Only the two table words join in the access phase. The weight table and the
+calibration table are read from their RAMs in the setup phase, and their read
+data, valid in the access phase, is ORed into ``prdata_o``, where the read
+flop holds zero. The same read gives a partial-strobe write the old word to
+merge with, and the merged word is written in the access phase. The control
+unit enables a table RAM only in a setup phase with no switch pending, or in
+the access phase of a write with no switch pending in either phase, and only
+the staging bank's RAM. A banked write, a table write and a table read are
+all refused when a switch is pending in either phase, because the staging
+bank can flip between them. A table write whose switch is pending only in
+its setup phase must be refused too, because that setup phase read no old
+word to merge with.
 
 The calibration table is reached through the ``jtab`` port of the jet unit
 in the same way as the weight table through the weight unit's port. The
-control unit raises ``jtab_req_o`` in the setup phase of a read or the access
-phase of a write of a ``JET_CAL`` word, only while no switch is pending, with
-``jtab_bank_o`` naming the staging bank and ``jtab_addr_o`` the word
+control unit raises ``jtab_req_o`` under these rules for a ``JET_CAL`` word,
+with ``jtab_bank_o`` naming the staging bank and ``jtab_addr_o`` the word
 (``paddr_i[9:2]``). ``jtab_wdata_o`` carries the merged APB word with its
 factors moved from bits [11:0] and [27:16] to the RAM's bits [11:0] and
 [23:12], and ``jtab_rdata_i`` is moved back on a read, with the other bits
@@ -1826,8 +1873,13 @@ counters of 16 bits. The assertions check the APB phases and address
 stability, that static settings change only while disabled and idle, that the
 registers of the active bank do not change, that a take comes only while a
 switch is pending, that a pending switch refuses bank writes, and that every
-accepted settings write is in range. The timer checks the latency range, the
-pending count and single-cycle read-out, top-N release and release pulses.
+accepted settings write is in range. They also check that the read decode is
+one-hot, that the parallel range check of the addressed setting equals the
+check of its selected word, that a table RAM is enabled only in the phases
+given above and never for both tables at once, and that a table access whose
+setup phase saw a switch pending is refused and reads zero. The timer checks
+the latency range, the pending count and single-cycle read-out, top-N release
+and release pulses.
 
 Storage
 =======
@@ -1835,6 +1887,8 @@ Storage
 ``ym_ram_1p`` and ``ym_ram_1r1w`` are the only RAM wrappers. An array of up to
 4096 bits is built from flops inside the wrapper. A larger array maps to the
 one macro of that shape, and any other shape stops elaboration with an error.
+The one exception is the 256 x 24 calibration table, which ``ym_ram_1p`` places
+in the 256 x 32 macro with the top 8 bits unused.
 The simulation models of the macros are in ``rtl/macros``.
 
 .. list-table:: Storage, full configuration
@@ -1896,14 +1950,14 @@ The simulation models of the macros are in ``rtl/macros``.
      - 4 x 64 x 256
      - ``ym_ram_1p``
      - ``fakeram7_64x256``
-   * - Record event fields and sums
+   * - Record event fields, sums and event sums
      - ``ym_out_pack``
-     - 3 x (238 + 181)
+     - 4 x (238 + 183 + 256)
      - none
      - flops
-   * - Held jet beat
+   * - Held jet, isolation and tau beats
      - ``ym_out_pack``
-     - 4 x 49
+     - 244 + 208 + 176
      - none
      - flops
    * - Drop counters
