@@ -564,10 +564,10 @@ What is not proven
 * The sum tree's merged sums, cascade forwarding, saturation and discards are
   not proven here. The unit's own assertions check them in simulation.
 * The jet proof takes the squares of the distance terms from the unit, and
-  does not check the sums, the sort, the HT sums or the timing of the jets.
-  It is proven at four capture entries, not at 96. The squaring, the sums and
-  the sort are checked in simulation by the units' own assertions and by the
-  unit test against the model.
+  does not check the sums, the calibration, the sort, the HT sums or the
+  timing of the jets. It is proven at four capture entries, not at 96. The
+  squaring, the sums, the calibration and the sort are checked in simulation
+  by the units' own assertions and by the unit test against the model.
 * The isolation proof does not check the isolation sums: the ring test (INNER
   <= dR2 < CONE with the seed left out), the pT tree and the saturation. The
   cone unit's ``a_iso_ring`` and ``a_iso_sum`` check them in simulation, and
