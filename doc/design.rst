@@ -1195,9 +1195,9 @@ mask, the held flags, the sum and output sequencers, the isolation seed
 counters, the seed set's valid flags, the request sequencers of the isolation
 seeds and the taus and the valid stages of the tree, the distance units, the
 isolation and tau masks, the adder trees, the tau product, the calibration
-pipeline and the sorter to their reset values. The rotation's token is then
-ignored until 24 cycles after the next weight token, so the rest of a lost
-event never reaches the store. The valid output is gated by the clear, so jets
+pipeline, the sorter and the HT adders to their reset values. The rotation's
+token is then ignored until 24 cycles after the next weight token, so the
+rest of a lost event never reaches the store. The valid output is gated by the clear, so jets
 due in the cycle of the clear are lost with their event. The store, the held
 masks, the jet records and the calibrated jets are data and are rewritten by
 every event before they are read. The calibration tables are kept.
