@@ -352,26 +352,59 @@ module ym_stream_egress
     end
   end
 
-  // Waiting records in release order
+  // Waiting records in release order. At most two records leave in a cycle,
+  // the oldest eligible one by a drop and entry 0 or 1 by a start, and each
+  // position then takes one of the next two entries. The queue is built for
+  // both outcomes of start, and start selects one last to keep tready_i off
+  // the shifts.
+  logic     [  NumEntries:0] due_upto;
+  logic     [NumEntries+1:0] first_free;
+  pending_t [NumEntries+1:0] queue_ext;
+  pending_t [NumEntries-1:0] queue_held;
+  pending_t [NumEntries-1:0] queue_started;
+  pending_t                  released;
+
+  assign released = '{valid: 1'b1, slot: release_slot_i, empty: release_empty_i};
+
+  // Mark the positions at or past the drop
   always_comb begin
-    int unsigned count;
-    queue_d        = '0;
-    queue_overflow = 1'b0;
-    count          = 0;
+    logic seen;
+    seen = 1'b0;
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      if (queue_q[e].valid && !drop_select[e] && !(start && cand_select[e])) begin
-        queue_d[count] = queue_q[e];
-        count++;
-      end
+      seen        = seen || eligible[e];
+      due_upto[e] = seen;
     end
-    if (push) begin
-      if (count < NumEntries) begin
-        queue_d[count] = '{valid: 1'b1, slot: release_slot_i, empty: release_empty_i};
-      end else begin
-        queue_overflow = 1'b1;
+    due_upto[NumEntries] = seen;
+  end
+
+  // Find the first free entry, one past the end when full
+  always_comb begin
+    queue_ext                 = '0;
+    queue_ext[NumEntries-1:0] = queue_q;
+    first_free[0]             = !queue_ext[0].valid;
+    for (int unsigned e = 1; e < NumEntries + 2; e++) begin
+      first_free[e] = queue_ext[e-1].valid && !queue_ext[e].valid;
+    end
+  end
+
+  // Shift over the leaving entries and append the release
+  always_comb begin
+    for (int unsigned p = 0; p < NumEntries; p++) begin
+      queue_held[p]    = due_upto[p] ? queue_ext[p+1] : queue_ext[p];
+      queue_started[p] = due_upto[p+1] ? queue_ext[p+2] : queue_ext[p+1];
+      if (release_i && (drop_now ? first_free[p+1] : first_free[p])) begin
+        queue_held[p] = released;
+      end
+      if (release_i && cand_from_queue && (drop_now ? first_free[p+2] : first_free[p+1])) begin
+        queue_started[p] = released;
       end
     end
   end
+
+  assign queue_d = start ? queue_started : queue_held;
+
+  // A start out of a full queue always frees an entry for the release
+  assign queue_overflow = release_i && !start && !drop_now && queue_q[NumEntries-1].valid;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -420,22 +453,25 @@ module ym_stream_egress
   localparam int unsigned OwedW = $clog2(NumEntries + 1) + 1;
   localparam int unsigned SeqW = $clog2(NumEntries + 2);
 
-  beat_t                            trailer_rest;
-  logic  [   IndexW-1:0]            sent_q;
-  logic  [    OwedW-1:0]            owed_q;
-  logic  [    OwedW-1:0]            waiting_count;
-  logic  [NumLabels-1:0]            kept_label;
-  logic                             queue_packed;
-  logic                             open_in_range;
-  logic  [     SeqW-1:0]            released_q;
-  logic  [     SeqW-1:0]            retired_q;
-  logic  [     SeqW-1:0]            cand_seq;
-  logic  [NumLabels-1:0][ SeqW-1:0] label_seq_q;
-  logic  [NumLabels-1:0][OpenW-1:0] opened_tag_q;
-  logic  [NumLabels-1:0][OpenW-1:0] released_tag_q;
-  logic  [NumLabels-1:0]            needed_by_owner;
-  logic                             send_decided;
-  logic                             queue_needed_as_owner;
+  beat_t                                trailer_rest;
+  logic     [    IndexW-1:0]            sent_q;
+  logic     [     OwedW-1:0]            owed_q;
+  logic     [     OwedW-1:0]            waiting_count;
+  logic     [ NumLabels-1:0]            kept_label;
+  logic                                 queue_packed;
+  logic                                 open_in_range;
+  logic     [      SeqW-1:0]            released_q;
+  logic     [      SeqW-1:0]            retired_q;
+  logic     [      SeqW-1:0]            cand_seq;
+  logic     [ NumLabels-1:0][ SeqW-1:0] label_seq_q;
+  logic     [ NumLabels-1:0][OpenW-1:0] opened_tag_q;
+  logic     [ NumLabels-1:0][OpenW-1:0] released_tag_q;
+  logic     [ NumLabels-1:0]            needed_by_owner;
+  logic                                 send_decided;
+  logic                                 queue_needed_as_owner;
+  pending_t [NumEntries-1:0]            queue_reference;
+  logic                                 overflow_reference;
+  logic                                 free_entries_clear;
 
   assign trailer_rest = tdata_o & ~trailer_beat('1, 1'b0, '0);
 
@@ -451,6 +487,36 @@ module ym_stream_egress
       end
       if (e > 0 && queue_q[e].valid && !queue_q[e-1].valid) begin
         queue_packed = 1'b0;
+      end
+    end
+  end
+
+  // Compact the queue by count to check the shifts
+  always_comb begin
+    int unsigned count;
+    queue_reference    = '0;
+    overflow_reference = 1'b0;
+    count              = 0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (queue_q[e].valid && !drop_select[e] && !(start && cand_select[e])) begin
+        queue_reference[count] = queue_q[e];
+        count++;
+      end
+    end
+    if (push) begin
+      if (count < NumEntries) begin
+        queue_reference[count] = '{valid: 1'b1, slot: release_slot_i, empty: release_empty_i};
+      end else begin
+        overflow_reference = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    free_entries_clear = 1'b1;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (!queue_q[e].valid && queue_q[e] != '0) begin
+        free_entries_clear = 1'b0;
       end
     end
   end
@@ -597,6 +663,19 @@ module ym_stream_egress
   a_start_in_release_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       start |-> cand_seq == retired_q + SeqW'(drop_now));
+
+  a_queue_compaction :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      queue_d == queue_reference && queue_overflow == overflow_reference);
+
+  // The shifts take a free entry as all zeros and a started record from the
+  // first two entries
+  a_free_entries_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) free_entries_clear);
+
+  a_start_from_head :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (cand_select & ~NumEntries'(2'b11)) == '0);
 
   a_cut_not_on_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(cut_now && start));
