@@ -42,10 +42,10 @@ SV_SOURCES = $(shell find rtl dv -name '*.sv' | sort)
 FORMAT := verible-verilog-format --flagfile=.verible-format
 
 .PHONY: help check-tools lint lint-sim lint-pnr lint-waivers test format format-check clean \
-	coverage formal mutants checks throughput FORCE
+	coverage formal mutants mutant-proofs checks throughput FORCE
 
 help:
-	@echo "Targets: lint test checks elab sim4 UNIT=name formal coverage mutants throughput synth pnr eq gls format format-check check-tools clean"
+	@echo "Targets: lint test checks elab sim4 UNIT=name formal coverage mutants mutant-proofs throughput synth pnr eq gls format format-check check-tools clean"
 
 include tools/tools.mk
 include dv/top/tests.mk
@@ -141,6 +141,29 @@ $(MUTANT_DIR)/mutant.%.outcome: FORCE
 # inputs, so under make test mutants or make checks it waits for that run
 $(MUTANT_DIR)/base.%.outcome: FORCE | $(if $(filter test checks,$(MAKECMDGOALS)),$(BUILD)/results/unit.%.verilator)
 	@$(MUTANT_RUN) baseline $* --reuse $(BUILD)/results/unit.$*.verilator
+
+# Equivalence proofs of surviving mutants, run by hand and not in CI. Each
+# folder of formal/mutants is named after its row of the mutant table, and its
+# proof reads the mutated file from the folder below, which it names.
+MUTANT_PROOFS := $(notdir $(wildcard formal/mutants/*))
+MUTANT_PROOF_DIR := build/mutant_proofs
+
+mutant-proofs: $(MUTANT_PROOFS:%=$(MUTANT_PROOF_DIR)/%.result)
+	@$(if $^,,echo "no mutant proofs found" >&2;) \
+	passed=$$(cat /dev/null $^ | grep -cx PASS || true); \
+	failed=$$(($(words $^) - passed)); \
+	echo "mutant-proofs: $$passed passed, $$failed failed"; \
+	[[ $$failed -eq 0 && $$passed -gt 0 ]]
+
+$(MUTANT_PROOF_DIR)/%.result: FORCE
+	@mkdir -p $(MUTANT_PROOF_DIR); \
+	name=$*; $(MUTANT_RUN) plant $${name^^} --out $(MUTANT_PROOF_DIR)/$*; \
+	start=$$SECONDS; log=$(MUTANT_PROOF_DIR)/$*.log; \
+	if sby -f --prefix $(MUTANT_PROOF_DIR)/$*/proof formal/mutants/$*/$*.sby >$$log 2>&1; \
+	then result=PASS; else result=FAIL; fi; \
+	echo $$result >$@; \
+	printf '%s  mutant proof %s %4ds  (log %s)\n' $$result $${name^^} $$((SECONDS - start)) $$log; \
+	grep -E 'summary: |ERROR' $$log | tail -n 8 | sed 's/^/      | /'
 
 # Line, branch and cover point coverage of every unit, top-level and chain test
 coverage:

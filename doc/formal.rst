@@ -538,6 +538,48 @@ only on the token's beat, so the sorter inserts two of them at most. The
 other tasks leave every event out, so that all their records are empty,
 because the cut and drop rules do not read the list.
 
+Mutant proofs
+=============
+
+A planted fault that survives its unit test is either proved equivalent to
+the design or waived (see the verification plan, section Mutants). The
+proofs made with SymbiYosys are kept in ``formal/mutants``, one folder for
+each, named after the row of the mutant table. ``make mutant-proofs`` runs
+them and ends with a count. It is not part of ``make formal`` or CI, because
+the RTL of a proof changes only with the mutated file. The target writes the
+mutated file with ``scripts/mutants/run.py plant``, which applies the row of
+``dv/mutants.tsv`` to a copy of the file and renames its module, so the
+harness can instantiate the original and the mutated module side by side.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 20 50 20
+
+   * - Mutant
+     - Unit
+     - Proof
+     - Time
+   * - M74
+     - ``ym_jet_cone``, full configuration
+     - Every output equal in every cycle, with every input free, by
+       k-induction at depth 3 with yices, and a cover of a tau sum with
+       members after the fault has set the flag
+     - 128 s, cover 303 s
+
+The times are from one run on an 8-core machine that other jobs loaded. The
+M74 harness, ``m74_fv.sv``, feeds both cones the same inputs, holds
+reset in the first cycle and assumes that both start from the same register
+state. It asserts that every output agrees, and helper assertions tie the
+registers that the fault reaches: the request's photon flag and the tau kind
+registers agree whenever a tau request holds them, and the tau masks and the
+pT and member-count trees always agree. The script merges the registers of the
+two copies that the fault cannot reach, after it has split the shift
+registers and stage arrays into single flip-flops. The merge assumes nothing
+beyond the common start state, and it leaves the solver only the part of the
+cone that differs. A copy in which the fault was moved to the tau request's own
+flag fails the output check at step 8, so the miter does see a fault in this
+path.
+
 What is not proven
 ==================
 

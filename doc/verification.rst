@@ -2016,6 +2016,9 @@ in a copy of its own. Survivors that are proved equivalent to the design, or
 waived with a reason (two at most), are listed in
 ``dv/mutants_survivors.tsv``, and the target fails on any other survivor and
 on any mutant that is not judged. The outcomes are in ``dv/mutants_results.tsv``.
+An equivalence proof made with SymbiYosys stays in the repository, and ``make
+mutant-proofs`` runs it again outside CI (see the Formal proofs document,
+section Mutant proofs). M74 is proved that way.
 
 Coverage
 ========

@@ -70,6 +70,14 @@ def apply_mutant(folder, row):
     if not path.exists():
         return None
     lines = path.read_text().splitlines(keepends=True)
+    note = mutate_lines(lines, row)
+    if note is not None:
+        path.write_text("".join(lines))
+    return note
+
+
+def mutate_lines(lines, row):
+    """Replace the old text of a row in a list of lines. Return a note, or None."""
     number = int(row["line"])
 
     # Find the old text, ignoring realignment, at its line or else nearest to it
@@ -82,7 +90,6 @@ def apply_mutant(folder, row):
     text = lines[index]
     indent = text[:len(text) - len(text.lstrip())]
     lines[index] = indent + row["new"] + "\n"
-    path.write_text("".join(lines))
     return note
 
 
@@ -179,6 +186,32 @@ def run_mutant(args, root, work):
         evidence = f"{note}; {evidence}" if evidence else note
     write_outcome(outcome_path, outcome, seconds, evidence)
     print(f"mutants: {row['id']} {outcome} in {seconds} s {evidence}", flush=True)
+    return 0
+
+
+def plant_for_proof(args, root):
+    """Write the mutated file beside the original, its module renamed, for an equivalence proof."""
+    rows = [row for row in read_table(Path(args.table)) if row["id"] == args.name]
+    if not rows:
+        sys.exit(f"mutants: {args.name} is not in {args.table}")
+    row = rows[0]
+    source = root / row["file"]
+    lines = source.read_text().splitlines(keepends=True)
+    note = mutate_lines(lines, row)
+    if note is None:
+        sys.exit(f"mutants: the old text of {row['id']} is not in {row['file']}")
+    module = source.stem
+    suffix = row["id"].lower()
+    text, count = re.subn(rf"^module\s+{module}\b", f"module {module}_{suffix}", "".join(lines),
+                          flags=re.MULTILINE)
+    if count != 1:
+        sys.exit(f"mutants: {row['file']} does not declare module {module} once")
+    out = Path(args.out)
+    out.mkdir(parents=True, exist_ok=True)
+    target = out / f"{module}_{suffix}.sv"
+    target.write_text(text)
+    where = f", {note}" if note else ""
+    print(f"mutants: {row['id']} planted in {target} as module {module}_{suffix}{where}", flush=True)
     return 0
 
 
@@ -288,6 +321,9 @@ def main():
     base = steps.add_parser("baseline", help="judge one unmutated unit test")
     base.add_argument("name")
     base.add_argument("--reuse", help="result of the same test in make test")
+    plant = steps.add_parser("plant", help="write one mutated file for an equivalence proof")
+    plant.add_argument("name")
+    plant.add_argument("--out", required=True, help="folder of the mutated file")
     summary = steps.add_parser("report", help="judge the outcomes and write the table")
     summary.add_argument("ids", nargs="*")
     summary.add_argument("--results", default="dv/mutants_results.tsv")
@@ -299,6 +335,8 @@ def main():
         return run_mutant(args, root, work)
     if args.step == "baseline":
         return run_baseline(args, root, work)
+    if args.step == "plant":
+        return plant_for_proof(args, root)
     return report(args, work)
 
 
