@@ -33,6 +33,11 @@ UNIT_SEED2_RESULTS := $(UNIT_ORDER:%=$(BUILD)/results/unit.%.sim4.s2)
 export BUILD_JOBS ?= 0
 BENCH_BUILD := dv/build_bench.sh dv/scripts/coverage.vlt
 
+# Compiler cache of the Verilator builds, in the build folder. The mutants'
+# copies of the design below it hit the entries of the original.
+export CCACHE_DIR := $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+
 # Wall-clock guard of each test run, in seconds. The testbenches end every run
 # by their own cycle watchdogs, so the guard only catches a hang and is set
 # far above the longest run on a loaded machine.
@@ -118,7 +123,9 @@ format-check:
 
 # Run the planted faults of dv/mutants.tsv, each in its own copy of the design
 # and each as a make job, so that the runs share the job slots of make test
-# and make formal. The mutants of the slowest unit tests start first.
+# and make formal. The mutants of the slowest unit tests start first. Each
+# mutant waits for its unmutated test, whose build fills the compiler cache
+# that the mutant's build reads.
 MUTANT_DIR ?= $(BUILD)/mutants
 MUTANT_TABLE := dv/mutants.tsv
 MUTANT_ROWS := $(shell awk -F '\t' '!/^\#/ && NF == 7 && $$1 != "id" { print $$1 ":" $$7 }' \
@@ -136,6 +143,9 @@ mutants: $(MUTANT_IDS:%=$(MUTANT_DIR)/mutant.%.outcome) $(MUTANT_TESTS:%=$(MUTAN
 
 $(MUTANT_DIR)/mutant.%.outcome: FORCE
 	@$(MUTANT_RUN) mutant $*
+
+$(foreach row,$(MUTANT_ROWS),$(eval $(MUTANT_DIR)/mutant.$(firstword $(subst :, ,$(row))).outcome: \
+  | $(MUTANT_DIR)/base.$(lastword $(subst :, ,$(row))).outcome))
 
 # The unmutated test is judged from its run in make test, on the same seed and
 # inputs, so under make test mutants or make checks it waits for that run
@@ -191,10 +201,9 @@ $(BUILD)/results/formal.%: FORCE
 
 # The tests, the proofs and the mutants under one job server, so that every
 # Verilator build, proof task and run takes its slots from the same -j. The
-# benches, the longest runs, the proofs and the mutants of the slowest unit
-# tests start first.
-CHECKS_FIRST = $(TEST_BENCHES) $(SLOW_RUNS) $(PROOFS:%=$(BUILD)/results/formal.%) \
-	$(patsubst %,$(MUTANT_DIR)/mutant.%.outcome,$(wordlist 1,8,$(MUTANT_IDS)))
+# benches, the longest runs and the proofs start first, and the mutants follow
+# their unit tests.
+CHECKS_FIRST = $(TEST_BENCHES) $(SLOW_RUNS) $(PROOFS:%=$(BUILD)/results/formal.%)
 
 checks: $(CHECKS_FIRST) test formal mutants
 	@echo "checks: make test, formal and mutants ended"
@@ -204,9 +213,7 @@ checks: $(CHECKS_FIRST) test formal mutants
 # prerequisites were still building only on its next pass, so without the hold
 # the two longest runs started behind all the other tests.
 ifneq ($(filter checks,$(MAKECMDGOALS)),)
-$(filter-out $(SLOW_RUNS),$(TEST_RESULTS)) \
-$(patsubst %,$(MUTANT_DIR)/mutant.%.outcome,$(wordlist 9,$(words $(MUTANT_IDS)),$(MUTANT_IDS))): \
-  | $(TEST_BENCHES)
+$(filter-out $(SLOW_RUNS),$(TEST_RESULTS)): | $(TEST_BENCHES)
 endif
 
 clean:

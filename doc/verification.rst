@@ -2068,14 +2068,22 @@ all cores. It runs ``make lint elab`` first and then ``make checks``, which
 holds ``make test``, ``make formal`` and ``make mutants`` in one make. Every
 Verilator build, proof task, test run and mutant run takes its slots from the
 job server of that one make, so the checks never hold more jobs than there
-are cores. The benches, the proofs and the first mutants of the slowest unit
-tests start first. The other test runs and mutants wait until the benches are
-built, so that the two runs that take minutes (``throughput`` and
+are cores. The benches and the proofs start first. The other test runs wait
+until the benches are built, so that the two runs that take minutes (``throughput`` and
 ``chain_clean``) start as soon as their bench is there. Make starts a job whose
 prerequisites were still building only on its next pass over the
 prerequisites, and without the wait those two runs started behind all the
-others. ``make coverage`` runs last and merges the data that ``make test``
+others. Each mutant starts once the Verilator run of its unmutated unit test
+has ended. ``make coverage`` runs last and merges the data that ``make test``
 left.
+
+Verilator compiles the unit and top-level benches through ccache when it is
+installed, and ``.ci/run`` installs it. The cache is placed in ``build/ccache``. Paths below
+the repository root are hashed as relative paths, so a mutant's copy of the
+design finds the objects that its unmutated unit test left, and only the
+parts of the model that the fault changes are compiled again. This is why a
+mutant waits for its unit test. The unit benches also share the objects of
+Verilator's runtime library.
 
 ``.ci/run`` judges each of the three targets by its own count line
 (``N passed, N failed``, ``formal: N passed, N failed`` and ``mutants: ...

@@ -38,6 +38,20 @@ else
   jobs=(-j "${BUILD_JOBS:-0}")
 fi
 
+# Compile through ccache when it is installed, so that mutant builds and unit
+# benches share the objects of what they have in common. The cache stays in the
+# build folder. Paths below CCACHE_BASEDIR are hashed as relative ones, so the
+# mutants' copies of the design hit the entries of the original. Verilator
+# writes the headers just before the compile, so their time stamps must not
+# turn off the direct mode.
+cache=()
+if command -v ccache >/dev/null; then
+  export CCACHE_DIR=${CCACHE_DIR:-$PWD/build/ccache}
+  export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
+  export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
+  cache=(-MAKEFLAGS OBJCACHE=ccache)
+fi
+
 # Wait for any other build of the same bench, because two compilers writing one
 # folder can crash or leave a broken model.
 mkdir -p "$(dirname "$obj")"
@@ -45,4 +59,4 @@ exec 9>"$obj.lock"
 flock 9
 
 verilator --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style "${optimize[@]}" \
-  "${coverage[@]}" "${jobs[@]}" --top-module "$top" -Mdir "$obj" "$@" >>"$log" 2>&1
+  "${coverage[@]}" "${jobs[@]}" "${cache[@]}" --top-module "$top" -Mdir "$obj" "$@" >>"$log" 2>&1
