@@ -175,7 +175,7 @@ $(MUTANT_PROOF_DIR)/%.result: FORCE
 	printf '%s  mutant proof %s %4ds  (log %s)\n' $$result $${name^^} $$((SECONDS - start)) $$log; \
 	grep -E 'summary: |ERROR' $$log | tail -n 8 | sed 's/^/      | /'
 
-# Line, branch and cover point coverage of every unit, top-level and chain test
+# Line, branch and cover point coverage of every unit, top-level, reduced and chain test
 coverage:
 	python3 dv/scripts/coverage.py --build $(BUILD)/coverage --tests $(BUILD)
 

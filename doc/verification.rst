@@ -2023,11 +2023,12 @@ section Mutant proofs). M74 is proved that way.
 Coverage
 ========
 
-The Verilator builds of the unit tests, of the full-configuration top-level
-bench and of the chain bench count lines, branches and cover points, so each
-Verilator run of these tests in ``make test`` leaves its coverage data beside
-its log (``build/units/<unit>/coverage.dat``, ``build/top/verilator/<test>.dat``
-and ``build/chain/verilator/<test>.dat``). The data of a Verilator run of seed
+Every Verilator build counts lines, branches and cover points: the unit
+benches, both top-level benches and the chain bench. Each Verilator run of
+``make test`` therefore leaves its coverage data beside its log
+(``build/units/<unit>/coverage.dat``, ``build/top/verilator/<test>.dat``,
+``build/top_reduced/verilator/<test>.dat`` and
+``build/chain/verilator/<test>.dat``). The data of a Verilator run of seed
 2 (``coverage.s2.dat``) is not merged. ``make coverage`` merges the data of the
 passing runs in ``build/coverage`` and reports on the files of ``rtl/``. A
 test whose data is missing, or older than a file of ``rtl/`` or ``dv/``, is
@@ -2062,28 +2063,29 @@ run again.
 Continuous integration
 ======================
 
-``.ci/run`` installs the packages that the checks need, checks that every
-tool is found, and runs the checks from an empty home folder with ``-j`` of
-all cores. It runs ``make lint elab`` first and then ``make checks``, which
-holds ``make test``, ``make formal`` and ``make mutants`` in one make. Every
+``.ci/run`` installs the packages that the checks need, checks that every tool
+is found, and runs the checks from an empty home folder with ``-j`` of all
+cores. It runs ``make lint elab`` first and then ``make checks``, which holds
+``make test``, ``make formal`` and ``make mutants`` in one make. Every
 Verilator build, proof task, test run and mutant run takes its slots from the
-job server of that one make, so the checks never hold more jobs than there
-are cores. The benches and the proofs start first. The other test runs wait
-until the benches are built, so that the two runs that take minutes (``throughput`` and
-``chain_clean``) start as soon as their bench is there. Make starts a job whose
-prerequisites were still building only on its next pass over the
-prerequisites, and without the wait those two runs started behind all the
-others. Each mutant starts once the Verilator run of its unmutated unit test
-has ended. ``make coverage`` runs last and merges the data that ``make test``
-left.
+job server of that one make, so the checks never hold more jobs than there are
+cores. The benches and the proofs start first. The other test runs wait until
+the benches are built, so
+that the two runs that take minutes (``throughput`` and ``chain_clean``) start
+as soon as their bench is there. Make starts a job whose prerequisites were
+still building only on its next pass over the prerequisites, and without the
+wait those two runs started behind all the others. Each mutant starts once the
+Verilator run of its unmutated unit test has ended. ``make coverage`` runs
+last and merges the data that ``make test`` left.
 
 Verilator compiles the unit and top-level benches through ccache when it is
-installed, and ``.ci/run`` installs it. The cache is placed in ``build/ccache``. Paths below
-the repository root are hashed as relative paths, so a mutant's copy of the
-design finds the objects that its unmutated unit test left, and only the
-parts of the model that the fault changes are compiled again. This is why a
-mutant waits for its unit test. The unit benches also share the objects of
-Verilator's runtime library.
+installed, and ``.ci/run`` installs it. The cache is placed in
+``build/ccache``. Paths below the repository root are hashed as relative
+paths, so a mutant's copy of the design finds the objects that its unmutated
+unit test left, and only the parts of the model that the fault changes are
+compiled again. This is why a mutant waits for its unit test. The unit benches
+also share the objects of Verilator's runtime library, and the two top-level
+benches share theirs.
 
 ``.ci/run`` judges each of the three targets by its own count line
 (``N passed, N failed``, ``formal: N passed, N failed`` and ``mutants: ...
@@ -2096,9 +2098,8 @@ other run by their own cycle watchdogs.
 Not tested or not built
 =======================
 
-* The reduced configuration runs ten of the top-level tests, not all of
-  them. The reduced tests are not part of ``make coverage``, because their
-  bench is built without coverage.
+* The reduced configuration runs eleven of the top-level tests, not all of
+  them.
 * ``COUNTER_CLEAR`` is exercised in ``ym_ctrl`` and ``ym_top_regs``, and
   ``DROPS`` is compared per link, and per reason only for ``STALE``, at the
   top level. The watchdog tests run in the full configuration at chain

@@ -18,6 +18,7 @@ TEST_PLAN = Path("doc/verification.rst")
 # Where the test runners leave the data of each Verilator run
 UNIT_WORK = Path("build/units")
 TOP_WORK = Path("build/top/verilator")
+REDUCED_WORK = Path("build/top_reduced/verilator")
 CHAIN_WORK = Path("build/chain/verilator")
 
 # Files that no test reads, so that editing them leaves the data of the last
@@ -101,6 +102,14 @@ def list_tests(results):
         tests.append(
             Test(f"top {name}", results / f"top.{name}.verilator", TOP_WORK / f"{name}.dat")
         )
+    for name in make_tests("dv/top/tests.mk", "TOP_REDUCED_TESTS", "TOP_SEED_reduced_", "reduced"):
+        tests.append(
+            Test(
+                f"reduced {name}",
+                results / f"top.reduced_{name}.verilator",
+                REDUCED_WORK / f"{name}.dat",
+            )
+        )
     for name in make_tests("dv/chain/chain.mk", "CHAIN_TESTS", "CHAIN_SEED_", "chain"):
         tests.append(
             Test(f"chain {name}", results / f"chain.{name}.verilator", CHAIN_WORK / f"{name}.dat")
@@ -132,7 +141,7 @@ def is_current(test, newest):
 # few cores still ends with the chain and top-level data
 def run_order(test):
     kind = test.name.split()[0]
-    rank = {"chain": 0, "top": 1}.get(kind, 2)
+    rank = {"chain": 0, "top": 1, "reduced": 1}.get(kind, 2)
     return (rank, test.name != "top throughput")
 
 
@@ -713,8 +722,9 @@ def main():
         results.unlink(missing_ok=True)
         units, tests = list_tests(Path(args.tests) / "results")
         chain = sum(1 for test in tests if test.name.startswith("chain "))
-        say(f"coverage: {len(units)} unit, {len(tests) - len(units) - chain} top-level and "
-            f"{chain} chain tests")
+        reduced = sum(1 for test in tests if test.name.startswith("reduced "))
+        top = len(tests) - len(units) - chain - reduced
+        say(f"coverage: {len(units)} unit, {top} top-level, {reduced} reduced and {chain} chain tests")
 
         # Run the tests that make test left without current data
         newest = newest_input()

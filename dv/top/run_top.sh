@@ -70,10 +70,7 @@ finish() {
 plusargs+=("+test=$test_name" "+dump=$dump" "+topn_seed=$((seed + 1000))")
 case $simulator in
   verilator)
-    # The full-configuration and chain benches count coverage
-    if [[ $top == tb_top || $top == tb_chain ]]; then
-      plusargs+=("+verilator+coverage+file+$data")
-    fi
+    plusargs+=("+verilator+coverage+file+$data")
     if [[ $test_name == random_init ]]; then
       plusargs+=(+verilator+rand+reset+2)
     fi

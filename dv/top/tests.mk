@@ -131,7 +131,7 @@ $(TOP_REDUCED_BIN): $(filter %.sv,$(shell cat rtl/ym_sim.f)) rtl/ym_sim.f $(TOP_
   $(TOP_DV_INCLUDES) $(BENCH_BUILD)
 	@mkdir -p $(TOP_REDUCED_BUILD); : >$(TOP_REDUCED_BUILD)/build.log
 	@echo "BUILD tb_top_reduced"
-	@dv/build_bench.sh --top-level tb_top_reduced $(TOP_REDUCED_OBJ) $(TOP_REDUCED_BUILD)/build.log \
+	@dv/build_bench.sh --coverage --top-level tb_top_reduced $(TOP_REDUCED_OBJ) $(TOP_REDUCED_BUILD)/build.log \
 	  $(TOP_VERILATOR_FLAGS) -f rtl/ym_sim.f $(TOP_REDUCED_DV_FILES) || \
 	  { tail -n 30 $(TOP_REDUCED_BUILD)/build.log; exit 1; }
 
