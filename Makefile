@@ -2,6 +2,13 @@
 
 SHELL := bash
 .SHELLFLAGS := -eu -o pipefail -c
+
+# Time every recipe into the table that PROFILE names (scripts/profile_checks.sh)
+ifdef PROFILE
+SHELL := $(CURDIR)/scripts/profile_recipe.sh
+.SHELLFLAGS = $@ -eu -o pipefail -c
+endif
+
 .DEFAULT_GOAL := help
 
 BUILD := build
