@@ -145,8 +145,9 @@ MUTANT_RUN := scripts/mutants/run.py --table $(MUTANT_TABLE) --work $(MUTANT_DIR
 
 mutants: $(MUTANT_IDS:%=$(MUTANT_DIR)/mutant.%.outcome) $(MUTANT_TESTS:%=$(MUTANT_DIR)/base.%.outcome)
 	@$(if $(MUTANT_IDS),,echo "no mutants found" >&2; exit 1;) \
-	$(MUTANT_RUN) report --results dv/mutants_results.tsv \
-	  $(if $(filter command line,$(origin MUTANT_IDS)),$(MUTANT_IDS))
+	$(MUTANT_RUN) report \
+	  $(if $(filter command line,$(origin MUTANT_IDS)),--results $(MUTANT_DIR)/results.tsv $(MUTANT_IDS), \
+	  --results dv/mutants_results.tsv)
 
 $(MUTANT_DIR)/mutant.%.outcome: FORCE
 	@$(MUTANT_RUN) mutant $*
@@ -186,31 +187,56 @@ $(MUTANT_PROOF_DIR)/%.result: FORCE
 coverage:
 	python3 dv/scripts/coverage.py --build $(BUILD)/coverage --tests $(BUILD)
 
-# Every proof of formal/, then a count
-PROOFS := $(notdir $(basename $(sort $(wildcard formal/*/*.sby))))
+# Every task of every proof of formal/, each its own make job, then a count.
+# make formal PROOFS="jet_iso topn" runs a few proofs. A proof file without
+# tasks runs whole, as one job named after the proof.
+PROOFS ?= $(notdir $(basename $(sort $(wildcard formal/*/*.sby))))
+FORMAL_TASKS := $(shell awk 'FNR == 1 { proof = FILENAME; sub(/.*\//, "", proof); \
+	sub(/\.sby$$/, "", proof); order[++files] = proof; listing = 0 } \
+	/^\[/ { listing = ($$1 == "[tasks]"); next } \
+	listing && NF && $$1 !~ /^\#/ { print proof "." $$1; tasks[proof]++ } \
+	END { for (i = 1; i <= files; i++) if (!tasks[order[i]]) print order[i] }' \
+	$(foreach proof,$(PROOFS),formal/$(proof)/$(proof).sby))
 
-formal: $(PROOFS:%=$(BUILD)/results/formal.%)
+# The tasks that take longest, to start first
+FORMAL_SLOW := jet_iso.cover jet_iso.cover_tau_photon jet_iso.cover_tau_prongs jet_iso.prove \
+	topn.cover_record out_pack.cover
+FORMAL_ORDER := $(foreach task,$(FORMAL_SLOW),$(filter $(task),$(FORMAL_TASKS))) \
+	$(filter-out $(FORMAL_SLOW),$(FORMAL_TASKS))
+FORMAL_RESULTS := $(FORMAL_ORDER:%=$(BUILD)/results/formal.%)
+
+# Count the tasks, and fail when one that SymbiYosys lists has no result
+formal: $(FORMAL_RESULTS)
 	@$(if $^,,echo "no proofs found" >&2;) \
 	passed=$$(cat /dev/null $^ | grep -cx PASS || true); \
 	failed=$$(($(words $^) - passed)); \
+	for proof in $(PROOFS); do \
+	  for task in $$(sby --dumptasks formal/$$proof/$$proof.sby); do \
+	    [[ " $(FORMAL_TASKS) " == *" $$proof.$$task "* ]] || \
+	      { echo "formal: task $$task of $$proof was not run"; failed=$$((failed + 1)); }; \
+	  done; \
+	done; \
 	echo "formal: $$passed passed, $$failed failed"; \
 	[[ $$failed -eq 0 && $$passed -gt 0 ]]
 
-# A proof passes only when every task of its file passes
+# One task of a proof, or a whole proof without tasks. Each task gets a work
+# folder of its own through -d, because the tasks of one file started with one
+# prefix share a status database, and its reset by -f fails under a parallel run.
 $(BUILD)/results/formal.%: FORCE
 	@mkdir -p $(@D) $(BUILD)/formal; \
+	name=$*; proof=$${name%%.*}; task=$${name#"$$proof"}; task=$${task#.}; \
 	start=$$SECONDS; log=$(BUILD)/formal/$*.log; \
-	if sby -f --prefix $(BUILD)/formal/$* formal/$*/$*.sby >$$log 2>&1; \
-	then result=PASS; else result=FAIL; fi; \
+	if sby -f -d $(BUILD)/formal/$$proof$${task:+_$$task} formal/$$proof/$$proof.sby $$task \
+	  >$$log 2>&1; then result=PASS; else result=FAIL; fi; \
 	echo $$result >$@; \
-	printf '%s  formal %-14s %4ds  (log %s)\n' $$result $* $$((SECONDS - start)) $$log; \
-	if [[ $$result == FAIL ]]; then grep -E 'summary: |ERROR' $$log | tail -n 8 | sed 's/^/      | /'; fi
+	printf '%s  formal %-24s %4ds  (log %s)\n' $$result $* $$((SECONDS - start)) $$log; \
+	if [[ $$result == FAIL ]]; then grep -E 'summary: |ERROR' $$log | tail -n 8 | sed 's/^/      | /' || true; fi
 
 # The tests, the proofs and the mutants under one job server, so that every
 # Verilator build, proof task and run takes its slots from the same -j. The
-# benches, the longest runs and the proofs start first, and the mutants follow
-# their unit tests.
-CHECKS_FIRST = $(TEST_BENCHES) $(SLOW_RUNS) $(PROOFS:%=$(BUILD)/results/formal.%)
+# benches, the longest runs and the proof tasks start first, and the mutants
+# follow their unit tests.
+CHECKS_FIRST = $(TEST_BENCHES) $(SLOW_RUNS) $(FORMAL_RESULTS)
 
 checks: $(CHECKS_FIRST) test formal mutants
 	@echo "checks: make test, formal and mutants ended"

@@ -14,23 +14,26 @@ beats and the rotation's token with its own, both free after a clear).
 Running the proofs
 ==================
 
-``make formal`` runs every ``formal/*/*.sby`` file, prints one line per proof
-and ends with a count. It fails when a proof fails, stops with an error or
-ends undecided. One file after the other, with at most two tasks at once, the
-proofs without the isolation proof took 16 minutes on an 8-core machine that
-other jobs loaded, and about eight minutes with ``make -j2 formal``. The
-isolation proof adds the times given for it in the Results table. The work
-folders and logs are placed in ``build/formal``. To run a single proof, call SymbiYosys from the repository
-root, because the file paths in the ``.sby`` files are relative to it::
+``make formal`` runs every task of every ``formal/*/*.sby`` file as a make job
+of its own, prints one line per task and ends with a count of the tasks. It
+fails when a task fails, stops with an error or ends undecided, and when a
+task that SymbiYosys lists for a file has no result. Under ``make -jN`` the
+tasks of all proofs share the N job slots, and the longest tasks start first.
+``make formal PROOFS="jet_iso topn"`` runs the tasks of the named proofs only.
+The work folders and logs are placed in ``build/formal``, one of each per task
+(``build/formal/jet_iso_cover`` and ``build/formal/jet_iso.cover.log``). To run
+a single task by hand, call SymbiYosys from the repository root, because the
+file paths in the ``.sby`` files are relative to it::
 
-    sby -f --prefix build/formal/slot_timer formal/slot_timer/slot_timer.sby
+    sby -f -d build/formal/slot_timer_cover formal/slot_timer/slot_timer.sby cover
 
 Every ``.sby`` file has a ``prove`` task, which is the proof itself, and a
 ``cover`` task, which drives the design into a state in which the main check
 has something to check, such as the read-out of an active slot. The top-N
 unit's file splits its cover task in four and proves at two slot-count widths,
-and the record packer's has five more tasks (see Record packer and Top-N
-unit).
+the record packer's has five more tasks, and the isolation proof gives each of
+its three tau covers a task of its own (see Record packer, Isolation and taus
+and Top-N unit).
 A cover that cannot be reached fails the proof, so constraints that leave no
 legal trace are caught.
 
@@ -411,15 +414,19 @@ minutes once the tau distance terms were checked.
 
 The cover task reaches requests with an electron, a photon and a tau seed,
 the last photon and the last tau entry, a tau past its quota and an isolation
-sum other than 0. The ``cover_tau`` task reaches an all-member mask of tau 0
-with two prongs and a photon, a photon mask of tau 0 with a member, and the
-read of tau 1's seed at R + 200 in the cycle of the next event's weight token,
-whose first seeds the set takes at the end of that cycle. The
+sum other than 0. Three tau tasks reach one goal each: an all-member mask of
+tau 0 with two prongs and a photon (``cover_tau_prongs``), a photon mask of
+tau 0 with a member (``cover_tau_photon``), and the read of tau 1's seed at
+R + 200 in the cycle of the next event's weight token, whose first seeds the
+set takes at the end of that cycle (``cover_tau_read``). The harness parameter
+``TauGoal`` picks the goal, and 0 keeps all three. One search for all three
+goals took several times as long as the longest of the three alone, because
+after each goal it searched the deeper steps again for the others. The
 photon request of tau 0 reaches its mask stage 66 cycles after the first
-weight token, so ``cover_tau`` runs to depth 68 and checks its goals only from
-step 63 (``skip``). To shorten their search, both tasks keep the clear low and
-set to 0 every candidate field that the seeds, the tau kinds and the pT sums
-do not read.
+weight token, so the tau tasks run to depth 68 and check their goals only from
+step 63 (``skip``). To shorten their search, the cover tasks keep the clear low
+and set to 0 every candidate field that the seeds, the tau kinds and the pT
+sums do not read.
 
 Each proved property also runs in simulation as a concurrent assertion:
 

@@ -2050,7 +2050,8 @@ watchdog of the testbench. A build error is no kill. Each run also has a
 wall-clock guard of one hour, far above the few minutes that the slowest unit
 test takes on a loaded machine, which only catches a hang. A run stopped by the
 guard is marked not judged and fails the target. You can run a few mutants
-with ``make mutants MUTANT_IDS="M05 M30"``.
+with ``make mutants MUTANT_IDS="M05 M30"``, which writes their outcomes to
+``build/mutants/results.tsv`` and leaves ``dv/mutants_results.tsv`` as it is.
 
 A mutant is judged only against a passing run of its unmutated test. When
 ``make test`` ran that test in the same make (``make checks``, or ``make test
@@ -2115,8 +2116,8 @@ cores. It runs ``make lint elab`` first and then ``make checks``, which holds
 ``make test``, ``make formal`` and ``make mutants`` in one make. Every
 Verilator build, proof task, test run and mutant run takes its slots from the
 job server of that one make, so the checks never hold more jobs than there are
-cores. The benches and the proofs start first. The other test runs wait until
-the benches are built, so
+cores. The benches and the proof tasks start first, the longest proof tasks
+ahead of the others. The other test runs wait until the benches are built, so
 that the two runs that take minutes (``throughput`` and ``chain_clean``) start
 as soon as their bench is there. Make starts a job whose prerequisites were
 still building only on its next pass over the prerequisites, and without the

@@ -1,7 +1,9 @@
 [tasks]
 prove
 cover
-cover_tau
+cover_tau_prongs cover_tau
+cover_tau_photon cover_tau
+cover_tau_read cover_tau
 
 [options]
 prove: mode prove
@@ -20,7 +22,9 @@ cover_tau: smtbmc boolector
 [script]
 prove: read_slang -D SYNTHESIS -D FORMAL --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_ram_1p_stub.sv ym_jet_calib.sv ym_jet_cluster.sv jet_streams_fv.sv jet_iso_fv.sv
 cover: read_slang -D SYNTHESIS -D FORMAL -D COVER --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_ram_1p_stub.sv ym_jet_calib.sv ym_jet_cluster.sv jet_streams_fv.sv jet_iso_fv.sv
-cover_tau: read_slang -D SYNTHESIS -D FORMAL -D COVER -D COVER_TAU --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_ram_1p_stub.sv ym_jet_calib.sv ym_jet_cluster.sv jet_streams_fv.sv jet_iso_fv.sv
+cover_tau_prongs: read_slang -D SYNTHESIS -D FORMAL -D COVER -D COVER_TAU -G TauGoal=1 --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_ram_1p_stub.sv ym_jet_calib.sv ym_jet_cluster.sv jet_streams_fv.sv jet_iso_fv.sv
+cover_tau_photon: read_slang -D SYNTHESIS -D FORMAL -D COVER -D COVER_TAU -G TauGoal=2 --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_ram_1p_stub.sv ym_jet_calib.sv ym_jet_cluster.sv jet_streams_fv.sv jet_iso_fv.sv
+cover_tau_read: read_slang -D SYNTHESIS -D FORMAL -D COVER -D COVER_TAU -G TauGoal=3 --top jet_iso_fv ym_pkg.sv ym_jet_add_tree.sv ym_jet_capture.sv ym_jet_seed.sv ym_jet_cone.sv ym_bitonic_sorter.sv ym_jet_ht.sv ym_jet_iso.sv ym_ram_1p_stub.sv ym_jet_calib.sv ym_jet_cluster.sv jet_streams_fv.sv jet_iso_fv.sv
 prep -top jet_iso_fv
 
 [files]

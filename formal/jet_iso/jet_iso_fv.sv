@@ -2,7 +2,9 @@
 
 module jet_iso_fv
   import ym_pkg::*;
-(
+#(
+    parameter int unsigned TauGoal = 0
+) (
     input logic                clk_i,
     input logic                rst_ni,
     input logic                pipe_clear_i,
@@ -752,14 +754,36 @@ module jet_iso_fv
 `ifdef COVER_TAU
   // Reach a tau with two prongs and a photon, a photon request with a member, and
   // the last seed set read of a tau seed beside the next event's weight token.
-  // They lie past the other goals and have a task of their own.
-  always_comb begin
-    if (rst_ni && !init_q) begin
-      cover (tau_mask == 0 && (tau_prong_ref & (tau_prong_ref - 1'b1)) != '0 &&
-          tau_photon_ref != '0);
-      cover (tau_mask == 2 && tau_photon_ref != '0);
-      cover (tau_load == NumTauRequests - 1 && seed_q[TauEntry[NumTauRequests-1]].found &&
-          event_take);
+  // They lie past the other goals, and each has a task of its own (TauGoal 1 to
+  // 3), because one search for all three takes several times longer. TauGoal 0
+  // keeps all three.
+  if (TauGoal > 3) begin : g_bad_goal
+    $error("jet_iso_fv: no tau cover goal %0d", TauGoal);
+  end
+
+  if (TauGoal == 0 || TauGoal == 1) begin : g_cover_prongs
+    always_comb begin
+      if (rst_ni && !init_q) begin
+        cover (tau_mask == 0 && (tau_prong_ref & (tau_prong_ref - 1'b1)) != '0 &&
+            tau_photon_ref != '0);
+      end
+    end
+  end
+
+  if (TauGoal == 0 || TauGoal == 2) begin : g_cover_photon
+    always_comb begin
+      if (rst_ni && !init_q) begin
+        cover (tau_mask == 2 && tau_photon_ref != '0);
+      end
+    end
+  end
+
+  if (TauGoal == 0 || TauGoal == 3) begin : g_cover_read
+    always_comb begin
+      if (rst_ni && !init_q) begin
+        cover (tau_load == NumTauRequests - 1 && seed_q[TauEntry[NumTauRequests-1]].found &&
+            event_take);
+      end
     end
   end
 `else
