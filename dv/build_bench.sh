@@ -50,6 +50,8 @@ if command -v ccache >/dev/null; then
   export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$PWD}
   export CCACHE_SLOPPINESS=pch_defines,time_macros,include_file_mtime,include_file_ctime
   cache=(-MAKEFLAGS OBJCACHE=ccache)
+else
+  echo "build_bench: ccache not found, so $top is compiled without a cache" >&2
 fi
 
 # Wait for any other build of the same bench, because two compilers writing one
