@@ -2133,6 +2133,16 @@ unit test left, and only the parts of the model that the fault changes are
 compiled again. This is why a mutant waits for its unit test. The unit benches
 also share the objects of Verilator's runtime library, and the two top-level
 benches share theirs.
+Without ccache the benches are compiled in full, and each build prints a line
+saying so, because the cache only saves time and changes no result.
+
+To see where the time of the checks goes, you can run any make target through
+``scripts/profile_checks.sh``, for example ``scripts/profile_checks.sh -j8
+checks``. It passes its arguments to make and times every recipe (bench
+build, test run, proof task, mutant build and run) without changing it. Each
+recipe adds a row to ``build/profile.tsv`` with its target, kind, start and
+end (Unix seconds), duration and exit status, and the script then prints the
+ten longest recipes and returns the status of make.
 
 ``.ci/run`` judges each of the three targets by its own count line
 (``N passed, N failed``, ``formal: N passed, N failed`` and ``mutants: ...

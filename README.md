@@ -140,6 +140,13 @@ and fails if any target fails or prints no count. Every test run has a
 one-hour wall-clock guard (`TEST_TIME_LIMIT`), which only catches a hang; a
 mutant stopped by it is not judged and fails `make mutants`.
 
+`make formal` runs each task of each proof file as a job of its own, so the
+tasks of one proof run side by side. The Verilator builds go through ccache
+when it is installed (`.ci/run` installs it), with the cache in
+`build/ccache`. `scripts/profile_checks.sh` runs any make target with every
+recipe timed into `build/profile.tsv` and prints the ten longest, for example
+`scripts/profile_checks.sh -j8 checks`.
+
 `make test` alone runs every unit and top-level test and ends with a line
 `N passed, N failed`. Under `make -jN` every Verilator build takes its compile
 jobs from the same N job slots, so `make -j8 test` keeps eight cores busy and
@@ -153,7 +160,7 @@ testbench waits for the first.
 | `make elab` | Synthesis reads both builds and refuses latches, combinational loops, undriven and multiply driven nets |
 | `make test` | Every unit test in Verilator and in the four-state simulator, then every top-level test |
 | `make coverage` | Line, branch and cover point coverage of the RTL, merged from the Verilator runs of the unit, top-level and chain tests of `make test` |
-| `make formal` | SymbiYosys proofs |
+| `make formal` | SymbiYosys proofs, one make job per task (`make formal PROOFS=jet_iso` runs one proof) |
 | `make mutants` | Planted one-line faults, each a make job run against its unit test (`make mutants MUTANT_IDS="M05 M30"` runs a few) |
 | `make checks` | `make test`, `make formal` and `make mutants` under one job server |
 | `make throughput` | 10,000 consecutive full-occupancy events |
