@@ -788,4 +788,27 @@ module tb_ym_jet_cluster;
     $finish;
   end
 
+  // Reach the antecedents of the calibration assertions
+`ifndef SYNTHESIS
+  c_lookup_read :
+  cover property (@(posedge clk) disable iff (!rst_n) u_full.u_calib.lookup_hit != '0);
+
+  c_port_beside_lookup :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_full.u_calib.lookup_hit != '0 && u_full.u_calib.port_hit != '0);
+
+  c_event_off :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_full.u_calib.sum_valid_i && !u_full.u_calib.enable_i);
+
+  c_settings_held :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_full.u_calib.index_valid_q && !u_full.u_calib.clear_i ##1 u_full.u_calib.index_valid_q);
+
+  c_clear_busy :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    u_full.u_calib.clear_i && (u_full.u_calib.index_valid_q || u_full.u_calib.read_valid_q ||
+      u_full.u_calib.product_valid_q));
+`endif
+
 endmodule
