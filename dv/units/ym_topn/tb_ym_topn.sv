@@ -8,7 +8,7 @@ module tb_ym_topn;
   localparam int unsigned FormatEntries = 16;
   localparam int unsigned FormatBeats = 18;
   localparam int unsigned TrailerBeat = FormatBeats - 1;
-  localparam logic [7:0] FormatVersion = 8'h16;
+  localparam logic [7:0] FormatVersion = 8'h17;
   localparam int unsigned TokenOffset = 160;
   localparam int unsigned CopyOffset = 208;
   localparam int unsigned ReleaseOffset = 210;
@@ -635,7 +635,7 @@ module tb_ym_topn;
         ) != TopnW || OffTopnRelease != ReleaseOffset || OffCandOut != TokenOffset ||
             OffCandOut + CandBeats != CopyOffset) begin
       errors++;
-      $error("package top-N layout differs from the 18-beat format of release 1.6");
+      $error("package top-N layout differs from the 18-beat format of release 1.7");
     end
 
     defaults();
