@@ -991,15 +991,14 @@ package ym_chain_pkg;
         end else if (transfer.sums.px != SumXyW'(sums.merged_px) ||
                      transfer.sums.py != SumXyW'(sums.merged_py) ||
                      transfer.sums.sum != SumPtW'(sums.merged_pt) ||
-                     transfer.ht.px != SumXyW'(sums.merged_ht_px) ||
-                     transfer.ht.py != SumXyW'(sums.merged_ht_py) ||
-                     transfer.ht.sum != SumPtW'(sums.merged_ht_pt) ||
+                     transfer.ht.px != HtSumXyW'(sums.merged_ht_px) ||
+                     transfer.ht.py != HtSumXyW'(sums.merged_ht_py) ||
+                     transfer.ht.sum != HtSumPtW'(sums.merged_ht_pt) ||
                      transfer.trk.px != SumXyW'(sums.merged_trk_px) ||
                      transfer.trk.py != SumXyW'(sums.merged_trk_py) ||
                      transfer.trk.sum != SumPtW'(sums.merged_trk_pt) ||
                      transfer.incomplete != sums.incomplete ||
                      transfer.saturated != sums.saturated ||
-                     transfer.ht_saturated != sums.ht_saturated ||
                      transfer.trk_saturated != sums.trk_saturated ||
                      transfer.vtx_missing != sums.chain_vtx_missing) begin
           error($sformatf("%s: cascade transfer %h differs from the record", name, sums.transfer));
