@@ -419,8 +419,10 @@ name (``make test`` runs both), and a proof by its folder under ``formal/``
        cascade partial, the merge and the magnitude pipeline, and none of them
        saturates. Only the record's merged HT fields saturate, and
        ``ht_saturated`` now means that one of them did.
-     - ``chain_saturated`` (every factor at 4095), ``ym_sum_tree`` (HT
-       partials past 24 and 25 bits)
+     - ``ym_sum_tree`` (HT partials past 24 and 25 bits), the top-level
+       calibration tests with a cascade partial merged into saturated record
+       HT fields (``c_ht_saturated_chain_sum``). The chain of eight with
+       every factor at 4095 is not built, see the README's known issues.
    * - DR-30
      - A commit for event E flips the active bank at E's read-out, while
        event E - 1 still looks up the old bank until R_E + 173. A lookup that
