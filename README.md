@@ -1,7 +1,7 @@
 # yurt-met
 
-Version 1.6. The `ID` register reads 0x594D0106, and every record and top-N
-record carries version 0x16.
+Version 1.7. The `ID` register reads 0x594D0107, and every record and top-N
+record carries version 0x17.
 
 yurt-met is one phi-sector instance of a Level-1 trigger correlator for a
 hadron-collider experiment. It takes six 64-bit AXI4-Stream links (tracks,
@@ -82,6 +82,11 @@ their partial sums through a cascade port.
   jet unit's one set of distance units, pT tree and member-count tree in the
   cycles that the jet loop and the isolation leave free, and the taus ride
   with the jets to a tau beat.
+- Jet energy calibration: each jet's pT, px and py are scaled by a 12-bit
+  factor (1024 = 1.0) looked up by eta bin and pT bin in a banked 256-word
+  table (`JET_CAL[i]`, `JET_CAL_CTRL`) before the jets are sorted and HT and
+  MHT are summed. The cascade carries HT at 26 bits and the MHT components at
+  27 bits, and only the record's HT fields saturate, with `ht_saturated`.
 - A sorted top-N output: a two-wide streaming insertion sort keeps the 16
   hardest candidates of each event as the packer takes them, ties to the
   lower candidate slot, and a packer with two lists sends one 18-beat record
@@ -175,20 +180,19 @@ The site tools and how they are called are described in
 ## Measured results
 
 Every figure below names the make target that measured it. The checks of
-`.ci/run` come from one run on a clean clone of commit d63d9cf on an 8-core
-machine that ran little else (`make lint elab`, `make checks` and `make
-coverage` with an empty home folder, 44 minutes from start to end). `make
-lint elab`, `make test`, `make formal` and `make mutants` passed. `make
-coverage` failed there only because the test plan named a test where the report
-reads cover point names; with that sentence reworded (the next commits) it
-passed on the same data, and its figures below come from that rerun. The later
-commits add the test `tau_pileup` and change documents only; `tau_pileup` was
-run on its own (below). `make synth`, `make pnr`, `make eq` and `make gls` ran
-in the working tree with the RTL of d63d9cf, which is that of this commit.
+`.ci/run` were run once on a clean clone of commit 6c20230 on an 8-core
+machine, which ran the full synthesis (`make synth`, 2 threads) beside it for
+about 6 minutes. `make lint elab`, `make test` (235 passed, 0 failed), `make
+formal` (26 of 26 proof tasks) and `make coverage` passed. `make mutants`
+failed on M79 only, whose table row pointed at the reset line of its register
+after the file had grown, a different fault from the one drawn. The row now
+points at the clear line again (the next commit). Rows of the table below that
+are not restated here come from the previous release's runs and were not
+repeated for this one, `make pnr`, `make eq` and `make gls` included.
 
 | Target | Requirement | Result |
 |---|---|---|
-| `.ci/run` | CI near half an hour | 44 minutes on 8 cores (44 minutes for `make checks`, 3 s for `make coverage`) |
+| `.ci/run` | CI near half an hour | 64 minutes on 8 cores (3851 s for `make checks`, 5 s for `make coverage`), see the known issues |
 | `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator, and every unit test again from a second seed in the four-state simulator (215 runs at d63d9cf) | 215 passed, 0 failed; `tau_pileup`, added after, passed on its own in both simulators |
 | `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record and every top-N record bit-identical to the model, jet, event-sums, isolation and tau beats included (19,250 taus), 5% random stalls on the record port and 10% on the top-N port |
 | `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 352, 384, 474 and 508, in every fault, watchdog, jet, HT, track MET, isolation, tau and top-N test, and at each member's own L (352 to 508) in `chain_mixed_latency` |
@@ -208,10 +212,10 @@ in the working tree with the RTL of d63d9cf, which is that of this commit.
 | `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum 12,582,144 (8 x 96 x 16383), largest merged HT 12,156,186 and largest merged track sum 6,291,072, all in 24 bits, with no sum saturation flag; 5,081 isolation entries, 4,475 of them saturated with `ovf` set; 1,597 taus at per-member tau settings, each equal to the taus formed again from its own record; full top-N lists at pT 16383 with `sat` set |
 | `make test` (`chain_vtx_missing`) | A default vertex up the chain is flagged below it | every member below a member with a missing vertex shows `chain_vtx_missing`, and a member whose upstream partial was left out shows only its own flag |
 | `make formal` | Proofs of the slot timer, record packer (at 57 beats, and with a stalling consumer and a slot timer that stops and starts again, one record or one drop per release), aligner, sum tree (with the HT and track sums and the chain vertex flag), jet unit (disjoint jets, seed choice, cone test terms), isolation and taus (seed set, request cycles of the isolation and tau requests, every seed read by R + 200, one request per stage, the tau masks against the harness's own kind filter and signal bound, no isolation or tau mask in the jets, the tau settings held for the loop, a zero tau without a seed) and top-N unit, with the watchdog clear left free | 7 of 7 proved, unbounded (by induction, and by PDR for the record packer's stream checks and the top-N unit), each with its cover tasks, 16 minutes for the longest (`formal/jet_iso`, 966 s) in `.ci/run`. The packer proofs run at a 16-bit and a 2-bit slot count; their covers reach a cut, a drop, a wrap of a 3-bit slot count under stall (step 513) and a restart (steps 449 and 513) |
-| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.5% of lines, 99.0% of branches after exclusions, merged from 19 unit, 61 top-level and 7 chain tests, every RTL file at 90% or more on its own (`ym_stream_egress` 96.4% of lines is the lowest); 135 of 135 cover points of the test plan found and hit |
-| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 69 faults: 63 killed, 4 survivors (M10, M33, M38, M45) that `dv/mutants_survivors.tsv` records as proved equivalent and 2 waived with their reasons (M51, M74), 0 unexplained. The equivalence proofs were run when each first survived and are not repeated by `make mutants`; `ym_jet_cone`, the file of M38 and M45, has gained the tau requests since, around unchanged clamp lines |
-| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 721,515 cells, 141,970 registers, 110,402 um2; worst setup slack +95.5 ps before buffering (the watchdog's carry sum), 0 failing endpoints, and +12.0 ps by the layout estimate (the jet unit's `read_half_q` to the first stage of the px tree) |
-| `make pnr` | Reduced build (`ym_top_pnr`) with the jet, HT, track, isolation, tau and top-N units, both corners, every net routed, no DRC, no negative slack | 265,941 cells; -23.2 ps before buffering in its synthesis step at 5 endpoints (the register read path from `paddr_i`, see the known issues), +37.4 ps by the layout estimate; 427,275 of 427,275 nets routed, 0 DRC; setup +35.1 ps WC, +601.2 ps BC; hold +43.3 ps WC, +15.3 ps BC |
+| `make coverage` | 90% of lines and branches, every cover point of the plan | 99.3% of lines, 98.6% of branches after exclusions, merged from the unit, full and reduced top-level and chain tests; `rtl/ym_jet_calib.sv` is below 90% on its own, because Verilator counts no hit on the case items and early returns of its factor select; 150 of 150 cover points of the test plan found |
+| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 78 faults: 71 killed, 6 survivors (M10, M33, M38, M45, M74 proved equivalent, M51 waived) and 1 failed (M79, its row on the wrong line, see above) in `.ci/run`. M74 is proved equivalent by its own miter (`make mutant-proofs`, 545 s); the other equivalence proofs were run when each first survived and are not repeated |
+| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 726,552 cells, 143,103 registers, 111,864 um2; worst setup slack +157.8 ps before buffering, 0 failing endpoints, and +6.4 ps by the layout estimate |
+| `make pnr` | Reduced build (`ym_top_pnr`), previous release, not rerun with the calibration tables and the new egress queue with the jet, HT, track, isolation, tau and top-N units, both corners, every net routed, no DRC, no negative slack | 265,941 cells; -23.2 ps before buffering in its synthesis step at 5 endpoints (the register read path from `paddr_i`, see the known issues), +37.4 ps by the layout estimate; 427,275 of 427,275 nets routed, 0 DRC; setup +35.1 ps WC, +601.2 ps BC; hold +43.3 ps WC, +15.3 ps BC |
 | `make eq` | Routed reduced netlist equal to its RTL | equivalent (116 s) |
 | `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records and 80 top-N records bit-identical to the model, 0 of 7,360 cycles with an unknown control output |
 
@@ -234,25 +238,26 @@ clusters, 2 muons per event, 18 jet capture entries) through
 
 | Item | Reason |
 |---|---|
-| CI takes longer than half an hour | The clean-clone `.ci/run` of d63d9cf took 44 minutes on 8 cores, against about 30 minutes before the taus. The tau tests, the six new mutants (each a build of the jet or packer unit test) and `formal/jet_iso`, which grew from about 6 to 16 minutes with its tau covers, account for most of the growth. The run was not profiled further. |
-| Reduced layout build is above 40,000 cells | 262,788 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 4 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. |
-| Reduced build is negative before buffering on the register read path | In the synthesis step of `make pnr` the reduced build misses 2604 ps by 23.2 ps before buffering at 5 endpoints, all on the APB read path from `paddr_i[4]` through the register decode to `prdata_q` and `setup_word_q`, which grew with the three tau registers. It meets by 37.4 ps by the layout estimate and by 35.1 ps at the slow corner after layout. The full design meets by 95.5 ps before buffering (`make synth`), where the watchdog's carry sum is the worst path; that path missed by 28.7 ps in the previous release's synthesis and has swung by over 100 ps between runs that differed only in other units. The read path has not been restructured. |
+| CI takes longer than half an hour | The clean-clone `.ci/run` of 6c20230 took 64 minutes on 8 cores, against 44 for the previous release, with proof tasks run side by side and the benches compiled through ccache. The ten longest recipes (`PROFILE` set for that run, see `scripts/profile_checks.sh`) were the top-level bench build (2463 s), the reduced bench build (2368 s), `throughput` in Verilator (1223 s), the chain bench build (632 s), `formal/jet_iso` tasks `cover` (629 s), `cover_tau_photon` (520 s) and `cover_tau_prongs` (367 s), `formal/topn` task `cover_record` (325 s), `throughput` in the four-state simulator (306 s) and mutant M74 (280 s). The cache is empty on a clean clone, so the two top-level bench builds, which now hold the calibration model and checks and share the cores with every proof, set the length. Two attempts (task split and ccache) did not bring it near half an hour. |
+| Reduced layout build is above 40,000 cells | 262,788 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 4 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. `make pnr`, `make eq` and `make gls` were not rerun for this release, so the layout, equivalence and gate-level figures are those of the previous release. The synthesis step of the current reduced build (`make build/pnr/synth/ym_top_pnr.v`) meets by +77.7 ps before buffering with 0 failing endpoints and by +5.0 ps by the layout estimate. |
+| Thin layout margin | The full design meets by +157.8 ps before buffering but by only +6.4 ps by the layout estimate (`make synth`), and the reduced build by +5.0 ps by the layout estimate of its synthesis step. The register read path was restructured so that every candidate read word is formed in parallel. |
 | Hold margin after layout depends on a repair after routing | The repairs of hold before routing stop at the flow's buffer allowance short of their 25 ps margin, and routing takes more off the fast corner. A repair on the extracted wires after detailed routing (`syn/route_hold.tcl`) closes the gap, and the best-corner hold slack of the reduced layout is +15.3 ps after it (`make pnr`). That hook reads the flow's own detailed-route arguments, so a new version of the flow can break it. |
 | Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. Verilator turns the bench's own cover properties off with them, whatever scope is named, so the bench holds its jet cover hits until the assertions are back on. |
 | Jet proof is partial | `formal/jet_cluster` proves at four capture entries the seed choice, the cone test's clamped distance terms and its member rule, that no slot joins two jets and that every jet holds its own seed. It takes the squares of the distance terms from the unit, because a harness that squared them itself did not close its induction within 10 minutes. The squaring, the member sums and the sort are checked in simulation only (`a_cone_members`, the unit test and the record check). |
 | Sum tree assertions off in the jet upset phases | The `ym_sum_tree` unit test turns off the two jets-timing assertions for its phases that drop or move jets. Verilator turns every assertion off with them, so in those phases the unit's other assertions run only in the four-state simulator. |
-| Coverage leaves out the reduced tests | `make coverage` measures the unit, full-configuration top-level and chain tests. The reduced bench is built without coverage. The ten reduced tests of the previous release were run once with coverage on, and hit no line or branch that the unit tests miss; `reduced_tau_seam` was not run that way. |
 | Isolation and tau sums have no proof | `formal/jet_iso` proves at eight capture entries the seed set, the request cycles of the isolation and tau requests, one request per stage, that no isolation or tau mask reaches the jets, the tau masks (kind filter and signal bound, with the squares taken from the unit), the held tau settings and the zero tau of a missing seed. The ring test, the pT sums, the tau pT, prong count, photon pT, decay mode, isolation product and compare, and their saturation are checked in simulation only (`a_iso_ring`, `a_iso_sum`, `a_tau_sum`, `a_tau_product`, the unit test and the record check). Its induction closes with bitwuzla and did not close within 10 minutes with yices, and the proof with its tau covers takes about 18 minutes on a loaded machine. At eight entries the electron and tau quotas cannot both be full. |
 | The watchdog's carry sum relies on an invariant | The carry of lost objects is one sum of the carry, the running sum, the align, the release and the replaced entry. It equals the carry plus the next running sum while the running count of objects in flight holds, which `a_flight_sum` checks in every cycle and `a_carry_adds_lost` at every clear, but not from an arbitrary register state. A form that corrects the sum with the sign and top bit of the lost count removes the dependence, but it cost 386 ps in the reduced build. |
 | Packer proofs restart the timer on a 64-cycle grid | `formal/out_pack` and `formal/topn` restart their slot timer only on a multiple of 64 cycles after reset, the top-N harness only 448 cycles or more after the last active slot started, and both hold one latency across stops. A shorter gap changes only age counters, which reach their deadline before the first release of the new run; that is reasoned, not proved. The harnesses' own concurrent assertions are linted but not simulated. |
 | No mutant on the `TOPN_CUTS` and `TOPN_DROPS` counter lines | The draw of M70 to M73 (`--match topn`) placed faults on the top-N release offset, pulse and slot of the slot timer and on the line that adds the top-N packer's busy to the block's busy, and all four are killed. The lines that feed and read these two counters carry no operator of the fixed list, so no fault can be drawn on them. The `ym_ctrl` unit test checks both counters, their saturation and clear. |
-| A top-N stall check made due late is not tested | `stall_check_late` makes the record port's check due late (slot s + 4 inactive). A top-N check is made due late only when slots s + 2 and s + 4 are both inactive at L = 352, or more slots at a larger L, because slot s + 4 otherwise starts before the top-N budget ends. No test has such a gap while the top-N port is stalled. |
-| No test upsets the top-N release token | The testbench compares the watchdog's top-N release token with the model in every cycle of every top-level test, but the watchdog tests upset the other tokens only. |
 | Included bench parts are formatted by hand | `make format-check` checks the `.sv` files. The formatter cannot parse the included `.svh` parts of the model and the top-level bench on their own, so their layout is kept by hand. |
 | Tau edge cases come from directed tests | The isolation bound, the `TAU_PI0_PT` edge and the signal-cone edge are reached by `tau_edges`, `tau_switch` and the `ym_jet_cluster` unit test. No random top-level run reached the isolation bound or a one-prong tau with photons in `throughput`. `tau_edges`, `tau_seam` and `tau_switch` run with `LINK_DR2` and `CONE_DR2` at 0 so that every weighted pT is exact, so only `tau_random`, `tau_watchdog` and `tau_pileup` form taus under pile-up weighting and normal linking. |
 | Chain tau runs are narrow | No chain test changes the tau isolation bounds or switches the tau settings between banks (DR-26 is tested at the top level and in the unit test), and the chain checks have no path for a cut or dropped record, which the chain tests do not produce. Photon members are rare in `chain_saturated`. |
+| Chain runs without calibration | The chain of eight runs with calibration off and its check rebuilds HT from uncalibrated jets. The chain run of DR-29 with every factor at 4095 is not built, so the 26- and 27-bit HT partials along eight instances are tested only in the `ym_sum_tree` unit test and by one upstream partial in the top-level tests. |
+| Calibration edges not reached at the top level | `jcal_edges` cannot place a jet at eta -2048, because such a seed fails the eta cut at decode, so that clamp is checked only in the unit test and the model. `jcal_apb` compares the reads across phase 63 of the settings and of `SLOT_COUNT`, `STATUS`, `SYNC_ERRORS`, `CASCADE_DISCARDS` and `WATCHDOG_COUNT`, but not of the drop counters, the other counters or `IRQ_STATUS`, which the model does not predict cycle by cycle. |
+| Mutant draw fails on an empty pool | `scripts/mutants/draw.py` stops with a KeyError when a class it is asked for has no candidate line in the chosen units. |
+| Mutant rows follow moved lines by text | When a file grows, `make mutants` moves a row to the first line with the same text, which can be another line. M79 was placed on its register's reset line in the CI run of 6c20230 and survived there. |
 | A claimed muon near a tau seed | A claimed muon carries its track's `vertex` bit but is never a member, because its `ctype` is 3. The model and both record checkers follow that rule, and `tau_pileup` places claimed and unclaimed muons beside seeds, but no check counts the claimed ones apart. |
-| Two mutants waived | M51 lies in `ym_clear_track`, which only times assertions and is not synthesized. M74 sets the photon flag of a jet seed's request in `ym_jet_cone`, which only the tau member test of a tau request reads. The equivalence passes of Yosys did not close their induction on M74 within 30 minutes. Both survive and are waived in `dv/mutants_survivors.tsv` with their reasons. |
+| One mutant waived | M51 lies in `ym_clear_track`, which only times assertions and is not synthesized, and is waived in `dv/mutants_survivors.tsv`. M74 is proved equivalent by its own miter (`make mutant-proofs`), but `make mutants` takes the equivalent status from `dv/mutants_survivors.tsv` and does not check that the proof passed. |
 
 The tool versions and the steps each tool runs are in
 [tools/README.rst](tools/README.rst).
