@@ -186,7 +186,8 @@ about 6 minutes. `make lint elab`, `make test` (235 passed, 0 failed), `make
 formal` (26 of 26 proof tasks) and `make coverage` passed. `make mutants`
 failed on M79 only, whose table row pointed at the reset line of its register
 after the file had grown, a different fault from the one drawn. The row now
-points at the clear line again (the next commit). Rows of the table below that
+points at the clear line again, and `make mutants MUTANT_IDS=M79` then killed it
+in 27 s. Rows of the table below that
 are not restated here come from the previous release's runs and were not
 repeated for this one, `make pnr`, `make eq` and `make gls` included.
 
@@ -213,7 +214,7 @@ repeated for this one, `make pnr`, `make eq` and `make gls` included.
 | `make test` (`chain_vtx_missing`) | A default vertex up the chain is flagged below it | every member below a member with a missing vertex shows `chain_vtx_missing`, and a member whose upstream partial was left out shows only its own flag |
 | `make formal` | Proofs of the slot timer, record packer (at 57 beats, and with a stalling consumer and a slot timer that stops and starts again, one record or one drop per release), aligner, sum tree (with the HT and track sums and the chain vertex flag), jet unit (disjoint jets, seed choice, cone test terms), isolation and taus (seed set, request cycles of the isolation and tau requests, every seed read by R + 200, one request per stage, the tau masks against the harness's own kind filter and signal bound, no isolation or tau mask in the jets, the tau settings held for the loop, a zero tau without a seed) and top-N unit, with the watchdog clear left free | 7 of 7 proved, unbounded (by induction, and by PDR for the record packer's stream checks and the top-N unit), each with its cover tasks, 16 minutes for the longest (`formal/jet_iso`, 966 s) in `.ci/run`. The packer proofs run at a 16-bit and a 2-bit slot count; their covers reach a cut, a drop, a wrap of a 3-bit slot count under stall (step 513) and a restart (steps 449 and 513) |
 | `make coverage` | 90% of lines and branches, every cover point of the plan | 99.3% of lines, 98.6% of branches after exclusions, merged from the unit, full and reduced top-level and chain tests; `rtl/ym_jet_calib.sv` is below 90% on its own, because Verilator counts no hit on the case items and early returns of its factor select; 150 of 150 cover points of the test plan found |
-| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 78 faults: 71 killed, 6 survivors (M10, M33, M38, M45, M74 proved equivalent, M51 waived) and 1 failed (M79, its row on the wrong line, see above) in `.ci/run`. M74 is proved equivalent by its own miter (`make mutant-proofs`, 545 s); the other equivalence proofs were run when each first survived and are not repeated |
+| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 78 faults: 71 killed, 6 survivors (M10, M33, M38, M45, M74 proved equivalent, M51 waived) and 1 failed (M79, its row on the wrong line, see above) in `.ci/run`; M79 on its corrected row is killed (`make mutants MUTANT_IDS=M79`). M74 is proved equivalent by its own miter (`make mutant-proofs`, 545 s); the other equivalence proofs were run when each first survived and are not repeated |
 | `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 726,552 cells, 143,103 registers, 111,864 um2; worst setup slack +157.8 ps before buffering, 0 failing endpoints, and +6.4 ps by the layout estimate |
 | `make pnr` | Reduced build (`ym_top_pnr`), previous release, not rerun with the calibration tables and the new egress queue with the jet, HT, track, isolation, tau and top-N units, both corners, every net routed, no DRC, no negative slack | 265,941 cells; -23.2 ps before buffering in its synthesis step at 5 endpoints (the register read path from `paddr_i`, see the known issues), +37.4 ps by the layout estimate; 427,275 of 427,275 nets routed, 0 DRC; setup +35.1 ps WC, +601.2 ps BC; hold +43.3 ps WC, +15.3 ps BC |
 | `make eq` | Routed reduced netlist equal to its RTL | equivalent (116 s) |
