@@ -213,10 +213,15 @@ so the block leaves reset at the second clock edge after ``rst_ni`` rises.
 While the block is in reset, ``link_tready_o`` is low, ``pready_o`` is low,
 ``rec_tvalid_o``, ``topn_tvalid_o`` and ``cascade_o.valid`` are low and
 ``irq_o`` is low.
+A reset abandons a record or top-N record in flight without its trailer, and
+the first record after reset starts with its header. A consumer that is not
+reset with the block discards the open record.
 ``pready_o`` and ``link_tready_o`` rise when the block leaves reset, and link
 words are taken from then on. An APB transfer whose setup phase falls in
 reset gets one wait state (``pready_o`` low in its first access cycle) and then
-completes normally. Every other transfer has no wait state.
+completes normally. A transfer whose access phase began in reset gets its wait
+state in the first cycle out of reset, which takes the place of the setup
+phase. Every other transfer has no wait state.
 
 After reset every register holds its reset value, the block is disabled, the
 aligner is unlocked, every counter is zero and no record is pending. The
@@ -1582,8 +1587,8 @@ accepted and reads back as the field alone. A read returns the value that the
 register, counter or table word held in the cycle of the transfer's setup
 phase. A change made by the clock edge that ends that cycle is not seen, so a
 read of ``SLOT_COUNT`` whose setup phase falls in phase 63 of slot n returns
-n. For a transfer whose setup phase fell in reset, the first cycle of its
-access phase takes the place of the setup phase. A write is checked and takes
+n. For a transfer whose setup phase fell in reset, its wait state takes the
+place of the setup phase (see Clock and reset). A write is checked and takes
 effect in its access phase. So a read of ``STATUS`` with its setup phase in
 the cycle before a static write's access phase can still show ``busy`` set
 although the write is accepted. ``paddr_i[1:0]`` is ignored. An access to an
