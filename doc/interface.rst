@@ -210,6 +210,10 @@ Clock and reset
 The block has one clock domain. ``rst_ni`` resets every control register
 asynchronously. Its release reaches the logic through a two-flop synchronizer,
 so the block leaves reset at the second clock edge after ``rst_ni`` rises.
+Every input, and the release of ``rst_ni``, may change from 5% of the clock
+period after a rising edge and must be settled by 30% of the period after it.
+Every output changes no earlier than 5% of the period after the edge and is
+settled within 70% of the period after it.
 While the block is in reset, ``link_tready_o`` is low, ``pready_o`` is low,
 ``rec_tvalid_o``, ``topn_tvalid_o`` and ``cascade_o.valid`` are low and
 ``irq_o`` is low.
