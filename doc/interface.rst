@@ -282,8 +282,8 @@ P = 284 cycles. With L the value of ``LATENCY`` (default 384):
 * its record is released at slot start + L.
 
 The legal range of L is 352 to 508 (D from 68 to 224). D is at least 68 so
-that a frame whose header arrives at phase 31 with 32 objects (ending at phase
-65) is complete. D is at most 224 because the link buffer keeps four slots.
+that a frame whose header arrives at phase 31 with 32 objects (its trailer at
+phase 64) is complete. D is at most 224 because the link buffer keeps four slots.
 
 The release time of a record is slot start + L. Its first beat is offered on
 ``rec_tdata_o`` at exactly the release time if the record before it has been
