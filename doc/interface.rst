@@ -405,7 +405,9 @@ Frame reception
 
 Each link has its own parser. A *valid header* is a word with ``tuser`` set,
 ``tlast`` clear, the marker, and the programmed link id. A disabled link
-(``LINK_ENABLE``) ignores every word and reports nothing.
+(``LINK_ENABLE``) ignores every word, abandons a frame in progress and reports
+nothing of them. Objects that it received before it was disabled still reach
+the next read-out, as received and dropped, with its fault bits zero.
 
 While hunting, the parser discards every word that is not a valid header and
 counts it as garbage (reason ``GARBAGE``, one per word). A valid header starts
