@@ -1020,7 +1020,9 @@ together: they are merged, held, discarded and forwarded as one.
   the held partial is settled before a partial that arrives in the same cycle,
   which then finds the hold register free. If two open windows carry the
   partial's number, it merges into the older event. A held partial stays held
-  across unlocked events and while the timer is stopped.
+  across unlocked events and while the timer is stopped. A partial still held
+  when the instance becomes the head is discarded at its next C of a locked
+  event.
 * The merged ``incomplete``, ``saturated``, ``trk_saturated`` and
   ``vtx_missing`` flags are the OR of the instance's own and the merged
   partial's flags. The instance's own ``vtx_missing`` is that of
