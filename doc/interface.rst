@@ -1251,7 +1251,8 @@ top 25 bits, ``py`` in the next 25 and ``sum`` in its low 24.
      - Magnitude saturated
    * - 177
      - ``saturated``
-     - A merged candidate sum saturated
+     - The merged saturated flag: a candidate sum saturated here or in a
+       partial merged up the chain
    * - 178
      - ``merged_partial``
      - An upstream partial was merged
@@ -1291,7 +1292,7 @@ top 25 bits, ``py`` in the next 25 and ``sum`` in its low 24.
      - As in the header
    * - 193
      - ``prev_truncated``
-     - The record before this one was cut
+     - The last record sent before this one was cut
 
 The fault bits of a link, from bit 0: ``crc``, ``short``, ``long``,
 ``timeout``, ``overcap``, ``rejected`` (skipped or stale number), ``silent``,
@@ -1352,7 +1353,8 @@ section. Both jet beats are zero in an empty record.
      - Track MET magnitude saturated
    * - 231
      - ``trk_saturated``
-     - A merged track sum saturated
+     - The merged track saturated flag: a track sum saturated here or in a
+       partial merged up the chain
    * - 255:232
      - local ``trk.sum``
      - This instance's own track pT sum, unsigned
