@@ -1599,9 +1599,10 @@ phase. A change made by the clock edge that ends that cycle is not seen, so a
 read of ``SLOT_COUNT`` whose setup phase falls in phase 63 of slot n returns
 n. For a transfer whose setup phase fell in reset, its wait state takes the
 place of the setup phase (see Clock and reset). A write is checked and takes
-effect in its access phase. So a read of ``STATUS`` with its setup phase in
-the cycle before a static write's access phase can still show ``busy`` set
-although the write is accepted. ``paddr_i[1:0]`` is ignored. An access to an
+effect in its access phase. A static write applies to the link words and
+cascade partials of its access cycle and later ones. Note that a read of
+``STATUS`` with its setup phase in the cycle before a static write's access
+phase can still show ``busy`` set although the write is accepted. ``paddr_i[1:0]`` is ignored. An access to an
 unmapped address reads zero and returns ``pslverr_o`` for a write. A write to
 a read-only register returns ``pslverr_o`` and changes nothing. A read of a
 write-only register returns zero without an error. Reserved bits read as zero
