@@ -1651,7 +1651,7 @@ written to and read from the staging bank.
      - ``COUNTER_CLEAR``
      - WO
      - 0
-     - Writing 1 to [0] clears every counter
+     - Writing 1 to [0] clears every counter, not ``SLOT_COUNT``
    * - 0x020
      - ``LATENCY``
      - static
@@ -1701,7 +1701,9 @@ written to and read from the staging bank.
      - ``SLOT_COUNT``
      - RO
      - 0
-     - [15:0] current slot count; keeps its last value while the timer is stopped and restarts at 0
+     - [15:0] current slot count; keeps its last value while the timer is
+       stopped, reads its last value in the cycle of the pulse that starts the
+       timer, and 0 from the next cycle
    * - 0x054
      - ``SYNC_ERRORS``
      - RO

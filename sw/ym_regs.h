@@ -76,8 +76,10 @@
 #define YM_DEFAULT_Z0              0x040u
 #define YM_DEFAULT_Z0_MASK         0x3FFu
 
-/* Counters, read-only, 16 bits, saturating */
+/* Slot count of the timer, read-only, 16 bits, wrapping, not cleared by COUNTER_CLEAR */
 #define YM_SLOT_COUNT              0x050u
+
+/* Counters, read-only, 16 bits, saturating */
 #define YM_SYNC_ERRORS             0x054u
 #define YM_RECORD_DROPS            0x058u
 #define YM_RECORD_CUTS             0x05Cu
