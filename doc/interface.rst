@@ -1953,7 +1953,8 @@ event. The table of a bank is therefore never written while an event that uses
 it is in flight, and a table access gets no wait state.
 
 A ``COMMIT`` whose access phase falls in a cycle c in which ``STATUS.busy``
-is clear completes without waiting for an event. The switch is pending in
+is clear, the cycle of the ``slot_sync_i`` pulse that starts the timer
+included, completes without waiting for an event. The switch is pending in
 cycle c + 1 only, and the staging bank is active from cycle c + 2. A banked
 write whose setup phase is in cycle c + 1 is therefore refused, and one whose
 setup phase is in cycle c + 2 or later goes to the new staging bank. Clearing
