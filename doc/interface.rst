@@ -1431,7 +1431,9 @@ trailer is accepted is therefore dropped.
 The fields of a record that depend on when it is sent (``sync_error``,
 ``dropped_records``, ``prev_truncated``) are taken in the cycle the record
 starts: the cycle of its first offer on an idle bus, or the cycle the previous
-trailer is accepted. Events in that same cycle count toward the next record.
+trailer is accepted. A drop, or a ``slot_sync_i`` pulse at a phase other than
+0, in the cycle before the start counts toward the record that starts, and one
+in the start cycle counts toward the next.
 An empty record has all-zero candidate, sums, jet, event-sums, isolation and tau beats, and its status
 beat carries only ``prev_truncated``. A pending ``sync_error`` is kept for the next
 record that is not empty.
