@@ -1973,12 +1973,15 @@ exceptions: ``GARBAGE`` counts words, and ``SILENT`` counts slots. A counter is
 incremented when the drop is decided: at the frame's end for a frame-level
 fault, at the read-out for ``INCOMPLETE``, ``SKIPPED``, ``STALE`` and
 ``SILENT``, at decode for ``CUT``, ``RANGE`` and ``SATURATED``, and after
-sorting for ``CAP``, and at a watchdog clear for the ``STALE`` objects of lost
-events. Counters saturate at 65535 and clear on ``COUNTER_CLEAR``. An increment
-in the cycle of ``COUNTER_CLEAR`` is kept: the counter then holds that
-increment. For every link, the sum of the dropped fields of all records
-equals the sum of its counters except ``GARBAGE`` and ``SILENT``, provided
-nothing saturated and no record was dropped.
+sorting for ``CAP``, and after a watchdog clear for the ``STALE`` objects of
+lost events (see Accounting through a clear). Counters saturate at 65535 and
+clear on ``COUNTER_CLEAR``. A clear discards only the value that a counter
+holds in the cycle of its access phase, and every drop not in that value is
+counted after the clear. An increment in the cycle of ``COUNTER_CLEAR`` is
+therefore kept, and the counter then holds that increment. For every link,
+the sum of the dropped fields of all records equals the sum of its counters
+except ``GARBAGE`` and ``SILENT``, provided nothing saturated and no record was
+dropped.
 
 .. list-table:: Drop reasons
    :header-rows: 1
@@ -2162,11 +2165,11 @@ objects dropped at decode or by the cap at or before T keep their own reason
 and are not counted again. ``DROPS[l][STALE]`` is incremented by the number of
 the remaining objects of link l three cycles after T, once the decode and cap
 reports of cycle T are in. A ``COUNTER_CLEAR`` written after T and before that
-increment discards it, as it would an increment made in T. The number of objects of link l
-in lost events (their ``received`` counts, including objects carried into
-them) is added to both ``received`` and ``dropped`` of link l in the status of
-the next event whose read-out starts at T or later, so the dropped fields
-of all records still add up to the counters. An event read out at T - 1 is
+increment does not discard it, as for any drop (see Counters). The number of
+objects of link l in lost events (their ``received`` counts, including objects
+carried into them) is added to both ``received`` and ``dropped`` of link l in
+the status of the next event whose read-out starts at T or later, so the
+dropped fields of all records still add up to the counters. An event read out at T - 1 is
 processed normally but does not take these objects, because its status is
 formed in cycle T.
 
