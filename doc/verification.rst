@@ -673,7 +673,7 @@ checks every top-N record on its own:
 * the trailer's CRC against zlib over the header and entry beats sent, each
   taken as eight bytes with the least significant byte first, its
   ``beats_sent`` and its reserved bits;
-* the version 0x15 and the reserved bits of the header;
+* the version 0x17 and the reserved bits of the header;
 * in an empty record, a header with only ``slot``, ``empty``,
   ``dropped_records``, ``prev_truncated`` and ``version`` and all-zero
   entries;
