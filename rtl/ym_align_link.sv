@@ -221,9 +221,10 @@ module ym_align_link
       end
     end
 
+    // Abandon the frame of a disabled link. The count owed to the next cut stays, so the objects
+    // received before the disable still reach a read-out.
     if (!enable_i) begin
-      frame_d   = '0;
-      pending_d = '0;
+      frame_d = '0;
     end
 
     frame_drop_d.link = LinkNum;

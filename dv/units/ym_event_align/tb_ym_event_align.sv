@@ -9,7 +9,7 @@ module tb_ym_event_align;
   localparam int unsigned TimeoutCycles = 16;
   localparam int unsigned StatusMax = 4095;
   localparam longint NoTime = -1;
-  localparam int unsigned NumCases = 27;
+  localparam int unsigned NumCases = 29;
 
   typedef enum int {
     OutGood,
@@ -96,6 +96,8 @@ module tb_ym_event_align;
   bit                                  clear_plan                 [longint];
   ym_carry_t                           carry_plan                 [longint];
   longint                              read_times                 [       $];
+  logic            [     NumLinks-1:0] enable_plan                [longint];
+  longint                              enabled_at                 [NumLinks];
   int unsigned                         tokens_checked = 0;
   int unsigned                         seen                       [string];
 
@@ -208,6 +210,13 @@ module tb_ym_event_align;
       word.obj_data  = object_data(link, frame.serial, k);
       plan_word(link, object_time[k], word);
     end
+
+    // Leave a frame that a disable cuts short without its end
+    if (end_time == NoTime) begin
+      frame.end_time = (object_time.size() != 0) ? object_time[$] : header_time;
+      return frame;
+    end
+
     word      = '0;
     word.done = 1'b1;
     if (frame.overcap) word.fault.overcap = 1'b1;
@@ -420,6 +429,39 @@ module tb_ym_event_align;
     end
   endfunction
 
+  // Objects owed to the next read-out across a disable of link 0. A word sent at port cycle t
+  // is parsed in t + 1, so the last word of an enabled link reaches the aligner in the first
+  // cycle in which it reads the link as disabled.
+  function automatic void plan_disable(int first_run);
+    longint stopped = slot_time(first_run - 1, runs[first_run-1].total_slots, 0);
+    longint disable_at = stopped + 300;
+    longint object_time[$];
+
+    // Out-of-window frames while stopped, the second cut short by the disable
+    void'(plan_frame(0, stopped + 80, 16'd7, 5));
+    for (int k = 1; k <= 4; k++) object_time.push_back(disable_at - 6 + k);
+    void'(plan_frame_at(0, disable_at - 6, 16'd8, 6, object_time, NoTime, OutGood));
+    enable_plan[disable_at] = 6'b111110;
+
+    // Re-enable, receive a frame while stopped, then disable and re-enable before the read-out
+    stopped = slot_time(first_run, runs[first_run].total_slots, 0);
+    enable_plan[stopped+20] = '1;
+    void'(plan_frame(0, stopped + 40, 16'd9, 3));
+    enable_plan[stopped+100] = 6'b111110;
+    enable_plan[stopped+150] = '1;
+
+    // Good frames on the enabled links in every slot of both runs
+    for (int run = first_run; run <= first_run + 1; run++) begin
+      for (int slot = 0; slot < int'(runs[run].active_slots); slot++) begin
+        for (int unsigned l = 0; l < NumLinks; l++) begin
+          if (runs[run].enable[l]) begin
+            void'(plan_frame(l, slot_time(run, slot, 2 + l), truth(run, slot), 2));
+          end
+        end
+      end
+    end
+  endfunction
+
   // Random traffic
   function automatic void plan_random(int run);
     for (int slot = 0; slot < int'(runs[run].active_slots) - 6; slot++) begin
@@ -597,10 +639,10 @@ module tb_ym_event_align;
 
     // Classify each link's contribution
     for (int unsigned l = 0; l < NumLinks; l++) begin
-      if (!runs[run].enable[l]) continue;
-      frame[l]   = accepted_frame(l, run, slot);
       pending[l] = pending_objects(l, read_at);
-      own[l]     = (frame[l] == null) ? 0 : objects_before(frame[l], read_at);
+      if (!runs[run].enable[l]) continue;
+      frame[l] = accepted_frame(l, run, slot);
+      own[l]   = (frame[l] == null) ? 0 : objects_before(frame[l], read_at);
       if (frame[l] != null) begin
         number[l] = frame[l].event_num;
         good[l]   = !frame[l].overcap && frame[l].end_time < read_at && frame[l].outcome == OutGood;
@@ -667,11 +709,15 @@ module tb_ym_event_align;
     for (int unsigned l = 0; l < NumLinks; l++) begin
       ym_link_status_t status = '0;
       if (carry[l] != '0) seen["carry"]++;
+      if (pending[l] != 0 && enabled_at[l] > model_last_read) begin
+        seen["objects owed across a disable"]++;
+      end
       if (!runs[run].enable[l]) begin
-        status.received = carry[l];
-        status.dropped  = carry[l];
-        carried[l] += carry[l];
+        status.received = 12'(saturate(pending[l] + carry[l]));
+        status.dropped  = status.received;
+        carried[l] += status.dropped - saturate(pending[l]);
         if (carry[l] != '0) seen["carry on a disabled link"]++;
+        if (pending[l] != 0) seen["objects owed to a disabled link"]++;
         expected.link[l] = status;
         continue;
       end
@@ -885,6 +931,7 @@ module tb_ym_event_align;
 
   task automatic drive_cycle();
     ym_sched_t next = '0;
+    logic [NumLinks-1:0] enable_before = static_cfg.link_enable;
     foreach (runs[r]) begin
       longint relative = now - runs[r].start;
       if (relative >= 0 && relative < 64 * longint'(runs[r].total_slots)) begin
@@ -904,6 +951,12 @@ module tb_ym_event_align;
       end
     end
     sched = next;
+
+    // Link enable writes between runs
+    if (enable_plan.exists(now)) static_cfg.link_enable = enable_plan[now];
+    for (int unsigned l = 0; l < NumLinks; l++) begin
+      if (static_cfg.link_enable[l] && !enable_before[l]) enabled_at[l] = now;
+    end
 
     // Settings bank control
     if (release_time == now) begin
@@ -950,6 +1003,7 @@ module tb_ym_event_align;
       cap[l] = (l == LinkMu) ? YmCfgFull.mu_link_cap : (l == LinkVtx) ? VtxLinkCap :
           (l >= LinkClu0) ? YmCfgFull.clu_link_cap : YmCfgFull.trk_link_cap;
       busy_until[l] = 0;
+      enabled_at[l] = NoTime;
     end
 
     // Runs: directed cases, then random traffic at the shortest and longest read-out delays
@@ -967,8 +1021,15 @@ module tb_ym_event_align;
                    relock: 2, enable: 6'b101111});
     runs.push_back('{start: 100 + 64 * 370, active_slots: 30, total_slots: 35, delay: 170,
                    relock: 1, enable: '1});
+
+    // Runs for a disable of link 0 while stopped, the first with it disabled
+    runs.push_back('{start: 100 + 64 * 420, active_slots: 3, total_slots: 5, delay: 100,
+                   relock: 1, enable: 6'b111110});
+    runs.push_back('{start: 100 + 64 * 430, active_slots: 3, total_slots: 5, delay: 100,
+                   relock: 1, enable: '1});
     plan_directed(0);
-    for (int run = 1; run < runs.size(); run++) plan_random(run);
+    for (int run = 1; run < 6; run++) plan_random(run);
+    plan_disable(6);
     classify();
 
     // Clears at phase 0 of some slots of every run, and one while the timer is stopped
