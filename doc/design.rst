@@ -320,9 +320,12 @@ read cycle, so the link keeps that object in a forwarding register.
 
 Objects that arrive after their read-out, or in a duplicate or out-of-window
 frame, are counted as received and dropped and added to the next read-out's
-status. Each link has two drop report ports. The first carries frame faults
-and per-word drops. The second carries read-out reports and garbage words, and
-holds a garbage word back for one cycle when both meet.
+status. Only a cut clears that count. A disabled link abandons its frame in
+progress and keeps the count, so the objects it received before the disable
+reach the next read-out with its fault bits zero. Each link has two drop
+report ports. The first carries frame faults and per-word drops. The second
+carries read-out reports and garbage words, and holds a garbage word back for
+one cycle when both meet.
 
 A watchdog clear (``pipe_clear_i``) in cycle T abandons a read-out that
 started at T - 2 or earlier. Its reads stop and no lane follows T, but its
