@@ -153,7 +153,7 @@ module ym_sum_tree
   endfunction
 
   // Settings
-  logic                         head_q;
+  logic                         head;
   age_t                         close_q;
 
   // Accumulation
@@ -196,8 +196,8 @@ module ym_sum_tree
   logic                         ctx_merged_q;
 
   // Partial input
-  logic                         arrive;
   logic                         in_valid_q;
+  logic                         arrived;
   partial_t                     in_q;
   logic                         in_window_q;
 
@@ -231,13 +231,17 @@ module ym_sum_tree
   cascade_t                     forward;
   merge_t                       report;
 
-  // Register the chain position and window close
+  // Decode the chain position straight from its register. A static write
+  // applies to the partials of its own access cycle, which are judged here a
+  // cycle later, when the register already holds the new value.
+  assign head = static_i.chain_pos == '0;
+
+  // Register the window close. It is used only by an open context, and a
+  // static write never meets one, so it can trail the register by a cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= 1'b1;
       close_q <= '0;
     end else begin
-      head_q <= static_i.chain_pos == '0;
       close_q <= (static_i.chain_pos == '0) ? '0 :
           age_t'(static_i.cascade_window) + age_t'(PosStep) * age_t'(static_i.chain_pos);
     end
@@ -384,23 +388,21 @@ module ym_sum_tree
     end
   end
 
-  assign load   = load_q && !pipe_clear_i;
+  assign load = load_q && !pipe_clear_i;
 
-  // Register the partial and whether the window is open
-  assign arrive = cascade_i.valid && !head_q;
-
+  // Register every partial and whether the window is open
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       in_valid_q  <= 1'b0;
       in_window_q <= 1'b0;
     end else begin
-      in_valid_q  <= arrive;
+      in_valid_q  <= cascade_i.valid;
       in_window_q <= ctx_valid_q && ctx_age_q <= close_q && !pipe_clear_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (arrive) begin
+    if (cascade_i.valid) begin
       in_q <= '{
           event_num: cascade_i.event_num,
           payload: '{
@@ -416,21 +418,25 @@ module ym_sum_tree
     end
   end
 
+  // Drop the partial when the instance is the head
+  assign arrived = in_valid_q && !head;
+
   // Settle the held partial when a locked event reaches C, in the same stage
   // as a partial arriving at C. The held one counts as the earlier arrival: it
-  // merges first, and the register it frees can take the other.
+  // merges first, and the register it frees can take the other. A head never
+  // matches, so a partial held from before it became the head is discarded.
   assign opening = ctx_valid_q && ctx_age_q == age_t'(1) && ctx_event_q.locked;
   assign resolve = held_valid_q && opening;
   assign held_discard = resolve && !held_hit_q;
 
   // Match the arrival to the open window by event number
-  assign take_in = in_valid_q && in_window_q && in_q.event_num == ctx_event_q.event_num &&
+  assign take_in = arrived && in_window_q && in_q.event_num == ctx_event_q.event_num &&
       ctx_event_q.locked && !ctx_merged_q && !held_hit_q;
   assign take = take_in || held_hit_q;
 
   // Hold an unmatched arrival if the register is free, else discard it
   assign hold_free = !held_valid_q || resolve;
-  assign stray = in_valid_q && !take_in;
+  assign stray = arrived && !take_in;
   assign hold_load = stray && hold_free;
   assign stray_discard = stray && !hold_free;
 
@@ -461,7 +467,8 @@ module ym_sum_tree
     if (!rst_ni) begin
       held_hit_q <= 1'b0;
     end else begin
-      held_hit_q <= held_valid_next && opening_next && held_event_next == ctx_event_q.event_num;
+      held_hit_q <= held_valid_next && opening_next && !head &&
+          held_event_next == ctx_event_q.event_num;
     end
   end
 
@@ -536,7 +543,7 @@ module ym_sum_tree
       forward.sums        = ctx_local_q;
       forward.ht          = ctx_ht_q;
       forward.trk         = ctx_trk_q;
-      forward.incomplete  = !head_q || ctx_ht_missing_q;
+      forward.incomplete  = !head || ctx_ht_missing_q;
       forward.vtx_missing = ctx_event_q.vtx_missing;
     end
   end
@@ -562,9 +569,9 @@ module ym_sum_tree
     report.merged_ht   = ctx_ht_q;
     report.local_trk   = ctx_trk_q;
     report.merged_trk  = ctx_trk_q;
-    report.incomplete  = ctx_event_q.locked && (!head_q || ctx_ht_missing_q);
+    report.incomplete  = ctx_event_q.locked && (!head || ctx_ht_missing_q);
     report.vtx_missing = ctx_event_q.vtx_missing;
-    report.head        = head_q;
+    report.head        = head;
     if (take) begin
       report.merged         = merged.sums;
       report.merged_ht      = merged_ht;
@@ -721,7 +728,7 @@ module ym_sum_tree
 
   a_held_hit_early :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      held_hit_q == (held_valid_q && opening && held_q.event_num == ctx_event_q.event_num));
+      held_hit_q == (held_valid_q && opening && !head && held_q.event_num == ctx_event_q.event_num));
 
   a_held_settled_at_open :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resolve && !hold_load |=> !held_valid_q);
@@ -733,7 +740,7 @@ module ym_sum_tree
   ));
 
   a_head_takes_nothing :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_q |-> !in_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head |-> !take && !hold_load);
 
   a_clear_drops_events :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

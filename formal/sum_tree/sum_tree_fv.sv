@@ -326,7 +326,7 @@ module sum_tree_fv
     end
     if (rst_ni && settled_q) begin
       assert (u_sum_tree.close_q == 6'(close_age));
-      assert (u_sum_tree.head_q == (static_i.chain_pos == '0));
+      assert (!u_sum_tree.held_valid_q || static_i.chain_pos != '0);
       if (u_sum_tree.ctx_valid_q) begin
         assert (u_sum_tree.ctx_age_q <= u_sum_tree.close_age + 1'b1);
       end
