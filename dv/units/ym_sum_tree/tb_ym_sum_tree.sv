@@ -114,6 +114,9 @@ module tb_ym_sum_tree;
   bit                          jets_checks_off = 1'b0;
   injection_t                  injections                 [        $];
   int                          clear_at                   [  NumInst];
+  int                          position_write             [  NumInst];
+  int unsigned                 position_before            [  NumInst];
+  int unsigned                 position_after             [  NumInst];
   bit                          flush;
   int unsigned                 phase_first;
   int unsigned                 phase_last;
@@ -270,8 +273,28 @@ module tb_ym_sum_tree;
     return (value * factor + FactorOne / 2) >>> 10;
   endfunction
 
+  // Chain position that judges a partial arriving in cycle t. A write of
+  // CHAIN_POS applies from its access cycle on.
+  function automatic int unsigned chain_position(input int unsigned k, input int unsigned t);
+    if (position_write[k] < 0) return k;
+    return (int'(t) >= position_write[k]) ? position_after[k] : position_before[k];
+  endfunction
+
+  // Chain position that the registers drive in cycle t, from the cycle after
+  // the access phase
+  function automatic int unsigned driven_position(input int unsigned k, input int unsigned t);
+    if (position_write[k] < 0) return k;
+    return (int'(t) > position_write[k]) ? position_after[k] : position_before[k];
+  endfunction
+
+  function automatic int unsigned event_position(input int unsigned k, input int unsigned s);
+    return chain_position(k, complete_of(s));
+  endfunction
+
   function automatic int unsigned close_of(input int unsigned k, input int unsigned s);
-    return first_beat[s] + BeatToClose + ((k == 0) ? 0 : window + PosStep * k);
+    int unsigned position;
+    position = event_position(k, s);
+    return first_beat[s] + BeatToClose + ((position == 0) ? 0 : window + PosStep * position);
   endfunction
 
   function automatic int unsigned complete_of(input int unsigned s);
@@ -316,7 +339,10 @@ module tb_ym_sum_tree;
     phase_last = phase_first + events * SlotCycles + BeatToClose + Tail;
     injections.delete();
     flush = 1'b1;
-    for (int unsigned k = 0; k < NumInst; k++) clear_at[k] = -1;
+    for (int unsigned k = 0; k < NumInst; k++) begin
+      clear_at[k] = -1;
+      position_write[k] = -1;
+    end
     for (int unsigned s = 0; s < events; s++) begin
       first_beat[s] = phase_first + s * SlotCycles;
       event_num[s] = EventW'(EventBase + s + 7 * cycle);
@@ -351,6 +377,14 @@ module tb_ym_sum_tree;
         end
       end
     end
+  endtask
+
+  // Write CHAIN_POS of instance k with its access phase in cycle at
+  task automatic write_position(input int unsigned k, input int unsigned at,
+                                input int unsigned old_position, input int unsigned new_position);
+    position_write[k]  = int'(at);
+    position_before[k] = old_position;
+    position_after[k]  = new_position;
   endtask
 
   // An unlocked event carries only empty candidates; its token keeps the number
@@ -503,7 +537,7 @@ module tb_ym_sum_tree;
     report.local_sums = local_sums[k][s];
     report.local_ht = local_ht[k][s];
     report.local_trk = local_trk[k][s];
-    report.head = k == 0;
+    report.head = event_position(k, s) == 0;
     report.merged_partial = merged;
     if (merged) begin
       report.merged = partial.sums;
@@ -517,7 +551,7 @@ module tb_ym_sum_tree;
       report.merged = local_sums[k][s];
       report.merged_ht = local_ht[k][s];
       report.merged_trk = local_trk[k][s];
-      report.incomplete = locked[k][s] && (k != 0 || jets_lost(k, s));
+      report.incomplete = locked[k][s] && (event_position(k, s) != 0 || jets_lost(k, s));
       report.vtx_missing = vtx_missing[k][s];
     end
     return report;
@@ -532,7 +566,7 @@ module tb_ym_sum_tree;
     partial.sums = local_sums[k][s];
     partial.ht = local_ht[k][s];
     partial.trk = local_trk[k][s];
-    partial.incomplete = k != 0 || jets_lost(k, s);
+    partial.incomplete = event_position(k, s) != 0 || jets_lost(k, s);
     partial.vtx_missing = vtx_missing[k][s];
     return partial;
   endfunction
@@ -562,14 +596,15 @@ module tb_ym_sum_tree;
         bit have_partial = 0;
         int opening = -1;
 
+        // Ignore every partial while the instance is the head
         if (next < arrivals.size() && arrivals[next].t == t) begin
           partial = arrivals[next].partial;
-          have_partial = 1;
+          have_partial = chain_position(k, t) != 0;
           next++;
         end
 
-        // The held partial goes first at the C of a locked event. An unlocked
-        // event has no window and reports at its C.
+        // The held partial goes first at the C of a locked event, and a head
+        // discards it. An unlocked event has no window and reports at its C.
         for (int unsigned s = 0; s < num_events; s++) begin
           if (t == complete_of(s) && locked[k][s] && !gone(k, s, t)) opening = s;
           if (t == complete_of(s) && !locked[k][s] && !gone(k, s, t)) begin
@@ -578,7 +613,7 @@ module tb_ym_sum_tree;
         end
         if (opening >= 0 && held[k]) begin
           held[k] = 0;
-          if (held_partial[k].event_num == event_num[opening]) begin
+          if (chain_position(k, t) != 0 && held_partial[k].event_num == event_num[opening]) begin
             merge_partial(k, opening, t, held_partial[k], merged, forwards, reports);
           end else begin
             want_discard[k].push_back(t + HopLatency);
@@ -727,7 +762,7 @@ module tb_ym_sum_tree;
       end
       cascade_in[k] = up;
       static_in[k] = static_cfg;
-      static_in[k].chain_pos = 3'(k);
+      static_in[k].chain_pos = 3'(driven_position(k, c));
       static_in[k].cascade_window = 6'(window);
     end
   endtask
@@ -1107,9 +1142,10 @@ module tb_ym_sum_tree;
     // Seed both streams
     rand_state = mix_seed(rand_state);
     flag_state = mix_seed(flag_state);
-    ht_state = mix_seed(ht_state);
+    ht_state   = mix_seed(ht_state);
 
     static_cfg = '0;
+    foreach (position_write[k]) position_write[k] = -1;
     window = CascadeWindowDefault;
     num_events = 0;
     phase_first = 0;
@@ -1519,6 +1555,40 @@ module tb_ym_sum_tree;
     for (int unsigned k = 4; k < NumInst; k++) begin
       if (k > 4) expect_count("merged events", count_merged(k), 3);
       expect_count("incomplete events", count_flag(k, FlagIncomplete), 2);
+    end
+
+    // Write CHAIN_POS with a partial in the access cycle, then in the cycle
+    // after. Position 2, written from 0 to 1, leaves the head and holds that
+    // partial, so a second one is discarded. Position 3 becomes the head and
+    // ignores it. Position 5 becomes the head with a partial held, which its
+    // first C discards whether or not the number matches.
+    for (int pass = 0; pass < 2; pass++) begin
+      int unsigned write_at;
+      new_phase(pass == 0 ? "position written at an arrival" : "position written before an arrival",
+                2, CascadeWindowDefault, FillRandom);
+      write_at = phase_first + 4;
+      write_position(2, write_at, 0, 1);
+      write_position(3, write_at, 3, 0);
+      write_position(5, write_at, 5, 0);
+      expect_count("partials held at the start", held[2] + held[3] + held[5], 0);
+      inject(2, write_at + pass, event_num[0] ^ 16'h0100, random_sums(), 1'b0, 1'b0);
+      inject(2, write_at + 20, event_num[1] ^ 16'h0100, random_sums(), 1'b0, 1'b0);
+      inject(3, write_at + pass, event_num[0] ^ 16'h0100, random_sums(), 1'b0, 1'b0);
+      inject(5, write_at - 2, (pass == 0) ? event_num[0] : event_num[0] ^ 16'h0100, random_sums(),
+             1'b0, 1'b0);
+      run_phase();
+      expect_discard(2, write_at + 20 + HopLatency);
+      expect_discard(2, complete_of(0) + HopLatency);
+      expect_count("discards at position 2", seen_discard[2].size(), 2);
+      expect_count("discards at position 3", seen_discard[3].size(), 0);
+      expect_discard(5, complete_of(0) + HopLatency);
+      expect_count("discards at position 5", seen_discard[5].size(), 1);
+      expect_forward(5, complete_of(0) + HopLatency, event_num[0], local_sums[5][0], local_ht[5][0],
+                     local_trk[5][0]);
+      expect_count("merged events at position 2", count_merged(2), 2);
+      expect_count("merged events at position 3", count_merged(3), 0);
+      expect_count("merged events at position 5", count_merged(5), 0);
+      expect_count("merged events at position 6", count_merged(6), 2);
     end
 
     // Random clears at every instance, with and without the lost beats
