@@ -1306,13 +1306,17 @@ context is enough. The candidate sums must wait from R + 212 to the load,
 because the next event's first beat restarts the accumulator at R + 224. The
 load is timed from the candidate sums and not from the jets, so a jets token
 that an upset removed or moved cannot delay the partial or lend the event
-another event's HT. A partial is registered on arrival and matched in the
-next cycle. A partial that no open window takes is
-held if the hold register is free. At the next C of a locked event the held
-partial is merged as if it arrived then when its number matches, and discarded
-otherwise. Its match against the opening context is registered a cycle ahead,
-from the next state of the hold register and the context, so the choice
-between the held and the incoming partial leaves a flop and not a compare.
+another event's HT. Every partial on ``cascade_i`` is registered on arrival
+and judged in the next cycle against ``CHAIN_POS`` as its register holds it
+then, so a write applies to the partials of its own access cycle. The head
+drops every partial there. A partial that no open window takes is held if the
+hold register is free. At the next C of a locked event the held partial is
+merged as if it arrived then when its number matches, and discarded otherwise.
+A head never matches, so a partial held from before the instance became the
+head is discarded at that C. The match against the opening context is
+registered a cycle ahead, from the next state of the hold register and the
+context, so the choice between the held and the incoming partial leaves a flop
+and not a compare.
 The three sets merge as one transfer. Each of the six candidate and track
 sums saturates on its own, setting ``saturated`` or ``trk_saturated``. The HT
 sums are added at their full width, 26 bits for HT and 27 bits signed for px
@@ -1357,7 +1361,7 @@ cycle ahead agrees with the current state, that a candidate or track merge
 equals local plus partial when nothing overflows and sets its flag when
 something does, that a local HT sum and the magnitudes of its px and py
 stay below 2^23, that a merged HT sum always equals local plus partial,
-that the head instance takes no partial, that a forward carries the
+that the head instance merges and holds no partial, that a forward carries the
 ``vtx_missing`` of its report and keeps the event's own flag, and that nothing
 leaves in the cycle after a clear.
 
