@@ -1,4 +1,5 @@
 rtl/ym_pkg.sv
+rtl/ym_reset_sync.sv
 rtl/ym_pf_dist.sv
 rtl/ym_pf_argmin.sv
 rtl/ym_clear_track.sv

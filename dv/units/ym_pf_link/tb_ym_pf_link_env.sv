@@ -17,7 +17,7 @@ module tb_ym_pf_link_env
   localparam int unsigned NumClu = Cfg.clu_cap;
   localparam int unsigned NumMu = Cfg.mu_cap;
   localparam int unsigned CluLoadCycles = (NumClu + 1) / 2;
-  localparam int unsigned MaxEvents = 128;
+  localparam int unsigned MaxEvents = 160;
   localparam int unsigned FirstReadout = 16;
   localparam int unsigned MaxReports = 30;
   localparam int DistFar = 131071;
@@ -31,7 +31,14 @@ module tb_ym_pf_link_env
   localparam int unsigned NumClearPhases = 8;
   localparam int unsigned ClearPhase[NumClearPhases-1] = '{48, 50, 68, 70, 100, 123, 124};
 
+  // Short reset pulses, counted like the clears: before the first track, at it, early and late in
+  // the track stream, among the last results and past the neutrals
+  localparam int unsigned NumResetPhases = 8;
+  localparam int unsigned ResetPhase[NumResetPhases-2] = '{60, 68, 71, 90, 116, 130};
+
   // DUT ports
+  logic                                dut_rst_n;
+  logic                                pulse_n;
   logic                                pipe_clear;
   ym_bank_t     [       1:0]           bank;
   logic                                load_start;
@@ -64,6 +71,8 @@ module tb_ym_pf_link_env
   int                                  ev_cut          [MaxEvents];
   bit                                  ev_orphan       [MaxEvents];
   bit                                  clear_at        [int];
+  int unsigned                         reset_at        [int];
+  int unsigned                         num_resets;
   int                                  next_readout;
   int unsigned                         num_clears;
   ym_trk_res_t                         exp_res         [MaxEvents] [NumTrk];
@@ -78,11 +87,18 @@ module tb_ym_pf_link_env
   int unsigned                         errors;
   int unsigned                         checks;
 
+  // Pass the bench reset and the short pulses through the block's synchronizer
+  ym_reset_sync u_reset_sync (
+      .clk_i (clk_i),
+      .rst_ni(rst_ni && pulse_n),
+      .rst_no(dut_rst_n)
+  );
+
   ym_pf_link #(
       .Cfg(Cfg)
   ) u_dut (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (dut_rst_n),
       .pipe_clear_i   (pipe_clear),
       .bank_i         (bank),
       .load_start_i   (load_start),
@@ -352,6 +368,34 @@ module tb_ym_pf_link_env
       plan_clear(offset, i % 2 == 0, i >= NumClearPhases);
     end
     dense_event("after the clears", 1, 1);
+  endfunction
+
+  // Pulse the reset for part of a cycle at an offset from the read-out of the last event. The
+  // synchronized reset then holds the block over two edges. Every event read out by then is lost
+  // and its inputs stop, and the next event is read out after the reset.
+  function automatic void plan_reset(input int unsigned offset);
+    int reset_cycle;
+    reset_cycle = ev_readout[num_events-1] + int'(offset);
+    reset_at[reset_cycle] = 1 + $urandom_range(2);
+    num_resets++;
+    for (int unsigned e = 0; e < num_events; e++) begin
+      if (ev_cut[e] < 0 && ev_readout[e] <= reset_cycle) begin
+        ev_cut[e] = reset_cycle;
+        ev_orphan[e] = 0;
+      end
+    end
+    if (next_readout < reset_cycle + 2) next_readout = reset_cycle + 2;
+  endfunction
+
+  function automatic void reset_events();
+    for (int unsigned i = 0; i < NumResetPhases; i++) begin
+      int unsigned offset;
+      offset = (i < NumResetPhases - 2) ? ResetPhase[i] : random_range(60, 130);
+      dense_event("short resets", 1, 1);
+      dense_event("short resets", 1, 1);
+      plan_reset(offset);
+    end
+    dense_event("after the short resets", 1, 1);
   endfunction
 
   // Leave a slot without an event
@@ -762,6 +806,16 @@ module tb_ym_pf_link_env
       check(t);
       drive(t);
       if (pipe_clear) $display("tb_ym_pf_link %s: clear at cycle %0d", Name, t);
+
+      // Fall and rise again before the next rising edge
+      if (reset_at.exists(int'(t))) begin
+        $display("tb_ym_pf_link %s: short reset at cycle %0d", Name, t);
+        #(reset_at[int'(t)]);
+        pulse_n = 1'b0;
+        #1;
+        pulse_n = 1'b1;
+      end
+
       // An event is complete once its neutrals were checked
       while (reported < num_events && t >= ev_readout[reported] + OffNeutral) begin
         if (reported + 1 == num_events || ev_phase[reported+1] != ev_phase[reported]) begin
@@ -783,6 +837,8 @@ module tb_ym_pf_link_env
     num_absorbed = 0;
     num_em_linked = 0;
     num_clears = 0;
+    num_resets = 0;
+    pulse_n = 1'b1;
     next_readout = FirstReadout;
     void'($urandom(mix_seed(Seed)));
     drive(0);
@@ -800,14 +856,15 @@ module tb_ym_pf_link_env
     skip_slot();
     for (int i = 0; i < 50; i++) dense_event("random", 0, 0);
     clear_events();
+    reset_events();
     em_neighbour_events();
     em_seam_events();
     for (int unsigned e = 0; e < num_events; e++) begin
       if (ev_present[e]) model_event(e);
     end
     $display(
-        "tb_ym_pf_link %s: %0d events planned with %0d links, %0d claims, %0d absorbed, %0d clears",
-        Name, num_events, num_linked, num_claimed, num_absorbed, num_clears);
+        "tb_ym_pf_link %s: %0d events planned with %0d links, %0d claims, %0d absorbed, %0d clears, %0d resets",
+        Name, num_events, num_linked, num_claimed, num_absorbed, num_clears, num_resets);
     $display("tb_ym_pf_link %s: %0d links to a cluster with em", Name, num_em_linked);
     if (num_em_linked == 0 || num_em_linked == num_linked) begin
       fail("links to clusters with and without em were not both exercised");
