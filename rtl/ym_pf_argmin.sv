@@ -81,10 +81,12 @@ module ym_pf_argmin #(
 
   logic [Latency:1] clear_q;
 
-  // Note the clears of the last Latency cycles, which empty the stages
+  // Note the clears of the last Latency cycles, which empty the stages. A reset empties them
+  // too, so it counts as a clear. The $past below reaches back across a reset as short as two
+  // edges, to keys of the stream that the reset cut off.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      clear_q <= '0;
+      clear_q <= '1;
     end else begin
       clear_q <= Latency'({clear_q, clear_i});
     end
