@@ -208,6 +208,7 @@ module ym_ctrl
   logic                                                    active_q;
   logic                                                    pending_q;
   logic                                                    taken_q;
+  logic                                                    commit_idle_q;
   logic       [  EventW-1:0]                               switch_event_q;
   logic       [   SlotW-1:0]                               take_slot_q;
   logic       [   SlotW-1:0]                               last_readout_slot_q;
@@ -545,19 +546,23 @@ module ym_ctrl
   end
 
   // Bank switch: flip when the aligner takes it, or when the block goes idle
-  // with the switch still waiting for an event
+  // with the switch still waiting for an event. A COMMIT accepted while busy
+  // is clear completes from its own flag, because the sync that starts the
+  // timer in the COMMIT's cycle sets busy in the next one.
   assign switch_done = pending_q &&
-      ((taken_q && sched.emit && (sched.emit_slot == take_slot_q)) || !busy);
+      ((taken_q && sched.emit && (sched.emit_slot == take_slot_q)) || !busy || commit_idle_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q            <= 1'b0;
       pending_q           <= 1'b0;
       taken_q             <= 1'b0;
+      commit_idle_q       <= 1'b0;
       switch_event_q      <= '0;
       take_slot_q         <= '0;
       last_readout_slot_q <= '0;
     end else begin
+      commit_idle_q <= write_ok && (setup_register_q == RegCommit) && !busy;
       if (sched.readout) begin
         last_readout_slot_q <= sched.readout_slot;
       end
@@ -639,6 +644,10 @@ module ym_ctrl
 
   a_take_only_when_pending :
   assert property (@(posedge clk_i) disable iff (!rst_ni) switch_take_i |-> pending_q && !taken_q);
+
+  a_idle_commit_one_cycle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      write_ok && setup_register_q == RegCommit && !busy |=> pending_q ##1 !pending_q);
 
   logic bank_register;
   assign bank_register = register inside {RegBanked, RegWtable, RegJtable, RegCommit};

@@ -36,6 +36,7 @@ module tb_ym_ctrl;
   localparam logic [11:0] AddrTopnCuts = 12'h068;
   localparam logic [11:0] AddrTopnDrops = 12'h06C;
   localparam logic [11:0] AddrTrkCut = 12'h100;
+  localparam logic [11:0] AddrMinDr2 = 12'h124;
   localparam logic [11:0] AddrZoneEta01 = 12'h128;
   localparam logic [11:0] AddrJetSeedPt = 12'h134;
   localparam logic [11:0] AddrJetConeDr2 = 12'h138;
@@ -2325,6 +2326,166 @@ module tb_ym_ctrl;
     $display("tb_ym_ctrl: switch taken in the read-out cycle completes at its release");
   endtask
 
+  // STATUS as a word, with locked low in this bench
+  function automatic logic [31:0] status_word(input bit running, input bit busy, input int active,
+                                              input bit pending);
+    return (32'(running) << StatusRunning) | (32'(busy) << StatusBusy) |
+        (32'(active) << StatusActiveBank) | (32'(pending) << StatusSwitchPending);
+  endfunction
+
+  // A COMMIT, two STATUS reads and a MIN_DR2 write back to back, the COMMIT
+  // with its access phase in the given cycle
+  logic [31:0] burst_data [4];
+  logic        burst_error[4];
+
+  task automatic commit_burst(input int commit_at, input logic [31:0] min_dr2);
+    logic [11:0] addr[4] = '{AddrCommit, AddrStatus, AddrStatus, AddrMinDr2};
+    logic [31:0] data[4] = '{EventBase + 1000, 0, 0, min_dr2};
+    wait_until(commit_at - 2);
+    @(posedge clk);
+    for (int k = 0; k < 4; k++) begin
+      #1;
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = (k == 0 || k == 3);
+      paddr   = addr[k];
+      pwdata  = data[k];
+      pstrb   = pwrite ? 4'hF : 4'h0;
+      @(posedge clk);
+      #1 penable = 1'b1;
+      @(negedge clk);
+      if (k == 0 && cycle != commit_at) begin
+        errors++;
+        $error("COMMIT access phase at cycle %0d, expected %0d", cycle, commit_at);
+      end
+      burst_data[k]  = prdata;
+      burst_error[k] = pslverr;
+      @(posedge clk);
+    end
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Check a burst: STATUS at c + 1 and c + 3, and the write at c + 5 accepted
+  task automatic expect_burst(input logic [31:0] status_first, input logic [31:0] status_third,
+                              input string what);
+    if (burst_error[0] !== 1'b0 || burst_data[1] !== status_first ||
+        burst_data[2] !== status_third || burst_error[3] !== 1'b0) begin
+      errors++;
+      $error("%s: STATUS %08h and %08h, expected %08h and %08h, pslverr %b and %b", what,
+             burst_data[1], burst_data[2], status_first, status_third, burst_error[0],
+             burst_error[3]);
+    end
+  endtask
+
+  // An idle COMMIT in the cycle of the sync that starts the timer, or in the
+  // cycle before it, completes at once, and no event of the run takes it
+  task automatic check_commit_at_start();
+    logic [31:0] staged;
+    int start_at;
+    int old_active;
+    aligner_on = 1'b1;
+    for (int offset = -1; offset <= 0; offset++) begin
+      staged = 32'h200 + 32'(offset + 1);
+      write_reg(AddrMinDr2, staged);
+      old_active = bank_active;
+      slot_start_cycle.delete();
+      slot_active.delete();
+      sync_on = 1'b1;
+      write_reg(AddrCtrl, 1);
+      start_at = next_phase0(cycle + 2);
+      commit_burst(start_at + offset, 32'h300);
+      expect_burst(status_word(1, offset == 0, old_active, 1), status_word(1, 1, !old_active, 0),
+                   $sformatf("COMMIT at the timer start %+0d", offset));
+      if (!slot_start_cycle.exists(0) || slot_start_cycle[0] != start_at) begin
+        errors++;
+        $error("timer start expected at cycle %0d", start_at);
+      end
+      expect_reg(AddrMinDr2, 32'h300, "MIN_DR2 written after the switch");
+      if (bank_word(AddrMinDr2, bank[bank_active]) !== staged) begin
+        errors++;
+        $error("MIN_DR2 of the new active bank %0d, expected %0d", bank_word(
+               AddrMinDr2, bank[bank_active]), staged);
+      end
+
+      // Every event of the run uses the new bank
+      do begin
+        @(negedge clk);
+        if (switch_pending || bank_active == old_active || switch_take) begin
+          errors++;
+          $error("COMMIT at the timer start %+0d: pending %b, active %b, take %b at cycle %0d",
+                 offset, switch_pending, bank_active, switch_take, cycle);
+          break;
+        end
+      end while (!(sched.readout && sched.readout_slot == 2));
+      write_reg(AddrCtrl, 0);
+      wait_idle();
+      sync_on = 1'b0;
+    end
+    aligner_on = 1'b0;
+    $display("tb_ym_ctrl: COMMIT at the timer start and in the cycle before it completes at once");
+  endtask
+
+  // Start the timer at a sync and disable it in the second slot, so that
+  // every such run stops the same number of cycles after its start
+  localparam int StopDisableAt = SlotCycles + 10;
+
+  task automatic start_stop_run(output int start_at);
+    sync_on = 1'b1;
+    write_reg(AddrCtrl, 1);
+    start_at = next_phase0(cycle + 2);
+    write_at(start_at + StopDisableAt, AddrCtrl, 0);
+  endtask
+
+  // A COMMIT with busy set waits for the first cycle in which busy reads
+  // clear, and one in that cycle completes at once
+  task automatic check_commit_at_stop();
+    int start_at;
+    int stop_at;
+    int old_active;
+
+    // Commit while busy, then find the last cycle in which the timer runs
+    aligner_on = 1'b1;
+    old_active = bank_active;
+    sync_on = 1'b1;
+    write_reg(AddrCtrl, 1);
+    start_at = next_phase0(cycle + 2);
+    write_at(start_at + 20, AddrCommit, EventBase + 1000);
+    write_at(start_at + StopDisableAt, AddrCtrl, 0);
+    do begin
+      @(negedge clk);
+      if (!sched.running) break;
+      if (!switch_pending || bank_active != old_active) begin
+        errors++;
+        $error("COMMIT while busy: switch ended at cycle %0d, with the timer running", cycle);
+        break;
+      end
+    end while (1);
+    stop_at = cycle - 1 - start_at;
+    if (switch_pending || bank_active == old_active) begin
+      errors++;
+      $error("COMMIT while busy: pending %b, active %b after the stop", switch_pending,
+             bank_active);
+    end
+    wait_idle();
+    sync_on = 1'b0;
+
+    // Commit in the cycle the timer stops, where busy is clear, then in the
+    // last busy cycle before it
+    for (int offset = 0; offset >= -1; offset--) begin
+      old_active = bank_active;
+      start_stop_run(start_at);
+      commit_burst(start_at + stop_at + offset, 32'h400);
+      expect_burst(status_word(offset != 0, 0, old_active, 1), status_word(0, 0, !old_active, 0),
+                   $sformatf("COMMIT at the timer stop %+0d", offset));
+      wait_idle();
+      sync_on = 1'b0;
+    end
+    aligner_on = 1'b0;
+    $display("tb_ym_ctrl: COMMIT at the timer stop, %0d cycles after the start, checked", stop_at);
+  endtask
+
   // Counters with several reports in one cycle, saturation and clear
   task automatic check_counters();
     logic [31:0] data;
@@ -3164,6 +3325,8 @@ module tb_ym_ctrl;
     check_read_phases();
 
     check_commits();
+    check_commit_at_start();
+    check_commit_at_stop();
     check_counters();
     check_topn_counters();
 
