@@ -350,7 +350,6 @@ module ym_ctrl
       .drop_i         (drop_i),
       .next_boundary_i(next_boundary),
       .watch_i        (watch_i),
-      .counter_clear_i(counter_clear),
       .clear_o        (pipe_clear),
       .met_due_o      (met_due_o),
       .jet_due_o      (jet_due_o),

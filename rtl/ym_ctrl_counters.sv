@@ -74,9 +74,7 @@ module ym_ctrl_counters
   logic [NumDropPorts-1:0][    CountW-1:0] count_q;
   logic [    NumLinks-1:0][    StaleW-1:0] stale_q;
 
-  // Register the reports with their link and reason decoded. A report that
-  // meets a clear is kept and counted after it, and every report before the
-  // clear is dropped further down the pipeline.
+  // Register the reports with their link and reason decoded
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       link_hit_q   <= '0;
@@ -139,7 +137,7 @@ module ym_ctrl_counters
         end else begin
           part_q       <= part_d;
           lost_q       <= lost_d;
-          part_valid_q <= (hit || lost_d != '0) && !clear_i;
+          part_valid_q <= hit || lost_d != '0;
         end
       end
 
@@ -151,11 +149,13 @@ module ym_ctrl_counters
         end
       end
 
+      // Start a cleared counter from the increment of the clear cycle, so that
+      // every report still in the pipeline at the clear is counted after it
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           counter_q <= '0;
         end else if (clear_i) begin
-          counter_q <= '0;
+          counter_q <= part_valid_q ? saturating_add('0, increment) : '0;
         end else if (part_valid_q) begin
           counter_q <= saturating_add(counter_q, increment);
         end
@@ -232,11 +232,18 @@ module ym_ctrl_counters
     )));
   end
 
-  for (genvar l = 0; l < NumLinks; l++) begin : g_stale_check
+  for (genvar l = 0; l < NumLinks; l++) begin : g_drop_check
+    for (genvar r = 0; r < NumReasons; r++) begin : g_reason
+      a_drop_kept_through_clear :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          clear_i |=> drops_o[l][r] == saturating_add(
+          '0, $past(g_link[l].g_reason[r].increment)
+      ));
+    end
+
     a_stale_counted :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        stale_i[l] != '0 ##1 !clear_i ##1 !clear_i |=>
-        drops_o[l][ReasonStale] != '0);
+        stale_i[l] != '0 |-> ##3 drops_o[l][ReasonStale] != '0);
   end
 `endif
 

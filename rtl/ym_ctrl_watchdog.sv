@@ -19,7 +19,6 @@ module ym_ctrl_watchdog
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                      next_boundary_i,
     input  ym_watch_t                                 watch_i,
-    input  logic                                      counter_clear_i,
     output logic                                      clear_o,
     output logic                                      met_due_o,
     output logic                                      jet_due_o,
@@ -137,7 +136,6 @@ module ym_ctrl_watchdog
 
   // Stale accounting, waiting for the reports of the clear cycle
   logic         [  ReportStages-1:0][ NumEvents-1:0] stale_mask_q;
-  logic         [  ReportStages-1:0]                 stale_kill_q;
   logic         [      NumLinks-1:0][    StaleW-1:0] stale_sum;
 
   function automatic logic [CountW-1:0] floor_sub(input logic [CountW-1:0] value,
@@ -437,17 +435,12 @@ module ym_ctrl_watchdog
   end
 
   // Count the stale objects three cycles after T, once the reports of the
-  // clear cycle are in. A counter clear after T and before then drops them,
-  // as it would any increment made at T.
+  // clear cycle are in
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stale_mask_q <= '0;
-      stale_kill_q <= '0;
     end else begin
       stale_mask_q <= {stale_mask_q[ReportStages-2:0], clear_q ? lost : '0};
-      stale_kill_q <= {
-        stale_kill_q[ReportStages-2:0] | {(ReportStages - 1) {counter_clear_i}}, 1'b0
-      };
     end
   end
 
@@ -465,7 +458,7 @@ module ym_ctrl_watchdog
   // Outputs
   assign clear_o = clear_q;
   assign carry_o = carry_q;
-  assign stale_o = stale_kill_q[ReportStages-1] ? '0 : stale_sum;
+  assign stale_o = stale_sum;
 
   // Checks
   if (MaxSpan >= SlotCycles) begin : g_bad_windows

@@ -11,8 +11,8 @@ module tb_ym_ctrl;
   localparam int SyncOffset = 17;
   localparam int CounterMax = 65535;
   localparam int WtableWords = 256;
-  localparam int ClearDelays[4] = '{1, 2, 3, 4};
-  localparam int StaleDelay = 3;
+  localparam int ClearDelays[6] = '{1, 2, 3, 4, 5, 6};
+  localparam int StaleDelay = 5;
 
   // Register map
   localparam logic [11:0] AddrId = 12'h000;
@@ -937,15 +937,13 @@ module tb_ym_ctrl;
     end
 
     // Counters keep an increment made in the cycle of COUNTER_CLEAR. The
-    // stale count of a clear is made three cycles after it, and a counter
-    // clear in between discards it.
+    // stale count of a clear reaches the counter at the edge that ends T + 5
+    // (reported at T + 3, then the counter's two stages), so a counter clear
+    // up to that cycle keeps it.
     if (apb_write_now(AddrCounterClear, 0)) begin
       model_counter_clear_at = t;
       model_watchdog_count   = 0;
       for (int l = 0; l < NumLinks; l++) model_stale[l] = 0;
-      for (int i = model_stale_due.size() - 1; i >= 0; i--) begin
-        if (model_stale_due[i].at > t) model_stale_due.delete(i);
-      end
     end
     if (clear_now) model_stale_due.push_back('{at: t + StaleDelay, count: stale_add});
     for (int i = model_stale_due.size() - 1; i >= 0; i--) begin
@@ -2397,7 +2395,7 @@ module tb_ym_ctrl;
       start_at = next_phase0(cycle + 2);
       commit_burst(start_at + offset, 32'h300);
       expect_burst(status_word(1, offset == 0, old_active, 1), status_word(1, 1, !old_active, 0),
-                   $sformatf("COMMIT at the timer start %+0d", offset));
+                   $sformatf("COMMIT at the timer start, offset %0d", offset));
       if (!slot_start_cycle.exists(0) || slot_start_cycle[0] != start_at) begin
         errors++;
         $error("timer start expected at cycle %0d", start_at);
@@ -2414,8 +2412,9 @@ module tb_ym_ctrl;
         @(negedge clk);
         if (switch_pending || bank_active == old_active || switch_take) begin
           errors++;
-          $error("COMMIT at the timer start %+0d: pending %b, active %b, take %b at cycle %0d",
-                 offset, switch_pending, bank_active, switch_take, cycle);
+          $error(
+              "COMMIT at the timer start, offset %0d: pending %b, active %b, take %b at cycle %0d",
+              offset, switch_pending, bank_active, switch_take, cycle);
           break;
         end
       end while (!(sched.readout && sched.readout_slot == 2));
@@ -2478,7 +2477,7 @@ module tb_ym_ctrl;
       start_stop_run(start_at);
       commit_burst(start_at + stop_at + offset, 32'h400);
       expect_burst(status_word(offset != 0, 0, old_active, 1), status_word(0, 0, !old_active, 0),
-                   $sformatf("COMMIT at the timer stop %+0d", offset));
+                   $sformatf("COMMIT at the timer stop, offset %0d", offset));
       wait_idle();
       sync_on = 1'b0;
     end
@@ -2577,6 +2576,82 @@ module tb_ym_ctrl;
     expect_reg(drops_addr(1, ReasonCrc), 0, "DROPS[1][CRC] after a second clear");
     expect_reg(AddrRecordCuts, 0, "RECORD_CUTS after a second clear");
     $display("tb_ym_ctrl: counters, saturation and clear checked");
+  endtask
+
+  // A report on drop_i reaches its counter at the edge that ends two cycles
+  // later, through the decode and the group sums
+  localparam int DropCountDelay = 2;
+
+  typedef struct {
+    int         port;
+    int         link;
+    ym_reason_e reason;
+    int         count;
+  } drop_case_t;
+
+  // Drive one drop report in the given cycle
+  task automatic drop_at(input int at, input drop_case_t report);
+    wait_until(at - 1);
+    @(posedge clk);
+    #1;
+    drop[report.port] = '{
+        valid: 1'b1,
+        link: 3'(report.link),
+        reason: report.reason,
+        count: 12'(report.count)
+    };
+    @(posedge clk);
+    #1 drop[report.port] = '0;
+  endtask
+
+  task automatic read_at(input int setup_at, input logic [11:0] addr, input logic [31:0] expected,
+                         input string what);
+    wait_until(setup_at - 1);
+    expect_reg(addr, expected, what);
+  endtask
+
+  // COUNTER_CLEAR around the cycle in which a drop counter increments: a
+  // clear in that cycle or before it keeps the increment, a later one not
+  task automatic check_counter_clear_edges();
+    drop_case_t cases[5] = '{
+        '{port: 2, link: 2, reason: ReasonGarbage, count: 1},
+        '{port: 7, link: 1, reason: ReasonWindow, count: 3},
+        '{port: 10, link: 4, reason: ReasonSilent, count: 1},
+        '{port: FirstUnpackPort + 3, link: 3, reason: ReasonCut, count: 2},
+        '{port: FirstStorePort + 1, link: 0, reason: ReasonCap, count: 5}
+    };
+    foreach (cases[i]) begin
+      logic [11:0] addr;
+      string name;
+      int report_at;
+      addr = drops_addr(cases[i].link, cases[i].reason);
+      name = $sformatf("DROPS[%0d][%s]", cases[i].link, cases[i].reason.name());
+
+      // Alone, the counter shows the report from the cycle after the increment
+      for (int after = 0; after <= 1; after++) begin
+        write_reg(AddrCounterClear, 1);
+        report_at = cycle + 6;
+        fork
+          drop_at(report_at, cases[i]);
+          read_at(report_at + DropCountDelay + after, addr, after ? cases[i].count : 0, $sformatf(
+                  "%s read %0d cycles after its report", name, DropCountDelay + after));
+        join
+      end
+
+      // A clear from two cycles before the increment to one cycle after it
+      for (int offset = -2; offset <= 1; offset++) begin
+        write_reg(AddrCounterClear, 1);
+        report_at = cycle + 6;
+        fork
+          drop_at(report_at, cases[i]);
+          write_at(report_at + DropCountDelay + offset, AddrCounterClear, 1);
+        join
+        wait_cycles(20);
+        expect_reg(addr, offset <= 0 ? cases[i].count : 0, $sformatf(
+                   "%s after COUNTER_CLEAR at offset %0d from its increment", name, offset));
+      end
+    end
+    $display("tb_ym_ctrl: drop counters keep an increment that meets COUNTER_CLEAR");
   endtask
 
   // Drive the top-N pulses for some cycles, then leave them low
@@ -3069,8 +3144,8 @@ module tb_ym_ctrl;
     expect_reg(AddrWatchdogCount, 1, "WATCHDOG_COUNT after COUNTER_CLEAR at T");
     expect_clear(clears_seen, miss_at, clear_at, "clear with COUNTER_CLEAR at T");
 
-    // COUNTER_CLEAR after T removes the count made at T, and the stale count
-    // unless the clear comes in the cycle of that count, three cycles after T
+    // COUNTER_CLEAR after T removes the count made at T, but keeps the stale
+    // count unless the clear comes after the cycle in which it is added
     foreach (ClearDelays[i]) begin
       clears_seen = wd_arm();
       miss_at = next_phase0(cycle + 2) + 20;
@@ -3080,7 +3155,7 @@ module tb_ym_ctrl;
       wait_cycles(12);
       stale_total = 0;
       for (int l = 0; l < NumLinks; l++) begin
-        int expected = (ClearDelays[i] == StaleDelay) ? model_last_stale[l] : 0;
+        int expected = (ClearDelays[i] <= StaleDelay) ? model_last_stale[l] : 0;
         stale_total += model_last_stale[l];
         expect_reg(drops_addr(l, ReasonStale), expected, $sformatf(
                    "STALE after COUNTER_CLEAR at T + %0d", ClearDelays[i]));
@@ -3328,6 +3403,7 @@ module tb_ym_ctrl;
     check_commit_at_start();
     check_commit_at_stop();
     check_counters();
+    check_counter_clear_edges();
     check_topn_counters();
 
     // Raise sync_error again for the interrupt checks
