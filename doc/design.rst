@@ -1809,17 +1809,23 @@ factors moved from bits [11:0] and [27:16] to the RAM's bits [11:0] and
 [23:12], and ``jtab_rdata_i`` is moved back on a read, with the other bits
 read as zero.
 
-The bank switch has three flags. ``COMMIT`` sets the switch pending. The
+The bank switch has four flags. ``COMMIT`` sets the switch pending. The
 aligner takes it at the read-out of the first locked event at or after the
 named number, and the control unit flips the active bank at once. The switch
 stays pending until that event's record is released, or until the block goes
-idle if no event takes it. Every unit reads its settings from the bank named
+idle if no event takes it. A ``COMMIT`` accepted in a cycle in which
+``STATUS.busy`` is clear also sets the fourth flag, which completes the switch
+in the next cycle. Busy itself cannot be used there, because a
+``slot_sync_i`` pulse that starts the timer in the commit's cycle sets busy in
+the next one. Every unit reads its settings from the bank named
 by the event's token, latched when the token arrives.
 
 The drop counters register each report with its link and reason decoded, add
 the reports of one counter in groups of four, and then add the groups into the
 saturating 16-bit counter. Each counter adds only the ports of the unit that
-decides its reason, which keeps the adders small. The single-event counters
+decides its reason, which keeps the adders small. A ``COUNTER_CLEAR`` loads
+each drop counter with the increment that it adds in the clear cycle, and the
+reports still in the two stages are counted after the clear. The single-event counters
 (``SYNC_ERRORS``, ``RECORD_DROPS``, ``RECORD_CUTS``, ``CASCADE_DISCARDS``,
 ``WATCHDOG_COUNT``, ``TOPN_CUTS`` and ``TOPN_DROPS``) add one per pulse, and a
 pulse in the cycle of ``COUNTER_CLEAR`` is kept. ``TOPN_CUTS`` (0x068) and
@@ -1866,7 +1872,8 @@ flight. An assertion checks that in every cycle for the first and the last
 link, and another checks that each clear adds the carry and the next running
 sum. The stale
 counts are summed three cycles later, once the reports of cycle T are in, and
-go to the counters as one report per link.
+go to the counters as one report per link. A ``COUNTER_CLEAR`` after T keeps
+them like any other report still on its way to a counter.
 
 The storage is flops: the static register set, two ``ym_bank_t`` banks and 96
 counters of 16 bits. The assertions check the APB phases and address
