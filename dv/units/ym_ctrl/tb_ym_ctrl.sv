@@ -11,8 +11,8 @@ module tb_ym_ctrl;
   localparam int SyncOffset = 17;
   localparam int CounterMax = 65535;
   localparam int WtableWords = 256;
-  localparam int ClearDelays[4] = '{1, 2, 3, 4};
-  localparam int StaleDelay = 3;
+  localparam int ClearDelays[6] = '{1, 2, 3, 4, 5, 6};
+  localparam int StaleDelay = 5;
 
   // Register map
   localparam logic [11:0] AddrId = 12'h000;
@@ -36,6 +36,7 @@ module tb_ym_ctrl;
   localparam logic [11:0] AddrTopnCuts = 12'h068;
   localparam logic [11:0] AddrTopnDrops = 12'h06C;
   localparam logic [11:0] AddrTrkCut = 12'h100;
+  localparam logic [11:0] AddrMinDr2 = 12'h124;
   localparam logic [11:0] AddrZoneEta01 = 12'h128;
   localparam logic [11:0] AddrJetSeedPt = 12'h134;
   localparam logic [11:0] AddrJetConeDr2 = 12'h138;
@@ -936,15 +937,13 @@ module tb_ym_ctrl;
     end
 
     // Counters keep an increment made in the cycle of COUNTER_CLEAR. The
-    // stale count of a clear is made three cycles after it, and a counter
-    // clear in between discards it.
+    // stale count of a clear reaches the counter at the edge that ends T + 5
+    // (reported at T + 3, then the counter's two stages), so a counter clear
+    // up to that cycle keeps it.
     if (apb_write_now(AddrCounterClear, 0)) begin
       model_counter_clear_at = t;
       model_watchdog_count   = 0;
       for (int l = 0; l < NumLinks; l++) model_stale[l] = 0;
-      for (int i = model_stale_due.size() - 1; i >= 0; i--) begin
-        if (model_stale_due[i].at > t) model_stale_due.delete(i);
-      end
     end
     if (clear_now) model_stale_due.push_back('{at: t + StaleDelay, count: stale_add});
     for (int i = model_stale_due.size() - 1; i >= 0; i--) begin
@@ -2325,6 +2324,167 @@ module tb_ym_ctrl;
     $display("tb_ym_ctrl: switch taken in the read-out cycle completes at its release");
   endtask
 
+  // STATUS as a word, with locked low in this bench
+  function automatic logic [31:0] status_word(input bit running, input bit busy, input int active,
+                                              input bit pending);
+    return (32'(running) << StatusRunning) | (32'(busy) << StatusBusy) |
+        (32'(active) << StatusActiveBank) | (32'(pending) << StatusSwitchPending);
+  endfunction
+
+  // A COMMIT, two STATUS reads and a MIN_DR2 write back to back, the COMMIT
+  // with its access phase in the given cycle
+  logic [31:0] burst_data [4];
+  logic        burst_error[4];
+
+  task automatic commit_burst(input int commit_at, input logic [31:0] min_dr2);
+    logic [11:0] addr[4] = '{AddrCommit, AddrStatus, AddrStatus, AddrMinDr2};
+    logic [31:0] data[4] = '{EventBase + 1000, 0, 0, min_dr2};
+    wait_until(commit_at - 2);
+    @(posedge clk);
+    for (int k = 0; k < 4; k++) begin
+      #1;
+      psel    = 1'b1;
+      penable = 1'b0;
+      pwrite  = (k == 0 || k == 3);
+      paddr   = addr[k];
+      pwdata  = data[k];
+      pstrb   = pwrite ? 4'hF : 4'h0;
+      @(posedge clk);
+      #1 penable = 1'b1;
+      @(negedge clk);
+      if (k == 0 && cycle != commit_at) begin
+        errors++;
+        $error("COMMIT access phase at cycle %0d, expected %0d", cycle, commit_at);
+      end
+      burst_data[k]  = prdata;
+      burst_error[k] = pslverr;
+      @(posedge clk);
+    end
+    #1;
+    psel    = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  // Check a burst: STATUS at c + 1 and c + 3, and the write at c + 5 accepted
+  task automatic expect_burst(input logic [31:0] status_first, input logic [31:0] status_third,
+                              input string what);
+    if (burst_error[0] !== 1'b0 || burst_data[1] !== status_first ||
+        burst_data[2] !== status_third || burst_error[3] !== 1'b0) begin
+      errors++;
+      $error("%s: STATUS %08h and %08h, expected %08h and %08h, pslverr %b and %b", what,
+             burst_data[1], burst_data[2], status_first, status_third, burst_error[0],
+             burst_error[3]);
+    end
+  endtask
+
+  // An idle COMMIT in the cycle of the sync that starts the timer, or in the
+  // cycle before it, completes at once, and no event of the run takes it
+  task automatic check_commit_at_start();
+    logic [31:0] staged;
+    int start_at;
+    int old_active;
+    aligner_on = 1'b1;
+    for (int offset = -1; offset <= 0; offset++) begin
+      staged = 32'h200 + 32'(offset + 1);
+      write_reg(AddrMinDr2, staged);
+      old_active = bank_active;
+      slot_start_cycle.delete();
+      slot_active.delete();
+      sync_on = 1'b1;
+      write_reg(AddrCtrl, 1);
+      start_at = next_phase0(cycle + 2);
+      commit_burst(start_at + offset, 32'h300);
+      expect_burst(status_word(1, offset == 0, old_active, 1), status_word(1, 1, !old_active, 0),
+                   $sformatf("COMMIT at the timer start, offset %0d", offset));
+      if (!slot_start_cycle.exists(0) || slot_start_cycle[0] != start_at) begin
+        errors++;
+        $error("timer start expected at cycle %0d", start_at);
+      end
+      expect_reg(AddrMinDr2, 32'h300, "MIN_DR2 written after the switch");
+      if (bank_word(AddrMinDr2, bank[bank_active]) !== staged) begin
+        errors++;
+        $error("MIN_DR2 of the new active bank %0d, expected %0d", bank_word(
+               AddrMinDr2, bank[bank_active]), staged);
+      end
+
+      // Every event of the run uses the new bank
+      do begin
+        @(negedge clk);
+        if (switch_pending || bank_active == old_active || switch_take) begin
+          errors++;
+          $error(
+              "COMMIT at the timer start, offset %0d: pending %b, active %b, take %b at cycle %0d",
+              offset, switch_pending, bank_active, switch_take, cycle);
+          break;
+        end
+      end while (!(sched.readout && sched.readout_slot == 2));
+      write_reg(AddrCtrl, 0);
+      wait_idle();
+      sync_on = 1'b0;
+    end
+    aligner_on = 1'b0;
+    $display("tb_ym_ctrl: COMMIT at the timer start and in the cycle before it completes at once");
+  endtask
+
+  // Start the timer at a sync and disable it in the second slot, so that
+  // every such run stops the same number of cycles after its start
+  localparam int StopDisableAt = SlotCycles + 10;
+
+  task automatic start_stop_run(output int start_at);
+    sync_on = 1'b1;
+    write_reg(AddrCtrl, 1);
+    start_at = next_phase0(cycle + 2);
+    write_at(start_at + StopDisableAt, AddrCtrl, 0);
+  endtask
+
+  // A COMMIT with busy set waits for the first cycle in which busy reads
+  // clear, and one in that cycle completes at once
+  task automatic check_commit_at_stop();
+    int start_at;
+    int stop_at;
+    int old_active;
+
+    // Commit while busy, then find the last cycle in which the timer runs
+    aligner_on = 1'b1;
+    old_active = bank_active;
+    sync_on = 1'b1;
+    write_reg(AddrCtrl, 1);
+    start_at = next_phase0(cycle + 2);
+    write_at(start_at + 20, AddrCommit, EventBase + 1000);
+    write_at(start_at + StopDisableAt, AddrCtrl, 0);
+    do begin
+      @(negedge clk);
+      if (!sched.running) break;
+      if (!switch_pending || bank_active != old_active) begin
+        errors++;
+        $error("COMMIT while busy: switch ended at cycle %0d, with the timer running", cycle);
+        break;
+      end
+    end while (1);
+    stop_at = cycle - 1 - start_at;
+    if (switch_pending || bank_active == old_active) begin
+      errors++;
+      $error("COMMIT while busy: pending %b, active %b after the stop", switch_pending,
+             bank_active);
+    end
+    wait_idle();
+    sync_on = 1'b0;
+
+    // Commit in the cycle the timer stops, where busy is clear, then in the
+    // last busy cycle before it
+    for (int offset = 0; offset >= -1; offset--) begin
+      old_active = bank_active;
+      start_stop_run(start_at);
+      commit_burst(start_at + stop_at + offset, 32'h400);
+      expect_burst(status_word(offset != 0, 0, old_active, 1), status_word(0, 0, !old_active, 0),
+                   $sformatf("COMMIT at the timer stop, offset %0d", offset));
+      wait_idle();
+      sync_on = 1'b0;
+    end
+    aligner_on = 1'b0;
+    $display("tb_ym_ctrl: COMMIT at the timer stop, %0d cycles after the start, checked", stop_at);
+  endtask
+
   // Counters with several reports in one cycle, saturation and clear
   task automatic check_counters();
     logic [31:0] data;
@@ -2416,6 +2576,82 @@ module tb_ym_ctrl;
     expect_reg(drops_addr(1, ReasonCrc), 0, "DROPS[1][CRC] after a second clear");
     expect_reg(AddrRecordCuts, 0, "RECORD_CUTS after a second clear");
     $display("tb_ym_ctrl: counters, saturation and clear checked");
+  endtask
+
+  // A report on drop_i reaches its counter at the edge that ends two cycles
+  // later, through the decode and the group sums
+  localparam int DropCountDelay = 2;
+
+  typedef struct {
+    int         port;
+    int         link;
+    ym_reason_e reason;
+    int         count;
+  } drop_case_t;
+
+  // Drive one drop report in the given cycle
+  task automatic drop_at(input int at, input drop_case_t report);
+    wait_until(at - 1);
+    @(posedge clk);
+    #1;
+    drop[report.port] = '{
+        valid: 1'b1,
+        link: 3'(report.link),
+        reason: report.reason,
+        count: 12'(report.count)
+    };
+    @(posedge clk);
+    #1 drop[report.port] = '0;
+  endtask
+
+  task automatic read_at(input int setup_at, input logic [11:0] addr, input logic [31:0] expected,
+                         input string what);
+    wait_until(setup_at - 1);
+    expect_reg(addr, expected, what);
+  endtask
+
+  // COUNTER_CLEAR around the cycle in which a drop counter increments: a
+  // clear in that cycle or before it keeps the increment, a later one not
+  task automatic check_counter_clear_edges();
+    drop_case_t cases[5] = '{
+        '{port: 2, link: 2, reason: ReasonGarbage, count: 1},
+        '{port: 7, link: 1, reason: ReasonWindow, count: 3},
+        '{port: 10, link: 4, reason: ReasonSilent, count: 1},
+        '{port: FirstUnpackPort + 3, link: 3, reason: ReasonCut, count: 2},
+        '{port: FirstStorePort + 1, link: 0, reason: ReasonCap, count: 5}
+    };
+    foreach (cases[i]) begin
+      logic [11:0] addr;
+      string name;
+      int report_at;
+      addr = drops_addr(cases[i].link, cases[i].reason);
+      name = $sformatf("DROPS[%0d][%s]", cases[i].link, cases[i].reason.name());
+
+      // Alone, the counter shows the report from the cycle after the increment
+      for (int after = 0; after <= 1; after++) begin
+        write_reg(AddrCounterClear, 1);
+        report_at = cycle + 6;
+        fork
+          drop_at(report_at, cases[i]);
+          read_at(report_at + DropCountDelay + after, addr, after ? cases[i].count : 0, $sformatf(
+                  "%s read %0d cycles after its report", name, DropCountDelay + after));
+        join
+      end
+
+      // A clear from two cycles before the increment to one cycle after it
+      for (int offset = -2; offset <= 1; offset++) begin
+        write_reg(AddrCounterClear, 1);
+        report_at = cycle + 6;
+        fork
+          drop_at(report_at, cases[i]);
+          write_at(report_at + DropCountDelay + offset, AddrCounterClear, 1);
+        join
+        wait_cycles(20);
+        expect_reg(addr, offset <= 0 ? cases[i].count : 0, $sformatf(
+                   "%s after COUNTER_CLEAR at offset %0d from its increment", name, offset));
+      end
+    end
+    $display("tb_ym_ctrl: drop counters keep an increment that meets COUNTER_CLEAR");
   endtask
 
   // Drive the top-N pulses for some cycles, then leave them low
@@ -2908,8 +3144,8 @@ module tb_ym_ctrl;
     expect_reg(AddrWatchdogCount, 1, "WATCHDOG_COUNT after COUNTER_CLEAR at T");
     expect_clear(clears_seen, miss_at, clear_at, "clear with COUNTER_CLEAR at T");
 
-    // COUNTER_CLEAR after T removes the count made at T, and the stale count
-    // unless the clear comes in the cycle of that count, three cycles after T
+    // COUNTER_CLEAR after T removes the count made at T, but keeps the stale
+    // count unless the clear comes after the cycle in which it is added
     foreach (ClearDelays[i]) begin
       clears_seen = wd_arm();
       miss_at = next_phase0(cycle + 2) + 20;
@@ -2919,7 +3155,7 @@ module tb_ym_ctrl;
       wait_cycles(12);
       stale_total = 0;
       for (int l = 0; l < NumLinks; l++) begin
-        int expected = (ClearDelays[i] == StaleDelay) ? model_last_stale[l] : 0;
+        int expected = (ClearDelays[i] <= StaleDelay) ? model_last_stale[l] : 0;
         stale_total += model_last_stale[l];
         expect_reg(drops_addr(l, ReasonStale), expected, $sformatf(
                    "STALE after COUNTER_CLEAR at T + %0d", ClearDelays[i]));
@@ -3164,7 +3400,10 @@ module tb_ym_ctrl;
     check_read_phases();
 
     check_commits();
+    check_commit_at_start();
+    check_commit_at_stop();
     check_counters();
+    check_counter_clear_edges();
     check_topn_counters();
 
     // Raise sync_error again for the interrupt checks
