@@ -152,7 +152,7 @@ module ym_out_egress
       fields.bank        = entry_i[cand_label].bank;
       fields.late_commit = entry_i[cand_label].late_commit;
       fields.vtx_missing = entry_i[cand_label].vtx_missing;
-      fields.sync_error  = sync_flag_q;
+      fields.sync_error  = sync_flag_q || sync_error_i;
       fields.vtx_z0      = entry_i[cand_label].vtx_z0;
     end
     header = beat_t'(fields);
@@ -202,14 +202,16 @@ module ym_out_egress
     end
   end
 
-  // Send-time header and status fields
+  // Send-time header and status fields. The timer reports a sync one cycle
+  // after its pulse, so a report in the start cycle belongs to the record
+  // that starts and only later ones are carried to the next record.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sync_flag_q     <= 1'b0;
       send_prev_cut_q <= 1'b0;
     end else begin
       if (start && !cand_empty) begin
-        sync_flag_q <= sync_error_i;
+        sync_flag_q <= 1'b0;
       end else if (sync_error_i) begin
         sync_flag_q <= 1'b1;
       end
