@@ -140,6 +140,7 @@ module tb_ym_out_pack;
   int           sync_permille;
   int           stall_start;
   int           stall_length;
+  int           stall_slot;
   int           start_cycle;
   int           slot_base = 0;
   int           beats_only            [$];
@@ -154,6 +155,10 @@ module tb_ym_out_pack;
   int           clear_cycle = -1;
   int           chain_flagged         [$];
   int           tau_full              [$];
+  int           sync_slots            [$];
+  int           sync_offsets          [$];
+  int           sync_expected         [$];
+  int           sync_cycles           [$];
 
   // Merged HT sums forced for a slot
 
@@ -211,6 +216,8 @@ module tb_ym_out_pack;
   int           chain_flags_lost;
   int           ht_saturated_sent;
   int           ht_edge_sent;
+  int           started_at            [int];
+  bit           sync_sent             [int];
 
   localparam string BenchName = "tb_ym_out_pack";
 
@@ -541,6 +548,21 @@ module tb_ym_out_pack;
     return start_cycle + SlotCycles * slot + latency - PipeDepth + recs[slot].met_offset;
   endfunction
 
+  // Start of a record with no stall but the one of the phase. A record that
+  // starts when the trailer before it is accepted offers its header in the
+  // next cycle, one cycle later than on an idle bus.
+  function automatic int planned_start(input int slot);
+    int start = emit_cycle(0);
+    bit behind = 1'b0;
+    for (int s = 1; s <= slot; s++) begin
+      int trailer_taken = start + FormatBeats - 1 + int'(behind) +
+          ((s - 1 == stall_slot) ? stall_length : 0);
+      behind = trailer_taken >= emit_cycle(s);
+      start  = behind ? trailer_taken : emit_cycle(s);
+    end
+    return start;
+  endfunction
+
   // An event whose token came at or before the clear and whose release comes
   // after it is lost. A record released at or before the clear whose sums had
   // not arrived by the clear cycle loses its sums.
@@ -634,13 +656,14 @@ module tb_ym_out_pack;
       empties++;
     end else begin
       cur_header     = cur_header | recs[slot].header;
-      cur_header[37] = sync_flag;
+      cur_header[37] = sync_flag || sync_error;
     end
     if (dropped != 0) dropped_reported++;
     if (prev_cut) prev_cut_reported++;
     if (now == release_cycle[slot]) starts_at_emit++;
-    start_now     = 1'b1;
-    start_present = !cur_empty;
+    started_at[slot] = now;
+    start_now        = 1'b1;
+    start_present    = !cur_empty;
   endtask
 
   // A merged HT component exactly at the edge of its field
@@ -696,6 +719,7 @@ module tb_ym_out_pack;
       $error("%s cycle %0d: valid %b last %b data %h, expected %b %b %h for slot %0d beat %0d",
              phase_name, now, tvalid, tlast, tdata, exp_valid, exp_last, exp_data, cur, cur_beat);
     end
+    if (exp_valid && cur_beat == BeatHeader && !cur_empty) sync_sent[cur] = tdata[37];
     if (record_cut !== cut_event || record_drop !== drop_event) begin
       errors++;
       $error("%s cycle %0d: cut %b drop %b, expected %b %b", phase_name, now, record_cut,
@@ -771,7 +795,9 @@ module tb_ym_out_pack;
       end
     end
 
-    if (start_now && start_present) sync_flag = sync_error;
+    // A sync report in the start cycle went into the record that starts. It
+    // stands for a pulse in the cycle before, because the timer registers it.
+    if (start_now && start_present) sync_flag = 1'b0;
     else if (sync_error) sync_flag = 1'b1;
     if (start_now) dropped = drop_event;
     else if (drop_event && dropped < 255) dropped++;
@@ -792,7 +818,8 @@ module tb_ym_out_pack;
     jet_due     = 1'b0;
     pipe_clear  = running && (now == clear_cycle);
     sync_error  = running && ($urandom_range(999) < sync_permille);
-    tready      = ($urandom_range(999) >= stall_permille);
+    foreach (sync_cycles[i]) if (running && now == sync_cycles[i]) sync_error = 1'b1;
+    tready = ($urandom_range(999) >= stall_permille);
     if (now >= stall_start && now < stall_start + stall_length) tready = 1'b0;
     if (rel >= 0 && rel % SlotCycles >= StallPhase &&
         rel % SlotCycles < StallPhase + stall_per_slot) begin
@@ -865,11 +892,16 @@ module tb_ym_out_pack;
     latency = phase_latency;
     num_active = active;
     stall_permille = stall_rate;
-    sync_permille = 8;
+    sync_permille = (sync_slots.size() == 0) ? 8 : 0;
     start_cycle = cycle + 2;
     stall_start    = (stall_cycles > 0) ?
         start_cycle + SlotCycles * stall_from_slot + latency + stall_offset : -1;
     stall_length = stall_cycles;
+    stall_slot = (stall_cycles > 0) ? stall_from_slot : -1;
+    sync_cycles.delete();
+    foreach (sync_slots[i]) sync_cycles.push_back(planned_start(sync_slots[i]) + sync_offsets[i]);
+    started_at.delete();
+    sync_sent.delete();
     recs.delete();
     release_cycle.delete();
     waiting.delete();
@@ -976,6 +1008,38 @@ module tb_ym_out_pack;
       $error("%s: %s is %0d, expected %0d to %0d", phase_name, what, actual, low, high);
     end
   endfunction
+
+  // Check the planned starts and the records that carry sync_error
+  task automatic check_syncs();
+    foreach (sync_slots[i]) begin
+      int slot = sync_slots[i];
+      int actual = started_at.exists(slot) ? started_at[slot] : -1;
+      if (actual != planned_start(slot)) begin
+        errors++;
+        $error("%s: record %0d started in cycle %0d, planned %0d", phase_name, slot, actual,
+               planned_start(slot));
+      end
+    end
+    foreach (sync_expected[i]) begin
+      if (!sync_sent.exists(sync_expected[i])) begin
+        errors++;
+        $error("%s: record %0d was not sent with its header", phase_name, sync_expected[i]);
+      end
+    end
+    // Skip record 0, which can take a sync left pending by the phase before
+    foreach (sync_sent[slot]) begin
+      bit expected = 1'b0;
+      if (slot == 0) continue;
+      foreach (sync_expected[i]) if (sync_expected[i] == slot) expected = 1'b1;
+      if (sync_sent[slot] !== expected) begin
+        errors++;
+        $error("%s: record %0d sent sync_error %b, expected %b", phase_name, slot, sync_sent[slot],
+               expected);
+      end
+    end
+    $display("tb_ym_out_pack: %s: sync_error checked in %0d headers, %0d of them set", phase_name,
+             sync_sent.size(), sync_expected.size());
+  endtask
 
   initial begin
     string cases;
@@ -1250,8 +1314,40 @@ module tb_ym_out_pack;
       expect_count("whole records", whole, 20, 20);
       expect_count("empty records", empties, 1, 2);
     end
-    clear_slot = -1;
-    flush_lost = 1'b1;
+    clear_slot    = -1;
+    flush_lost    = 1'b1;
+
+    // Syncs around starts on an idle bus. The timer reports a sync pulse one
+    // cycle late, so the reports at offsets -2, -1, 0 and +1 from the start
+    // stand for pulses 3, 2 and 1 cycles before the start and in the start
+    // cycle. Only the last counts toward the next record. Record 11 is empty
+    // and passes the sync of its start cycle on to record 12.
+    missing       = '{11};
+    sync_slots    = '{2, 4, 6, 8, 11};
+    sync_offsets  = '{-2, -1, 0, 1, 0};
+    sync_expected = '{2, 4, 6, 9, 12};
+    run_phase("syncs around starts on an idle bus", LatencyDefault, 14, 0, 0, 0, 0);
+    expect_count("whole records", whole, 14, 14);
+    expect_count("empty records", empties, 1, 1);
+    expect_count("starts at release", starts_at_emit, 14, 14);
+    check_syncs();
+    missing.delete();
+
+    // Syncs around starts behind a 60-cycle stall in record 2, which makes
+    // records 3 to 10 start in the cycle the trailer before them is accepted.
+    // The report at offset 0 from the start of record 7 stands for a pulse
+    // one cycle before the trailer of record 6 is accepted.
+    sync_slots    = '{3, 5, 7, 8};
+    sync_offsets  = '{-2, -1, 0, 1};
+    sync_expected = '{3, 5, 7, 9};
+    run_phase("syncs around starts behind a stall", LatencyDefault, 12, 0, 2, 10, 60);
+    expect_count("whole records", whole, 12, 12);
+    expect_count("cuts and drops", cut_records + drop_records, 0, 0);
+    expect_count("starts at release", starts_at_emit, 4, 4);
+    check_syncs();
+    sync_slots.delete();
+    sync_offsets.delete();
+    sync_expected.delete();
 
     if (errors != 0) $fatal(1, "tb_ym_out_pack: %0d errors", errors);
     $display("PASS tb_ym_out_pack");
