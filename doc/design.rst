@@ -1528,9 +1528,12 @@ its tau beat. A storage slot stays in use until the last beat before the
 trailer is accepted, because the tau beat comes from the RAM. The trailer's
 ``beats_sent`` is 56 for a whole record. The send-time fields
 (``sync_error``, ``dropped_records``, ``prev_truncated``) are latched when a
-record starts. ``busy_o`` is high while any storage slot is live, a record is
-on the bus or one is queued, and the control unit folds it into
-``STATUS.busy``.
+record starts, and a drop or cut in that cycle is counted toward the next
+record. The timer reports an off-phase sync one cycle after its pulse, so a
+report in the start cycle is placed in the record that starts and only later
+reports are held for the next one. ``busy_o`` is high while any storage slot
+is live, a record is on the bus or one is queued, and the control unit folds
+it into ``STATUS.busy``.
 
 The candidate beats of each storage slot are a ``ym_ram_1p`` of 64 words of
 256 bits, built from the 64 x 256 RAM macro (52 words are used). The event
