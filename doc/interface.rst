@@ -249,8 +249,10 @@ timer runs freely and the slot count increments at every phase 0.
 
 The timing system sends the pulse at phase 0 of every slot. A pulse at phase 0,
 or while the timer is stopped, is not an error. A ``slot_sync_i`` pulse that
-arrives while the timer runs at a phase other than 0 does not move the timer. It sets ``IRQ_STATUS.sync_error``, increments
-``SYNC_ERRORS`` and sets ``sync_error`` in the header of the next record sent.
+arrives while the timer runs at a phase other than 0 does not move the timer.
+It sets ``IRQ_STATUS.sync_error``, increments ``SYNC_ERRORS`` and sets
+``sync_error`` in the header of the first record that is not empty and starts
+after the cycle of the pulse (see Backpressure).
 To realign, you clear ``CTRL.enable``, wait until ``STATUS.busy`` is clear, and
 set ``CTRL.enable`` again.
 
