@@ -4,7 +4,7 @@
 import sys
 
 CORNERS = ("WC", "BC")
-KEYS = [f"slack_{check}_{corner}" for corner in CORNERS for check in ("setup", "hold")]
+KEYS = [f"slack_{check}_{corner}" for corner in CORNERS for check in ("setup", "hold", "hold_out")]
 KEYS += ["nets_signal", "nets_routed", "nets_unrouted", "drc_violations"]
 
 
@@ -40,9 +40,12 @@ def main():
         print(f"{corner:8}{setup:18.2f}{hold:18.2f}")
         for check in ("setup", "hold"):
             print(f"  worst {check}: {paths.get(f'path_{check}_{corner}', 'not reported')}")
+        output_hold = float(figures[f"slack_hold_out_{corner}"])
+        print(f"  output hold slack {output_hold:.2f} ps: "
+              f"{paths.get(f'path_hold_out_{corner}', 'not reported')}")
         if setup < 0:
             failures.append(f"setup fails at {corner}")
-        if hold < 0:
+        if hold < 0 or output_hold < 0:
             failures.append(f"hold fails at {corner}")
 
     signal = int(figures["nets_signal"])

@@ -39,6 +39,18 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Report the worst hold path into an output port at each corner, which
+# checks the outputs against the earliest input change a neighbour assumes
+foreach corner $::env(CORNERS) {
+  set path [file join $report_dir 6_worst_hold_out_${corner}.rpt]
+  report_checks -path_delay min -corner $corner -digits 2 -to [all_outputs] \
+      -fields {slew cap fanout} > $path
+  lassign [worst_path $path] slack start end
+  puts "layout: $corner output hold worst slack $slack ps, $start to $end"
+  puts $figures "slack_hold_out_${corner} $slack"
+  puts $figures "path_hold_out_${corner} $start $end"
+}
+
 # Count signal nets with and without wires
 set block [ord::get_db_block]
 set signal_nets 0
