@@ -905,6 +905,7 @@ module tb_top #(
   `include "dv/top/tb_top_status_tests.svh"
   `include "dv/top/tb_top_topn_tests.svh"
   `include "dv/top/tb_top_jcal_tests.svh"
+  `include "dv/top/tb_top_race_tests.svh"
 
   // Test body
   initial begin
@@ -1030,6 +1031,9 @@ module tb_top #(
       status_stop_sweep();
       restart_block(StopSlots);
     end
+    if (test_name == "commit_timer_start") commit_start_sweep();
+    if (test_name == "sync_before_start") sync_race_sweep();
+    if (test_name == "counter_clear_edge") clear_edge_sweep();
     if (test_name == "trkmet_no_vertex") default_z0_runs();
 
     fork

@@ -87,6 +87,10 @@
         num_events = 56;
         stall_permille = 0;
       end
+      "commit_timer_start", "sync_before_start", "counter_clear_edge": begin
+        num_events = 16;
+        stall_permille = 0;
+      end
       "jets_ties": num_events = 48;
       "jets_saturated": num_events = 60;
       "jets_seam": begin
