@@ -910,6 +910,41 @@ the range of the top-N latency on an idle bus.
        restart, ``running`` reads set from the first slot start and ``busy``
        from its phase 1, and ``locked`` reads clear before the first read-out
        and set from its end
+   * - ``commit_timer_start``
+     - No stalls. Ten runs of 6 slots after a first run, each with a
+       ``COMMIT`` naming an event 1000 slots ahead, whose access phase falls
+       2 cycles before to 2 cycles after the ``slot_sync_i`` pulse that
+       starts the timer, two runs per offset. Five ``STATUS`` reads follow
+       back to back from the first or second cycle after the commit, then a
+       ``MIN_DR2`` write. Then 16 events as in the other tests
+     - A commit in the cycle that starts the timer or before it, while
+       ``STATUS.busy`` still reads clear, is pending in the next cycle only,
+       so the banked write after the reads is accepted and every event of
+       the run uses the new bank. A commit from phase 1 on stays pending for
+       the run, refuses the write and completes once ``STATUS.busy`` reads
+       clear. ``STATUS`` is compared in every cycle from the commit on
+   * - ``sync_before_start``
+     - No random stalls. 24 slots with an extra ``slot_sync_i`` pulse 2 and
+       1 cycles before and 1 cycle after the first offer of a record on an
+       idle bus (slots 4, 6 and 8), and 1 cycle before, in and 1 cycle after
+       the cycle the trailer of a record stalled for 20 cycles is accepted
+       (slots 12, 15 and 18). ``SYNC_ERRORS`` and ``IRQ_STATUS`` are read
+       after each pulse. Then 16 events as in the other tests
+     - ``sync_error`` is set in the record that starts after the pulse and
+       clear in the one after it, and a pulse in the start cycle goes to the
+       next record. ``SYNC_ERRORS`` counts every pulse
+   * - ``counter_clear_edge``
+     - No stalls and no traffic. One garbage word on link 2, a frame of one
+       object at phase 40 on link 1, a silent link 4, and a frame on link 0
+       with four objects whose trailer comes 5 cycles after the read-out
+       start. Two probes read the counter in every cycle around the drop,
+       then ``COUNTER_CLEAR`` is written with its access phase 5 cycles
+       before to 1 cycle after the increment, and the counter is read 20
+       cycles later. Then a reset and 16 events as in the other tests
+     - ``DROPS[2][GARBAGE]``, ``DROPS[1][WINDOW]``, ``DROPS[4][SILENT]`` and
+       ``DROPS[0][INCOMPLETE]`` rise by one step, and keep the increment
+       after a clear in its cycle or before it. A clear in the cycle after
+       the increment leaves 0
    * - ``jets_random``
      - 120 events of the ``jets`` case file. Reset jet settings (20 and
        65536), then from about slot 41 ``JET_SEED_PT`` 1 with
