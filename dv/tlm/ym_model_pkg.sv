@@ -106,7 +106,6 @@ package ym_model_pkg;
     longint               stale_drops          [NumLinks];
     longint               stale_pending        [NumLinks];
     longint               stale_due;
-    longint               stale_clear;
     longint               stale_open           [NumLinks];
     longint               stale_open_pending   [NumLinks];
     longint               extra_cycle;

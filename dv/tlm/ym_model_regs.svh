@@ -164,12 +164,6 @@
             for (int link = 0; link < NumLinks; link++) begin
               stale_drops[link] = stale_drops[link] - base_stale[link];
               stale_open[link]  = stale_open[link] - base_stale_open[link];
-
-              // A clear between T and the stale count discards the count
-              if (cycle > stale_clear && cycle < stale_due) begin
-                stale_pending[link] = 0;
-                stale_open_pending[link] = 0;
-              end
             end
           end
         end

@@ -107,7 +107,6 @@
       miss_pending = 0;
       clear_cycles.push_back(cycle);
       stale_due   = cycle + 3;
-      stale_clear = cycle;
       if (watchdog_count < WatchdogCountMax) watchdog_count++;
       irq_set(IrqWatchdog, cycle, cycle + 2);
       foreach (readouts[index]) begin
