@@ -156,20 +156,22 @@
       step_watchdog();
       step_release();
       step_readout();
-      for (int link = 0; link < NumLinks; link++) begin
-        if (!link_enable[link]) continue;
-        if (in.tvalid[link]) begin
-          receive(link, in.tdata[link], in.tlast[link], in.tuser[link]);
-          last_word[link] = cycle;
-        end else if (current[link] != null && cycle - last_word[link] > longint'(timeout)) begin
-          end_frame(link, OutTimeout);
-        end
-      end
-      step_cascade(in.cascade);
 
       // STATUS.busy still reads set in the cycle of the last trailer and the one after it, and
       // reads clear in the cycle that starts the timer
       busy_status = (busy() && !(running && was_stopped)) || was_busy || busy_previous;
+
+      // Apply a write ahead of the link words and the partial of its access cycle
+      if (in.psel && in.penable && !setup_in_reset) begin
+        response = apb(in);
+        response.setup_cycle = setup_cycle;
+        if (!in.pwrite) begin
+          response.rdata = setup_rdata;
+          response.state = setup_state;
+        end
+      end
+      step_links(in);
+      step_cascade(in.cascade);
 
       // A transfer whose setup phase fell in reset waits one cycle and reads the reset values
       if (in.psel && in.penable && setup_in_reset) begin
@@ -177,14 +179,7 @@
         response.wait_state = 1;
         setup_in_reset = 0;
         take_read(in);
-      end else if (in.psel && in.penable) begin
-        response = apb(in);
-        response.setup_cycle = setup_cycle;
-        if (!in.pwrite) begin
-          response.rdata = setup_rdata;
-          response.state = setup_state;
-        end
-      end else if (in.psel) begin
+      end else if (in.psel && !in.penable) begin
         setup_in_reset = 0;
         setup_pending  = switch_pending;
         take_read(in);

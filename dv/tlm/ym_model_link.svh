@@ -1,5 +1,22 @@
 // Model link reception and alignment
 
+    // Words of every link in one cycle. A disabled link drops the frame it was in, and the rest
+    // of that frame is garbage if the link is enabled again.
+    function void step_links(ym_sample_t in);
+      for (int link = 0; link < NumLinks; link++) begin
+        if (!link_enable[link]) begin
+          current[link] = null;
+          continue;
+        end
+        if (in.tvalid[link]) begin
+          receive(link, in.tdata[link], in.tlast[link], in.tuser[link]);
+          last_word[link] = cycle;
+        end else if (current[link] != null && cycle - last_word[link] > longint'(timeout)) begin
+          end_frame(link, OutTimeout);
+        end
+      end
+    endfunction
+
     // Frame reception
     function bit valid_header(int link, bit [63:0] data, bit last, bit user);
       return user && !last && data[63:48] == HeaderMarker && data[42:40] == link_id[3*link+:3];
@@ -160,7 +177,6 @@
         received[link] = pending_received[link] + (frames[link] != null ?
                                                    frames[link].received_early : 0);
         pending_received[link] = 0;
-        if (!link_enable[link]) received[link] = 0;
       end
 
       // Lock and relock
