@@ -9,6 +9,11 @@
         ym_event state = events[index];
         if (state.done || state.complete_cycle != cycle) continue;
         if (chain_pos == 0) begin
+          // A partial held from before CHAIN_POS was set to 0 is discarded, whatever its number
+          if (state.locked && held_valid) begin
+            held_valid = 0;
+            discard_partial(held_value, "head");
+          end
           finish_event(state, own_sums(state), state.record.local_ht, state.record.local_trk, 0, 0,
                        0, 0);
           if (state.locked) send_cascade(cycle + HopLatency, state, 0, 0, 0);
