@@ -182,22 +182,25 @@
     endfunction
 
     // Predicted cycle of a stage's token for the event of a slot, or -1
+    // Search from the newest read-out, since a short run that follows another soon after its
+    // stop starts again at slot 0 while the read-outs of the run before are still kept
     function longint token_of_slot(longint record_slot, ym_stage_e stage);
-      foreach (readouts[index])
+      for (int index = readouts.size() - 1; index >= 0; index--)
       if (readouts[index].slot == record_slot) return readouts[index].token_cycle[stage];
       return -1;
     endfunction
 
     // Record of a slot's recent read-out, or null
     function ym_record readout_of_slot(longint record_slot);
-      foreach (readouts[index]) if (readouts[index].slot == record_slot) return readouts[index];
+      for (int index = readouts.size() - 1; index >= 0; index--)
+      if (readouts[index].slot == record_slot) return readouts[index];
       return null;
     endfunction
 
     // Expected jets of a slot's record, false if the slot has no recent read-out
     function bit jets_of_slot(longint record_slot, ref ym_mjet_t jets[$]);
       jets.delete();
-      foreach (readouts[index]) begin
+      for (int index = readouts.size() - 1; index >= 0; index--) begin
         if (readouts[index].slot != record_slot) continue;
         jets = readouts[index].jets;
         return 1;

@@ -724,6 +724,12 @@ package ym_env_pkg;
       clear  = model.clear_cycles[clears_recovered];
       latest = clear + PipeDepth + SlotCycles - 2;
       if (record.release_cycle <= clear) return;
+
+      // A run started after the clear owes no timing to it
+      if (model.first_start > clear) begin
+        clears_recovered++;
+        return;
+      end
       if (clears_recovered + 1 < model.clear_cycles.size() &&
           model.clear_cycles[clears_recovered+1] <= latest) begin
         clears_recovered++;
