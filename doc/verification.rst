@@ -1317,6 +1317,40 @@ the range of the top-N latency on an idle bus.
        last upset takes it. A spurious token in the cycle of the clear is not
        a miss. A top-N record on the bus or waiting at the clear is sent
        unchanged, with ``topn_tvalid_o`` high throughout
+   * - ``link_disable_owed``
+     - No random stalls, chain position 0. Runs of 10, 3, 3, 3, 4 and 3
+       slots. Between them, frames arrive on link 0 while the timer is
+       stopped, one of them slow, with ``LINK_ENABLE`` written 0x3E in its
+       middle, then 0x3E and 0x3F back to back, and 0x3D. The align token of
+       the last slot of the fifth run is removed, so a clear loses its four
+       events, and link 0 is disabled before the sixth. Then 16 events
+     - Objects that reached link 0 before it was disabled are received and
+       dropped in the first record of the next run, with link 0's fault
+       bits zero, also when they were carried through a clear. A write that
+       enables link 0 again or disables another link keeps them. The
+       dropped fields of the records add up to the counters of every link
+   * - ``cascade_pos_write``
+     - No random stalls. Runs of 4 slots. While the timer is stopped,
+       ``CHAIN_POS`` is written 0 to 1 and 1 to 0 with a partial in the
+       write's access cycle or the next, and a second partial 20 cycles
+       later after 0 to 1. Then a partial is held at chain position 1
+       before ``CHAIN_POS`` 0 and a run, once with the number of the run's
+       first event and once with another. Then 16 events
+     - A static write applies to the partial of its access cycle. A partial
+       that arrives after 0 to 1 is held, and the second is discarded. One
+       that arrives after 1 to 0 is ignored. A partial still held when the
+       instance becomes the head is discarded at the first C, whatever its
+       number, and ``cascade_o`` and the merged sums are the local sums.
+       ``CASCADE_DISCARDS`` is read after each write and each run
+   * - ``reset_short_pulse``
+     - ``full`` case file. Eleven runs of 6 slots, each ended by a fall and a
+       rise of ``rst_ni`` between two rising clock edges at R + 10 to
+       R + 240 of slot 4, seven of them from R + 60 to R + 130, in the low
+       half of the cycle or across its falling edge. Each is followed by a
+       new run as in ``reset_mid``, then 24 events
+     - The block is in reset from the pulse and leaves it at the second
+       edge after the rise, and every record after it matches the model.
+       The design's assertions stay on and none may fire
 
 Reduced configuration
 =====================

@@ -4,6 +4,9 @@ module tb_top #(
     parameter ym_pkg::ym_cfg_t Cfg = ym_pkg::YmCfgFull
 );
 
+  // Finer precision for reset pulses shorter than a clock cycle
+  timeunit 1ns; timeprecision 100ps;
+
   import ym_pkg::*;
   import ym_model_iso_pkg::*;
   import ym_model_pkg::*;
@@ -316,6 +319,7 @@ module tb_top #(
   bit [5:0] link_enable_map;
   bit reset_seen;
   bit reset_marked;
+  bit reset_pulsed = 0;
 
   // Token upsets and the interrupt line
   ym_merge_t merge_forced;
@@ -483,6 +487,9 @@ module tb_top #(
     sample.pstrb = pstrb_i;
     sample.rec_done = rec_tvalid_o === 1'b1 && rec_tready_i && rec_tlast_o === 1'b1;
     sample.topn_done = topn_tvalid_o === 1'b1 && topn_tready_i && topn_tlast_o === 1'b1;
+    // A reset pulse between two edges is never sampled, so the model is told of it
+    if (reset_pulsed) model.reset_history = '0;
+    reset_pulsed = 0;
     expect_apb = model.step(sample);
     now = model.cycle;
     if (debug_cycles > now)
@@ -905,6 +912,7 @@ module tb_top #(
   `include "dv/top/tb_top_status_tests.svh"
   `include "dv/top/tb_top_topn_tests.svh"
   `include "dv/top/tb_top_jcal_tests.svh"
+  `include "dv/top/tb_top_handover_tests.svh"
 
   // Test body
   initial begin
@@ -990,6 +998,9 @@ module tb_top #(
     if (test_name == "status_stop") cycle_limit += StopRounds * 1500 + StopFirstSlots * SlotCycles;
     if (test_name == "trkmet_no_vertex")
       cycle_limit += (NoVertexRuns - 1) * (CycleLimitPerEvent * NoVertexSlots + 2000);
+    if (test_name == "link_disable_owed") cycle_limit += 6 * (CycleLimitPerEvent * 10 + 2000);
+    if (test_name == "cascade_pos_write") cycle_limit += 7 * (CycleLimitPerEvent * 4 + 2000);
+    if (test_name == "reset_short_pulse") cycle_limit += PulseRounds * 4000;
     $display("tb_top: test %s, %0d events, L = %0d, chain position %0d, first event %0d",
              test_name, num_events, latency, chain_pos, first_event);
     $display("tb_top: caps of %0d tracks, %0d clusters and %0d muons, link caps %0d, %0d and %0d",
@@ -1031,6 +1042,15 @@ module tb_top #(
       restart_block(StopSlots);
     end
     if (test_name == "trkmet_no_vertex") default_z0_runs();
+    if (test_name == "link_disable_owed") begin
+      link_disable_sequence();
+      restart_block(OwedSlots);
+    end
+    if (test_name == "cascade_pos_write") begin
+      chain_pos_sequence();
+      restart_block(HandoverSlots);
+    end
+    if (test_name == "reset_short_pulse") short_pulse_sweep();
 
     fork
       run_slots(0, num_events, 1);

@@ -139,6 +139,12 @@
         chain_pos  = 0;
       end
       "jcal": num_events = 60;
+      "link_disable_owed", "cascade_pos_write": begin
+        num_events = 16;
+        stall_permille = 0;
+        chain_pos = 0;
+      end
+      "reset_short_pulse": num_events = 24;
       default: begin
         $display("FAIL tb_top %s: unknown test", test_name);
         $fatal(1, "tb_top: unknown test %s", test_name);
@@ -168,6 +174,7 @@
       "clean_full", "latency_min", "latency_max", "fault_overcap", "throughput",
           "fault_skew", "backpressure_cut", "watchdog_backpressure", "backpressure_budget":
       return {case_dir, prefix, "full.txt"};
+      "reset_short_pulse": return {case_dir, prefix, "full.txt"};
       "ht_mht_random", "ht_mht_switch": return {case_dir, prefix, "jets.txt"};
       "ht_mht_edges": return {case_dir, prefix, "ht_edges.txt"};
       "trkmet_pileup", "trkmet_pv_switch": return {case_dir, prefix, "trkmet_pileup.txt"};

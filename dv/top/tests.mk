@@ -20,7 +20,8 @@ TOP_TESTS := clean_full clean_random empty latency_min latency_max seam reset_mi
   trkmet_pv_switch trkmet_no_vertex iso_random iso_edges iso_seam iso_switch iso_watchdog \
   topn_random topn_ties topn_few topn_saturated topn_backpressure topn_watchdog topn_watchdog_late \
   stall_check_late topn_check_late watchdog_topn_token tau_random tau_edges tau_seam tau_switch \
-  tau_watchdog tau_pileup jcal_random jcal_edges jcal_switch jcal_apb jcal_watchdog jcal_off
+  tau_watchdog tau_pileup jcal_random jcal_edges jcal_switch jcal_apb jcal_watchdog jcal_off \
+  link_disable_owed cascade_pos_write reset_short_pulse
 
 # Fixed seed per test
 TOP_SEED_clean_full := 101
@@ -93,6 +94,9 @@ TOP_SEED_jcal_switch := 213
 TOP_SEED_jcal_apb := 214
 TOP_SEED_jcal_watchdog := 215
 TOP_SEED_jcal_off := 216
+TOP_SEED_link_disable_owed := 231
+TOP_SEED_cascade_pos_write := 232
+TOP_SEED_reset_short_pulse := 233
 
 .PHONY: top-build throughput $(addprefix top-,$(TOP_TESTS))
 
