@@ -545,8 +545,31 @@
     endcase
   endtask
 
-  // Run slots from first to first + count - 1, with the disable in the last
+  // Run slots from first to first + count - 1, with the disable in the last. One process runs
+  // the loop for every caller, because Verilator copies a task into each process that calls it,
+  // and the loop with every test's slot actions is large.
+  int slot_run_first;
+  int slot_run_count;
+  bit slot_run_disable;
+  bit slot_run_busy = 0;
+
+  initial
+    forever begin
+      wait (slot_run_busy);
+      run_slot_loop(slot_run_first, slot_run_count, slot_run_disable);
+      slot_run_busy = 0;
+    end
+
   task automatic run_slots(int first, int count, bit disable_at_end);
+    wait (!slot_run_busy);
+    slot_run_first = first;
+    slot_run_count = count;
+    slot_run_disable = disable_at_end;
+    slot_run_busy = 1;
+    wait (!slot_run_busy);
+  endtask
+
+  task automatic run_slot_loop(int first, int count, bit disable_at_end);
     for (int slot = first; slot < first + count; slot++) begin
       wait_cycle(slot_start(slot) - 24);
       send_slot(slot);
