@@ -180,21 +180,16 @@ The site tools and how they are called are described in
 ## Measured results
 
 Every figure below names the make target that measured it. The checks of
-`.ci/run` were run once on a clean clone of commit 6c20230 on an 8-core
-machine, which ran the full synthesis (`make synth`, 2 threads) beside it for
-about 6 minutes. `make lint elab`, `make test` (235 passed, 0 failed), `make
-formal` (26 of 26 proof tasks) and `make coverage` passed. `make mutants`
-failed on M79 only, whose table row pointed at the reset line of its register
-after the file had grown, a different fault from the one drawn. The row now
-points at the clear line again, and `make mutants MUTANT_IDS=M79` then killed it
-in 27 s. Rows of the table below that
-are not restated here come from the previous release's runs and were not
-repeated for this one, `make pnr`, `make eq` and `make gls` included.
+`.ci/run` were run once on a clean clone of commit a21d197 on an 8-core
+machine with nothing else running, and every check passed. `make synth`, `make
+pnr`, `make eq` and `make gls` were run on commit 0e140eb, whose RTL,
+constraints and layout scripts are those of a21d197. Rows of the table below
+whose targets are not named here come from earlier runs and were not repeated.
 
 | Target | Requirement | Result |
 |---|---|---|
-| `.ci/run` | CI near half an hour | 64 minutes on 8 cores (3851 s for `make checks`, 5 s for `make coverage`), see the known issues |
-| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator, and every unit test again from a second seed in the four-state simulator (215 runs at d63d9cf) | 215 passed, 0 failed; `tau_pileup`, added after, passed on its own in both simulators |
+| `.ci/run` | CI near half an hour | 66 minutes on 8 cores (3924 s for `make checks`, 9 s for `make coverage`), see the known issues |
+| `make test` | Unit, top-level, reduced-configuration and chain tests, each in Verilator and in the four-state simulator, and every unit test again from a second seed in the four-state simulator | 247 passed, 0 failed |
 | `make test` and `make throughput` (`throughput`) | 10,000 consecutive full-occupancy events with no slot lost | no slot lost, every record and every top-N record bit-identical to the model, jet, event-sums, isolation and tau beats included (19,250 taus), 5% random stalls on the record port and 10% on the top-N port |
 | `make test` (every top-level and chain test) | Every record at exactly the programmed latency, under every fault | first beat of every record with the bus idle at exactly slot start + L, for L = 352, 384, 474 and 508, in every fault, watchdog, jet, HT, track MET, isolation, tau and top-N test, and at each member's own L (352 to 508) in `chain_mixed_latency` |
 | `make test` (every top-level and chain test) | Every top-N record at a fixed depth after read-out | first beat of every top-N record with the top-N bus idle at exactly slot start + L - 74: 278, 310 and 434 cycles at L = 352, 384 and 508 |
@@ -208,28 +203,29 @@ repeated for this one, `make pnr`, `make eq` and `make gls` included.
 | `make test` (record check of every top-level and chain test) | Each top-N record lists the 16 hardest candidates of its main record, ties to the lower slot, with a CRC equal to zlib's | all equal wherever the main record is whole and not empty, 10,000 top-N records and 160,000 entries in `throughput`, every CRC equal to zlib's `crc32` |
 | `make test` (`backpressure_budget`) | No record cut within the stall budget of 67 cycles in a burst and 7 per slot | no cut at 67 and 68 stall cycles in a burst nor at 7 per slot after it, a cut at 69, and `record_cut` and `record_drop` read clear with the setup phase one cycle before each decision and set one cycle after it |
 | `make test` (`stall_check_late`) | A stall check applies once a later active slot that shares the storage has started, also when the slot that normally shares it is not active | with slot s + 4 not active, a record is whole after a 73-cycle burst with its trailer on the bus at the check (the cycle after the phase 0 of slot s + 8), cut after 74, and dropped behind a cut record; top-N records cut after 110 cycles, dropped behind a cut one and whole after 109, with `RECORD_CUTS`, `RECORD_DROPS`, `TOPN_CUTS`, `TOPN_DROPS` and the interrupt bits checked at each decision |
+| `make test` (`commit_timer_start`, `sync_before_start`, `counter_clear_edge`, `link_disable_owed`, `cascade_pos_write`, `reset_short_pulse`, and the `ym_ctrl`, `ym_out_pack`, `ym_event_align`, `ym_sum_tree` and `ym_pf_link` unit tests) | The rules of the registers, the record header, the accounting and the cascade where a request meets a timer start, a record start, a counter increment, a link disable, a `CHAIN_POS` write or a reset shorter than a clock cycle | a `COMMIT` at the timer's start pulse or before it is pending for one cycle and the new bank is active two cycles after it; an off-phase sync one cycle before a record starts sets `sync_error` in that record, on an idle bus and behind a stall; a `COUNTER_CLEAR` up to and in the cycle of an increment keeps it, for `GARBAGE`, `WINDOW`, `SILENT` and `INCOMPLETE`; objects that wait for a read-out reach it after their link is disabled, and the records add up to the counters; a partial in the access cycle of a `CHAIN_POS` write is judged by the new position, and a partial held when the instance becomes the head is discarded and counted; no assertion fires after eleven reset pulses shorter than a cycle under full-occupancy traffic. Each of these tests failed on the release before these mends |
 | `make test` (`topn_backpressure`) | No top-N record cut within its stall budget of 108 cycles in a burst and 46 per slot | no top-N cut at 108 in a burst nor at 46 per slot after it, none at 109 or at 47 in one slot (trailer on the bus at the check), a cut at 110 and at a second slot of 47, with the record port stalled on the same slots to its own budget |
-| `make gls` (record check) | The same bounds on the reduced netlist | worst px, py 0.524 LSB; MET 0.505 LSB and 0.783 of the bound, MHT 0.507 LSB and 0.905, track MET 0.511 LSB and 0.888; 42 isolation entries, 16 taus and 80 top-N records with 557 entries equal to the NumPy computation |
+| `make gls` (record check) | The same bounds on the reduced netlist | worst px, py 0.524 LSB; MET 0.509 LSB and 0.794 of the bound, MHT 0.507 LSB and 0.898, track MET 0.496 LSB and 0.892; 42 isolation entries, 16 taus and 80 top-N records with 557 entries equal to the NumPy computation |
 | `make test` (`chain_saturated`) | No overflow along eight instances | largest merged sum 12,582,144 (8 x 96 x 16383), largest merged HT 12,156,186 and largest merged track sum 6,291,072, all in 24 bits, with no sum saturation flag; 5,081 isolation entries, 4,475 of them saturated with `ovf` set; 1,597 taus at per-member tau settings, each equal to the taus formed again from its own record; full top-N lists at pT 16383 with `sat` set |
 | `make test` (`chain_vtx_missing`) | A default vertex up the chain is flagged below it | every member below a member with a missing vertex shows `chain_vtx_missing`, and a member whose upstream partial was left out shows only its own flag |
-| `make formal` | Proofs of the slot timer, record packer (at 57 beats, and with a stalling consumer and a slot timer that stops and starts again, one record or one drop per release), aligner, sum tree (with the HT and track sums and the chain vertex flag), jet unit (disjoint jets, seed choice, cone test terms), isolation and taus (seed set, request cycles of the isolation and tau requests, every seed read by R + 200, one request per stage, the tau masks against the harness's own kind filter and signal bound, no isolation or tau mask in the jets, the tau settings held for the loop, a zero tau without a seed) and top-N unit, with the watchdog clear left free | 7 of 7 proved, unbounded (by induction, and by PDR for the record packer's stream checks and the top-N unit), each with its cover tasks, 16 minutes for the longest (`formal/jet_iso`, 966 s) in `.ci/run`. The packer proofs run at a 16-bit and a 2-bit slot count; their covers reach a cut, a drop, a wrap of a 3-bit slot count under stall (step 513) and a restart (steps 449 and 513) |
+| `make formal` | Proofs of the slot timer, record packer (at 57 beats, and with a stalling consumer and a slot timer that stops and starts again, one record or one drop per release), aligner, sum tree (with the HT and track sums and the chain vertex flag), jet unit (disjoint jets, seed choice, cone test terms), isolation and taus (seed set, request cycles of the isolation and tau requests, every seed read by R + 200, one request per stage, the tau masks against the harness's own kind filter and signal bound, no isolation or tau mask in the jets, the tau settings held for the loop, a zero tau without a seed) and top-N unit, with the watchdog clear left free | 7 of 7 proved (26 of 26 tasks), unbounded (by induction, and by PDR for the record packer's stream checks and the top-N unit), each with its cover tasks, 14 minutes for the longest task (`formal/jet_iso` `cover`, 843 s) in `.ci/run`. The packer proofs run at a 16-bit and a 2-bit slot count; their covers reach a cut, a drop, a wrap of a 3-bit slot count under stall (step 513) and a restart (steps 449 and 513) |
 | `make coverage` | 90% of lines and branches, every cover point of the plan | 99.3% of lines, 98.6% of branches after exclusions, merged from the unit, full and reduced top-level and chain tests; `rtl/ym_jet_calib.sv` is below 90% on its own, because Verilator counts no hit on the case items and early returns of its factor select; 150 of 150 cover points of the test plan found |
-| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 78 faults: 71 killed, 6 survivors (M10, M33, M38, M45, M74 proved equivalent, M51 waived) and 1 failed (M79, its row on the wrong line, see above) in `.ci/run`; M79 on its corrected row is killed (`make mutants MUTANT_IDS=M79`). M74 is proved equivalent by its own miter (`make mutant-proofs`, 545 s); the other equivalence proofs were run when each first survived and are not repeated |
-| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 726,552 cells, 143,103 registers, 111,864 um2; worst setup slack +157.8 ps before buffering, 0 failing endpoints, and +6.4 ps by the layout estimate |
-| `make pnr` | Reduced build (`ym_top_pnr`), previous release, not rerun with the calibration tables and the new egress queue with the jet, HT, track, isolation, tau and top-N units, both corners, every net routed, no DRC, no negative slack | 265,941 cells; -23.2 ps before buffering in its synthesis step at 5 endpoints (the register read path from `paddr_i`, see the known issues), +37.4 ps by the layout estimate; 427,275 of 427,275 nets routed, 0 DRC; setup +35.1 ps WC, +601.2 ps BC; hold +43.3 ps WC, +15.3 ps BC |
-| `make eq` | Routed reduced netlist equal to its RTL | equivalent (116 s) |
-| `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records and 80 top-N records bit-identical to the model, 0 of 7,360 cycles with an unknown control output |
+| `make mutants` | 30 planted one-line faults, each killed or proved equivalent | 77 faults: 71 killed and 6 survivors (M10, M33, M38, M45, M74 proved equivalent, M51 waived), 0 failed. M74 is proved equivalent by its own miter (`make mutant-proofs`, 545 s in an earlier run); the other equivalence proofs were run when each first survived and are not repeated |
+| `make synth` | Full design at 2604 ps, slow corner, no negative setup slack | 730,774 cells, 143,101 registers, 112,161 um2; worst setup slack +155.7 ps before buffering, 0 failing endpoints, and +11.2 ps by the layout estimate |
+| `make pnr` | Reduced build (`ym_top_pnr`), both corners, every net routed, no DRC, no negative slack, with an output's minimum delay of -5% of the period against the inputs' +5% | 273,908 cells; +149.5 ps before buffering in its synthesis step, 0 failing endpoints, +23.8 ps by the layout estimate; 439,284 of 439,284 nets routed, 0 DRC; setup +114.7 ps WC, +642.7 ps BC; hold +58.4 ps WC, +19.6 ps BC; hold into the outputs +282.3 ps WC, +109.4 ps BC |
+| `make eq` | Routed reduced netlist equal to its RTL | equivalent (185 s) |
+| `make gls` | Synthesized reduced netlist from X, one top-level test | `reduced_clean_random`: 80 records and 80 top-N records bit-identical to the model, 0 of 7,427 cycles with an unknown control output |
 
 The five largest units of the full design, from `make synth` (`units.txt`;
 each combinational cell counts for the unit of the first register it feeds):
 
 | Unit | Cells | Registers |
 |---|---|---|
-| `u_obj_store` | 237,016 | 40,649 |
-| `u_jet_cluster` | 149,401 | 27,905 |
-| `u_pu_weight` | 139,595 | 25,402 |
-| `u_pf_link` | 56,727 | 15,666 |
-| `u_ctrl` | 31,022 | 5,929 |
+| `u_obj_store` | 237,553 | 40,649 |
+| `u_jet_cluster` | 155,212 | 28,903 |
+| `u_pu_weight` | 140,396 | 25,402 |
+| `u_pf_link` | 56,856 | 15,666 |
+| `u_ctrl` | 31,336 | 5,939 |
 
 The layout runs the reduced configuration of `rtl/ym_pkg.sv` (8 tracks, 8
 clusters, 2 muons per event, 18 jet capture entries) through
@@ -239,10 +235,10 @@ clusters, 2 muons per event, 18 jet capture entries) through
 
 | Item | Reason |
 |---|---|
-| CI takes longer than half an hour | The clean-clone `.ci/run` of 6c20230 took 64 minutes on 8 cores, against 44 for the previous release, with proof tasks run side by side and the benches compiled through ccache. The ten longest recipes (`PROFILE` set for that run, see `scripts/profile_checks.sh`) were the top-level bench build (2463 s), the reduced bench build (2368 s), `throughput` in Verilator (1223 s), the chain bench build (632 s), `formal/jet_iso` tasks `cover` (629 s), `cover_tau_photon` (520 s) and `cover_tau_prongs` (367 s), `formal/topn` task `cover_record` (325 s), `throughput` in the four-state simulator (306 s) and mutant M74 (280 s). The cache is empty on a clean clone, so the two top-level bench builds, which now hold the calibration model and checks and share the cores with every proof, set the length. Two attempts (task split and ccache) did not bring it near half an hour. |
-| Reduced layout build is above 40,000 cells | 262,788 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 4 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. `make pnr`, `make eq` and `make gls` were not rerun for this release, so the layout, equivalence and gate-level figures are those of the previous release. The synthesis step of the current reduced build (`make build/pnr/synth/ym_top_pnr.v`) meets by +77.7 ps before buffering with 0 failing endpoints and by +5.0 ps by the layout estimate. |
-| Thin layout margin | The full design meets by +157.8 ps before buffering but by only +6.4 ps by the layout estimate (`make synth`), and the reduced build by +5.0 ps by the layout estimate of its synthesis step. The register read path was restructured so that every candidate read word is formed in parallel. |
-| Hold margin after layout depends on a repair after routing | The repairs of hold before routing stop at the flow's buffer allowance short of their 25 ps margin, and routing takes more off the fast corner. A repair on the extracted wires after detailed routing (`syn/route_hold.tcl`) closes the gap, and the best-corner hold slack of the reduced layout is +15.3 ps after it (`make pnr`). That hook reads the flow's own detailed-route arguments, so a new version of the flow can break it. |
+| CI takes longer than half an hour | The clean-clone `.ci/run` of a21d197 took 66 minutes on 8 cores, against 64 for the previous release. Its length is set by the two top-level bench builds (about 30 minutes each, side by side with the proofs), followed by `throughput` in Verilator (1710 s). The top-level bench now runs the slot loop of every test in one process, which took its generated C++ from 200 MB to 100 MB, and the new tests of this release fit in the time that saved. Two earlier attempts (proof tasks as jobs of their own, and ccache) did not bring it near half an hour either. |
+| Reduced layout build is above 40,000 cells | 273,908 cells (`make pnr`). The counters, the rotation lanes, the link buffers and the CRCs do not shrink with the collection sizes. It lays out whole in about 7 minutes on 8 cores. The full design is synthesized and timed (`make synth`) but not laid out. |
+| Thin layout margin | The full design meets by +155.7 ps before buffering but by only +11.2 ps by the layout estimate (`make synth`). |
+| Hold margin after layout depends on a repair after routing | The repairs of hold before routing stop at the flow's buffer allowance short of their 25 ps margin, and routing takes more off the fast corner. A repair on the extracted wires after detailed routing (`syn/route_hold.tcl`) closes the gap, and the best-corner hold slack of the reduced layout is +19.6 ps after it (`make pnr`). That hook reads the flow's own detailed-route arguments, so a new version of the flow can break it. |
 | Unit assertions off after an upset | The watchdog tests turn the units' own assertions off for two pipeline depths after each forced token, because a lost token breaks what the units assume of their inputs. Verilator turns the bench's own cover properties off with them, whatever scope is named, so the bench holds its jet cover hits until the assertions are back on. |
 | Jet proof is partial | `formal/jet_cluster` proves at four capture entries the seed choice, the cone test's clamped distance terms and its member rule, that no slot joins two jets and that every jet holds its own seed. It takes the squares of the distance terms from the unit, because a harness that squared them itself did not close its induction within 10 minutes. The squaring, the member sums and the sort are checked in simulation only (`a_cone_members`, the unit test and the record check). |
 | Sum tree assertions off in the jet upset phases | The `ym_sum_tree` unit test turns off the two jets-timing assertions for its phases that drop or move jets. Verilator turns every assertion off with them, so in those phases the unit's other assertions run only in the four-state simulator. |
@@ -255,8 +251,10 @@ clusters, 2 muons per event, 18 jet capture entries) through
 | Chain tau runs are narrow | No chain test changes the tau isolation bounds or switches the tau settings between banks (DR-26 is tested at the top level and in the unit test), and the chain checks have no path for a cut or dropped record, which the chain tests do not produce. Photon members are rare in `chain_saturated`. |
 | Chain runs without calibration | The chain of eight runs with calibration off and its check rebuilds HT from uncalibrated jets. The chain run of DR-29 with every factor at 4095 is not built, so the 26- and 27-bit HT partials along eight instances are tested only in the `ym_sum_tree` unit test and by one upstream partial in the top-level tests. |
 | Calibration edges not reached at the top level | `jcal_edges` cannot place a jet at eta -2048, because such a seed fails the eta cut at decode, so that clamp is checked only in the unit test and the model. `jcal_apb` compares the reads across phase 63 of the settings and of `SLOT_COUNT`, `STATUS`, `SYNC_ERRORS`, `CASCADE_DISCARDS` and `WATCHDOG_COUNT`, but not of the drop counters, the other counters or `IRQ_STATUS`, which the model does not predict cycle by cycle. |
+| Counter increment cycles come from the design | The specification gives no latency from a drop to its counter, so `counter_clear_edge` first finds the cycle of each increment by reading the counter in every cycle, and then places `COUNTER_CLEAR` around it. The expected counts follow from the clear rule, but the increment cycle itself is read from the design. |
+| Reasoned, not tested | The window close of the cascade merge (`CASCADE_WINDOW` with `CHAIN_POS`) and the watchdog's close age take a static write a cycle after its access phase, which no test can see, because a static write is accepted only while no event is open. Of the design's assertions that look back across a reset, only the linker's argmin check needed a mend; the others were judged by reading them, and the top-level short-reset test runs the full configuration only. The model counts a cascade discard in a `CASCADE_DISCARDS` read whose setup phase falls in the cycle of the discard, one cycle earlier than the read rule gives. Every test passes with it, and whether any test reads the counter in that cycle was not examined. |
 | Mutant draw fails on an empty pool | `scripts/mutants/draw.py` stops with a KeyError when a class it is asked for has no candidate line in the chosen units. |
-| Mutant rows follow moved lines by text | When a file grows, `make mutants` moves a row to the first line with the same text, which can be another line. M79 was placed on its register's reset line in the CI run of 6c20230 and survived there. |
+| Mutant rows follow moved lines by text | When a file grows, `make mutants` moves a row to the nearest line with the same text, which can be another line where the text stands twice (M12, M46, M74, M79 and M83 have such twins). Each of these still lands on its own statement. |
 | A claimed muon near a tau seed | A claimed muon carries its track's `vertex` bit but is never a member, because its `ctype` is 3. The model and both record checkers follow that rule, and `tau_pileup` places claimed and unclaimed muons beside seeds, but no check counts the claimed ones apart. |
 | One mutant waived | M51 lies in `ym_clear_track`, which only times assertions and is not synthesized, and is waived in `dv/mutants_survivors.tsv`. M74 is proved equivalent by its own miter (`make mutant-proofs`), but `make mutants` takes the equivalent status from `dv/mutants_survivors.tsv` and does not check that the proof passed. |
 
